@@ -1,0 +1,61 @@
+# ============================================================================
+# Makefile : lint, test, elab and the longer sign-off targets
+# ============================================================================
+
+PBD_ROOT  := $(abspath .)
+BUILD     ?= $(PBD_ROOT)/build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+SEED      ?= 1
+export PBD_ROOT
+
+# Simulation flags: assertions on, random initial state, no -march=native
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -O2 -j 4 \
+          -CFLAGS -O1 +define+PBD_SIM
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+TESTS :=
+
+# ----------------------------------------------------------------------------
+# Test rule: $(call vl_test,name,top,file list,plusargs)
+# ----------------------------------------------------------------------------
+
+define vl_test
+TESTS += $(1)
+.PHONY: run-$(1) build-$(1)
+build-$(1):
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
+	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
+	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
+run-$(1): build-$(1)
+	@cd $(BUILD)/$(1) && ./sim $(SIM_ARGS) $(4) > run.log 2>&1; echo $$$$? > rc
+	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
+endef
+
+include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+test:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt
+
+lint:
+	@$(PBD_ROOT)/syn/lint.sh
+
+elab:
+	@$(PBD_ROOT)/syn/elab.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,16 @@
++incdir+${PBD_ROOT}/rtl/common
+${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
+${PBD_ROOT}/rtl/common/pbd_rst_sync.sv
+${PBD_ROOT}/rtl/ctrl/pbd_ctrl.sv
+${PBD_ROOT}/rtl/plan/pbd_plan.sv
+${PBD_ROOT}/rtl/ingest/pbd_ingest.sv
+${PBD_ROOT}/rtl/mf/pbd_mf.sv
+${PBD_ROOT}/rtl/detect/pbd_detect.sv
+${PBD_ROOT}/rtl/estim/pbd_estim.sv
+${PBD_ROOT}/rtl/track/pbd_track.sv
+${PBD_ROOT}/rtl/demap/pbd_demap.sv
+${PBD_ROOT}/rtl/rrec/pbd_rrec.sv
+${PBD_ROOT}/rtl/rrec/pbd_llr_store.sv
+${PBD_ROOT}/rtl/ldpc/pbd_ldpc.sv
+${PBD_ROOT}/rtl/out/pbd_out.sv
+${PBD_ROOT}/rtl/pbd_top.sv
