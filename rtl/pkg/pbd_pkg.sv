@@ -85,6 +85,16 @@ package pbd_pkg;
     logic signed [SYM_W-1:0] i;
   } pbd_symbol_t;
 
+  // SECDED check bits for a data width: Hamming plus overall parity
+  function automatic int unsigned secded_check_bits(input int unsigned data_width);
+    int unsigned parity_bits;
+    parity_bits = 1;
+    while ((1 << parity_bits) < data_width + parity_bits + 1) begin
+      parity_bits++;
+    end
+    return parity_bits + 1;
+  endfunction
+
   // PRBS9 (x^9 + x^5 + 1) bit stream, first output bit in bit 0
   function automatic logic [255:0] prbs9_bits(input logic [8:0] seed, input int unsigned count);
     logic [8:0]   state;
@@ -267,6 +277,7 @@ package pbd_pkg;
     pbd_trk_res_t     trk;
     pbd_fin_res_t     fin;
     pbd_dec_res_t     dec;
+    logic             llr_zero;
     logic             buf_valid;
     logic             buf_idx;
   } pbd_ctx_t;
