@@ -1,0 +1,91 @@
+// ============================================================================
+// pbd_fifo.sv : flip-flop FIFO with first-word fall-through
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_fifo #(
+  parameter type         T     = logic [7:0],
+  parameter int unsigned DEPTH = 2,
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             clear_i,
+
+  input  logic             in_valid_i,
+  output logic             in_ready_o,
+  input  T                 in_data_i,
+
+  output logic             out_valid_o,
+  input  logic             out_ready_i,
+  output T                 out_data_o,
+
+  output logic [CNT_W-1:0] count_o
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
+
+  // ==========================================================================
+  // Pointers and count
+  // ==========================================================================
+
+  T                 mem_q [DEPTH];
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [CNT_W-1:0] count_q;
+  logic             push;
+  logic             pop;
+
+  assign in_ready_o  = (count_q != CNT_W'(DEPTH));
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o  = mem_q[rd_ptr_q];
+  assign count_o     = count_q;
+
+  assign push = in_valid_i && in_ready_o;
+  assign pop  = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (clear_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= (wr_ptr_q == LAST_PTR) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (push && !clear_i) begin
+      mem_q[wr_ptr_q] <= in_data_i;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(count_in_range, count_q <= CNT_W'(DEPTH))
+  `PBD_ASSERT(out_holds, (out_valid_o && !out_ready_i && !clear_i) |=> out_valid_o)
+  `PBD_ASSERT_KNOWN(valid_known, {in_ready_o, out_valid_o})
+
+endmodule

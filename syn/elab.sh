@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# ============================================================================
+# elab.sh : Yosys elaboration with latch, loop and driver checks
+# ============================================================================
+set -uo pipefail
+root=${PBD_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
+export PBD_ROOT=$root
+build=${BUILD:-$root/build}/elab
+mkdir -p "$build"
+export TMPDIR=/tmp
+
+command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
+
+top=pbd_top
+mapfile -t files < <("$root/syn/flist.sh" "$root/rtl/$top.f")
+
+cat > "$build/elab.ys" <<YOSYS
+read_slang -DSYNTHESIS -I $root/rtl/common --top $top ${files[*]}
+hierarchy -check -top $top
+proc
+opt_clean
+tee -o $build/check.txt check
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+stat
+YOSYS
+
+if ! yosys -q -l "$build/elab.log" -s "$build/elab.ys" > /dev/null 2>&1; then
+  echo "elab $top: FAILED (yosys error or latch found), see $build/elab.log"
+  grep -iE "error|latch|assert" "$build/elab.log" | head -20
+  exit 1
+fi
+
+# check reports loops, undriven and multiply driven nets as warnings
+problems=$(grep -ciE "found logic loop|multiple conflicting drivers|is used but has no driver|undriven" "$build/check.txt" || true)
+if [[ "$problems" != "0" ]]; then
+  echo "elab $top: FAILED ($problems problems)"
+  grep -iE "loop|driver|undriven" "$build/check.txt" | head -20
+  exit 1
+fi
+if ! grep -q "Found and reported 0 problems" "$build/check.txt"; then
+  echo "elab $top: FAILED (check summary missing or problems reported)"
+  tail -20 "$build/check.txt"
+  exit 1
+fi
+echo "elab $top: clean (no latch, loop, undriven or multiply driven net)"
