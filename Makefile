@@ -42,7 +42,7 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab mutants clean
 
 all: lint test elab
 
@@ -56,6 +56,12 @@ lint:
 
 elab:
 	@$(PBD_ROOT)/syn/elab.sh
+
+# Needs a finished make test: mutants run only against tests that pass
+mutants:
+	@test -d $(BUILD)/results || (echo "mutants: run make test first"; exit 1)
+	@grep -lx PASS $(BUILD)/results/* 2>/dev/null | xargs -r -n1 basename > $(BUILD)/passing.txt || true
+	@$(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -7,9 +7,10 @@
 
 `ifndef SYNTHESIS
 
-// Verilator samples the disable condition of a concurrent assertion as a
-// synchronous use of rst_ni and flags SYNCASYNCNET against the asynchronous
-// reset flops. The assertion is simulation-only, so each macro waives it.
+// The disable condition of a concurrent assertion is seen by the Verilator
+// lint as a synchronous use of rst_ni and flagged as SYNCASYNCNET against the
+// asynchronous reset flops. Assertions are not synthesized, so each macro
+// waives that rule.
 
 // Concurrent assertion on clk_i, disabled in reset
 `define PBD_ASSERT(name, prop) \

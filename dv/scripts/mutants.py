@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL faults
+# ============================================================================
+"""Mutation runs on copies of the tree.
+
+draw: picks RTL lines at random (fixed seed, shuf) and a fault for each from
+the fixed operator list, and appends rows to the table. Rows are never
+rewritten; a row leaves the table only if it does not build or its line is
+gone.
+
+run: applies each row to a copy of the tree and runs the row's test there. A
+mutant is killed when the test fails through its checks or its cycle
+watchdog; a build failure is reported as such and is not a kill.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+UNIT_TESTS = ROOT / "dv" / "mutants" / "unit_tests.tsv"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"!\s*(?=[A-Za-z_(])", ""),
+    (r"~\s*(?=[A-Za-z_(])", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|last|busy|owner|flush|drop|full|empty|count)\w*", re.I)
+SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|module|endmodule|import|\.|assert|\w+\s*:\s*assert)")
+
+
+def read_units():
+    units = {}
+    with open(UNIT_TESTS) as handle:
+        for row in csv.reader(handle, delimiter="\t"):
+            if row and not row[0].startswith("#"):
+                units[row[0]] = row[1]
+    return units
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(handle, delimiter="\t")]
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def candidates(units):
+    lines = []
+    for unit in sorted(units):
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            text = path.read_text().splitlines()
+            for number, line in enumerate(text, 1):
+                code = line.split("//")[0]
+                if not code.strip() or SKIP.match(code):
+                    continue
+                if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                    lines.append(f"{path.relative_to(ROOT)}:{number}")
+    return lines
+
+
+def draw(count, seed):
+    units = read_units()
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = candidates(units)
+    source = subprocess.run(
+        ["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}", "-nosalt"],
+        input=b"\0" * 65536, capture_output=True, check=True).stdout
+    source_path = ROOT / "build" / "mutants" / "random_source"
+    source_path.parent.mkdir(parents=True, exist_ok=True)
+    source_path.write_bytes(source)
+    shuffled = subprocess.run(
+        ["shuf", f"--random-source={source_path}"], input="\n".join(pool),
+        capture_output=True, text=True, check=True).stdout.split()
+    want = {"control": count // 2, "data": count - count // 2}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for entry in shuffled:
+        if not any(want.values()):
+            break
+        file_name, number = entry.rsplit(":", 1)
+        if (file_name, number) in taken:
+            continue
+        line = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        kind = "control" if CONTROL_WORDS.search(line.split("//")[0]) else "data"
+        if want[kind] == 0:
+            continue
+        for pattern, replacement in OPERATORS:
+            match = re.search(pattern, line.split("//")[0])
+            if match:
+                new = line[:match.start()] + replacement + line[match.end():]
+                break
+        unit = Path(file_name).parts[1]
+        rows.append({"id": str(next_id), "file": file_name, "line": number, "kind": kind,
+                     "old": line.strip(), "new": new.strip(), "test": units[unit]})
+        next_id += 1
+        want[kind] -= 1
+    write_table(rows)
+    print(f"table has {len(rows)} rows")
+
+
+def run_one(row, build, passing):
+    name = f"mutant_{row['id']}"
+    if row["test"] not in passing:
+        return row["id"], "not run", f"test {row['test']} does not pass on the unchanged tree"
+    copy = build / name
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone", "the drawn line no longer matches"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    result = subprocess.run(
+        ["make", "-C", str(copy), f"run-{row['test']}", f"BUILD={copy}/build"],
+        capture_output=True, text=True, timeout=3600)
+    log = result.stdout + result.stderr
+    if "build failed" in log:
+        return row["id"], "no build", "the mutant does not compile"
+    verdict = (copy / "build" / "results" / row["test"]).read_text().strip() \
+        if (copy / "build" / "results" / row["test"]).exists() else "missing"
+    if verdict == "FAIL":
+        return row["id"], "killed", row["test"]
+    if verdict == "PASS":
+        return row["id"], "survived", row["test"]
+    return row["id"], "error", "no result file"
+
+
+def run(jobs, passing_file):
+    rows = read_table()
+    passing = set()
+    if passing_file and Path(passing_file).exists():
+        passing = {line.split()[0] for line in Path(passing_file).read_text().splitlines() if line.strip()}
+    build = ROOT / "build" / "mutants"
+    build.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build, passing), rows))
+    waived = {}
+    waiver_file = ROOT / "dv" / "mutants" / "waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant_id, reason = line.split("\t", 1)
+                waived[mutant_id] = reason
+    bad = 0
+    for mutant_id, status, detail in results:
+        note = ""
+        if status in ("survived", "error") and mutant_id not in waived:
+            bad += 1
+        if mutant_id in waived:
+            note = f" (listed: {waived[mutant_id]})"
+        print(f"mutant {mutant_id:>3}: {status:9s} {detail}{note}")
+    counts = {}
+    for _, status, _ in results:
+        counts[status] = counts.get(status, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="pawcatuck")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--passing", help="file listing the tests that pass on the unchanged tree")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.jobs, args.passing)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
