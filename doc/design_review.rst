@@ -1,0 +1,183 @@
+..
+   ============================================================================
+   design_review.rst : faults found in the architecture and their fixes
+   ============================================================================
+
+######################################
+Pawcatuck-BDM Design Review
+######################################
+
+1 Result
+========
+
+Before design work, the architecture was checked by working concrete cases
+through it step by step: requests meeting on the same state, full queues, and
+errors and resets in mid-operation. Its cycle budgets were recomputed and found
+sound. Every fault that could be shown with a failing case was fixed in the
+architecture, and each one names the test or run that covers it, as defined in
+the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
+of the architecture.
+
+A fault is rated high when it corrupts data, loses or duplicates a report, or
+locks the instance, medium when it gives a wrong result in a reachable
+configuration or misses a requirement target, and low when it needs a narrow
+case.
+
+The faults are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 34 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - pbd_estim receives a slot about 360 symbols into a 1,000-symbol burst
+       and reads the postamble at once. The sample buffer still holds the
+       samples written 16,384 counters earlier, with valid check bits, so
+       estimation and the second pass run on stale samples.
+     - high
+     - pbd_ingest serves a read chunk only once the write counter has passed
+       its last raw sample, filter tail included, for every requester. The
+       round robin skips a requester that is not ready. An assertion checks
+       that no read returns a counter at or beyond the write counter.
+     - top_stale, ingest_unit
+   * - 2
+     - A slot is dropped for overflow while its samples are in the RAM, ECC
+       and filter pipelines. pbd_estim moves on to the next slot and takes
+       about 8 samples of the dropped one as its preamble, and every later
+       request on that port stays shifted. A flush does the same.
+     - high
+     - Every read carries a tag of epoch, slot, pass and request. A cancel
+       ends the request with an in-band end marker, requesters discard beats
+       with a foreign tag, and drops travel in-band on the context and the
+       last beat.
+     - top_overflow, top_flush, ingest_unit
+   * - 3
+     - With the report ring full, the decoder queue holds a flushed slot on
+       LLR buffer A. The flush returns A to rate recovery, which refills it
+       for a new slot, and the decoder later pops the flushed entry and
+       releases A again, so two units use A.
+     - high
+     - Each buffer has one release point. A flush returns both buffers and
+       clears the buffer reference of every context in the same cycle. Idle
+       after a flush means no stage processing and both buffers with rate
+       recovery.
+     - top_flush, formal ownership property (planned)
+   * - 4
+     - The instance is reset while pbd_out has sent 6 of 16 write beats and
+       pbd_plan has half a read burst. The memory still owes read beats and
+       responses, so the next descriptors are spliced and the next payload
+       lands in the old burst.
+     - high
+     - No guard is added, because AXI requires manager and subordinate to be
+       reset together and a guard would add a second reset domain. The
+       specification states that the AXI peers are reset with the instance,
+       that a flush restarts one instance, and what a reset loses.
+     - top_reset
+   * - 5
+     - The register bank was copied when pbd_plan prefetched a flagged
+       descriptor up to 16 slots early, so a set written across that moment
+       was torn, and a rejected flagged descriptor lost the commit or caused
+       a false one.
+     - medium
+     - Descriptors carry a superframe number under parity. Software commits a
+       shadow set for a named superframe, the copy happens at the first
+       parity-good descriptor with a new number, and shadow writes are
+       refused while a set is pending.
+     - top_commit
+   * - 6
+     - A parity-good descriptor whose slot lies before the previous accepted
+       one was accepted, so reports left slot order and the slot escaped the
+       protect pointer.
+     - medium
+     - An entry is accepted only if it starts at or after the end of the
+       previous accepted entry, compared modulo 2^48. An assertion at the
+       slot queue checks that accepted starts increase.
+     - top_reject, plan_unit
+   * - 7
+     - QPSK with A = 72 and 736 data symbols gives E of twice the non-filler
+       count, so two cursors update one LLR row in consecutive cycles and the
+       second read misses the first write. Every repeated bit keeps one copy.
+     - medium
+     - pbd_rrec forwards the pending sum to a read-modify-write of a row
+       whose update is still in flight.
+     - rrec_unit
+   * - 8
+     - Lag-one differential correlation at the 10% point of QPSK rate 1/5
+       (about -3 dB) with P = 128 misses about 30% of bursts at the threshold
+       that keeps false alarms under 2 in 2,000 slots, and one threshold
+       cannot serve every preamble length.
+     - high
+     - Coherent 8-symbol segments with differential products of consecutive
+       segments, at about 0.4 dB of segment loss at 2% offset. One threshold
+       register per preamble length.
+     - top_detection
+   * - 9
+     - At 0 dB, 1,000-symbol bursts with P = 32 were missed most of the time,
+       so no Es/N0 was reported and the reported values were biased.
+     - medium
+     - Bursts of 1,000 symbols or more that must report Es/N0 down to 0 dB use
+       P of 64 or more, where the segment detector misses about 0.3%.
+     - top_esn0 at P = 64 and 128, with the P = 32 figure measured and listed
+   * - 10
+     - The preamble-to-postamble phase difference is ambiguous, and the
+       preamble estimate picks the wrong branch on 5% to 64% of long bursts.
+       With pilots off the loop then slips and the reported Es/N0 drops by
+       several dB.
+     - medium
+     - Frequency comes from the whole preamble and is refined by the
+       postamble only when its error bound keeps the branch unambiguous, by
+       chained pilot phases when pilots are on, and otherwise by the loop,
+       whose pull-in covers the residual. Signal power for Es/N0 is estimated
+       block by block.
+     - top_phase, estim_unit
+   * - 11
+     - With pilots on, data regions whose length modulo 64 was 0 or 61 to 63
+       had no pilot layout.
+     - low
+     - Pilot positions follow from the position in the data region (j mod 64
+       of 60 or more).
+     - track_unit, pilot-layout cover point
+   * - 12
+     - A good payload held in the staging buffer, which has no ECC, behind a
+       full ring takes an upset and is still written as good.
+     - low
+     - pbd_out checks CRC24A again on the words it writes.
+     - top_staging_crc
+   * - 13
+     - A register set committed for a superframe that has no slots stayed
+       pending for ever and locked the shadow registers.
+     - high
+     - The pending set applies when the new superframe number equals or has
+       passed the pending one, modulo 2^16.
+     - top_commit
+   * - 14
+     - A muted carrier (every sample zero) produced an all-zero payload that
+       was marked good.
+     - high
+     - A zero metric or zero window energy is not detected, and a slot whose
+       channel LLRs are all zero is never good.
+     - top_muted, detect_unit, rrec_unit
+   * - 15
+     - A flush discarded a future slot that detection had already taken.
+     - medium
+     - A slot stays in the plan queue until its search window begins, so a
+       flush never discards a slot whose window has not begun.
+     - top_flush, plan_unit
+   * - 16
+     - Interleaved read chunks of the two requesters mixed the samples of two
+       slots in the matched-filter delay line.
+     - high
+     - pbd_mf keeps one delay line per requester.
+     - mf_unit
+   * - 17
+     - A carrier idle for more than 2^47 samples rejected every new entry as
+       overlapping.
+     - medium
+     - The stored end of the previous accepted entry is forgotten once the
+       write counter is more than 16,384 samples past it.
+     - top_reject, plan_unit
