@@ -20,20 +20,33 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TESTS :=
 
 # ----------------------------------------------------------------------------
-# Test rule: $(call vl_test,name,top,file list,plusargs)
+# Test rules
+#   $(call vl_build,build,top,file list)     one Verilator binary
+#   $(call vl_run,name,build,plusargs)       one test run on a binary
+#   $(call vl_test,name,top,file list,plusargs)  both, binary of its own
 # ----------------------------------------------------------------------------
 
-define vl_test
-TESTS += $(1)
-.PHONY: run-$(1) build-$(1)
+define vl_build
+.PHONY: build-$(1)
 build-$(1):
 	@mkdir -p $(BUILD)/$(1)
 	@$(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
 	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
-run-$(1): build-$(1)
-	@cd $(BUILD)/$(1) && ./sim $(SIM_ARGS) $(4) > run.log 2>&1; echo $$$$? > rc
+endef
+
+define vl_run
+TESTS += $(1)
+.PHONY: run-$(1)
+run-$(1): build-$(2)
+	@mkdir -p $(BUILD)/$(1)
+	@cd $(BUILD)/$(1) && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
+endef
+
+define vl_test
+$(call vl_build,$(1),$(2),$(3))
+$(call vl_run,$(1),$(1),$(4))
 endef
 
 include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
@@ -65,3 +78,17 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+
+TOP ?= pbd_top
+
+.PHONY: synth pnr
+
+synth:
+	@$(PBD_ROOT)/syn/synth.sh $(TOP)
+
+pnr:
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk

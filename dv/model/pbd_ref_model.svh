@@ -1,0 +1,371 @@
+// ============================================================================
+// pbd_ref_model.svh : transaction-level model and scoreboard of one instance
+// ============================================================================
+
+class pbd_expect;
+  int unsigned   index;
+  pbd_desc_t     desc;
+  code_par_t     par;
+  pbd_reason_e   reason;
+  bit            accepted;
+  bit            epoch;
+  pbd_settings_t set;
+  pbd_slot_info  slot;
+  bit            fetch_error;
+endclass
+
+// ----------------------------------------------------------------------------
+// Coverage
+// ----------------------------------------------------------------------------
+
+class pbd_transition_cov;
+  covergroup transitions with function sample(int unsigned prev_mod, bit prev_bg2, int unsigned mod,
+                                              bit bg2, int unsigned outcome);
+    cp_prev_mod: coverpoint prev_mod { bins mod[] = {[0:3]}; }
+    cp_prev_bg:  coverpoint prev_bg2;
+    cp_mod:      coverpoint mod { bins mod[] = {[0:3]}; }
+    cp_bg:       coverpoint bg2;
+    cp_outcome:  coverpoint outcome {
+      bins good         = {OUT_GOOD};
+      bins bad          = {OUT_BAD};
+      bins not_detected = {OUT_NOT_DETECTED};
+      bins rejected     = {OUT_REJECTED};
+      bins dropped      = {OUT_DROPPED};
+      bins flushed      = {OUT_FLUSHED};
+    }
+    modcod_transition: cross cp_prev_mod, cp_prev_bg, cp_mod, cp_bg, cp_outcome;
+  endgroup
+
+  function new();
+    transitions = new();
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Model and scoreboard
+// ----------------------------------------------------------------------------
+
+class pbd_ref_model;
+  string             name;
+  pbd_plan_file      plan;
+  pbd_chan           chan;
+  pbd_mem            mem;
+  pbd_transition_cov cov;
+
+  // register image and banks
+  pbd_settings_t     shadow;
+  pbd_settings_t     bank[2];
+  pbd_settings_t     pending_set;
+  bit                pending;
+  int unsigned       pending_sf;
+  bit                epoch;
+  bit                sf_valid;
+  int unsigned       current_sf;
+  bit                enabled;
+
+  // order rule
+  bit                prev_end_valid;
+  longint unsigned   prev_end;
+
+  pbd_expect         expected[$];
+  int unsigned       reports;
+  int unsigned       outcome_count[8];
+  int unsigned       write_errors;
+  bit                in_reset;
+
+  // transition coverage state
+  bit                last_valid;
+  int unsigned       last_mod;
+  bit                last_bg2;
+
+  // tolerances
+  int                esn0_tol_q8   = 384;
+  int                timing_tol_q8 = 64;
+  int                freq_tol_q16  = 33;
+  bit                check_estimates = 1;
+  int                good_min_esn0_q8 = 10 * 256;
+
+  function new(string name, pbd_plan_file plan, pbd_chan chan, pbd_mem mem);
+    this.name = name;
+    this.plan = plan;
+    this.chan = chan;
+    this.mem  = mem;
+    cov       = new();
+    shadow    = default_settings();
+    on_reset();
+    in_reset  = 0;
+  endfunction
+
+  // Every context is lost with a reset, so nothing owed before it is expected
+  function void on_reset();
+    if (in_reset) return;
+    in_reset       = 1;
+    expected.delete();
+    pending        = 0;
+    epoch          = 0;
+    sf_valid       = 0;
+    prev_end_valid = 0;
+    enabled        = 0;
+    last_valid     = 0;
+    bank[0]        = default_settings();
+    bank[1]        = default_settings();
+  endfunction
+
+  function void note_write_error(longint unsigned addr);
+    write_errors++;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------
+
+  function void on_reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [1:0] resp);
+    in_reset = 0;
+    if (resp != AXI_RESP_OKAY) return;
+    case (addr)
+      REG_CTRL:          enabled = data[0];
+      REG_SH_MF_SEL:     shadow.mf_sel = data[1:0];
+      REG_SH_COLL_RATIO: shadow.coll_ratio = data[15:0];
+      REG_SH_UW_THR:     shadow.uw_thr = data[4:0];
+      REG_SH_LOOP_GAIN: begin
+        shadow.loop_kp = data[15:0];
+        shadow.loop_ki = data[31:16];
+      end
+      REG_SH_APSK_RADII: begin
+        shadow.apsk_r1 = data[15:0];
+        shadow.apsk_r2 = data[31:16];
+      end
+      REG_SH_LLR_SCALE:  shadow.llr_scale = data[15:0];
+      REG_SH_DEC_CTRL: begin
+        shadow.early_stop = data[0];
+        shadow.max_iter   = data[13:8];
+      end
+      REG_COMMIT: begin
+        pending     = 1;
+        pending_sf  = data[15:0];
+        pending_set = shadow;
+      end
+      default: begin
+        if (addr >= REG_SH_DET_THR && addr < REG_SH_DET_THR + 16) begin
+          shadow.det_thr[(addr - REG_SH_DET_THR) / 4] = data[15:0];
+        end
+      end
+    endcase
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Descriptors
+  // ------------------------------------------------------------------------
+
+  function pbd_slot_info lookup(pbd_desc_t desc);
+    foreach (plan.slots[n]) if (plan.slots[n].user_tag == desc.user_tag) return plan.slots[n];
+    return null;
+  endfunction
+
+  function longint unsigned wrap48(longint unsigned value);
+    return value & ((64'd1 << CNT_W) - 1);
+  endfunction
+
+  function void on_fetch(int unsigned index, pbd_desc_t desc, logic [1:0] resp);
+    pbd_expect       exp;
+    longint unsigned window;
+    longint unsigned behind;
+    longint unsigned written;
+
+    in_reset    = 0;
+    exp         = new();
+    exp.index   = index;
+    exp.desc    = desc;
+    exp.par     = derive_code(desc);
+    exp.slot    = lookup(desc);
+    exp.reason  = RSN_NONE;
+    exp.fetch_error = resp != AXI_RESP_OKAY;
+
+    if (exp.fetch_error) exp.reason = RSN_FETCH;
+    else if (!desc_parity_ok(desc)) exp.reason = RSN_PARITY;
+    else begin
+      // superframe change and bank copy
+      if (!sf_valid || desc.superframe != 16'(current_sf)) begin
+        if (pending && 16'(desc.superframe - 16'(pending_sf)) < 16'h8000) begin
+          bank[!epoch] = pending_set;
+          pending      = 0;
+        end else begin
+          bank[!epoch] = bank[epoch];
+        end
+        epoch      = !epoch;
+        sf_valid   = 1;
+        current_sf = desc.superframe;
+      end
+
+      written = chan.next_cnt();
+      window  = wrap48(desc.start - SEARCH_HALF - MF_HALF);
+      behind  = wrap48(written - window);
+      if (prev_end_valid && wrap48(written - prev_end) > SBUF_DEPTH &&
+          wrap48(written - prev_end) < (64'd1 << 47)) begin
+        prev_end_valid = 0;
+      end
+      if (!exp.par.supported) exp.reason = RSN_UNSUPPORTED;
+      else if (behind > SBUF_DEPTH - LATE_MARGIN && behind < (64'd1 << 47)) exp.reason = RSN_LATE;
+      else if (prev_end_valid && wrap48(desc.start - prev_end) >= (64'd1 << 47)) exp.reason = RSN_OVERLAP;
+      if (exp.reason == RSN_NONE) begin
+        prev_end_valid = 1;
+        prev_end       = wrap48(desc.start + 2 * desc.nsym);
+      end
+    end
+    exp.accepted = exp.reason == RSN_NONE;
+    exp.epoch    = epoch;
+    exp.set      = bank[epoch];
+    expected.push_back(exp);
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Reports
+  // ------------------------------------------------------------------------
+
+  function pbd_outcome_e outcome_of(pbd_reason_e reason);
+    case (reason)
+      RSN_PARITY, RSN_FETCH, RSN_UNSUPPORTED, RSN_LATE, RSN_OVERLAP: return OUT_REJECTED;
+      RSN_GAP, RSN_OVERFLOW:                                         return OUT_DROPPED;
+      RSN_FLUSH:                                                     return OUT_FLUSHED;
+      RSN_NOT_DETECTED:                                              return OUT_NOT_DETECTED;
+      default:                                                       return OUT_GOOD;
+    endcase
+  endfunction
+
+  function void mismatch(pbd_expect exp, string field, longint expected_value, longint got);
+    tb_error($sformatf("%s report %0d (tag %0d): %s expected %0d, got %0d", name, exp.index,
+                       exp.desc.user_tag, field, expected_value, got));
+  endfunction
+
+  function void on_report(int unsigned slot, pbd_report_t report, logic [63:0] payload[$], bit written);
+    pbd_expect exp;
+    bit        decoded;
+    bit        burst;
+    int        esn0_err;
+
+    reports++;
+    outcome_count[report.outcome]++;
+    if (expected.size() == 0) begin
+      tb_error($sformatf("%s: report at slot %0d with no descriptor owed (tag %0d)", name, slot,
+                         report.user_tag));
+      return;
+    end
+    exp = expected.pop_front();
+    tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
+                      name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
+                      report.esn0, report.timing, report.freq));
+
+    // identity and ring order
+    if (report.ring_index != 16'(exp.index)) mismatch(exp, "ring_index", exp.index, report.ring_index);
+    if (slot != exp.index % plan_ring_size()) mismatch(exp, "ring slot", exp.index % plan_ring_size(), slot);
+    if (!exp.fetch_error) begin
+      if (report.start != exp.desc.start) mismatch(exp, "start", exp.desc.start, report.start);
+      if (report.user_tag != exp.desc.user_tag) mismatch(exp, "user_tag", exp.desc.user_tag, report.user_tag);
+      if (report.superframe != exp.desc.superframe) mismatch(exp, "superframe", exp.desc.superframe, report.superframe);
+      if (report.a_bits != exp.desc.a_bits) mismatch(exp, "a_bits", exp.desc.a_bits, report.a_bits);
+      if (report.modulation != exp.desc.modulation) mismatch(exp, "modulation", exp.desc.modulation, report.modulation);
+    end
+    if (report.rsvd1 != 0 || report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, 1);
+
+    // invariant: good means syndrome, CRC and the payload all right
+    if (report.outcome == OUT_GOOD || report.payload_good) begin
+      if (!(report.payload_good && report.syndrome_ok && report.crc_ok && report.outcome == OUT_GOOD)) begin
+        mismatch(exp, "good flags {outcome,payload_good,syndrome,crc}", 0,
+                 {report.outcome, report.payload_good, report.syndrome_ok, report.crc_ok});
+      end
+      if (exp.slot == null || exp.slot.kind != KIND_BURST || exp.slot.payload.size() != payload.size()) begin
+        tb_error($sformatf("%s report %0d: good payload for a slot without a burst", name, exp.index));
+      end else begin
+        foreach (payload[w]) if (payload[w] !== exp.slot.payload[w]) begin
+          tb_error($sformatf("%s report %0d: good payload word %0d is %h, expected %h", name, exp.index, w,
+                             payload[w], exp.slot.payload[w]));
+        end
+      end
+    end
+
+    decoded = report.outcome == OUT_GOOD || report.outcome == OUT_BAD;
+    if (decoded != written) mismatch(exp, "payload written", decoded, written);
+
+    if (!exp.accepted) begin
+      if (report.reason != exp.reason) mismatch(exp, "reason", exp.reason, report.reason);
+      if (report.outcome != outcome_of(exp.reason)) mismatch(exp, "outcome", outcome_of(exp.reason), report.outcome);
+      unreached(exp, report);
+      if (exp.reason inside {RSN_PARITY, RSN_FETCH, RSN_UNSUPPORTED} && (report.bg2 || report.zc != 0)) begin
+        mismatch(exp, "bg2 and zc of an entry without code parameters", 0, {report.bg2, report.zc});
+      end
+    end else begin
+      burst = exp.slot != null && exp.slot.kind == KIND_BURST;
+      if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
+      if (report.bg2 != exp.par.bg2) mismatch(exp, "bg2", exp.par.bg2, report.bg2);
+      if (report.zc != exp.par.zc) mismatch(exp, "zc", exp.par.zc, report.zc);
+      if (report.collision) mismatch(exp, "collision", 0, 1);
+      if (report.ecc_corrected || report.ecc_uncorrectable) mismatch(exp, "ecc flags", 0, 1);
+      if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
+        if (report.outcome != OUT_GOOD) mismatch(exp, "outcome", OUT_GOOD, report.outcome);
+        if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
+        if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
+        if (!report.uw_ok) mismatch(exp, "uw_ok", 1, 0);
+        if (report.uw_errors > exp.set.uw_thr) mismatch(exp, "uw_errors", exp.set.uw_thr, report.uw_errors);
+        if (exp.set.early_stop) begin
+          if (report.iterations == 0 || report.iterations > max_iter_of(exp.set)) begin
+            mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
+          end
+        end else if (report.iterations != max_iter_of(exp.set)) begin
+          mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
+        end
+        if (check_estimates) begin
+          esn0_err = int'(report.esn0) - exp.slot.esn0_q8;
+          if (esn0_err > esn0_tol_q8 || esn0_err < -esn0_tol_q8) mismatch(exp, "esn0 (Q7.8)", exp.slot.esn0_q8, report.esn0);
+          if (int'(report.timing) - exp.slot.tau_q8 > timing_tol_q8 || exp.slot.tau_q8 - int'(report.timing) > timing_tol_q8) begin
+            mismatch(exp, "timing (1/256 symbol)", exp.slot.tau_q8, report.timing);
+          end
+          if (int'(report.freq) - exp.slot.foff_q16 > freq_tol_q16 || exp.slot.foff_q16 - int'(report.freq) > freq_tol_q16) begin
+            mismatch(exp, "freq (Q0.16)", exp.slot.foff_q16, report.freq);
+          end
+        end
+      end else if (exp.slot == null || exp.slot.kind != KIND_BURST) begin
+        if (report.outcome != OUT_NOT_DETECTED) mismatch(exp, "outcome", OUT_NOT_DETECTED, report.outcome);
+        if (report.reason != RSN_NOT_DETECTED) mismatch(exp, "reason", RSN_NOT_DETECTED, report.reason);
+        unreached(exp, report);
+      end
+    end
+    if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
+
+    // MODCOD transition coverage
+    if (exp.par.supported && desc_parity_ok(exp.desc)) begin
+      if (last_valid) cov.transitions.sample(last_mod, last_bg2, exp.desc.modulation, exp.par.bg2, report.outcome);
+      last_valid = 1;
+      last_mod   = exp.desc.modulation;
+      last_bg2   = exp.par.bg2;
+    end
+  endfunction
+
+  // Fields of stages that the slot did not reach read as zero
+  function void unreached(pbd_expect exp, pbd_report_t report);
+    if (report.esn0_valid) mismatch(exp, "esn0_valid", 0, 1);
+    if (report.payload_good || report.crc_ok || report.syndrome_ok) mismatch(exp, "decoder flags", 0, 1);
+    if (report.iterations != 0) mismatch(exp, "iterations", 0, report.iterations);
+    if (report.uw_ok || report.uw_errors != 0) mismatch(exp, "unique-word fields", 0, 1);
+    if (report.collision) mismatch(exp, "collision", 0, 1);
+    if (report.outcome == OUT_REJECTED && (report.peak != 0 || report.second != 0)) begin
+      mismatch(exp, "peak of a rejected entry", 0, report.peak);
+    end
+  endfunction
+
+  function int unsigned max_iter_of(pbd_settings_t set);
+    return set.max_iter == 0 ? 32 : set.max_iter;
+  endfunction
+
+  int unsigned ring_size_seen = 16;
+
+  function int unsigned plan_ring_size();
+    return ring_size_seen;
+  endfunction
+
+  function void final_check(int unsigned posted);
+    if (expected.size() != 0) begin
+      tb_error($sformatf("%s: %0d descriptors fetched but never reported (first tag %0d)", name,
+                         expected.size(), expected[0].desc.user_tag));
+    end
+  endfunction
+endclass

@@ -1,0 +1,19 @@
+// ============================================================================
+// pbd_tb_pkg.sv : top-level testbench classes
+// ============================================================================
+
+package pbd_tb_pkg;
+  import pbd_pkg::*;
+
+  typedef class pbd_ref_model;
+  typedef class pbd_chan;
+
+  `include "pbd_tb_util.svh"
+  `include "pbd_tb_mem.svh"
+  `include "pbd_tb_chan.svh"
+  `include "pbd_tb_ctrl.svh"
+  `include "pbd_ref_model.svh"
+  `include "pbd_tb_mon.svh"
+  `include "pbd_tb_env.svh"
+  `include "pbd_tb_tests.svh"
+endpackage

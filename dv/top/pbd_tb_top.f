@@ -1,0 +1,9 @@
++incdir+${PBD_ROOT}/rtl/common
++incdir+${PBD_ROOT}/dv/top
++incdir+${PBD_ROOT}/dv/model
+-f ${PBD_ROOT}/rtl/pbd_top.f
+--coverage-user
+--timescale 1ns/100ps
+${PBD_ROOT}/dv/top/pbd_tb_if.sv
+${PBD_ROOT}/dv/top/pbd_tb_pkg.sv
+${PBD_ROOT}/dv/top/pbd_tb_top.sv
