@@ -1,6 +1,6 @@
 +incdir+${PBD_ROOT}/rtl/common
 ${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
-${PBD_ROOT}/rtl/common/pbd_rst_sync.sv
+-f ${PBD_ROOT}/rtl/common/common.f
 ${PBD_ROOT}/rtl/ctrl/pbd_ctrl.sv
 ${PBD_ROOT}/rtl/plan/pbd_plan.sv
 ${PBD_ROOT}/rtl/ingest/pbd_ingest.sv

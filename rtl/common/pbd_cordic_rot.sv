@@ -5,29 +5,29 @@
 `include "pbd_assert.svh"
 
 module pbd_cordic_rot #(
-  parameter int unsigned W    = 16,
-  parameter int unsigned ITER = 14
+    parameter int unsigned W    = 16,
+    parameter int unsigned ITER = 14
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                valid_i,
-  input  logic signed [W-1:0] x_i,
-  input  logic signed [W-1:0] y_i,
-  input  logic        [15:0]  angle_i,
+    input logic                valid_i,
+    input logic signed [W-1:0] x_i,
+    input logic signed [W-1:0] y_i,
+    input logic        [ 15:0] angle_i,
 
-  output logic                valid_o,
-  output logic signed [W-1:0] x_o,
-  output logic signed [W-1:0] y_o
+    output logic                valid_o,
+    output logic signed [W-1:0] x_o,
+    output logic signed [W-1:0] y_o
 );
 
   // Guard bits: FRAC_W below the sample LSB, ANG_FRAC_W below the angle LSB
-  localparam int unsigned FRAC_W     = 4;
+  localparam int unsigned FRAC_W = 4;
   localparam int unsigned ANG_FRAC_W = 4;
-  localparam int unsigned IW         = W + 2 + FRAC_W;
-  localparam int unsigned ZW         = 16 + ANG_FRAC_W;
-  localparam int unsigned GAIN_W     = 18;
-  localparam int unsigned GAIN_FRAC  = GAIN_W - 2;
+  localparam int unsigned IW = W + 2 + FRAC_W;
+  localparam int unsigned ZW = 16 + ANG_FRAC_W;
+  localparam int unsigned GAIN_W = 18;
+  localparam int unsigned GAIN_FRAC = GAIN_W - 2;
 
   typedef logic signed [ZW-1:0] angle_t;
   typedef angle_t [ITER-1:0] atan_table_t;
@@ -46,15 +46,15 @@ module pbd_cordic_rot #(
   function automatic atan_table_t atan_table();
     atan_table_t table_value;
     for (int i = 0; i < ITER; i++) begin
-      table_value[i] = ZW'($rtoi($atan(2.0 ** (-1.0 * i)) / 3.141592653589793
-                                 * (2.0 ** (15 + ANG_FRAC_W)) + 0.5));
+      table_value[i] = ZW
+          '($rtoi($atan(2.0 ** (-1.0 * i)) / 3.141592653589793 * (2.0 ** (15 + ANG_FRAC_W)) + 0.5));
     end
     return table_value;
   endfunction
 
-  localparam logic signed [GAIN_W-1:0] GAIN     = inverse_gain();
+  localparam logic signed [GAIN_W-1:0] GAIN = inverse_gain();
   localparam logic signed [GAIN_W-1:0] GAIN_NEG = -GAIN;
-  localparam atan_table_t              ATAN     = atan_table();
+  localparam atan_table_t ATAN = atan_table();
 
   // ==========================================================================
   // Quadrant rotation and gain
@@ -62,14 +62,14 @@ module pbd_cordic_rot #(
 
   // The angle is split into a multiple of pi/2, applied by swapping and
   // sign-selecting the gain constant, and a residual in [-pi/4, pi/4).
-  logic        [1:0]          quadrant;
-  logic signed [W-1:0]        sel_x;
-  logic signed [W-1:0]        sel_y;
-  logic signed [GAIN_W-1:0]   gain_x;
-  logic signed [GAIN_W-1:0]   gain_y;
+  logic        [         1:0] quadrant;
+  logic signed [       W-1:0] sel_x;
+  logic signed [       W-1:0] sel_y;
+  logic signed [  GAIN_W-1:0] gain_x;
+  logic signed [  GAIN_W-1:0] gain_y;
   logic signed [W+GAIN_W-1:0] prod_x;
   logic signed [W+GAIN_W-1:0] prod_y;
-  logic signed [15:0]         residual;
+  logic signed [        15:0] residual;
 
   assign quadrant = angle_i[15:14] + 2'(angle_i[13]);
   assign residual = {{2{angle_i[13]}}, angle_i[13:0]};
@@ -110,10 +110,10 @@ module pbd_cordic_rot #(
   // Micro-rotations
   // ==========================================================================
 
-  logic                  valid_q [ITER+2];
-  logic signed [IW-1:0]  x_q     [ITER+1];
-  logic signed [IW-1:0]  y_q     [ITER+1];
-  angle_t                z_q     [ITER+1];
+  logic                 valid_q[ITER+2];
+  logic signed [IW-1:0] x_q    [ITER+1];
+  logic signed [IW-1:0] y_q    [ITER+1];
+  angle_t               z_q    [ITER+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +152,7 @@ module pbd_cordic_rot #(
   // Round and saturate
   // ==========================================================================
 
-  localparam logic signed [IW-1:0] HALF    = IW'(1) <<< (FRAC_W - 1);
+  localparam logic signed [IW-1:0] HALF = IW'(1) <<< (FRAC_W - 1);
   localparam logic signed [IW-1:0] OUT_MAX = IW'((2 ** (W - 1)) - 1);
   localparam logic signed [IW-1:0] OUT_MIN = -IW'(2 ** (W - 1));
 

@@ -5,28 +5,28 @@
 `include "pbd_assert.svh"
 
 module pbd_cordic_vec #(
-  parameter int unsigned W    = 16,
-  parameter int unsigned ITER = 14
+    parameter int unsigned W    = 16,
+    parameter int unsigned ITER = 14
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                valid_i,
-  input  logic signed [W-1:0] x_i,
-  input  logic signed [W-1:0] y_i,
+    input logic                valid_i,
+    input logic signed [W-1:0] x_i,
+    input logic signed [W-1:0] y_i,
 
-  output logic                valid_o,
-  output logic        [W-1:0] mag_o,
-  output logic        [15:0]  angle_o
+    output logic         valid_o,
+    output logic [W-1:0] mag_o,
+    output logic [ 15:0] angle_o
 );
 
-  localparam int unsigned FRAC_W     = 4;
+  localparam int unsigned FRAC_W = 4;
   localparam int unsigned ANG_FRAC_W = 4;
-  localparam int unsigned IW         = W + 2 + FRAC_W;
-  localparam int unsigned ZW         = 16 + ANG_FRAC_W;
-  localparam int unsigned GAIN_W     = 18;
-  localparam int unsigned GAIN_FRAC  = GAIN_W - 2;
-  localparam int unsigned PROD_W     = IW + GAIN_W;
+  localparam int unsigned IW = W + 2 + FRAC_W;
+  localparam int unsigned ZW = 16 + ANG_FRAC_W;
+  localparam int unsigned GAIN_W = 18;
+  localparam int unsigned GAIN_FRAC = GAIN_W - 2;
+  localparam int unsigned PROD_W = IW + GAIN_W;
 
   typedef logic signed [ZW-1:0] angle_t;
   typedef angle_t [ITER-1:0] atan_table_t;
@@ -43,27 +43,27 @@ module pbd_cordic_vec #(
   function automatic atan_table_t atan_table();
     atan_table_t table_value;
     for (int i = 0; i < ITER; i++) begin
-      table_value[i] = ZW'($rtoi($atan(2.0 ** (-1.0 * i)) / 3.141592653589793
-                                 * (2.0 ** (15 + ANG_FRAC_W)) + 0.5));
+      table_value[i] = ZW
+          '($rtoi($atan(2.0 ** (-1.0 * i)) / 3.141592653589793 * (2.0 ** (15 + ANG_FRAC_W)) + 0.5));
     end
     return table_value;
   endfunction
 
   localparam logic signed [GAIN_W-1:0] GAIN = inverse_gain();
-  localparam atan_table_t              ATAN = atan_table();
+  localparam atan_table_t ATAN = atan_table();
 
   // Start angle carries half an output LSB, so the final truncation rounds
-  localparam angle_t ANGLE_PI   = angle_t'(1) <<< (ZW - 1);
+  localparam angle_t ANGLE_PI = angle_t'(1) <<< (ZW - 1);
   localparam angle_t ANGLE_HALF = angle_t'(1) <<< (ANG_FRAC_W - 1);
 
   // ==========================================================================
   // Half-plane fold
   // ==========================================================================
 
-  logic                 valid_q [ITER+2];
-  logic signed [IW-1:0] x_q     [ITER+1];
-  logic signed [IW-1:0] y_q     [ITER+1];
-  angle_t               z_q     [ITER+1];
+  logic                 valid_q[ITER+2];
+  logic signed [IW-1:0] x_q    [ITER+1];
+  logic signed [IW-1:0] y_q    [ITER+1];
+  angle_t               z_q    [ITER+1];
   logic signed [IW-1:0] x_wide;
   logic signed [IW-1:0] y_wide;
 

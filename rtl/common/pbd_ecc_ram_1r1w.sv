@@ -7,34 +7,34 @@
 module pbd_ecc_ram_1r1w
   import pbd_pkg::*;
 #(
-  parameter int unsigned  WORD_W = 64,
-  parameter int unsigned  WORDS  = 1,
-  parameter int unsigned  DEPTH  = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned DATA_W = WORDS * WORD_W
+    parameter  int unsigned WORD_W = 64,
+    parameter  int unsigned WORDS  = 1,
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned DATA_W = WORDS * WORD_W
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  output logic                 init_done_o,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
 
-  input  logic                 rd_en_i,
-  input  logic [ADDR_W-1:0]    rd_addr_i,
-  output logic                 rd_valid_o,
-  output logic [DATA_W-1:0]    rd_data_o,
-  output logic [WORDS-1:0]     rd_corrected_o,
-  output logic [WORDS-1:0]     rd_uncorrectable_o,
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic              rd_valid_o,
+    output logic [DATA_W-1:0] rd_data_o,
+    output logic [ WORDS-1:0] rd_corrected_o,
+    output logic [ WORDS-1:0] rd_uncorrectable_o,
 
-  input  logic                 wr_en_i,
-  input  logic [ADDR_W-1:0]    wr_addr_i,
-  input  logic [DATA_W-1:0]    wr_data_i,
+    input logic              wr_en_i,
+    input logic [ADDR_W-1:0] wr_addr_i,
+    input logic [DATA_W-1:0] wr_data_i,
 
-  input  logic                 scrub_tick_i,
-  output pbd_ecc_event_t       ecc_o
+    input  logic           scrub_tick_i,
+    output pbd_ecc_event_t ecc_o
 );
 
-  localparam int unsigned CODE_W  = WORD_W + secded_check_bits(WORD_W);
-  localparam int unsigned RAM_W   = WORDS * CODE_W;
-  localparam int unsigned PEND_W  = 4;
+  localparam int unsigned CODE_W = WORD_W + secded_check_bits(WORD_W);
+  localparam int unsigned RAM_W = WORDS * CODE_W;
+  localparam int unsigned PEND_W = 4;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
   typedef enum logic [1:0] {
@@ -68,26 +68,26 @@ module pbd_ecc_ram_1r1w
   // Scrub control
   // ==========================================================================
 
-  scrub_state_e      scrub_state_q;
-  scrub_state_e      scrub_state_d;
-  logic [PEND_W-1:0] scrub_pend_q;
-  logic [ADDR_W-1:0] scrub_addr_q;
-  logic [ADDR_W-1:0] scrub_target_q;
-  logic              scrub_hit_q;
-  logic [DATA_W-1:0] scrub_data_q;
-  logic              scrub_issue;
-  logic              scrub_write;
-  logic              scrub_wr_hit;
-  logic              rd_fn;
-  logic              wr_fn;
+  scrub_state_e              scrub_state_q;
+  scrub_state_e              scrub_state_d;
+  logic         [PEND_W-1:0] scrub_pend_q;
+  logic         [ADDR_W-1:0] scrub_addr_q;
+  logic         [ADDR_W-1:0] scrub_target_q;
+  logic                      scrub_hit_q;
+  logic         [DATA_W-1:0] scrub_data_q;
+  logic                      scrub_issue;
+  logic                      scrub_write;
+  logic                      scrub_wr_hit;
+  logic                      rd_fn;
+  logic                      wr_fn;
 
-  logic              s1_valid_q;
-  logic              s1_scrub_q;
-  logic              s2_valid_q;
-  logic              s2_scrub_q;
-  logic [DATA_W-1:0] s2_data_q;
-  logic [WORDS-1:0]  s2_corrected_q;
-  logic [WORDS-1:0]  s2_uncorrectable_q;
+  logic                      s1_valid_q;
+  logic                      s1_scrub_q;
+  logic                      s2_valid_q;
+  logic                      s2_scrub_q;
+  logic         [DATA_W-1:0] s2_data_q;
+  logic         [ WORDS-1:0] s2_corrected_q;
+  logic         [ WORDS-1:0] s2_uncorrectable_q;
 
   assign rd_fn = rd_en_i && init_done_q;
   assign wr_fn = wr_en_i && init_done_q;
@@ -175,10 +175,10 @@ module pbd_ecc_ram_1r1w
   logic              ram_we;
   logic [ADDR_W-1:0] ram_waddr;
   logic [DATA_W-1:0] ram_wdata;
-  logic [RAM_W-1:0]  ram_wcode;
+  logic [ RAM_W-1:0] ram_wcode;
   logic              ram_re;
   logic [ADDR_W-1:0] ram_raddr;
-  logic [RAM_W-1:0]  ram_rcode;
+  logic [ RAM_W-1:0] ram_rcode;
 
   assign ram_we    = !init_done_q || wr_fn || scrub_write;
   assign ram_waddr = !init_done_q ? init_addr_q : (wr_fn ? wr_addr_i : scrub_target_q);
@@ -188,25 +188,25 @@ module pbd_ecc_ram_1r1w
 
   for (genvar w = 0; w < WORDS; w++) begin : g_enc
     pbd_secded_enc #(
-      .DATA_W(WORD_W)
+        .DATA_W(WORD_W)
     ) u_enc (
-      .data_i(ram_wdata[w*WORD_W+:WORD_W]),
-      .code_o(ram_wcode[w*CODE_W+:CODE_W])
+        .data_i(ram_wdata[w*WORD_W+:WORD_W]),
+        .code_o(ram_wcode[w*CODE_W+:CODE_W])
     );
   end
 
   pbd_ram_1r1w #(
-    .DATA_W(RAM_W),
-    .DEPTH (DEPTH)
+      .DATA_W(RAM_W),
+      .DEPTH (DEPTH)
   ) u_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rd_en_i  (ram_re),
-    .rd_addr_i(ram_raddr),
-    .rd_data_o(ram_rcode),
-    .wr_en_i  (ram_we),
-    .wr_addr_i(ram_waddr),
-    .wr_data_i(ram_wcode)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (ram_re),
+      .rd_addr_i(ram_raddr),
+      .rd_data_o(ram_rcode),
+      .wr_en_i  (ram_we),
+      .wr_addr_i(ram_waddr),
+      .wr_data_i(ram_wcode)
   );
 
   // ==========================================================================
@@ -214,17 +214,17 @@ module pbd_ecc_ram_1r1w
   // ==========================================================================
 
   logic [DATA_W-1:0] dec_data;
-  logic [WORDS-1:0]  dec_corrected;
-  logic [WORDS-1:0]  dec_uncorrectable;
+  logic [ WORDS-1:0] dec_corrected;
+  logic [ WORDS-1:0] dec_uncorrectable;
 
   for (genvar w = 0; w < WORDS; w++) begin : g_dec
     pbd_secded_dec #(
-      .DATA_W(WORD_W)
+        .DATA_W(WORD_W)
     ) u_dec (
-      .code_i         (ram_rcode[w*CODE_W+:CODE_W]),
-      .data_o         (dec_data[w*WORD_W+:WORD_W]),
-      .corrected_o    (dec_corrected[w]),
-      .uncorrectable_o(dec_uncorrectable[w])
+        .code_i         (ram_rcode[w*CODE_W+:CODE_W]),
+        .data_o         (dec_data[w*WORD_W+:WORD_W]),
+        .corrected_o    (dec_corrected[w]),
+        .uncorrectable_o(dec_uncorrectable[w])
     );
   end
 
@@ -260,10 +260,10 @@ module pbd_ecc_ram_1r1w
     end
   end
 
-  assign rd_valid_o         = s2_valid_q && !s2_scrub_q;
-  assign rd_data_o          = s2_data_q;
-  assign rd_corrected_o     = s2_corrected_q;
-  assign rd_uncorrectable_o = s2_uncorrectable_q;
+  assign rd_valid_o          = s2_valid_q && !s2_scrub_q;
+  assign rd_data_o           = s2_data_q;
+  assign rd_corrected_o      = s2_corrected_q;
+  assign rd_uncorrectable_o  = s2_uncorrectable_q;
 
   assign ecc_o.corrected     = s2_valid_q && (s2_corrected_q != '0);
   assign ecc_o.uncorrectable = s2_valid_q && (s2_uncorrectable_q != '0);

@@ -7,32 +7,32 @@
 module pbd_ecc_ram_sp
   import pbd_pkg::*;
 #(
-  parameter int unsigned  WORD_W = 64,
-  parameter int unsigned  WORDS  = 1,
-  parameter int unsigned  DEPTH  = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned DATA_W = WORDS * WORD_W
+    parameter  int unsigned WORD_W = 64,
+    parameter  int unsigned WORDS  = 1,
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned DATA_W = WORDS * WORD_W
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  output logic                 init_done_o,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
 
-  input  logic                 en_i,
-  input  logic                 we_i,
-  input  logic [ADDR_W-1:0]    addr_i,
-  input  logic [DATA_W-1:0]    wdata_i,
-  output logic                 rd_valid_o,
-  output logic [DATA_W-1:0]    rdata_o,
-  output logic [WORDS-1:0]     rd_corrected_o,
-  output logic [WORDS-1:0]     rd_uncorrectable_o,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [DATA_W-1:0] wdata_i,
+    output logic              rd_valid_o,
+    output logic [DATA_W-1:0] rdata_o,
+    output logic [ WORDS-1:0] rd_corrected_o,
+    output logic [ WORDS-1:0] rd_uncorrectable_o,
 
-  input  logic                 scrub_tick_i,
-  output pbd_ecc_event_t       ecc_o
+    input  logic           scrub_tick_i,
+    output pbd_ecc_event_t ecc_o
 );
 
-  localparam int unsigned CODE_W  = WORD_W + secded_check_bits(WORD_W);
-  localparam int unsigned RAM_W   = WORDS * CODE_W;
-  localparam int unsigned PEND_W  = 4;
+  localparam int unsigned CODE_W = WORD_W + secded_check_bits(WORD_W);
+  localparam int unsigned RAM_W = WORDS * CODE_W;
+  localparam int unsigned PEND_W = 4;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
   typedef enum logic [1:0] {
@@ -66,26 +66,26 @@ module pbd_ecc_ram_sp
   // Scrub control
   // ==========================================================================
 
-  scrub_state_e      scrub_state_q;
-  scrub_state_e      scrub_state_d;
-  logic [PEND_W-1:0] scrub_pend_q;
-  logic [ADDR_W-1:0] scrub_addr_q;
-  logic [ADDR_W-1:0] scrub_target_q;
-  logic              scrub_hit_q;
-  logic [DATA_W-1:0] scrub_data_q;
-  logic              scrub_issue;
-  logic              scrub_write;
-  logic              scrub_wr_hit;
-  logic              rd_fn;
-  logic              wr_fn;
+  scrub_state_e              scrub_state_q;
+  scrub_state_e              scrub_state_d;
+  logic         [PEND_W-1:0] scrub_pend_q;
+  logic         [ADDR_W-1:0] scrub_addr_q;
+  logic         [ADDR_W-1:0] scrub_target_q;
+  logic                      scrub_hit_q;
+  logic         [DATA_W-1:0] scrub_data_q;
+  logic                      scrub_issue;
+  logic                      scrub_write;
+  logic                      scrub_wr_hit;
+  logic                      rd_fn;
+  logic                      wr_fn;
 
-  logic              s1_valid_q;
-  logic              s1_scrub_q;
-  logic              s2_valid_q;
-  logic              s2_scrub_q;
-  logic [DATA_W-1:0] s2_data_q;
-  logic [WORDS-1:0]  s2_corrected_q;
-  logic [WORDS-1:0]  s2_uncorrectable_q;
+  logic                      s1_valid_q;
+  logic                      s1_scrub_q;
+  logic                      s2_valid_q;
+  logic                      s2_scrub_q;
+  logic         [DATA_W-1:0] s2_data_q;
+  logic         [ WORDS-1:0] s2_corrected_q;
+  logic         [ WORDS-1:0] s2_uncorrectable_q;
 
   assign rd_fn = en_i && !we_i && init_done_q;
   assign wr_fn = en_i && we_i && init_done_q;
@@ -166,9 +166,9 @@ module pbd_ecc_ram_sp
   logic              ram_we;
   logic [ADDR_W-1:0] ram_addr;
   logic [DATA_W-1:0] ram_wdata;
-  logic [RAM_W-1:0]  ram_wcode;
+  logic [ RAM_W-1:0] ram_wcode;
   logic              ram_re;
-  logic [RAM_W-1:0]  ram_rcode;
+  logic [ RAM_W-1:0] ram_rcode;
 
   assign ram_we    = !init_done_q || wr_fn || scrub_write;
   assign ram_re    = rd_fn || scrub_issue;
@@ -189,24 +189,24 @@ module pbd_ecc_ram_sp
 
   for (genvar w = 0; w < WORDS; w++) begin : g_enc
     pbd_secded_enc #(
-      .DATA_W(WORD_W)
+        .DATA_W(WORD_W)
     ) u_enc (
-      .data_i(ram_wdata[w*WORD_W+:WORD_W]),
-      .code_o(ram_wcode[w*CODE_W+:CODE_W])
+        .data_i(ram_wdata[w*WORD_W+:WORD_W]),
+        .code_o(ram_wcode[w*CODE_W+:CODE_W])
     );
   end
 
   pbd_ram_sp #(
-    .DATA_W(RAM_W),
-    .DEPTH (DEPTH)
+      .DATA_W(RAM_W),
+      .DEPTH (DEPTH)
   ) u_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (ram_en),
-    .we_i   (ram_we),
-    .addr_i (ram_addr),
-    .wdata_i(ram_wcode),
-    .rdata_o(ram_rcode)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wcode),
+      .rdata_o(ram_rcode)
   );
 
   // ==========================================================================
@@ -214,17 +214,17 @@ module pbd_ecc_ram_sp
   // ==========================================================================
 
   logic [DATA_W-1:0] dec_data;
-  logic [WORDS-1:0]  dec_corrected;
-  logic [WORDS-1:0]  dec_uncorrectable;
+  logic [ WORDS-1:0] dec_corrected;
+  logic [ WORDS-1:0] dec_uncorrectable;
 
   for (genvar w = 0; w < WORDS; w++) begin : g_dec
     pbd_secded_dec #(
-      .DATA_W(WORD_W)
+        .DATA_W(WORD_W)
     ) u_dec (
-      .code_i         (ram_rcode[w*CODE_W+:CODE_W]),
-      .data_o         (dec_data[w*WORD_W+:WORD_W]),
-      .corrected_o    (dec_corrected[w]),
-      .uncorrectable_o(dec_uncorrectable[w])
+        .code_i         (ram_rcode[w*CODE_W+:CODE_W]),
+        .data_o         (dec_data[w*WORD_W+:WORD_W]),
+        .corrected_o    (dec_corrected[w]),
+        .uncorrectable_o(dec_uncorrectable[w])
     );
   end
 
@@ -260,10 +260,10 @@ module pbd_ecc_ram_sp
     end
   end
 
-  assign rd_valid_o         = s2_valid_q && !s2_scrub_q;
-  assign rdata_o            = s2_data_q;
-  assign rd_corrected_o     = s2_corrected_q;
-  assign rd_uncorrectable_o = s2_uncorrectable_q;
+  assign rd_valid_o          = s2_valid_q && !s2_scrub_q;
+  assign rdata_o             = s2_data_q;
+  assign rd_corrected_o      = s2_corrected_q;
+  assign rd_uncorrectable_o  = s2_uncorrectable_q;
 
   assign ecc_o.corrected     = s2_valid_q && (s2_corrected_q != '0);
   assign ecc_o.uncorrectable = s2_valid_q && (s2_uncorrectable_q != '0);

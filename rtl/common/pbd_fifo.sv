@@ -5,23 +5,23 @@
 `include "pbd_assert.svh"
 
 module pbd_fifo #(
-  parameter type         T     = logic [7:0],
-  parameter int unsigned DEPTH = 2,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  type         T     = logic             [7:0],
+    parameter  int unsigned DEPTH = 2,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input  logic             in_valid_i,
-  output logic             in_ready_o,
-  input  T                 in_data_i,
+    input  logic in_valid_i,
+    output logic in_ready_o,
+    input  T     in_data_i,
 
-  output logic             out_valid_o,
-  input  logic             out_ready_i,
-  output T                 out_data_o,
+    output logic out_valid_o,
+    input  logic out_ready_i,
+    output T     out_data_o,
 
-  output logic [CNT_W-1:0] count_o
+    output logic [CNT_W-1:0] count_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -31,20 +31,22 @@ module pbd_fifo #(
   // Pointers and count
   // ==========================================================================
 
-  T                 mem_q [DEPTH];
+  T                 mem_q    [DEPTH];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;
   logic             push;
   logic             pop;
 
+  // Ready does not look at out_ready_i, so a depth of 1 passes one word every
+  // other cycle. Full throughput needs a depth of 2 or more.
   assign in_ready_o  = (count_q != CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
   assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
 
-  assign push = in_valid_i && in_ready_o;
-  assign pop  = out_valid_o && out_ready_i;
+  assign push        = in_valid_i && in_ready_o;
+  assign pop         = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module pbd_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;

@@ -5,13 +5,13 @@
 module pbd_secded_dec
   import pbd_pkg::*;
 #(
-  parameter int unsigned  DATA_W = 64,
-  localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
+    parameter  int unsigned DATA_W = 64,
+    localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
 ) (
-  input  logic [CODE_W-1:0] code_i,
-  output logic [DATA_W-1:0] data_o,
-  output logic              corrected_o,
-  output logic              uncorrectable_o
+    input  logic [CODE_W-1:0] code_i,
+    output logic [DATA_W-1:0] data_o,
+    output logic              corrected_o,
+    output logic              uncorrectable_o
 );
 
   localparam int unsigned PAR_W = secded_check_bits(DATA_W) - 1;
@@ -33,8 +33,8 @@ module pbd_secded_dec
     return positions;
   endfunction
 
-  localparam pos_t             POSITIONS = data_positions();
-  localparam logic [PAR_W-1:0] LAST_POS  = POSITIONS[DATA_W-1];
+  localparam pos_t POSITIONS = data_positions();
+  localparam logic [PAR_W-1:0] LAST_POS = POSITIONS[DATA_W-1];
 
   // ==========================================================================
   // Syndrome
@@ -66,7 +66,7 @@ module pbd_secded_dec
     end
   end
 
-  assign corrected_o     = parity_error && position_valid;
+  assign corrected_o = parity_error && position_valid;
   assign uncorrectable_o = (!parity_error && (syndrome != '0)) || (parity_error && !position_valid);
 
 endmodule

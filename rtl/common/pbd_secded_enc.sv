@@ -5,11 +5,11 @@
 module pbd_secded_enc
   import pbd_pkg::*;
 #(
-  parameter int unsigned  DATA_W = 64,
-  localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
+    parameter  int unsigned DATA_W = 64,
+    localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
 ) (
-  input  logic [DATA_W-1:0] data_i,
-  output logic [CODE_W-1:0] code_o
+    input  logic [DATA_W-1:0] data_i,
+    output logic [CODE_W-1:0] code_o
 );
 
   // Code word: {overall parity, Hamming bits, data}. Data bit j sits at the

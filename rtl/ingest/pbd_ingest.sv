@@ -7,41 +7,523 @@
 module pbd_ingest
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_static_t                    cfg_i,
-  input  pbd_flush_t                     flush_i,
-  input  logic                           scrub_tick_i,
-  output logic                           init_done_o,
+    input  pbd_static_t cfg_i,
+    input  pbd_flush_t  flush_i,
+    input  logic        scrub_tick_i,
+    output logic        init_done_o,
 
-  // AXI4-Stream samples
-  input  logic                           s_axis_tvalid_i,
-  output logic                           s_axis_tready_o,
-  input  logic [2*SAMPLE_W-1:0]          s_axis_tdata_i,
-  input  logic [CNT_W-1:0]               s_axis_tuser_i,
+    // AXI4-Stream samples
+    input  logic                  s_axis_tvalid_i,
+    output logic                  s_axis_tready_o,
+    input  logic [2*SAMPLE_W-1:0] s_axis_tdata_i,
+    input  logic [     CNT_W-1:0] s_axis_tuser_i,
 
-  // Write counter: every sample below it has been written
-  output pbd_cnt_t                       wr_cnt_o,
-  output logic                           wr_cnt_valid_o,
-  output logic                           gap_event_o,
+    // Write counter: every sample below it has been written
+    output pbd_cnt_t wr_cnt_o,
+    output logic     wr_cnt_valid_o,
+    output logic     gap_event_o,
 
-  // Read requests, index REQ_DETECT or REQ_ESTIM
-  input  logic [1:0]                     rd_req_valid_i,
-  output logic [1:0]                     rd_req_ready_o,
-  input  pbd_rd_req_t [1:0]              rd_req_i,
-  input  logic [1:0]                     rd_cancel_i,
+    // Read requests, index REQ_DETECT or REQ_ESTIM
+    input  logic        [1:0] rd_req_valid_i,
+    output logic        [1:0] rd_req_ready_o,
+    input  pbd_rd_req_t [1:0] rd_req_i,
+    input  logic        [1:0] rd_cancel_i,
 
-  // Raw samples to the matched filter
-  output logic                           raw_valid_o,
-  input  logic                           raw_ready_i,
-  output pbd_raw_beat_t                  raw_o,
+    // Raw samples to the matched filter
+    output logic          raw_valid_o,
+    input  logic          raw_ready_i,
+    output pbd_raw_beat_t raw_o,
 
-  // Protect pointer sources: 0 plan, 1 detect, 2 estim
-  input  pbd_protect_t [2:0]             protect_i,
-  output pbd_drop_t                      drop_o,
+    // Protect pointer sources: 0 plan, 1 detect, 2 estim
+    input  pbd_protect_t [2:0] protect_i,
+    output pbd_drop_t          drop_o,
 
-  output pbd_ecc_event_t                 ecc_o
+    output pbd_ecc_event_t ecc_o
 );
+
+  localparam int unsigned WORD_W = 2 * SAMPLE_W + 1;
+  localparam int unsigned BANK_DEPTH = SBUF_DEPTH / 2;
+  localparam int unsigned REM_W = RD_LEN_W + 1;
+  localparam int unsigned AVAIL_W = 15;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned WARMUP = 2 * MF_HALF;
+  localparam int unsigned FIRST_LEN = CHUNK_LEN + WARMUP;
+  localparam int unsigned REQUESTERS = 2;
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_SETUP,
+    RD_ARM,
+    RD_ACTIVE
+  } rd_state_e;
+
+  // Samples are written whether or not the instance is enabled, so the write
+  // counter keeps following the stream, and no static field is read. A flush
+  // acts through its start pulse alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pbd_static_t unused_cfg;
+  logic        unused_flush_active;
+  assign unused_cfg          = cfg_i;
+  assign unused_flush_active = flush_i.active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Sample intake
+  // ==========================================================================
+
+  logic                          init_done;
+  logic                          take;
+  logic                          gap;
+  logic                          wr_valid_q;
+  logic                          wr_gap_q;
+  logic        [SBUF_ADDR_W-1:0] wr_index_q;
+  pbd_sample_t                   wr_sample_q;
+  pbd_cnt_t                      expect_cnt_q;
+  logic                          expect_valid_q;
+  pbd_cnt_t                      wr_cnt_q;
+  logic                          wr_cnt_valid_q;
+  logic                          gap_event_q;
+
+  assign s_axis_tready_o = init_done;
+  assign take            = s_axis_tvalid_i && init_done;
+
+  // The first sample after reset has no predecessor and is marked as a gap
+  assign gap             = !expect_valid_q || (s_axis_tuser_i != expect_cnt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q     <= 1'b0;
+      expect_valid_q <= 1'b0;
+      expect_cnt_q   <= '0;
+      wr_cnt_valid_q <= 1'b0;
+      wr_cnt_q       <= '0;
+      gap_event_q    <= 1'b0;
+    end else begin
+      wr_valid_q  <= take;
+      gap_event_q <= take && gap;
+      if (take) begin
+        expect_valid_q <= 1'b1;
+        expect_cnt_q   <= s_axis_tuser_i + 1'b1;
+      end
+      // The counter moves once the write has reached the array
+      if (wr_valid_q) begin
+        wr_cnt_valid_q <= 1'b1;
+        wr_cnt_q       <= expect_cnt_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      wr_gap_q    <= gap;
+      wr_index_q  <= s_axis_tuser_i[SBUF_ADDR_W-1:0];
+      wr_sample_q <= s_axis_tdata_i;
+    end
+  end
+
+  assign wr_cnt_o       = wr_cnt_q;
+  assign wr_cnt_valid_o = wr_cnt_valid_q;
+  assign gap_event_o    = gap_event_q;
+
+  // ==========================================================================
+  // Request state per requester
+  // ==========================================================================
+
+  rd_state_e [REQUESTERS-1:0]              state_q;
+  pbd_rtag_t [REQUESTERS-1:0]              tag_q;
+  pbd_cnt_t  [REQUESTERS-1:0]              next_cnt_q;
+  logic      [REQUESTERS-1:0][  REM_W-1:0] remaining_q;
+  logic      [REQUESTERS-1:0]              first_q;
+  logic      [REQUESTERS-1:0][AVAIL_W-1:0] avail_q;
+  logic      [REQUESTERS-1:0]              issued_q;
+  logic      [REQUESTERS-1:0]              marker_q;
+  pbd_rtag_t [REQUESTERS-1:0]              marker_tag_q;
+
+  logic      [REQUESTERS-1:0]              cancel;
+  logic      [REQUESTERS-1:0][  REM_W-1:0] chunk_len;
+  logic      [REQUESTERS-1:0]              eligible;
+  logic      [REQUESTERS-1:0]              issue_for;
+  logic                                    marker_issue;
+  logic                                    marker_sel;
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_req
+    pbd_cnt_t               ahead;
+    logic     [AVAIL_W-1:0] avail_now;
+
+    assign rd_req_ready_o[r] = init_done && (state_q[r] == RD_IDLE) && !marker_q[r];
+
+    // Flush start cancels every open request
+    assign cancel[r] = (rd_cancel_i[r] || flush_i.start) && (state_q[r] != RD_IDLE);
+
+    // Samples available beyond the next raw counter, saturated. One cycle old,
+    // so a beat issued in the previous cycle is taken off.
+    assign ahead = wr_cnt_q - next_cnt_q[r];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        avail_q[r] <= '0;
+      end else if (!wr_cnt_valid_q || ahead[CNT_W-1]) begin
+        avail_q[r] <= '0;
+      end else if (ahead[CNT_W-2:AVAIL_W] != '0) begin
+        avail_q[r] <= '1;
+      end else begin
+        avail_q[r] <= ahead[AVAIL_W-1:0];
+      end
+    end
+
+    assign avail_now = avail_q[r] - AVAIL_W'(issued_q[r]);
+
+    always_comb begin
+      if (first_q[r] && (remaining_q[r] > REM_W'(FIRST_LEN))) begin
+        chunk_len[r] = REM_W'(FIRST_LEN);
+      end else if (!first_q[r] && (remaining_q[r] > REM_W'(CHUNK_LEN))) begin
+        chunk_len[r] = REM_W'(CHUNK_LEN);
+      end else begin
+        chunk_len[r] = remaining_q[r];
+      end
+    end
+
+    assign eligible[r] = (state_q[r] == RD_ACTIVE) && !cancel[r]
+                       && (REM_W'(avail_now) >= chunk_len[r]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[r]     <= RD_IDLE;
+        marker_q[r]    <= 1'b0;
+        issued_q[r]    <= 1'b0;
+        first_q[r]     <= 1'b0;
+        remaining_q[r] <= '0;
+      end else begin
+        issued_q[r] <= issue_for[r];
+        unique case (state_q[r])
+          RD_IDLE: begin
+            if (rd_req_valid_i[r] && rd_req_ready_o[r]) begin
+              state_q[r]     <= RD_SETUP;
+              first_q[r]     <= 1'b1;
+              remaining_q[r] <= REM_W'(rd_req_i[r].len) + REM_W'(WARMUP);
+            end
+          end
+          RD_SETUP: state_q[r] <= cancel[r] ? RD_IDLE : RD_ARM;
+          RD_ARM:   state_q[r] <= cancel[r] ? RD_IDLE : RD_ACTIVE;
+          RD_ACTIVE: begin
+            if (cancel[r]) begin
+              state_q[r] <= RD_IDLE;
+            end else if (issue_for[r]) begin
+              first_q[r]     <= 1'b0;
+              remaining_q[r] <= remaining_q[r] - 1'b1;
+              if (remaining_q[r] == REM_W'(1)) begin
+                state_q[r] <= RD_IDLE;
+              end
+            end
+          end
+          default:  state_q[r] <= RD_IDLE;
+        endcase
+
+        if (cancel[r]) begin
+          marker_q[r] <= 1'b1;
+        end else if (marker_issue && (marker_sel == 1'(r))) begin
+          marker_q[r] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_req_valid_i[r] && rd_req_ready_o[r]) begin
+        tag_q[r]      <= rd_req_i[r].tag;
+        next_cnt_q[r] <= rd_req_i[r].start - CNT_W'(MF_HALF);
+      end else if (issue_for[r]) begin
+        next_cnt_q[r] <= next_cnt_q[r] + 1'b1;
+      end
+      if (cancel[r]) begin
+        marker_tag_q[r] <= tag_q[r];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Chunk arbitration and read issue
+  // ==========================================================================
+
+  logic                  chunk_busy_q;
+  logic                  owner_q;
+  logic [     REM_W-1:0] chunk_left_q;
+  logic                  rr_q;
+  logic                  pick_valid;
+  logic                  pick;
+  logic                  cur_valid;
+  logic                  cur;
+  logic [     REM_W-1:0] cur_left;
+  logic                  credit_ok;
+  logic                  bank_clash;
+  logic                  read_issue;
+  logic [FIFO_CNT_W-1:0] fifo_count;
+  logic                  p1_valid_q;
+  logic                  p2_valid_q;
+
+  // Round robin at chunk boundaries, starting after the last grant
+  always_comb begin
+    if (eligible[rr_q]) begin
+      pick_valid = 1'b1;
+      pick       = rr_q;
+    end else begin
+      pick_valid = eligible[!rr_q];
+      pick       = !rr_q;
+    end
+  end
+
+  assign cur_valid    = chunk_busy_q ? !cancel[owner_q] : pick_valid;
+  assign cur          = chunk_busy_q ? owner_q : pick;
+  assign cur_left     = chunk_busy_q ? chunk_left_q : chunk_len[pick];
+
+  // Room in the output FIFO for every read in flight
+  assign credit_ok    = (32'(fifo_count) + 32'(p1_valid_q) + 32'(p2_valid_q)) < FIFO_DEPTH;
+
+  // Sample writes never wait, so a read of the bank being written steps aside
+  assign bank_clash   = wr_valid_q && (wr_index_q[0] == next_cnt_q[cur][0]);
+
+  assign marker_issue = credit_ok && (marker_q != '0);
+  assign marker_sel   = !marker_q[0];
+  assign read_issue   = credit_ok && !marker_issue && cur_valid && !bank_clash;
+
+  always_comb begin
+    issue_for = '0;
+    if (read_issue) begin
+      issue_for[cur] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_busy_q <= 1'b0;
+      owner_q      <= 1'b0;
+      chunk_left_q <= '0;
+      rr_q         <= 1'b0;
+    end else begin
+      if (!chunk_busy_q && pick_valid) begin
+        chunk_busy_q <= 1'b1;
+        owner_q      <= pick;
+        chunk_left_q <= chunk_len[pick];
+        rr_q         <= !pick;
+      end
+      if (read_issue) begin
+        chunk_busy_q <= (cur_left != REM_W'(1));
+        chunk_left_q <= cur_left - 1'b1;
+      end
+      if (chunk_busy_q && cancel[owner_q]) begin
+        chunk_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sample buffer, two banks by counter parity
+  // ==========================================================================
+
+  logic           [       1:0]                  bank_en;
+  logic           [       1:0]                  bank_we;
+  logic           [       1:0][SBUF_BANK_W-1:0] bank_addr;
+  logic           [       1:0]                  bank_init_done;
+  logic           [       1:0]                  bank_rd_valid;
+  logic           [       1:0][     WORD_W-1:0] bank_rdata;
+  logic           [       1:0]                  bank_unc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Corrected reads are reported through the ECC event only
+  logic           [       1:0]                  bank_corr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pbd_ecc_event_t [       1:0]                  bank_ecc;
+  logic           [WORD_W-1:0]                  wr_word;
+
+  assign wr_word   = {wr_gap_q, wr_sample_q};
+  assign init_done = &bank_init_done;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic wr_here;
+    logic rd_here;
+
+    assign wr_here      = wr_valid_q && (wr_index_q[0] == 1'(b));
+    assign rd_here      = read_issue && (next_cnt_q[cur][0] == 1'(b));
+    assign bank_en[b]   = wr_here || rd_here;
+    assign bank_we[b]   = wr_here;
+    assign bank_addr[b] = wr_here ? wr_index_q[SBUF_ADDR_W-1:1] : next_cnt_q[cur][SBUF_ADDR_W-1:1];
+
+    pbd_ecc_ram_sp #(
+        .WORD_W(WORD_W),
+        .WORDS (1),
+        .DEPTH (BANK_DEPTH)
+    ) u_bank (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .init_done_o       (bank_init_done[b]),
+        .en_i              (bank_en[b]),
+        .we_i              (bank_we[b]),
+        .addr_i            (bank_addr[b]),
+        .wdata_i           (wr_word),
+        .rd_valid_o        (bank_rd_valid[b]),
+        .rdata_o           (bank_rdata[b]),
+        .rd_corrected_o    (bank_corr[b]),
+        .rd_uncorrectable_o(bank_unc[b]),
+        .scrub_tick_i      (scrub_tick_i),
+        .ecc_o             (bank_ecc[b])
+    );
+  end
+
+  assign init_done_o         = init_done;
+  assign ecc_o.corrected     = bank_ecc[0].corrected || bank_ecc[1].corrected;
+  assign ecc_o.uncorrectable = bank_ecc[0].uncorrectable || bank_ecc[1].uncorrectable;
+
+  // ==========================================================================
+  // Read pipeline and output FIFO
+  // ==========================================================================
+
+  pbd_raw_beat_t              issue_beat;
+  pbd_raw_beat_t              p1_beat_q;
+  pbd_raw_beat_t              p2_beat_q;
+  pbd_raw_beat_t              out_beat;
+  logic          [WORD_W-1:0] read_word;
+  logic                       read_unc;
+  logic                       fifo_in_ready;
+
+  always_comb begin
+    issue_beat = '0;
+    if (marker_issue) begin
+      issue_beat.requester = marker_sel;
+      issue_beat.tag       = marker_tag_q[marker_sel];
+      issue_beat.cancel    = 1'b1;
+    end else begin
+      issue_beat.requester = cur;
+      issue_beat.tag       = tag_q[cur];
+      issue_beat.cnt       = next_cnt_q[cur];
+      issue_beat.first     = first_q[cur];
+      issue_beat.last      = (remaining_q[cur] == REM_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= read_issue || marker_issue;
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_beat_q <= issue_beat;
+    p2_beat_q <= p1_beat_q;
+  end
+
+  // Markers carry no sample and ignore the banks
+  assign read_word = p2_beat_q.cnt[0] ? bank_rdata[1] : bank_rdata[0];
+  assign read_unc  = p2_beat_q.cnt[0] ? bank_unc[1] : bank_unc[0];
+
+  always_comb begin
+    out_beat = p2_beat_q;
+    if (!p2_beat_q.cancel) begin
+      out_beat.sample            = read_word[2*SAMPLE_W-1:0];
+      out_beat.gap               = read_word[WORD_W-1];
+      out_beat.ecc_uncorrectable = read_unc;
+    end
+  end
+
+  pbd_fifo #(
+      .T    (pbd_raw_beat_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (p2_valid_q),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(raw_valid_o),
+      .out_ready_i(raw_ready_i),
+      .out_data_o (raw_o),
+      .count_o    (fifo_count)
+  );
+
+  // ==========================================================================
+  // Protect pointer and overflow drop
+  // ==========================================================================
+
+  // The oldest holder is estim, then detect, then plan. The distance is taken
+  // from the next expected counter, and the threshold sits LOOKAHEAD samples
+  // early, so the drop is out no later than the write that reaches the
+  // protected start.
+  localparam int unsigned LOOKAHEAD = 2;
+  localparam pbd_cnt_t LIMIT = CNT_W'(SBUF_DEPTH - LOOKAHEAD);
+
+  pbd_protect_t             oldest;
+  pbd_cnt_t                 dist_q;
+  logic                     dist_valid_q;
+  logic         [SEQ_W-1:0] dist_seq_q;
+  logic                     over;
+  logic                     dropped_valid_q;
+  logic         [SEQ_W-1:0] dropped_seq_q;
+  pbd_drop_t                drop_q;
+
+  always_comb begin
+    if (protect_i[2].valid) begin
+      oldest = protect_i[2];
+    end else if (protect_i[1].valid) begin
+      oldest = protect_i[1];
+    end else begin
+      oldest = protect_i[0];
+    end
+  end
+
+  assign over = dist_valid_q && !dist_q[CNT_W-1] && (dist_q >= LIMIT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_valid_q    <= 1'b0;
+      dist_q          <= '0;
+      dist_seq_q      <= '0;
+      dropped_valid_q <= 1'b0;
+      dropped_seq_q   <= '0;
+      drop_q          <= '0;
+    end else begin
+      dist_valid_q <= oldest.valid && expect_valid_q;
+      dist_q       <= expect_cnt_q - oldest.start;
+      dist_seq_q   <= oldest.seq;
+
+      drop_q       <= '0;
+      if (over && !(dropped_valid_q && (dropped_seq_q == dist_seq_q))) begin
+        drop_q.valid    <= 1'b1;
+        drop_q.seq      <= dist_seq_q;
+        drop_q.reason   <= RSN_OVERFLOW;
+        dropped_valid_q <= 1'b1;
+        dropped_seq_q   <= dist_seq_q;
+      end else if (dist_valid_q && (dist_seq_q != dropped_seq_q)) begin
+        dropped_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign drop_o = drop_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  pbd_cnt_t beat_ahead;
+  assign beat_ahead = wr_cnt_q - raw_o.cnt - 1'b1;
+
+  `PBD_ASSERT(raw_below_wr_cnt, (raw_valid_o && !raw_o.cancel) |-> !beat_ahead[CNT_W-1])
+  `PBD_ASSERT(read_data_present,
+              (p2_valid_q && !p2_beat_q.cancel) |-> bank_rd_valid[p2_beat_q.cnt[0]])
+  `PBD_ASSERT(fifo_never_refuses, p2_valid_q |-> fifo_in_ready)
+  `PBD_ASSERT(one_bank_op, !(read_issue && marker_issue))
+  `PBD_ASSERT(request_len_nonzero,
+              (rd_req_valid_i[0] && rd_req_ready_o[0]) |-> (rd_req_i[0].len != '0))
+  `PBD_ASSERT(request_len_nonzero_1,
+              (rd_req_valid_i[1] && rd_req_ready_o[1]) |-> (rd_req_i[1].len != '0))
+  `PBD_ASSERT_HANDSHAKE(raw_handshake, raw_valid_o, raw_ready_i, raw_o)
+  `PBD_ASSERT_KNOWN(raw_valid_known, raw_valid_o)
+  `PBD_ASSERT_KNOWN(ready_known, {s_axis_tready_o, rd_req_ready_o})
 
 endmodule

@@ -1,0 +1,8 @@
+# ============================================================================
+# test.mk : common block unit tests
+# ============================================================================
+
+$(eval $(call vl_test,common_secded,tb_secded,$(PBD_ROOT)/dv/unit/common/secded.f,))
+$(eval $(call vl_test,common_fifo,tb_fifo,$(PBD_ROOT)/dv/unit/common/fifo.f,))
+$(eval $(call vl_test,common_ecc_ram,tb_ecc_ram,$(PBD_ROOT)/dv/unit/common/ecc_ram.f,))
+$(eval $(call vl_test,common_cordic,tb_cordic,$(PBD_ROOT)/dv/unit/common/cordic.f,))
