@@ -255,14 +255,14 @@ Address      Name               Access Reset       Description
                                                    steps, 0 is off
 0x080-0x098  WDOG_LIMIT[0..6]   ST     0x00000000  Watchdog limit per stage
 0x100        SH_MF_SEL          SH     0x00000000  Coefficient set select
-0x104-0x110  SH_DET_THR[0..3]   SH     0x00000000  Detection threshold per
+0x104-0x110  SH_DET_THR[0..3]   SH     0x00002000  Detection threshold per
                                                    preamble length
-0x114        SH_COLL_RATIO      SH     0x00000000  Collision ratio
-0x118        SH_UW_THR          SH     0x00000000  Unique-word error limit
-0x11C        SH_LOOP_GAIN       SH     0x00000000  Phase loop gains
-0x120        SH_APSK_RADII      SH     0x00000000  16APSK ring radii
-0x124        SH_LLR_SCALE       SH     0x00000000  LLR scale
-0x128        SH_DEC_CTRL        SH     0x00000000  Decoder control
+0x114        SH_COLL_RATIO      SH     0x00008000  Collision ratio
+0x118        SH_UW_THR          SH     0x00000002  Unique-word error limit
+0x11C        SH_LOOP_GAIN       SH     0x00200400  Phase loop gains
+0x120        SH_APSK_RADII      SH     0x486E196A  16APSK ring radii
+0x124        SH_LLR_SCALE       SH     0x00000100  LLR scale
+0x128        SH_DEC_CTRL        SH     0x00001401  Decoder control
 0x140        COMMIT             WO     0x00000000  Commit the shadow set
 0x200-0x234  CNT[0..13]         RO     0x00000000  Statistics counters
 0x400-0x5C0  MF_COEF[s][t]      ST     0x00000000  Matched-filter
@@ -271,8 +271,10 @@ Address      Name               Access Reset       Description
 
 Register ``n`` of an indexed group is at the first address plus ``4 n``. The
 matched-filter coefficient ``t`` of set ``s`` is at ``0x400 + 0x80 s + 4 t``.
-Every shadow and coefficient register resets to zero, so after reset software
-must load a complete set before it enables the instance.
+The shadow set and both active banks reset to the values in the table, which
+give roll-off set 0, 20 iterations with early stop and a 16APSK ring ratio of
+2.85. Every coefficient register resets to zero, so after reset software must
+load the coefficient sets before it enables the instance.
 
 3.3 Register fields
 -------------------

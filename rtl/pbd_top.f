@@ -1,8 +1,8 @@
 +incdir+${PBD_ROOT}/rtl/common
 ${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
 -f ${PBD_ROOT}/rtl/common/common.f
-${PBD_ROOT}/rtl/ctrl/pbd_ctrl.sv
-${PBD_ROOT}/rtl/plan/pbd_plan.sv
+-f ${PBD_ROOT}/rtl/ctrl/ctrl.f
+-f ${PBD_ROOT}/rtl/plan/plan.f
 ${PBD_ROOT}/rtl/ingest/pbd_ingest.sv
 ${PBD_ROOT}/rtl/mf/pbd_mf.sv
 ${PBD_ROOT}/rtl/detect/pbd_detect.sv
@@ -12,5 +12,5 @@ ${PBD_ROOT}/rtl/demap/pbd_demap.sv
 ${PBD_ROOT}/rtl/rrec/pbd_rrec.sv
 ${PBD_ROOT}/rtl/rrec/pbd_llr_store.sv
 ${PBD_ROOT}/rtl/ldpc/pbd_ldpc.sv
-${PBD_ROOT}/rtl/out/pbd_out.sv
+-f ${PBD_ROOT}/rtl/out/out.f
 ${PBD_ROOT}/rtl/pbd_top.sv

@@ -7,37 +7,357 @@
 module pbd_out
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_static_t                    cfg_i,
+    // Only the report ring fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pbd_static_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic                           ctx_valid_i,
-  output logic                           ctx_ready_o,
-  input  pbd_ctx_t                       ctx_i,
-  input  logic                           pay_valid_i,
-  output logic                           pay_ready_o,
-  input  pbd_pay_beat_t                  pay_i,
+    input  logic          ctx_valid_i,
+    output logic          ctx_ready_o,
+    input  pbd_ctx_t      ctx_i,
+    input  logic          pay_valid_i,
+    output logic          pay_ready_o,
+    input  pbd_pay_beat_t pay_i,
 
-  input  logic [15:0]                    rpt_cons_i,
-  output logic [15:0]                    rpt_prod_o,
+    input  logic [15:0] rpt_cons_i,
+    output logic [15:0] rpt_prod_o,
 
-  // AXI4 write channels
-  output logic                           aw_valid_o,
-  input  logic                           aw_ready_i,
-  output pbd_axi_a_t                     aw_o,
-  output logic                           w_valid_o,
-  input  logic                           w_ready_i,
-  output pbd_axi_w_t                     w_o,
-  input  logic                           b_valid_i,
-  output logic                           b_ready_o,
-  input  pbd_axi_b_t                     b_i,
+    // AXI4 write channels
+    output logic       aw_valid_o,
+    input  logic       aw_ready_i,
+    output pbd_axi_a_t aw_o,
+    output logic       w_valid_o,
+    input  logic       w_ready_i,
+    output pbd_axi_w_t w_o,
+    input  logic       b_valid_i,
+    output logic       b_ready_o,
+    input  pbd_axi_b_t b_i,
 
-  output logic                           report_event_o,
-  output logic                           error_event_o,
-  output pbd_epoch_evt_t                 retire_o,
-  output pbd_counters_t                  counters_o,
-  output pbd_stage_stat_t                stat_o
+    output logic            report_event_o,
+    output logic            error_event_o,
+    output pbd_epoch_evt_t  retire_o,
+    output pbd_counters_t   counters_o,
+    output pbd_stage_stat_t stat_o
 );
+
+  localparam int unsigned WORDS_W = 7;
+  localparam int unsigned STAGE_WORDS = MAX_KPRIME / PAY_WORD_W;
+  localparam int unsigned REPORT_WORDS = 4;
+  localparam int unsigned WORD_SHIFT = $clog2(PAY_WORD_W);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_LOAD,
+    ST_RING,
+    ST_ADDR,
+    ST_PAY_START,
+    ST_PAY_RUN,
+    ST_CRC_TAIL,
+    ST_REPORT,
+    ST_RPT_START,
+    ST_RPT_RUN,
+    ST_FINISH
+  } state_e;
+
+  state_e                       state_q;
+  // Sequence number, tracking results and the buffer reference are not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  pbd_ctx_t                     ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         has_payload_q;
+  logic        [   WORDS_W-1:0] pay_words_q;
+  logic        [   WORDS_W-1:0] crc_words_q;
+  logic        [          15:0] index_q;
+  logic        [AXI_ADDR_W-1:0] pay_addr_q;
+  logic        [AXI_ADDR_W-1:0] rpt_addr_q;
+  logic                         pay_error_q;
+  pbd_report_t                  report_q;
+
+  // ==========================================================================
+  // Burst writer and staging
+  // ==========================================================================
+
+  logic                         writer_start;
+  logic        [AXI_ADDR_W-1:0] writer_addr;
+  logic        [   WORDS_W-1:0] writer_words;
+  logic                         writer_busy;
+  logic                         writer_error;
+  logic        [   WORDS_W-1:0] word_index;
+  logic                         word_fire;
+  logic        [AXI_DATA_W-1:0] word_data;
+  logic                         b_error;
+  logic        [   WORDS_W-1:0] stage_index;
+  logic                         stage_fire;
+  logic        [AXI_DATA_W-1:0] stage_data;
+  logic                         crc_ok;
+  logic                         payload_phase;
+
+  assign payload_phase = (state_q == ST_PAY_START) || (state_q == ST_PAY_RUN);
+  assign writer_start = (state_q == ST_PAY_START) || (state_q == ST_RPT_START);
+  assign writer_addr = (state_q == ST_PAY_START) ? pay_addr_q : rpt_addr_q;
+  assign writer_words = (state_q == ST_PAY_START) ? pay_words_q : WORDS_W'(REPORT_WORDS);
+  assign word_data = payload_phase ? stage_data : report_q[AXI_DATA_W*word_index[1:0]+:AXI_DATA_W];
+
+  pbd_out_writer #(
+      .MAX_OUTSTANDING(4),
+      .WORDS_W        (WORDS_W)
+  ) u_writer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (writer_start),
+      .addr_i      (writer_addr),
+      .words_i     (writer_words),
+      .busy_o      (writer_busy),
+      .error_o     (writer_error),
+      .word_index_o(word_index),
+      .word_fire_o (word_fire),
+      .word_data_i (word_data),
+      .aw_valid_o  (aw_valid_o),
+      .aw_ready_i  (aw_ready_i),
+      .aw_o        (aw_o),
+      .w_valid_o   (w_valid_o),
+      .w_ready_i   (w_ready_i),
+      .w_o         (w_o),
+      .b_valid_i   (b_valid_i),
+      .b_ready_o   (b_ready_o),
+      .b_i         (b_i),
+      .b_error_o   (b_error)
+  );
+
+  // The CRC tail reads the one staging word that holds only CRC bits
+  assign stage_index = (state_q == ST_CRC_TAIL) ? pay_words_q : word_index;
+  assign stage_fire  = (payload_phase && word_fire) || (state_q == ST_CRC_TAIL);
+
+  pbd_out_stage #(
+      .WORDS  (STAGE_WORDS),
+      .WORDS_W(WORDS_W)
+  ) u_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctx_valid_i && ctx_ready_o),
+      .fill_i      (pay_valid_i && pay_ready_o),
+      .fill_data_i (pay_i.data),
+      .read_index_i(stage_index),
+      .read_fire_i (stage_fire),
+      .a_bits_i    (ctx_q.desc.a_bits),
+      .kprime_i    (ctx_q.code.kprime),
+      .read_data_o (stage_data),
+      .crc_ok_o    (crc_ok)
+  );
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic        ring_full;
+  logic [15:0] ring_used;
+  logic [15:0] ring_slot;
+
+  assign ring_used   = index_q - rpt_cons_i;
+  assign ring_full   = (cfg_i.ring_size != '0) && (ring_used >= cfg_i.ring_size);
+  assign ring_slot   = index_q & (cfg_i.ring_size - 16'd1);
+
+  assign ctx_ready_o = (state_q == ST_IDLE);
+  assign pay_ready_o = (state_q == ST_LOAD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      ctx_q         <= '0;
+      has_payload_q <= 1'b0;
+      pay_words_q   <= '0;
+      crc_words_q   <= '0;
+      index_q       <= '0;
+      pay_addr_q    <= '0;
+      rpt_addr_q    <= '0;
+      pay_error_q   <= 1'b0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (ctx_valid_i) begin
+            ctx_q         <= ctx_i;
+            has_payload_q <= (ctx_i.reason == RSN_NONE) && ctx_i.dec.done;
+            pay_words_q   <= WORDS_W'((ctx_i.desc.a_bits + A_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+            crc_words_q   <= WORDS_W'((ctx_i.code.kprime + K_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+            pay_error_q   <= 1'b0;
+            state_q       <= ((ctx_i.reason == RSN_NONE) && ctx_i.dec.done) ? ST_LOAD : ST_RING;
+          end
+        end
+
+        ST_LOAD: begin
+          if (pay_valid_i && pay_i.last) begin
+            state_q <= ST_RING;
+          end
+        end
+
+        ST_RING: begin
+          if (!ring_full) begin
+            state_q <= ST_ADDR;
+          end
+        end
+
+        ST_ADDR: begin
+          pay_addr_q <= cfg_i.pay_base + AXI_ADDR_W'({ring_slot, 9'd0});
+          rpt_addr_q <= cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0});
+          state_q    <= has_payload_q ? ST_PAY_START : ST_REPORT;
+        end
+
+        ST_PAY_START: state_q <= ST_PAY_RUN;
+
+        ST_PAY_RUN: begin
+          if (!writer_busy) begin
+            pay_error_q <= writer_error;
+            state_q     <= (crc_words_q != pay_words_q) ? ST_CRC_TAIL : ST_REPORT;
+          end
+        end
+
+        ST_CRC_TAIL:  state_q <= ST_REPORT;
+        ST_REPORT:    state_q <= ST_RPT_START;
+        ST_RPT_START: state_q <= ST_RPT_RUN;
+
+        ST_RPT_RUN: begin
+          if (!writer_busy) begin
+            state_q <= ST_FINISH;
+          end
+        end
+
+        ST_FINISH: begin
+          index_q <= index_q + 16'd1;
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Report
+  // ==========================================================================
+
+  pbd_outcome_e outcome;
+  logic         payload_good;
+
+  assign payload_good = has_payload_q && ctx_q.dec.syndrome_ok && ctx_q.dec.crc_ok && crc_ok &&
+                        !ctx_q.llr_zero;
+
+  always_comb begin
+    unique case (ctx_q.reason)
+      RSN_NONE:              outcome = payload_good ? OUT_GOOD : OUT_BAD;
+      RSN_GAP, RSN_OVERFLOW: outcome = OUT_DROPPED;
+      RSN_FLUSH:             outcome = OUT_FLUSHED;
+      RSN_NOT_DETECTED:      outcome = OUT_NOT_DETECTED;
+      default:               outcome = OUT_REJECTED;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else if (state_q == ST_REPORT) begin
+      report_q                   <= '0;
+      report_q.start             <= ctx_q.desc.start;
+      report_q.user_tag          <= ctx_q.desc.user_tag;
+      report_q.epoch             <= ctx_q.epoch;
+      report_q.superframe        <= ctx_q.desc.superframe;
+      report_q.outcome           <= outcome;
+      report_q.reason            <= ctx_q.reason;
+      report_q.payload_good      <= payload_good;
+      report_q.crc_ok            <= ctx_q.dec.crc_ok;
+      report_q.syndrome_ok       <= ctx_q.dec.syndrome_ok;
+      report_q.esn0_valid        <= ctx_q.fin.esn0_valid && (ctx_q.reason != RSN_NOT_DETECTED);
+      report_q.collision         <= (ctx_q.det.decision == DET_COLLISION);
+      report_q.uw_ok             <= ctx_q.fin.uw_ok;
+      report_q.ecc_corrected     <= ctx_q.ecc_corrected;
+      report_q.ecc_uncorrectable <= ctx_q.ecc_uncorrectable;
+      report_q.axi_error         <= pay_error_q;
+      report_q.uw_errors         <= ctx_q.fin.uw_errors;
+      report_q.iterations        <= ctx_q.dec.iterations;
+      report_q.modulation        <= ctx_q.desc.modulation;
+      report_q.bg2               <= ctx_q.code.bg2;
+      report_q.zc                <= ctx_q.code.zc;
+      report_q.esn0              <= ctx_q.fin.esn0;
+      report_q.timing            <= ctx_q.est.timing;
+      report_q.freq              <= ctx_q.est.freq;
+      report_q.phase             <= ctx_q.est.phase;
+      report_q.ring_index        <= index_q;
+      report_q.peak              <= ctx_q.det.peak;
+      report_q.second            <= ctx_q.det.second;
+      report_q.a_bits            <= ctx_q.desc.a_bits;
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  pbd_counters_t counters_q;
+  logic          finish;
+
+  assign finish = (state_q == ST_FINISH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_q <= '0;
+    end else begin
+      if (finish) begin
+        counters_q[CNT_REPORTS] <= counters_q[CNT_REPORTS] + 32'd1;
+        unique case (report_q.outcome)
+          OUT_GOOD:     counters_q[CNT_GOOD] <= counters_q[CNT_GOOD] + 32'd1;
+          OUT_BAD:      counters_q[CNT_BAD] <= counters_q[CNT_BAD] + 32'd1;
+          OUT_NOT_DETECTED: begin
+            counters_q[CNT_NOT_DETECTED] <= counters_q[CNT_NOT_DETECTED] + 32'd1;
+          end
+          OUT_REJECTED: counters_q[CNT_REJECTED] <= counters_q[CNT_REJECTED] + 32'd1;
+          OUT_DROPPED:  counters_q[CNT_DROPPED] <= counters_q[CNT_DROPPED] + 32'd1;
+          default:      counters_q[CNT_FLUSHED] <= counters_q[CNT_FLUSHED] + 32'd1;
+        endcase
+        if (report_q.collision) begin
+          counters_q[CNT_COLLISION] <= counters_q[CNT_COLLISION] + 32'd1;
+        end
+        if (report_q.ecc_corrected || report_q.ecc_uncorrectable) begin
+          counters_q[CNT_ECC_FLAGGED] <= counters_q[CNT_ECC_FLAGGED] + 32'd1;
+        end
+      end
+      if (b_error) begin
+        counters_q[CNT_AXI_ERROR] <= counters_q[CNT_AXI_ERROR] + 32'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  logic progress;
+
+  assign progress = (ctx_valid_i && ctx_ready_o) || (pay_valid_i && pay_ready_o) ||
+                    (aw_valid_o && aw_ready_i) || word_fire || (b_valid_i && b_ready_o) || finish;
+
+  assign rpt_prod_o = index_q;
+  assign report_event_o = finish;
+  assign error_event_o = b_error;
+  assign retire_o.valid = finish;
+  assign retire_o.epoch = ctx_q.epoch;
+  assign counters_o = counters_q;
+
+  // Waiting for ring space is up to software, so it does not count as busy
+  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_RING);
+  assign stat_o.progress = progress;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(
+      a_pay_count,
+      (state_q == ST_LOAD && pay_valid_i && pay_i.last) |-> (u_stage.fill_index_q + 1'b1 == crc_words_q))
+  `PBD_ASSERT(a_payload_fits, (state_q == ST_LOAD) |-> crc_words_q <= WORDS_W'(STAGE_WORDS))
+  `PBD_ASSERT(a_ring_not_full, (state_q == ST_ADDR) |-> !ring_full)
+  `PBD_ASSERT_KNOWN(a_aw_valid_known, aw_valid_o)
+  `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
 
 endmodule

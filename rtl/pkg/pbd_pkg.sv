@@ -486,6 +486,8 @@ package pbd_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT        = 12'h140;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_BASE      = 12'h200;
   localparam logic [AXIL_ADDR_W-1:0] REG_MF_COEF_BASE  = 12'h400;
+  // 17 taps per set need more than 64 bytes, so each set takes 128
+  localparam int unsigned            REG_MF_COEF_STRIDE = 128;
 
   localparam logic [31:0] PBD_ID_VALUE      = 32'h5042_444D;
   localparam logic [31:0] PBD_VERSION_VALUE = 32'h0001_0000;

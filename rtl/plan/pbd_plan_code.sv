@@ -1,0 +1,454 @@
+// ============================================================================
+// pbd_plan_code.sv : sequential code parameter derivation
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_plan_code
+  import pbd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic      start_i,
+    // Start, tag and superframe are checked elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pbd_desc_t desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic      done_o,
+    output logic      unsupported_o,
+    output pbd_code_t code_o
+);
+
+  // ==========================================================================
+  // Lifting size table (TS 38.212 Table 5.3.2-1, Z <= 128, ascending)
+  // ==========================================================================
+
+  localparam int unsigned LIFT_SIZES = 39;
+  localparam int unsigned LIFT_IDX_W = 6;
+
+  function automatic logic [ZC_W-1:0] lift_z(input logic [LIFT_IDX_W-1:0] idx);
+    case (idx)
+      6'd0:    return 8'd2;
+      6'd1:    return 8'd3;
+      6'd2:    return 8'd4;
+      6'd3:    return 8'd5;
+      6'd4:    return 8'd6;
+      6'd5:    return 8'd7;
+      6'd6:    return 8'd8;
+      6'd7:    return 8'd9;
+      6'd8:    return 8'd10;
+      6'd9:    return 8'd11;
+      6'd10:   return 8'd12;
+      6'd11:   return 8'd13;
+      6'd12:   return 8'd14;
+      6'd13:   return 8'd15;
+      6'd14:   return 8'd16;
+      6'd15:   return 8'd18;
+      6'd16:   return 8'd20;
+      6'd17:   return 8'd22;
+      6'd18:   return 8'd24;
+      6'd19:   return 8'd26;
+      6'd20:   return 8'd28;
+      6'd21:   return 8'd30;
+      6'd22:   return 8'd32;
+      6'd23:   return 8'd36;
+      6'd24:   return 8'd40;
+      6'd25:   return 8'd44;
+      6'd26:   return 8'd48;
+      6'd27:   return 8'd52;
+      6'd28:   return 8'd56;
+      6'd29:   return 8'd60;
+      6'd30:   return 8'd64;
+      6'd31:   return 8'd72;
+      6'd32:   return 8'd80;
+      6'd33:   return 8'd88;
+      6'd34:   return 8'd96;
+      6'd35:   return 8'd104;
+      6'd36:   return 8'd112;
+      6'd37:   return 8'd120;
+      default: return 8'd128;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] lift_set(input logic [LIFT_IDX_W-1:0] idx);
+    case (idx)
+      6'd0:    return 3'd0;
+      6'd1:    return 3'd1;
+      6'd2:    return 3'd0;
+      6'd3:    return 3'd2;
+      6'd4:    return 3'd1;
+      6'd5:    return 3'd3;
+      6'd6:    return 3'd0;
+      6'd7:    return 3'd4;
+      6'd8:    return 3'd2;
+      6'd9:    return 3'd5;
+      6'd10:   return 3'd1;
+      6'd11:   return 3'd6;
+      6'd12:   return 3'd3;
+      6'd13:   return 3'd7;
+      6'd14:   return 3'd0;
+      6'd15:   return 3'd4;
+      6'd16:   return 3'd2;
+      6'd17:   return 3'd5;
+      6'd18:   return 3'd1;
+      6'd19:   return 3'd6;
+      6'd20:   return 3'd3;
+      6'd21:   return 3'd7;
+      6'd22:   return 3'd0;
+      6'd23:   return 3'd4;
+      6'd24:   return 3'd2;
+      6'd25:   return 3'd5;
+      6'd26:   return 3'd1;
+      6'd27:   return 3'd6;
+      6'd28:   return 3'd3;
+      6'd29:   return 3'd7;
+      6'd30:   return 3'd0;
+      6'd31:   return 3'd4;
+      6'd32:   return 3'd2;
+      6'd33:   return 3'd5;
+      6'd34:   return 3'd1;
+      6'd35:   return 3'd6;
+      6'd36:   return 3'd3;
+      6'd37:   return 3'd7;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Kb * Z for Kb of 6, 8, 9, 10 and 22, built at elaboration
+  localparam int unsigned KB_CLASSES = 5;
+
+  typedef logic [KB_CLASSES-1:0][LIFT_SIZES-1:0][K_W:0] kbz_table_t;
+
+  function automatic kbz_table_t kbz_build();
+    kbz_table_t table_value;
+    int unsigned kb_list[KB_CLASSES] = '{6, 8, 9, 10, 22};
+    for (int unsigned kb_class = 0; kb_class < KB_CLASSES; kb_class++) begin
+      for (int unsigned idx = 0; idx < LIFT_SIZES; idx++) begin
+        table_value[kb_class][idx] = (K_W + 1)'(kb_list[kb_class] * lift_z(LIFT_IDX_W'(idx)));
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam kbz_table_t KBZ_TABLE = kbz_build();
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_REGION,
+    ST_PILOTS,
+    ST_BITS,
+    ST_RATE,
+    ST_GRAPH,
+    ST_LIFT,
+    ST_SIZES,
+    ST_FILLER,
+    ST_SPAN,
+    ST_COLUMNS,
+    ST_LAYERS,
+    ST_DONE
+  } state_e;
+
+  localparam int unsigned REGION_W = NSYM_W + 1;
+  localparam int unsigned PROD_W = 21;
+
+  state_e state_q, state_d;
+  logic     [    NSYM_W-1:0] nsym_q;
+  pbd_pre_e                  pre_q;
+  pbd_mod_e                  modulation_q;
+  logic                      pilots_on_q;
+  logic     [       A_W-1:0] a_bits_q;
+  logic                      fields_bad_q;
+  logic     [  REGION_W-1:0] region_q;
+  logic     [  REGION_W-1:0] data_syms_q;
+  logic     [           2:0] qm_q;
+  logic     [       E_W-1:0] e_q;
+  logic     [         K_W:0] kprime_q;
+  logic     [    PROD_W-1:0] a_scaled_q;
+  logic     [    PROD_W-1:0] e_scaled_q;
+  logic                      bg2_q;
+  logic     [           4:0] kb_q;
+  logic     [           2:0] kb_class_q;
+  logic     [           2:0] ils_q;
+  logic     [LIFT_IDX_W-1:0] lift_idx_q;
+  logic     [      ZC_W-1:0] zc_q;
+  logic                      zc_found_q;
+  logic     [       K_W-1:0] k_q;
+  logic     [     NCB_W-1:0] ncb_q;
+  logic     [       K_W-1:0] filler_q;
+  logic     [         E_W:0] span_q;
+  logic     [         E_W:0] covered_q;
+  logic     [     LAYER_W:0] columns_q;
+  logic     [   LAYER_W-1:0] layers_q;
+  logic                      unsupported_q;
+
+  // ==========================================================================
+  // Combinational helpers
+  // ==========================================================================
+
+  logic     [  REGION_W-1:0] preamble;
+  logic     [           5:0] region_tail;
+  logic     [    NSYM_W-1:0] pilot_count;
+  logic     [       E_W-1:0] e_value;
+  logic     [      ZC_W-1:0] lift_value;
+  logic     [         K_W:0] kb_z;
+  logic     [         E_W:0] e_plus_f;
+  logic     [     LAYER_W:0] columns_tx;
+  // The span never exceeds Ncb, so the top bit of the layer count is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [     LAYER_W:0] layers_raw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      fields_bad;
+  logic                      bg2_select;
+
+  assign preamble    = REGION_W'({pre_q, 5'd0}) + REGION_W'(32);
+  assign region_tail = region_q[5:0];
+  assign lift_value  = lift_z(lift_idx_q);
+  assign kb_z        = KBZ_TABLE[kb_class_q][lift_idx_q];
+  assign e_plus_f    = (E_W + 1)'(e_q) + (E_W + 1)'(filler_q);
+  assign columns_tx  = columns_q + (LAYER_W + 1)'(2);
+  assign layers_raw  = columns_tx - (LAYER_W + 1)'(bg2_q ? BG2_SYS_COLS : BG1_SYS_COLS);
+
+  always_comb begin
+    pilot_count = NSYM_W'({region_q[REGION_W-2:6], 2'b00});
+    if (region_tail > 6'd60) begin
+      pilot_count = pilot_count + NSYM_W'(region_tail - 6'd60);
+    end
+    if (!pilots_on_q) begin
+      pilot_count = '0;
+    end
+  end
+
+  always_comb begin
+    unique case (qm_q)
+      3'd1:    e_value = E_W'(data_syms_q);
+      3'd2:    e_value = E_W'({data_syms_q, 1'b0});
+      3'd3:    e_value = E_W'({data_syms_q, 1'b0}) + E_W'(data_syms_q);
+      default: e_value = E_W'({data_syms_q, 2'b00});
+    endcase
+  end
+
+  assign bg2_select = (a_bits_q <= A_W'(292)) ||
+                      ((a_bits_q <= A_W'(3824)) && (a_scaled_q <= e_scaled_q)) ||
+                      ((E_W + 2)'({a_bits_q, 2'b00}) <= (E_W + 2)'(e_q));
+
+  assign fields_bad = (desc_i.nsym < NSYM_W'(MIN_SYMBOLS)) ||
+                      (desc_i.nsym > NSYM_W'(MAX_SYMBOLS)) ||
+                      (desc_i.rv != '0) || (desc_i.rsvd0 != '0) ||
+                      (desc_i.rsvd1 != '0) || (desc_i.a_bits == '0);
+
+  // ==========================================================================
+  // State and datapath
+  // ==========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE:    if (start_i) state_d = ST_REGION;
+      ST_REGION:  state_d = ST_PILOTS;
+      ST_PILOTS:  state_d = ST_BITS;
+      ST_BITS:    state_d = ST_RATE;
+      ST_RATE:    state_d = ST_GRAPH;
+      ST_GRAPH:   state_d = ST_LIFT;
+      ST_LIFT: begin
+        if (kb_z >= kprime_q || lift_idx_q == LIFT_IDX_W'(LIFT_SIZES - 1)) begin
+          state_d = ST_SIZES;
+        end
+      end
+      ST_SIZES:   state_d = ST_FILLER;
+      ST_FILLER:  state_d = ST_SPAN;
+      ST_SPAN:    state_d = ST_COLUMNS;
+      ST_COLUMNS: if (covered_q >= span_q || !zc_found_q) state_d = ST_LAYERS;
+      ST_LAYERS:  state_d = ST_DONE;
+      ST_DONE:    state_d = ST_IDLE;
+      default:    state_d = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      nsym_q        <= '0;
+      pre_q         <= PRE_32;
+      modulation_q  <= MOD_PI2BPSK;
+      pilots_on_q   <= 1'b0;
+      a_bits_q      <= '0;
+      fields_bad_q  <= 1'b0;
+      region_q      <= '0;
+      data_syms_q   <= '0;
+      qm_q          <= '0;
+      e_q           <= '0;
+      kprime_q      <= '0;
+      a_scaled_q    <= '0;
+      e_scaled_q    <= '0;
+      bg2_q         <= 1'b0;
+      kb_q          <= '0;
+      kb_class_q    <= '0;
+      ils_q         <= '0;
+      lift_idx_q    <= '0;
+      zc_q          <= '0;
+      zc_found_q    <= 1'b0;
+      k_q           <= '0;
+      ncb_q         <= '0;
+      filler_q      <= '0;
+      span_q        <= '0;
+      covered_q     <= '0;
+      columns_q     <= '0;
+      layers_q      <= '0;
+      unsupported_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            nsym_q       <= desc_i.nsym;
+            pre_q        <= desc_i.pre;
+            modulation_q <= desc_i.modulation;
+            pilots_on_q  <= desc_i.pilots;
+            a_bits_q     <= desc_i.a_bits;
+            fields_bad_q <= fields_bad;
+          end
+        end
+
+        // Data region and bits per symbol
+        ST_REGION: begin
+          region_q      <= REGION_W'(nsym_q) - preamble - REGION_W'(UW_LEN);
+          qm_q          <= 3'(modulation_q) + 3'd1;
+          kprime_q      <= (K_W + 1)'(a_bits_q) + (K_W + 1)'(CRC_W);
+          unsupported_q <= fields_bad_q;
+        end
+
+        ST_PILOTS: begin
+          data_syms_q <= region_q - REGION_W'(pilot_count);
+          if (region_q[REGION_W-1] || region_q == REGION_W'(pilot_count)) begin
+            unsupported_q <= 1'b1;
+          end
+        end
+
+        ST_BITS: begin
+          e_q <= e_value;
+        end
+
+        // Rate products for the base graph choice
+        ST_RATE: begin
+          a_scaled_q <= PROD_W'(a_bits_q) * PROD_W'(100);
+          e_scaled_q <= PROD_W'(e_q) * PROD_W'(67);
+          if ((E_W + 1)'(kprime_q) > (E_W + 1)'(e_q)) begin
+            unsupported_q <= 1'b1;
+          end
+        end
+
+        ST_GRAPH: begin
+          bg2_q <= bg2_select;
+          if (!bg2_select) begin
+            kb_q       <= 5'd22;
+            kb_class_q <= 3'd4;
+          end else if (kprime_q > (K_W + 1)'(640)) begin
+            kb_q       <= 5'd10;
+            kb_class_q <= 3'd3;
+          end else if (kprime_q > (K_W + 1)'(560)) begin
+            kb_q       <= 5'd9;
+            kb_class_q <= 3'd2;
+          end else if (kprime_q > (K_W + 1)'(192)) begin
+            kb_q       <= 5'd8;
+            kb_class_q <= 3'd1;
+          end else begin
+            kb_q       <= 5'd6;
+            kb_class_q <= 3'd0;
+          end
+          lift_idx_q <= '0;
+        end
+
+        // One table entry per cycle
+        ST_LIFT: begin
+          if (kb_z >= kprime_q) begin
+            zc_q       <= lift_value;
+            ils_q      <= lift_set(lift_idx_q);
+            zc_found_q <= 1'b1;
+          end else if (lift_idx_q == LIFT_IDX_W'(LIFT_SIZES - 1)) begin
+            zc_q          <= '0;
+            zc_found_q    <= 1'b0;
+            unsupported_q <= 1'b1;
+          end else begin
+            lift_idx_q <= lift_idx_q + 1'b1;
+          end
+        end
+
+        ST_SIZES: begin
+          if (bg2_q) begin
+            k_q   <= K_W'(zc_q) * K_W'(BG2_SYS_COLS);
+            ncb_q <= NCB_W'(zc_q) * NCB_W'(BG2_COLS - 2);
+          end else begin
+            k_q   <= K_W'(zc_q) * K_W'(BG1_SYS_COLS);
+            ncb_q <= NCB_W'(zc_q) * NCB_W'(BG1_COLS - 2);
+          end
+        end
+
+        ST_FILLER: begin
+          filler_q <= k_q - K_W'(kprime_q);
+        end
+
+        ST_SPAN: begin
+          span_q    <= (e_plus_f < (E_W + 1)'(ncb_q)) ? e_plus_f : (E_W + 1)'(ncb_q);
+          covered_q <= '0;
+          columns_q <= '0;
+        end
+
+        // Ceiling division of the span by Zc
+        ST_COLUMNS: begin
+          if (covered_q < span_q && zc_found_q) begin
+            covered_q <= covered_q + (E_W + 1)'(zc_q);
+            columns_q <= columns_q + 1'b1;
+          end
+        end
+
+        ST_LAYERS: begin
+          if (columns_tx < (LAYER_W + 1)'(CORE_LAYERS) + (LAYER_W + 1)'(bg2_q ? BG2_SYS_COLS
+                                                                               : BG1_SYS_COLS)) begin
+            layers_q <= LAYER_W'(CORE_LAYERS);
+          end else begin
+            layers_q <= LAYER_W'(layers_raw);
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign done_o        = (state_q == ST_DONE);
+  assign unsupported_o = unsupported_q;
+
+  always_comb begin
+    code_o           = '0;
+    code_o.bg2       = bg2_q;
+    code_o.ils       = ils_q;
+    code_o.zc        = zc_q;
+    code_o.kb        = kb_q;
+    code_o.kprime    = K_W'(kprime_q);
+    code_o.k         = k_q;
+    code_o.filler    = filler_q;
+    code_o.ncb       = ncb_q;
+    code_o.e         = e_q;
+    code_o.data_syms = NSYM_W'(data_syms_q);
+    code_o.qm        = qm_q;
+    code_o.layers    = layers_q;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
+  `PBD_ASSERT(a_lift_bounded, state_q == ST_LIFT |-> lift_idx_q < LIFT_IDX_W'(LIFT_SIZES))
+
+endmodule
