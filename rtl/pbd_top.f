@@ -7,8 +7,8 @@ ${PBD_ROOT}/rtl/ingest/pbd_ingest.sv
 ${PBD_ROOT}/rtl/mf/pbd_mf.sv
 ${PBD_ROOT}/rtl/detect/pbd_detect.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim.sv
-${PBD_ROOT}/rtl/track/pbd_track.sv
-${PBD_ROOT}/rtl/demap/pbd_demap.sv
+-f ${PBD_ROOT}/rtl/track/track.f
+-f ${PBD_ROOT}/rtl/demap/demap.f
 ${PBD_ROOT}/rtl/rrec/pbd_rrec.sv
 ${PBD_ROOT}/rtl/rrec/pbd_llr_store.sv
 ${PBD_ROOT}/rtl/ldpc/pbd_ldpc.sv

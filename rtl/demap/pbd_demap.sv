@@ -7,29 +7,357 @@
 module pbd_demap
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_shadow_t [1:0]              bank_i,
-  input  pbd_flush_t                     flush_i,
+    input pbd_shadow_t [1:0] bank_i,
+    input pbd_flush_t        flush_i,
 
-  input  logic                           ctx_valid_i,
-  output logic                           ctx_ready_o,
-  input  pbd_ctx_t                       ctx_i,
+    input  logic     ctx_valid_i,
+    output logic     ctx_ready_o,
+    input  pbd_ctx_t ctx_i,
 
-  input  logic                           sym_valid_i,
-  output logic                           sym_ready_o,
-  input  pbd_sym_beat_t                  sym_i,
+    input  logic          sym_valid_i,
+    output logic          sym_ready_o,
+    input  pbd_sym_beat_t sym_i,
 
-  output logic                           ctx_valid_o,
-  input  logic                           ctx_ready_i,
-  output pbd_ctx_t                       ctx_o,
+    output logic     ctx_valid_o,
+    input  logic     ctx_ready_i,
+    output pbd_ctx_t ctx_o,
 
-  output logic                           llr_valid_o,
-  input  logic                           llr_ready_i,
-  output pbd_llr_beat_t                  llr_o,
+    // One LSB is 0.25 nat at llr_scale 1.0; positive means bit 0
+    output logic          llr_valid_o,
+    input  logic          llr_ready_i,
+    output pbd_llr_beat_t llr_o,
 
-  output pbd_stage_stat_t                stat_o
+    output pbd_stage_stat_t stat_o
 );
+
+  localparam int unsigned LLR_FRAC = 2;
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned METRIC_W = 22;
+  localparam int unsigned SCALE_W = 24;
+  localparam int unsigned RECIP_IDX_W = 7;
+  localparam int unsigned RECIP_SIZE = 1 << RECIP_IDX_W;
+
+  // Point coordinates in Q0.14
+  localparam logic [15:0] COS_15 = 16'd15826;
+  localparam logic [15:0] SIN_15 = 16'd4241;
+  localparam logic [15:0] COS_45 = 16'd11585;
+  localparam logic [15:0] UNIT = 16'd16384;
+
+  typedef logic [15:0] recip_table_t[RECIP_SIZE];
+
+  // 2^16 / m at the bin centre for a mantissa m in [1, 2)
+  function automatic recip_table_t build_recip_table();
+    recip_table_t table_value;
+    for (int unsigned i = 0; i < RECIP_SIZE; i++) begin
+      table_value[i] = 16'(int'(65536.0 / (1.0 + (real'(i) + 0.5) / real'(RECIP_SIZE))));
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RECIP_TABLE = build_recip_table();
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_CTX,
+    ST_RUN,
+    ST_WAIT,
+    ST_ABORT,
+    ST_DRAIN
+  } state_e;
+
+  state_e            state_q;
+  pbd_ctx_t          slot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bank also holds settings of other stages
+  pbd_shadow_t       cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              flushing;
+  logic        [1:0] step_q;
+
+  assign cfg      = bank_i[slot_q.epoch];
+  assign flushing = flush_i.start || flush_i.active;
+
+  // ==========================================================================
+  // Slot setup
+  // ==========================================================================
+
+  logic        [        31:0] amp_nvar_q;
+  logic        [        31:0] r1_sq_q;
+  logic        [        31:0] r2_sq_q;
+  logic        [        31:0] weight_prod_q    [4];
+  logic        [         4:0] lead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fraction bits below the leading one index the table
+  logic        [        31:0] normalized;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         4:0] lead_q;
+  logic        [        15:0] recip_q;
+  logic        [        31:0] off_inner_prod_q;
+  logic        [        31:0] off_outer_prod_q;
+  logic        [        31:0] scale_prod_q;
+  logic signed [        15:0] weight_q         [4];
+  logic        [METRIC_W-1:0] off_inner_q;
+  logic        [METRIC_W-1:0] off_outer_q;
+  logic        [ SCALE_W-1:0] scale_mant_q;
+  logic        [         5:0] scale_shift_q;
+  logic                       is_apsk;
+
+  assign is_apsk = (slot_q.desc.modulation == MOD_16APSK);
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < 32; b++) begin
+      if (amp_nvar_q[b]) begin
+        lead = 5'(b);
+      end
+    end
+  end
+
+  assign normalized = amp_nvar_q << (31 - 32'(lead));
+
+  // LLR = delta metric * llr_scale * 2^(6 + LLR_FRAC) / (amp * nvar), with
+  // 1 / (amp * nvar) = recip * 2^-(16 + lead)
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_SETUP) begin
+      unique case (step_q)
+        2'd0: begin
+          amp_nvar_q       <= slot_q.trk.amp * slot_q.trk.nvar;
+          r1_sq_q          <= cfg.apsk_r1 * cfg.apsk_r1;
+          r2_sq_q          <= cfg.apsk_r2 * cfg.apsk_r2;
+          weight_prod_q[0] <= cfg.apsk_r2 * COS_15;
+          weight_prod_q[1] <= cfg.apsk_r2 * SIN_15;
+          weight_prod_q[2] <= cfg.apsk_r2 * COS_45;
+          weight_prod_q[3] <= cfg.apsk_r1 * COS_45;
+        end
+        2'd1: begin
+          lead_q           <= lead;
+          recip_q          <= RECIP_TABLE[normalized[30-:RECIP_IDX_W]];
+          off_inner_prod_q <= slot_q.trk.amp * 16'(r1_sq_q >> 14);
+          off_outer_prod_q <= slot_q.trk.amp * 16'(r2_sq_q >> 14);
+          for (int w = 0; w < 4; w++) begin
+            weight_q[w] <= is_apsk ? 16'(weight_prod_q[w] >> 14) : '0;
+          end
+          if (!is_apsk) begin
+            weight_q[2] <= COS_45;
+          end
+          if (slot_q.desc.modulation == MOD_8PSK) begin
+            weight_q[0] <= UNIT;
+          end
+        end
+        2'd2: begin
+          scale_prod_q <= cfg.llr_scale * recip_q;
+          off_inner_q  <= is_apsk ? METRIC_W'(off_inner_prod_q >> 14) : '0;
+          off_outer_q  <= is_apsk ? METRIC_W'(off_outer_prod_q >> 14) : '0;
+        end
+        default: begin
+          scale_mant_q  <= SCALE_W'(scale_prod_q >> 8);
+          scale_shift_q <= 6'(lead_q) + 6'd2 - 6'(LLR_FRAC);
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Datapath
+  // ==========================================================================
+
+  logic                                    sym_take;
+  logic                                    core_valid;
+  pbd_llr_beat_t                           core_llr;
+  logic          [                    3:0] core_inflight;
+  logic                                    core_clear;
+  logic                                    out_in_ready;
+  logic                                    out_push;
+  pbd_llr_beat_t                           out_beat;
+  logic          [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                    end_beat;
+
+  assign sym_ready_o = ((state_q == ST_RUN) && !flushing
+                        && (32'(core_inflight) + 32'(out_count) < OUT_DEPTH - 1))
+                     || (state_q == ST_DRAIN);
+  assign sym_take = sym_valid_i && sym_ready_o && (state_q == ST_RUN);
+  assign core_clear = (state_q == ST_ABORT);
+
+  pbd_demap_core u_core (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (core_clear),
+      .mod_i        (slot_q.desc.modulation),
+      .weight_i     (weight_q),
+      .off_inner_i  (off_inner_q),
+      .off_outer_i  (off_outer_q),
+      .scale_mant_i (scale_mant_q),
+      .scale_shift_i(scale_shift_q),
+      .valid_i      (sym_take),
+      .symbol_i     (sym_i.symbol),
+      .odd_i        (sym_i.index[0]),
+      .last_i       (sym_i.last),
+      .fin_i        (sym_i.fin),
+      .valid_o      (core_valid),
+      .llr_o        (core_llr),
+      .inflight_o   (core_inflight)
+  );
+
+  // The burst index parity equals the data index parity, because P is even
+  // and every pilot block holds four symbols.
+  assign end_beat = (state_q == ST_ABORT) && !ctx_valid_o && out_in_ready;
+
+  always_comb begin
+    out_push = core_valid && !core_clear;
+    out_beat = core_llr;
+    if (end_beat) begin
+      out_push = 1'b1;
+      out_beat = '{
+          llr: '0,
+          count: 3'(slot_q.desc.modulation) + 3'd1,
+          last: 1'b1,
+          fin: '{
+              drop: 1'b1,
+              reason: RSN_FLUSH,
+              ecc_corrected: 1'b0,
+              ecc_uncorrectable: 1'b0,
+              fin: '0
+          }
+      };
+    end
+  end
+
+  pbd_fifo #(
+      .T    (pbd_llr_beat_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(llr_valid_o),
+      .out_ready_i(llr_ready_i),
+      .out_data_o (llr_o),
+      .count_o    (out_count)
+  );
+
+  // ==========================================================================
+  // Slot control
+  // ==========================================================================
+
+  pbd_ctx_t ctx_out_q;
+  logic     ctx_out_valid_q;
+  logic     drain_q;
+  logic     ctx_take;
+  logic     ctx_give;
+
+  assign ctx_ready_o = (state_q == ST_IDLE) && !ctx_out_valid_q;
+  assign ctx_take    = ctx_valid_i && ctx_ready_o;
+  assign ctx_give    = ctx_valid_o && ctx_ready_i;
+  assign ctx_valid_o = ctx_out_valid_q;
+  assign ctx_o       = ctx_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ST_IDLE;
+      slot_q          <= '0;
+      ctx_out_q       <= '0;
+      ctx_out_valid_q <= 1'b0;
+      drain_q         <= 1'b0;
+      step_q          <= '0;
+    end else begin
+      if (ctx_give) begin
+        ctx_out_valid_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          step_q <= '0;
+          if (ctx_take) begin
+            slot_q <= ctx_i;
+            if (ctx_i.reason != RSN_NONE || flushing) begin
+              ctx_out_q       <= ctx_i;
+              ctx_out_valid_q <= 1'b1;
+              if (flushing) begin
+                ctx_out_q.reason <= RSN_FLUSH;
+                if (ctx_i.reason == RSN_NONE) begin
+                  state_q <= ST_DRAIN;
+                end
+              end
+            end else begin
+              state_q <= ST_SETUP;
+            end
+          end
+        end
+
+        ST_SETUP: begin
+          step_q <= step_q + 1'b1;
+          if (flushing) begin
+            ctx_out_q        <= slot_q;
+            ctx_out_q.reason <= RSN_FLUSH;
+            ctx_out_valid_q  <= 1'b1;
+            state_q          <= ST_DRAIN;
+          end else if (step_q == 2'd3) begin
+            ctx_out_q       <= slot_q;
+            ctx_out_valid_q <= 1'b1;
+            state_q         <= ST_CTX;
+          end
+        end
+
+        ST_CTX: begin
+          if (flushing) begin
+            drain_q <= 1'b1;
+            state_q <= ST_ABORT;
+          end else if (ctx_give) begin
+            state_q <= ST_RUN;
+          end
+        end
+
+        ST_RUN: begin
+          if (sym_take && (sym_i.last || sym_i.fin.drop)) begin
+            state_q <= ST_WAIT;
+          end else if (flushing) begin
+            drain_q <= 1'b1;
+            state_q <= ST_ABORT;
+          end
+        end
+
+        ST_WAIT: begin
+          if (core_inflight == '0) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        ST_ABORT: begin
+          if (end_beat) begin
+            state_q <= drain_q ? ST_DRAIN : ST_IDLE;
+            drain_q <= 1'b0;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (sym_valid_i && (sym_i.last || sym_i.fin.drop)) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || llr_valid_o;
+  assign stat_o.progress = ctx_take || ctx_give || sym_take || (llr_valid_o && llr_ready_i);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT_HANDSHAKE(ctx_out_hold, ctx_valid_o, ctx_ready_i, ctx_o)
+  `PBD_ASSERT_HANDSHAKE(llr_out_hold, llr_valid_o, llr_ready_i, llr_o)
+  `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
+  `PBD_ASSERT_KNOWN(llr_valid_known, llr_valid_o)
+  `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
 
 endmodule

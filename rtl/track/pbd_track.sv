@@ -6,31 +6,600 @@
 
 module pbd_track
   import pbd_pkg::*;
+  import pbd_track_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_shadow_t [1:0]              bank_i,
-  input  pbd_flush_t                     flush_i,
+    input pbd_shadow_t [1:0] bank_i,
+    input pbd_flush_t        flush_i,
 
-  input  logic                           ctx_valid_i,
-  output logic                           ctx_ready_o,
-  input  pbd_ctx_t                       ctx_i,
+    input  logic     ctx_valid_i,
+    output logic     ctx_ready_o,
+    input  pbd_ctx_t ctx_i,
 
-  input  logic                           sym_valid_i,
-  output logic                           sym_ready_o,
-  input  pbd_sym_beat_t                  sym_i,
+    input  logic          sym_valid_i,
+    output logic          sym_ready_o,
+    input  pbd_sym_beat_t sym_i,
 
-  output logic                           ctx_valid_o,
-  input  logic                           ctx_ready_i,
-  output pbd_ctx_t                       ctx_o,
+    // ctx.trk.amp: magnitude of a unit-energy point on sym_o (4096)
+    // ctx.trk.nvar: noise variance over squared amplitude, Q2.14
+    output logic     ctx_valid_o,
+    input  logic     ctx_ready_i,
+    output pbd_ctx_t ctx_o,
 
-  // Data symbols only, phase corrected
-  output logic                           sym_valid_o,
-  input  logic                           sym_ready_i,
-  output pbd_sym_beat_t                  sym_o,
+    // Data symbols only, phase corrected
+    output logic          sym_valid_o,
+    input  logic          sym_ready_i,
+    output pbd_sym_beat_t sym_o,
 
-  output pbd_stage_stat_t                stat_o
+    output pbd_stage_stat_t stat_o
 );
+
+  localparam int unsigned SYM_DEPTH = 96;
+  localparam int unsigned OUT_DEPTH = 8;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_ABORT,
+    ST_DRAIN
+  } state_e;
+
+  typedef struct packed {
+    pbd_symbol_t      symbol;
+    pbd_trk_kind_e    kind;
+    logic [1:0]       ref_bits;
+    logic             odd;
+    logic [SEG_W-1:0] seg;
+  } entry_t;
+
+  state_e      state_q;
+  pbd_ctx_t    slot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bank also holds settings of other stages
+  pbd_shadow_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        flushing;
+  logic        clear_units;
+
+  assign cfg         = bank_i[slot_q.epoch];
+  assign flushing    = flush_i.start || flush_i.active;
+  assign clear_units = (state_q != ST_RUN);
+
+  // ==========================================================================
+  // Slot geometry
+  // ==========================================================================
+
+  logic          [  NSYM_W-1:0] pre_len_q;
+  logic          [  NSYM_W-1:0] uw_start_q;
+  logic          [  NSYM_W-1:0] last_k_q;
+  logic          [  NSYM_W-1:0] data_len_q;
+  logic          [  NSYM_W-1:0] k_q;
+  logic          [  NSYM_W-1:0] j_q;
+  logic          [         3:0] u_q;
+  logic          [   SEG_W-1:0] seg_q;
+  logic                         in_pre;
+  logic                         in_uw;
+  logic                         is_pilot;
+  logic                         known;
+  logic          [         1:0] ref_bits;
+  logic                         blk_first;
+  logic                         blk_end;
+  logic                         blk_long;
+  logic                         blk_full;
+  logic                         blk_anchor;
+  logic          [CENTRE_W-1:0] blk_centre;
+  pbd_trk_kind_e                kind;
+
+  assign in_pre   = (k_q < pre_len_q);
+  assign in_uw    = (k_q >= uw_start_q);
+  assign is_pilot = slot_q.desc.pilots && !in_pre && !in_uw && (j_q[5:2] == 4'hF);
+  assign known    = in_pre || in_uw || is_pilot;
+
+  always_comb begin
+    kind       = KIND_DATA;
+    ref_bits   = '0;
+    blk_first  = 1'b0;
+    blk_end    = 1'b0;
+    blk_long   = 1'b1;
+    blk_full   = 1'b1;
+    blk_anchor = 1'b0;
+    blk_centre = {k_q, 1'b0} - CENTRE_W'(15);
+    if (in_pre) begin
+      ref_bits   = PREAMBLE_BITS[{k_q[6:0], 1'b0}+:2];
+      blk_first  = (k_q[3:0] == 4'd0);
+      blk_end    = (k_q[3:0] == 4'd15);
+      blk_anchor = (k_q == pre_len_q - 1'b1);
+    end else if (in_uw) begin
+      kind       = KIND_UW;
+      ref_bits   = UW_BITS[{u_q, 1'b0}+:2];
+      blk_first  = (u_q == 4'd0);
+      blk_end    = (u_q == 4'd15);
+      blk_anchor = 1'b1;
+    end else if (is_pilot) begin
+      kind       = KIND_PILOT;
+      ref_bits   = PILOT_BITS[{j_q[1:0], 1'b0}+:2];
+      blk_first  = (j_q[1:0] == 2'd0);
+      blk_end    = (j_q[1:0] == 2'd3) || (j_q == data_len_q - 1'b1);
+      blk_long   = 1'b0;
+      blk_full   = (j_q[NSYM_W-1:6] != data_len_q[NSYM_W-1:6]);
+      blk_anchor = 1'b1;
+      blk_centre = {k_q, 1'b0} - CENTRE_W'(j_q[1:0]);
+    end
+  end
+
+  // ==========================================================================
+  // Input
+  // ==========================================================================
+
+  logic                             sym_take;
+  logic                             sym_drop;
+  logic                             sym_end;
+  logic                             fifo_in_ready;
+  logic                             fifo_push;
+  entry_t                           fifo_in;
+  logic                             fifo_out_valid;
+  logic                             fifo_out_ready;
+  entry_t                           fifo_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Flow control uses the ready output only
+  logic   [$clog2(SYM_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             input_done_q;
+
+  always_comb begin
+    sym_ready_o = 1'b0;
+    unique case (state_q)
+      ST_RUN:   sym_ready_o = !input_done_q && (in_pre || fifo_in_ready);
+      ST_DRAIN: sym_ready_o = 1'b1;
+      default:  sym_ready_o = 1'b0;
+    endcase
+  end
+
+  assign sym_take = sym_valid_i && sym_ready_o && (state_q == ST_RUN);
+  assign sym_drop = sym_take && sym_i.fin.drop;
+  assign sym_end = sym_take && (sym_i.last || (k_q == last_k_q));
+  assign fifo_push = sym_take && !sym_i.fin.drop && !in_pre && !flushing;
+  assign fifo_in = '{
+          symbol: sym_i.symbol,
+          kind: kind,
+          ref_bits: ref_bits,
+          odd: k_q[0],
+          seg: seg_q
+      };
+
+  pbd_fifo #(
+      .T    (entry_t),
+      .DEPTH(SYM_DEPTH)
+  ) u_lookahead (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_units),
+      .in_valid_i (fifo_push),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (fifo_in),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(fifo_out_ready),
+      .out_data_o (fifo_out),
+      .count_o    (fifo_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k_q   <= '0;
+      j_q   <= '0;
+      u_q   <= '0;
+      seg_q <= '0;
+    end else if (state_q != ST_RUN) begin
+      k_q   <= '0;
+      j_q   <= '0;
+      u_q   <= '0;
+      seg_q <= '0;
+    end else if (sym_take && !sym_i.fin.drop) begin
+      k_q <= k_q + 1'b1;
+      if (in_uw) begin
+        u_q <= u_q + 1'b1;
+      end else if (!in_pre) begin
+        j_q <= j_q + 1'b1;
+      end
+      if (is_pilot && blk_end) begin
+        seg_q <= seg_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics, anchors and estimates
+  // ==========================================================================
+
+  logic        [   ACC_W-1:0] coherent;
+  logic        [   ACC_W-1:0] noise_long;
+  logic        [   ACC_W-1:0] noise_short;
+  logic        [         8:0] blocks_long;
+  logic        [         8:0] blocks_short;
+  logic                       stats_idle;
+  logic                       anchor_valid;
+  logic signed [        15:0] anchor_x;
+  logic signed [        15:0] anchor_y;
+  logic        [CENTRE_W-1:0] anchor_centre;
+  logic                       par_valid;
+  logic                       par_ready;
+  logic        [   SEG_W-1:0] par_seg;
+  logic        [ PHASE_W-1:0] par_base;
+  logic        [ SLOPE_W-1:0] par_acc;
+  logic        [ SLOPE_W-1:0] par_step;
+  logic                       anchor_idle;
+  logic                       pre_done;
+  logic                       end_done;
+  logic        [  GAIN_W-1:0] gain_mant;
+  logic        [ SHIFT_W-1:0] gain_shift;
+  logic        [        15:0] nvar;
+  logic signed [        15:0] esn0;
+  logic                       pre_started_q;
+  logic                       end_started_q;
+  logic                       start_pre;
+  logic                       start_end;
+
+  pbd_track_stats u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_units),
+      .valid_i        (sym_take && !sym_i.fin.drop && known && !flushing),
+      .symbol_i       (sym_i.symbol),
+      .ref_i          (ref_bits),
+      .first_i        (blk_first),
+      .end_i          (blk_end),
+      .long_i         (blk_long),
+      .full_i         (blk_full),
+      .anchor_i       (blk_anchor),
+      .centre_i       (blk_centre),
+      .coherent_o     (coherent),
+      .noise_long_o   (noise_long),
+      .noise_short_o  (noise_short),
+      .blocks_long_o  (blocks_long),
+      .blocks_short_o (blocks_short),
+      .idle_o         (stats_idle),
+      .anchor_valid_o (anchor_valid),
+      .anchor_x_o     (anchor_x),
+      .anchor_y_o     (anchor_y),
+      .anchor_centre_o(anchor_centre)
+  );
+
+  pbd_track_anchor u_anchor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_units),
+      .pilots_i       (slot_q.desc.pilots),
+      .anchor_valid_i (anchor_valid),
+      .anchor_x_i     (anchor_x),
+      .anchor_y_i     (anchor_y),
+      .anchor_centre_i(anchor_centre),
+      .par_valid_o    (par_valid),
+      .par_ready_i    (par_ready),
+      .par_seg_o      (par_seg),
+      .par_base_o     (par_base),
+      .par_acc_o      (par_acc),
+      .par_step_o     (par_step),
+      .idle_o         (anchor_idle)
+  );
+
+  // The preamble totals are complete once every preamble block has landed,
+  // and the first later block lands at least 16 symbols afterwards.
+  assign start_pre = (state_q == ST_RUN) && !pre_started_q
+                   && (blocks_long == 9'({2'd0, slot_q.desc.pre} + 3'd1) <<< 1);
+  assign start_end = (state_q == ST_RUN) && input_done_q && pre_done && !end_started_q
+                   && stats_idle && !start_pre;
+
+  pbd_track_est u_est (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_units),
+      .pre_i         (slot_q.desc.pre),
+      .start_pre_i   (start_pre),
+      .start_end_i   (start_end),
+      .coherent_i    (coherent),
+      .noise_long_i  (noise_long),
+      .noise_short_i (noise_short),
+      .blocks_long_i (blocks_long),
+      .blocks_short_i(blocks_short),
+      .pre_done_o    (pre_done),
+      .gain_mant_o   (gain_mant),
+      .gain_shift_o  (gain_shift),
+      .nvar_o        (nvar),
+      .end_done_o    (end_done),
+      .esn0_o        (esn0)
+  );
+
+  // ==========================================================================
+  // Phase correction
+  // ==========================================================================
+
+  logic                                  ctx_sent_q;
+  logic                                  loop_out_valid;
+  pbd_symbol_t                           loop_out;
+  logic                                  uw_valid;
+  logic                                  uw_error;
+  logic                                  loop_idle;
+  logic        [                    3:0] out_free;
+  logic                                  out_in_ready;
+  logic        [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  assign out_free = 4'(OUT_DEPTH) - 4'(out_count);
+
+  pbd_track_loop u_loop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_units),
+      .mod_i       (slot_q.desc.modulation),
+      .kp_i        (cfg.loop_kp),
+      .ki_i        (cfg.loop_ki),
+      .apsk_r1_i   (cfg.apsk_r1),
+      .apsk_r2_i   (cfg.apsk_r2),
+      .gain_mant_i (gain_mant),
+      .gain_shift_i(gain_shift),
+      .run_i       (pre_done && ctx_sent_q),
+      .ent_valid_i (fifo_out_valid),
+      .ent_ready_o (fifo_out_ready),
+      .ent_symbol_i(fifo_out.symbol),
+      .ent_kind_i  (fifo_out.kind),
+      .ent_ref_i   (fifo_out.ref_bits),
+      .ent_odd_i   (fifo_out.odd),
+      .ent_seg_i   (fifo_out.seg),
+      .par_valid_i (par_valid),
+      .par_ready_o (par_ready),
+      .par_seg_i   (par_seg),
+      .par_base_i  (par_base),
+      .par_acc_i   (par_acc),
+      .par_step_i  (par_step),
+      .out_free_i  (out_free),
+      .out_valid_o (loop_out_valid),
+      .out_symbol_o(loop_out),
+      .uw_valid_o  (uw_valid),
+      .uw_error_o  (uw_error),
+      .idle_o      (loop_idle)
+  );
+
+  // ==========================================================================
+  // Slot control
+  // ==========================================================================
+
+  pbd_ctx_t                   ctx_out_q;
+  logic                       ctx_out_valid_q;
+  logic                       ctx_loaded_q;
+  logic                       drain_q;
+  pbd_end_t                   fin_q;
+  logic          [NSYM_W-1:0] out_index_q;
+  logic                       hold_valid_q;
+  pbd_symbol_t                hold_q;
+  logic          [       4:0] uw_count_q;
+  logic          [       4:0] uw_errors_q;
+  logic                       out_push;
+  pbd_sym_beat_t              out_beat;
+  logic                       ctx_take;
+  logic                       ctx_give;
+  logic                       finish;
+  logic                       abort;
+  logic                       end_beat;
+  pbd_end_t                   flush_fin;
+  pbd_fin_res_t               result;
+  logic                       loop_last;
+
+  assign ctx_ready_o = (state_q == ST_IDLE) && !ctx_out_valid_q;
+  assign ctx_take = ctx_valid_i && ctx_ready_o;
+  assign ctx_give = ctx_valid_o && ctx_ready_i;
+  assign ctx_valid_o = ctx_out_valid_q;
+  assign ctx_o = ctx_out_q;
+  assign loop_last = (out_index_q == slot_q.code.data_syms - 1'b1);
+
+  assign flush_fin = '{
+          drop: 1'b1,
+          reason: RSN_FLUSH,
+          ecc_corrected: 1'b0,
+          ecc_uncorrectable: 1'b0,
+          fin: '0
+      };
+
+  assign result = '{
+          esn0_valid: 1'b1,
+          esn0: esn0,
+          uw_errors: uw_errors_q,
+          uw_ok: (uw_errors_q <= cfg.uw_thr)
+      };
+
+  assign finish = (state_q == ST_RUN) && input_done_q && end_done && (uw_count_q == 5'd16)
+                && hold_valid_q && out_in_ready && loop_idle && anchor_idle;
+  assign abort = (state_q == ST_RUN) && (sym_drop || flushing);
+
+  // A drop or flush before ctx_o is presented turns into a reason on the
+  // context, so the link carries no data for that slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ST_IDLE;
+      slot_q          <= '0;
+      ctx_out_q       <= '0;
+      ctx_out_valid_q <= 1'b0;
+      ctx_loaded_q    <= 1'b0;
+      ctx_sent_q      <= 1'b0;
+      drain_q         <= 1'b0;
+      fin_q           <= '0;
+      pre_len_q       <= '0;
+      uw_start_q      <= '0;
+      last_k_q        <= '0;
+      data_len_q      <= '0;
+      input_done_q    <= 1'b0;
+      pre_started_q   <= 1'b0;
+      end_started_q   <= 1'b0;
+    end else begin
+      if (ctx_give) begin
+        ctx_out_valid_q <= 1'b0;
+        ctx_sent_q      <= 1'b1;
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          if (ctx_take) begin
+            slot_q <= ctx_i;
+            ctx_loaded_q <= 1'b0;
+            ctx_sent_q <= 1'b0;
+            input_done_q <= 1'b0;
+            pre_started_q <= 1'b0;
+            end_started_q <= 1'b0;
+            pre_len_q <= NSYM_W'({ctx_i.desc.pre, 5'd0}) + NSYM_W'(32);
+            uw_start_q <= ctx_i.desc.nsym - NSYM_W'(UW_LEN);
+            last_k_q <= ctx_i.desc.nsym - 1'b1;
+            data_len_q    <= ctx_i.desc.nsym - NSYM_W'(UW_LEN) - NSYM_W'({ctx_i.desc.pre, 5'd0})
+                           - NSYM_W'(32);
+            if (ctx_i.reason != RSN_NONE || flushing) begin
+              ctx_out_q       <= ctx_i;
+              ctx_out_valid_q <= 1'b1;
+              if (flushing) begin
+                ctx_out_q.reason <= RSN_FLUSH;
+                if (ctx_i.reason == RSN_NONE) begin
+                  state_q <= ST_DRAIN;
+                end
+              end
+            end else begin
+              state_q <= ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (start_pre) begin
+            pre_started_q <= 1'b1;
+          end
+          if (start_end) begin
+            end_started_q <= 1'b1;
+          end
+          if (sym_end) begin
+            input_done_q <= 1'b1;
+            fin_q        <= sym_i.fin;
+          end
+          if (pre_done && !ctx_loaded_q && !abort) begin
+            ctx_loaded_q       <= 1'b1;
+            ctx_out_q          <= slot_q;
+            ctx_out_q.trk.amp  <= OUT_AMP;
+            ctx_out_q.trk.nvar <= nvar;
+            ctx_out_valid_q    <= 1'b1;
+          end
+          if (abort) begin
+            fin_q   <= flushing ? flush_fin : sym_i.fin;
+            drain_q <= flushing && !sym_end && !input_done_q;
+            if (ctx_loaded_q) begin
+              state_q <= ST_ABORT;
+            end else begin
+              ctx_out_q <= slot_q;
+              ctx_out_q.reason <= flushing ? RSN_FLUSH : sym_i.fin.reason;
+              ctx_out_q.ecc_corrected     <= slot_q.ecc_corrected
+                                           || (!flushing && sym_i.fin.ecc_corrected);
+              ctx_out_q.ecc_uncorrectable <= slot_q.ecc_uncorrectable
+                                           || (!flushing && sym_i.fin.ecc_uncorrectable);
+              ctx_out_valid_q <= 1'b1;
+              state_q <= (flushing && !sym_end && !input_done_q) ? ST_DRAIN : ST_IDLE;
+            end
+          end else if (finish) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        ST_ABORT: begin
+          if (!ctx_out_valid_q && out_in_ready) begin
+            state_q <= drain_q ? ST_DRAIN : ST_IDLE;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (sym_valid_i && (sym_i.last || sym_i.fin.drop)) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  assign end_beat = (state_q == ST_ABORT) && !ctx_out_valid_q && out_in_ready;
+
+  always_comb begin
+    out_push = 1'b0;
+    out_beat = '{symbol: loop_out, index: out_index_q, last: 1'b0, fin: '0};
+    if (end_beat) begin
+      out_push = 1'b1;
+      out_beat = '{symbol: '0, index: out_index_q, last: 1'b1, fin: fin_q};
+    end else if (finish) begin
+      out_push         = 1'b1;
+      out_beat.symbol  = hold_q;
+      out_beat.index   = out_index_q - 1'b1;
+      out_beat.last    = 1'b1;
+      out_beat.fin     = fin_q;
+      out_beat.fin.fin = result;
+    end else if (loop_out_valid && !loop_last && (state_q == ST_RUN)) begin
+      out_push = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_index_q  <= '0;
+      hold_valid_q <= 1'b0;
+      hold_q       <= '0;
+      uw_count_q   <= '0;
+      uw_errors_q  <= '0;
+    end else if (state_q == ST_IDLE) begin
+      out_index_q  <= '0;
+      hold_valid_q <= 1'b0;
+      uw_count_q   <= '0;
+      uw_errors_q  <= '0;
+    end else if (state_q == ST_RUN) begin
+      if (loop_out_valid) begin
+        out_index_q <= out_index_q + 1'b1;
+        if (loop_last) begin
+          hold_valid_q <= 1'b1;
+          hold_q       <= loop_out;
+        end
+      end
+      if (uw_valid) begin
+        uw_count_q  <= uw_count_q + 1'b1;
+        uw_errors_q <= uw_errors_q + 5'(uw_error);
+      end
+    end
+  end
+
+  pbd_fifo #(
+      .T    (pbd_sym_beat_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(sym_valid_o),
+      .out_ready_i(sym_ready_i),
+      .out_data_o (sym_o),
+      .count_o    (out_count)
+  );
+
+  assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || sym_valid_o;
+  assign stat_o.progress = ctx_take || ctx_give || sym_take || (sym_valid_o && sym_ready_i);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT_HANDSHAKE(ctx_out_hold, ctx_valid_o, ctx_ready_i, ctx_o)
+  `PBD_ASSERT_HANDSHAKE(sym_out_hold, sym_valid_o, sym_ready_i, sym_o)
+  `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
+  `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
+  `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
+  `PBD_ASSERT(input_index, (sym_take && !sym_i.fin.drop) |-> (sym_i.index == k_q))
+  `PBD_ASSERT(input_last, (sym_take && !sym_i.fin.drop) |-> (sym_i.last == (k_q == last_k_q)))
 
 endmodule

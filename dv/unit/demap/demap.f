@@ -1,0 +1,5 @@
++incdir+${PBD_ROOT}/rtl/common
+${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
+${PBD_ROOT}/rtl/common/pbd_fifo.sv
+-f ${PBD_ROOT}/rtl/demap/demap.f
+${PBD_ROOT}/dv/unit/demap/tb_demap.sv

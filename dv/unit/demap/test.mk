@@ -1,0 +1,16 @@
+# ============================================================================
+# test.mk : pbd_demap unit tests
+# ============================================================================
+
+DEMAP_GEN := $(PBD_ROOT)/dv/unit/demap/gen_demap.py $(PBD_ROOT)/dv/unit/track/burst_model.py
+DEMAP_F   := $(PBD_ROOT)/dv/unit/demap/demap.f
+
+$(BUILD)/gen_demap/llr.txt: $(DEMAP_GEN)
+	@mkdir -p $(BUILD)/gen_demap
+	@$(PYTHON) $< $@ --seed 5
+
+build-demap_llr: $(BUILD)/gen_demap/llr.txt
+build-demap_llr_bp: $(BUILD)/gen_demap/llr.txt
+
+$(eval $(call vl_test,demap_llr,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt))
+$(eval $(call vl_test,demap_llr_bp,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt +bp=1))

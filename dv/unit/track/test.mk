@@ -1,0 +1,26 @@
+# ============================================================================
+# test.mk : pbd_track unit tests
+# ============================================================================
+
+TRACK_GEN := $(PBD_ROOT)/dv/unit/track/gen_track.py $(PBD_ROOT)/dv/unit/track/burst_model.py
+TRACK_F   := $(PBD_ROOT)/dv/unit/track/track.f
+
+$(BUILD)/gen_track/%.txt: $(TRACK_GEN)
+	@mkdir -p $(BUILD)/gen_track
+	@$(PYTHON) $< $* $@ --seed 11
+
+build-track_esn0: $(BUILD)/gen_track/esn0.txt
+build-track_mods: $(BUILD)/gen_track/mods.txt
+build-track_pilots: $(BUILD)/gen_track/pilots.txt
+build-track_uw: $(BUILD)/gen_track/uw.txt
+build-track_drop_bp: $(BUILD)/gen_track/drop.txt
+build-track_mods_bp: $(BUILD)/gen_track/mods.txt
+build-track_rate: $(BUILD)/gen_track/rate.txt
+
+$(eval $(call vl_test,track_esn0,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
+$(eval $(call vl_test,track_mods,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/mods.txt))
+$(eval $(call vl_test,track_pilots,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/pilots.txt))
+$(eval $(call vl_test,track_uw,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/uw.txt))
+$(eval $(call vl_test,track_drop_bp,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/drop.txt +bp=1))
+$(eval $(call vl_test,track_mods_bp,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/mods.txt +bp=1))
+$(eval $(call vl_test,track_rate,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/rate.txt))
