@@ -255,7 +255,7 @@ Address      Name               Access Reset       Description
                                                    steps, 0 is off
 0x080-0x098  WDOG_LIMIT[0..6]   ST     0x00000000  Watchdog limit per stage
 0x100        SH_MF_SEL          SH     0x00000000  Coefficient set select
-0x104-0x110  SH_DET_THR[0..3]   SH     0x00002000  Detection threshold per
+0x104-0x110  SH_DET_THR[0..3]   SH     see 3.3     Detection threshold per
                                                    preamble length
 0x114        SH_COLL_RATIO      SH     0x00008000  Collision ratio
 0x118        SH_UW_THR          SH     0x00000002  Unique-word error limit
@@ -344,7 +344,9 @@ Register          Bits    Field
 ================= ======= ===========================================
 SH_MF_SEL         [1:0]   Coefficient set used by the matched filter
 SH_DET_THR[n]     [15:0]  Threshold on the normalized detection metric
-                          for P = 32 (n+1), unsigned Q0.16
+                          for P = 32 (n+1), unsigned Q0.16. Reset
+                          values 0x451F, 0x35C3, 0x28F6 and 0x228F
+                          (0.27, 0.21, 0.16 and 0.135) for n = 0 to 3
 SH_COLL_RATIO     [15:0]  Second-peak ratio for a collision, unsigned
                           Q0.16
 SH_UW_THR         [4:0]   Largest number of unique-word symbol errors

@@ -5,8 +5,8 @@ ${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
 -f ${PBD_ROOT}/rtl/plan/plan.f
 ${PBD_ROOT}/rtl/ingest/pbd_ingest.sv
 ${PBD_ROOT}/rtl/mf/pbd_mf.sv
-${PBD_ROOT}/rtl/detect/pbd_detect.sv
-${PBD_ROOT}/rtl/estim/pbd_estim.sv
+-f ${PBD_ROOT}/rtl/detect/detect.f
+-f ${PBD_ROOT}/rtl/estim/estim.f
 -f ${PBD_ROOT}/rtl/track/track.f
 -f ${PBD_ROOT}/rtl/demap/demap.f
 ${PBD_ROOT}/rtl/rrec/pbd_rrec.sv

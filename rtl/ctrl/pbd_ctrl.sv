@@ -74,7 +74,7 @@ module pbd_ctrl
 
   localparam pbd_shadow_t DEFAULT_SET = '{
       mf_sel: 2'd0,
-      det_thr: {4{16'h2000}},
+      det_thr: {16'h228F, 16'h28F6, 16'h35C3, 16'h451F},
       coll_ratio: 16'h8000,
       uw_thr: 5'd2,
       loop_ki: 16'h0020,

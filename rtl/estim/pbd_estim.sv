@@ -7,37 +7,467 @@
 module pbd_estim
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_shadow_t [1:0]              bank_i,
-  input  pbd_flush_t                     flush_i,
-  input  pbd_drop_t                      drop_i,
+    input pbd_shadow_t [1:0] bank_i,
+    input pbd_flush_t        flush_i,
+    input pbd_drop_t         drop_i,
 
-  input  logic                           ctx_valid_i,
-  output logic                           ctx_ready_o,
-  input  pbd_ctx_t                       ctx_i,
+    input  logic     ctx_valid_i,
+    output logic     ctx_ready_o,
+    input  pbd_ctx_t ctx_i,
 
-  output logic                           rd_req_valid_o,
-  input  logic                           rd_req_ready_i,
-  output pbd_rd_req_t                    rd_req_o,
-  output logic                           rd_cancel_o,
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output pbd_rd_req_t rd_req_o,
+    output logic        rd_cancel_o,
 
-  input  logic                           fs_valid_i,
-  output logic                           fs_ready_o,
-  input  pbd_fs_beat_t                   fs_i,
+    input  logic         fs_valid_i,
+    output logic         fs_ready_o,
+    input  pbd_fs_beat_t fs_i,
 
-  output logic                           ctx_valid_o,
-  input  logic                           ctx_ready_i,
-  output pbd_ctx_t                       ctx_o,
+    output logic     ctx_valid_o,
+    input  logic     ctx_ready_i,
+    output pbd_ctx_t ctx_o,
 
-  // Every burst symbol, preamble through postamble
-  output logic                           sym_valid_o,
-  input  logic                           sym_ready_i,
-  output pbd_sym_beat_t                  sym_o,
+    // Every burst symbol, preamble through postamble
+    output logic          sym_valid_o,
+    input  logic          sym_ready_i,
+    output pbd_sym_beat_t sym_o,
 
-  output pbd_protect_t                   protect_o,
-  output pbd_stage_stat_t                stat_o
+    output pbd_protect_t    protect_o,
+    output pbd_stage_stat_t stat_o
 );
+
+  localparam int unsigned FREQ_W = 24;
+  localparam int unsigned TAU_W = 16;
+  localparam pbd_cnt_t WINDOW_LEAD = pbd_cnt_t'(SEARCH_HALF) + pbd_cnt_t'(MF_HALF);
+
+  typedef enum logic [3:0] {
+    ES_IDLE,
+    ES_PRE_REQUEST,
+    ES_PRE_RECEIVE,
+    ES_PRE_CANCEL,
+    ES_ESTIMATE,
+    ES_UW_REQUEST,
+    ES_UW_RECEIVE,
+    ES_UW_CANCEL,
+    ES_REFINE,
+    ES_CTX_OUT,
+    ES_BURST_REQUEST,
+    ES_BURST_RECEIVE,
+    ES_BURST_CANCEL,
+    ES_DRAIN,
+    ES_END
+  } estim_state_e;
+
+  estim_state_e              state_q;
+  pbd_ctx_t                  ctx_q;
+  logic                      stream_q;
+  logic                      abort_q;
+  pbd_reason_e               abort_reason_q;
+  logic                      burst_ecc_q;
+  logic signed  [FREQ_W-1:0] freq_q;
+  logic signed  [      15:0] phase_q;
+  logic         [      13:0] mu_q;
+  logic                      uw_mode_q;
+  pbd_cnt_t                  pre_start_q;
+  pbd_cnt_t                  read_start_q;
+  pbd_cnt_t                  guard_q;
+  logic                      refine_started_q;
+
+  // ==========================================================================
+  // Tags and abort sources
+  // ==========================================================================
+
+  pbd_rtag_t                 tag;
+  logic                      second_pass;
+  logic                      hit_drop;
+  logic                      abort_now;
+  pbd_reason_e               abort_reason;
+
+  assign second_pass = (state_q inside {ES_BURST_REQUEST, ES_BURST_RECEIVE, ES_BURST_CANCEL});
+  assign tag = '{
+          epoch: ctx_q.epoch,
+          slot: ctx_q.seq[3:0],
+          pass: second_pass,
+          req: (state_q inside {ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL}) ? 2'd2 : 2'(REQ_ESTIM)
+      };
+  assign hit_drop = drop_i.valid && (drop_i.seq == ctx_q.seq);
+  assign abort_now = flush_i.start || hit_drop;
+
+  always_comb begin
+    abort_reason = drop_i.reason;
+    if (flush_i.start) begin
+      abort_reason = RSN_FLUSH;
+    end
+  end
+
+  // ==========================================================================
+  // Sample intake
+  // ==========================================================================
+
+  logic own_beat;
+  logic data_beat;
+  logic take_beat;
+  logic pre_valid;
+  logic burst_valid;
+  logic burst_ready;
+  logic receiving;
+
+  assign receiving   = (state_q inside {ES_PRE_RECEIVE, ES_UW_RECEIVE, ES_BURST_RECEIVE});
+  assign own_beat    = fs_valid_i && (fs_i.tag == tag);
+  assign data_beat   = receiving && own_beat && !fs_i.cancel && !fs_i.gap && !abort_now;
+  assign fs_ready_o  = !(data_beat && state_q == ES_BURST_RECEIVE) || burst_ready;
+  assign take_beat   = own_beat && fs_ready_o;
+  assign pre_valid   = data_beat && (state_q inside {ES_PRE_RECEIVE, ES_UW_RECEIVE});
+  assign burst_valid = data_beat && (state_q == ES_BURST_RECEIVE) && burst_ready;
+
+  // ==========================================================================
+  // Estimation and interpolation
+  // ==========================================================================
+
+  logic                     pre_clear;
+  logic                     pre_done;
+  logic signed [FREQ_W-1:0] pre_freq;
+  logic signed [ TAU_W-1:0] pre_tau;
+  logic signed [      15:0] pre_phase;
+  logic                     interp_clear;
+  logic                     interp_idle;
+  logic                     end_valid;
+
+  logic                     seg_clear;
+  logic                     pre_refine;
+
+  assign pre_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST});
+  assign seg_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST, ES_UW_REQUEST});
+  assign interp_clear = (state_q == ES_CTX_OUT);
+  assign end_valid    = (state_q == ES_END);
+
+  logic                                            seg_full;
+  logic [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_re;
+  logic [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_im;
+  logic [ 4:0]                                     seg_shift;
+  logic [39:0]                                     seg_energy;
+  logic                                            solve_start;
+  logic                                            seg_full_q;
+
+  // The solver starts once, on the cycle the last segment is in
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_full_q <= 1'b0;
+    end else begin
+      seg_full_q <= seg_full && !seg_clear;
+    end
+  end
+
+  assign solve_start = seg_full && !seg_full_q && !seg_clear;
+
+  // The unique word is derotated by the preamble estimate
+  logic signed [15:0] seg_freq;
+
+  assign seg_freq = uw_mode_q ? 16'((pre_freq + FREQ_W'(128)) >>> 8) : ctx_q.det.freq;
+
+  pbd_estim_seg u_seg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (seg_clear),
+      .pre_i         (ctx_q.desc.pre),
+      .uw_i          (uw_mode_q),
+      .freq_i        (seg_freq),
+      .sample_valid_i(pre_valid),
+      .sample_i      (fs_i.sample),
+      .full_o        (seg_full),
+      .seg_re_o      (seg_re),
+      .seg_im_o      (seg_im),
+      .shift_o       (seg_shift),
+      .energy_o      (seg_energy)
+  );
+
+  pbd_estim_solve u_solve (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (pre_clear),
+      .start_i   (solve_start),
+      .pre_i     (ctx_q.desc.pre),
+      .det_freq_i(ctx_q.det.freq),
+      .seg_re_i  (seg_re),
+      .seg_im_i  (seg_im),
+      .shift_i   (seg_shift),
+      .energy_i  (seg_energy),
+      .nsym_i    (ctx_q.desc.nsym),
+      .done_o    (pre_done),
+      .refine_o  (pre_refine),
+      .freq_o    (pre_freq),
+      .tau_o     (pre_tau),
+      .phase_o   (pre_phase)
+  );
+
+  pbd_estim_interp u_interp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (interp_clear),
+      .mu_i          (mu_q),
+      .freq_i        (freq_q),
+      .phase_i       (phase_q),
+      .nsym_i        (ctx_q.desc.nsym),
+      .ecc_i         (burst_ecc_q),
+      .sample_valid_i(burst_valid),
+      .sample_ready_o(burst_ready),
+      .sample_i      (fs_i.sample),
+      .end_valid_i   (end_valid),
+      .end_reason_i  (ctx_q.reason),
+      .idle_o        (interp_idle),
+      .sym_valid_o   (sym_valid_o),
+      .sym_ready_i   (sym_ready_i),
+      .sym_o         (sym_o)
+  );
+
+  // ==========================================================================
+  // Slot sequencer
+  // ==========================================================================
+
+  // The estimator needs no register of the bank, and the beat counter is
+  // implied by the request
+  logic unused_inputs;
+  assign unused_inputs = ^{fs_i.cnt, bank_i};
+
+  // Next states by read: preamble, unique word or burst
+  estim_state_e receive_state;
+  estim_state_e cancel_state;
+  estim_state_e abort_state;
+  estim_state_e done_state;
+
+  always_comb begin
+    unique case (state_q)
+      ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL: begin
+        receive_state = ES_PRE_RECEIVE;
+        cancel_state  = ES_PRE_CANCEL;
+        abort_state   = ES_CTX_OUT;
+        done_state    = ES_ESTIMATE;
+      end
+      ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL: begin
+        receive_state = ES_UW_RECEIVE;
+        cancel_state  = ES_UW_CANCEL;
+        abort_state   = ES_CTX_OUT;
+        done_state    = ES_REFINE;
+      end
+      default: begin
+        receive_state = ES_BURST_RECEIVE;
+        cancel_state  = ES_BURST_CANCEL;
+        abort_state   = ES_DRAIN;
+        done_state    = ES_DRAIN;
+      end
+    endcase
+  end
+
+  // The solver still shows the preamble result until the unique word starts it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refine_started_q <= 1'b0;
+    end else if (state_q == ES_IDLE) begin
+      refine_started_q <= 1'b0;
+    end else if (solve_start && uw_mode_q) begin
+      refine_started_q <= 1'b1;
+    end
+  end
+
+  // Offset h - 1 of the first sample read, as a signed count
+  logic signed [6:0] first_offset;
+
+  assign first_offset = 7'(signed'(ctx_i.det.timing)) - 7'sd1;
+
+  logic real_slot;
+
+  assign real_slot = (ctx_i.reason == RSN_NONE) && !flush_i.start && !flush_i.active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= ES_IDLE;
+      ctx_q          <= '0;
+      stream_q       <= 1'b0;
+      abort_q        <= 1'b0;
+      abort_reason_q <= RSN_NONE;
+      burst_ecc_q    <= 1'b0;
+      freq_q         <= '0;
+      phase_q        <= '0;
+      mu_q           <= '0;
+      uw_mode_q      <= 1'b0;
+      pre_start_q    <= '0;
+      read_start_q   <= '0;
+      guard_q        <= '0;
+    end else begin
+      unique case (state_q)
+        ES_IDLE: begin
+          uw_mode_q   <= 1'b0;
+          abort_q     <= 1'b0;
+          stream_q    <= 1'b0;
+          burst_ecc_q <= 1'b0;
+          if (ctx_valid_i) begin
+            ctx_q        <= ctx_i;
+            pre_start_q  <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
+            read_start_q <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
+            guard_q      <= ctx_i.desc.start - WINDOW_LEAD;
+            if (real_slot) begin
+              state_q <= ES_PRE_REQUEST;
+            end else begin
+              if (flush_i.start || flush_i.active) begin
+                ctx_q.reason <= RSN_FLUSH;
+              end
+              state_q <= ES_CTX_OUT;
+            end
+          end
+        end
+
+        ES_PRE_REQUEST, ES_UW_REQUEST, ES_BURST_REQUEST: begin
+          if (abort_now) begin
+            abort_q        <= 1'b1;
+            abort_reason_q <= abort_reason;
+          end
+          if (rd_req_ready_i) begin
+            if (abort_now || abort_q) begin
+              ctx_q.reason <= abort_now ? abort_reason : abort_reason_q;
+              state_q      <= cancel_state;
+            end else begin
+              state_q <= receive_state;
+            end
+          end
+        end
+
+        ES_PRE_RECEIVE, ES_UW_RECEIVE, ES_BURST_RECEIVE: begin
+          if (abort_now) begin
+            ctx_q.reason <= abort_reason;
+            if (take_beat && (fs_i.last || fs_i.cancel)) begin
+              state_q <= abort_state;
+            end else begin
+              state_q <= cancel_state;
+            end
+          end else if (take_beat) begin
+            if (fs_i.ecc_uncorrectable) begin
+              if (state_q != ES_BURST_RECEIVE) begin
+                ctx_q.ecc_uncorrectable <= 1'b1;
+              end else begin
+                burst_ecc_q <= 1'b1;
+              end
+            end
+            if (fs_i.cancel || fs_i.gap) begin
+              ctx_q.reason <= fs_i.gap ? RSN_GAP : RSN_FLUSH;
+              if (fs_i.last || fs_i.cancel) begin
+                state_q <= abort_state;
+              end else begin
+                state_q <= cancel_state;
+              end
+            end else if (fs_i.last) begin
+              state_q <= done_state;
+            end
+          end
+        end
+
+        ES_PRE_CANCEL, ES_UW_CANCEL, ES_BURST_CANCEL: begin
+          if (take_beat && (fs_i.cancel || fs_i.last)) begin
+            state_q <= abort_state;
+          end
+        end
+
+        ES_ESTIMATE, ES_REFINE: begin
+          if (abort_now) begin
+            ctx_q.reason <= abort_reason;
+            state_q      <= ES_CTX_OUT;
+          end else if (state_q == ES_ESTIMATE && pre_done && pre_refine) begin
+            uw_mode_q    <= 1'b1;
+            read_start_q <= pre_start_q + pbd_cnt_t'({ctx_q.desc.nsym - NSYM_W'(UW_LEN), 1'b0});
+            state_q      <= ES_UW_REQUEST;
+          end else if (pre_done && (state_q == ES_ESTIMATE || refine_started_q)) begin
+            freq_q           <= pre_freq;
+            phase_q          <= pre_phase;
+            mu_q             <= pre_tau[13:0];
+            read_start_q     <= pre_start_q + pbd_cnt_t'(2'(pre_tau >>> 14));
+            ctx_q.est.freq   <= 16'(pre_freq >>> 8);
+            ctx_q.est.phase  <= pre_phase;
+            ctx_q.est.drift  <= '0;
+            ctx_q.est.timing <= (16'(ctx_q.det.timing) <<< 7) + 16'(pre_tau >>> 7);
+            stream_q         <= 1'b1;
+            state_q          <= ES_CTX_OUT;
+          end
+        end
+
+        // A drop or flush that meets the context here still marks it
+        ES_CTX_OUT: begin
+          if (abort_now && ctx_q.reason == RSN_NONE) begin
+            ctx_q.reason <= abort_reason;
+            stream_q     <= 1'b0;
+          end
+          if (ctx_ready_i) begin
+            state_q <= (stream_q && !(abort_now && ctx_q.reason == RSN_NONE))
+                       ? ES_BURST_REQUEST : ES_IDLE;
+          end
+        end
+
+        ES_DRAIN: begin
+          if (abort_now && ctx_q.reason == RSN_NONE) begin
+            ctx_q.reason <= abort_reason;
+          end
+          if (interp_idle) begin
+            state_q <= (ctx_q.reason != RSN_NONE || (abort_now && ctx_q.reason == RSN_NONE))
+                       ? ES_END : ES_IDLE;
+          end
+        end
+
+        ES_END: begin
+          state_q <= ES_IDLE;
+        end
+
+        default: begin
+          state_q <= ES_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    rd_req_o.tag   = tag;
+    rd_req_o.start = read_start_q;
+    if (state_q == ES_BURST_REQUEST) begin
+      rd_req_o.len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 2);
+    end else if (state_q == ES_UW_REQUEST) begin
+      rd_req_o.len = RD_LEN_W'(2 * UW_LEN + 1);
+    end else begin
+      rd_req_o.len = RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
+    end
+  end
+
+  assign ctx_ready_o = (state_q == ES_IDLE);
+  assign ctx_valid_o = (state_q == ES_CTX_OUT);
+  assign ctx_o = ctx_q;
+  assign rd_req_valid_o = (state_q inside {ES_PRE_REQUEST, ES_UW_REQUEST, ES_BURST_REQUEST});
+  assign rd_cancel_o    = (receiving && abort_now && !(take_beat && (fs_i.last || fs_i.cancel)))
+                          || (receiving && take_beat && fs_i.gap && !fs_i.last && !fs_i.cancel)
+                          || (rd_req_valid_o && rd_req_ready_i && (abort_now || abort_q));
+
+  assign protect_o.valid = (state_q inside {ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL,
+                                            ES_ESTIMATE, ES_UW_REQUEST, ES_UW_RECEIVE,
+                                            ES_UW_CANCEL, ES_REFINE, ES_BURST_REQUEST,
+                                            ES_BURST_RECEIVE})
+                           || (state_q == ES_CTX_OUT && stream_q);
+  assign protect_o.seq = ctx_q.seq;
+  assign protect_o.start = guard_q;
+
+  assign stat_o.busy = (state_q != ES_IDLE) && !(state_q == ES_CTX_OUT && !stream_q);
+  assign stat_o.progress = pre_valid || burst_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT_HANDSHAKE(rd_req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `PBD_ASSERT(ctx_hold, ctx_valid_o && !ctx_ready_i |=> ctx_valid_o)
+  `PBD_ASSERT(ctx_seq_hold, ctx_valid_o && !ctx_ready_i |=> $stable(ctx_o.seq))
+  `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
+  `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
 
 endmodule

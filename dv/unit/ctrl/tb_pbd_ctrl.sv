@@ -305,7 +305,7 @@ module tb_pbd_ctrl;
     // Reset values, read-only and read-write registers
     // ------------------------------------------------------------------------
     defaults = bank[0];
-    if (bank[1] != defaults || defaults.det_thr[2] != 16'h2000 || defaults.coll_ratio != 16'h8000 ||
+    if (bank[1] != defaults || defaults.det_thr[2] != 16'h28F6 || defaults.coll_ratio != 16'h8000 ||
         defaults.uw_thr != 5'd2 || defaults.loop_kp != 16'h0400 || defaults.loop_ki != 16'h0020 ||
         defaults.apsk_r1 != 16'h196A || defaults.apsk_r2 != 16'h486E ||
         defaults.llr_scale != 16'h0100 || defaults.max_iter != 6'd20 || !defaults.early_stop ||
@@ -315,7 +315,7 @@ module tb_pbd_ctrl;
     expect_read(REG_STATUS, 32'h0000_0005);
     expect_read(REG_DESC_CONS, 32'h1234);
     expect_read(REG_RPT_PROD, 32'h42);
-    expect_read(REG_SH_DET_THR + 12'h8, 32'h2000);
+    expect_read(REG_SH_DET_THR + 12'h8, 32'h28F6);
     expect_read(REG_SH_DEC_CTRL, 32'h0000_1401);
     axil_write(REG_ID, 32'hFFFF_FFFF);
     expect_read(REG_ID, PBD_ID_VALUE);

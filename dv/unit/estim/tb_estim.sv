@@ -1,0 +1,428 @@
+// ============================================================================
+// tb_estim.sv : pbd_estim unit testbench
+// ============================================================================
+
+module tb_estim;
+  import pbd_pkg::*;
+
+  localparam int unsigned MAX_SLOTS = 64;
+  localparam int unsigned GROUPS    = 7;
+  localparam int unsigned WATCHDOG  = 2_000_000;
+  localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
+
+  localparam int F_GAP   = 2;
+  localparam int F_DROP  = 8;
+  localparam int F_FLUSH = 16;
+  localparam int F_SKIP  = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Device under test and sample server
+  // ==========================================================================
+
+  pbd_shadow_t [1:0] bank;
+  pbd_flush_t        flush;
+  pbd_drop_t         drop;
+  logic              ctx_in_valid;
+  logic              ctx_in_ready;
+  pbd_ctx_t          ctx_in;
+  logic              rd_req_valid;
+  logic              rd_req_ready;
+  pbd_rd_req_t       rd_req;
+  logic              rd_cancel;
+  logic              fs_valid;
+  logic              fs_ready;
+  pbd_fs_beat_t      fs;
+  logic              ctx_out_valid;
+  logic              ctx_out_ready;
+  pbd_ctx_t          ctx_out;
+  logic              sym_valid;
+  logic              sym_ready;
+  pbd_sym_beat_t     sym;
+  pbd_protect_t      protect;
+  pbd_stage_stat_t   stat;
+
+  pbd_estim u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .bank_i         (bank),
+    .flush_i        (flush),
+    .drop_i         (drop),
+    .ctx_valid_i    (ctx_in_valid),
+    .ctx_ready_o    (ctx_in_ready),
+    .ctx_i          (ctx_in),
+    .rd_req_valid_o (rd_req_valid),
+    .rd_req_ready_i (rd_req_ready),
+    .rd_req_o       (rd_req),
+    .rd_cancel_o    (rd_cancel),
+    .fs_valid_i     (fs_valid),
+    .fs_ready_o     (fs_ready),
+    .fs_i           (fs),
+    .ctx_valid_o    (ctx_out_valid),
+    .ctx_ready_i    (ctx_out_ready),
+    .ctx_o          (ctx_out),
+    .sym_valid_o    (sym_valid),
+    .sym_ready_i    (sym_ready),
+    .sym_o          (sym),
+    .protect_o      (protect),
+    .stat_o         (stat)
+  );
+
+  tb_fs_server u_server (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .req_valid_i (rd_req_valid),
+    .req_ready_o (rd_req_ready),
+    .req_i       (rd_req),
+    .cancel_i    (rd_cancel),
+    .fs_valid_o  (fs_valid),
+    .fs_ready_i  (fs_ready),
+    .fs_o        (fs)
+  );
+
+  // ==========================================================================
+  // Slot table
+  // ==========================================================================
+
+  int     slots;
+  longint start [MAX_SLOTS];
+  int     pre [MAX_SLOTS], nsym [MAX_SLOTS], flags [MAX_SLOTS], group [MAX_SLOTS];
+  int     esn0 [MAX_SLOTS], refined [MAX_SLOTS];
+  int     det_tim [MAX_SLOTS], det_freq [MAX_SLOTS], det_dec [MAX_SLOTS];
+  int     true_tim [MAX_SLOTS], true_freq [MAX_SLOTS], true_phase [MAX_SLOTS];
+  int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
+  string  symbols [MAX_SLOTS];
+  int     errors;
+  longint cycle;
+
+  task automatic fail(string msg);
+    $display("TEST FAILED: %s", msg);
+    errors++;
+  endtask
+
+  function automatic int wrap16(int x);
+    int y;
+    y = x % 65536;
+    if (y >= 32768) y -= 65536;
+    if (y < -32768) y += 65536;
+    return y;
+  endfunction
+
+  initial begin
+    int    fd;
+    int    n;
+    string dir;
+    if (!$value$plusargs("GEN=%s", dir)) begin
+      dir = ".";
+    end
+    $readmemh({dir, "/samples.hex"}, u_server.samples);
+    fd = $fopen({dir, "/slots.txt"}, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s/slots.txt", dir);
+      $fatal(1);
+    end
+    slots = 0;
+    while (!$feof(fd)) begin
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", start[slots],
+                  pre[slots], nsym[slots], flags[slots], group[slots], esn0[slots],
+                  det_tim[slots], det_freq[slots], det_dec[slots], true_tim[slots],
+                  true_freq[slots], true_phase[slots], mod_tim[slots], mod_freq[slots],
+                  mod_phase[slots], refined[slots]);
+      if (n == 16) begin
+        slots++;
+      end else if (n > 0) begin
+        $display("TEST FAILED: unparsed slot line %0d", slots);
+        $fatal(1);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/symbols.txt"}, "r");
+    for (int s = 0; s < slots; s++) begin
+      n = $fgets(symbols[s], fd);
+    end
+    $fclose(fd);
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  longint pre_last_cycle [MAX_SLOTS];
+  int     uw_reads;
+  longint ctx_cycle      [MAX_SLOTS];
+  longint first_sym      [MAX_SLOTS];
+  longint last_sym       [MAX_SLOTS];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+    if (fs_valid && fs_ready && fs.last && fs.tag == rd_req.tag && !fs.tag.pass) begin
+      pre_last_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+    end
+    if (rd_req_valid && rd_req_ready && rd_req.tag.req == 2'd2) begin
+      uw_reads++;
+    end
+  end
+
+  initial begin
+    cycle        = 0;
+    uw_reads     = 0;
+    errors       = 0;
+    flush        = '0;
+    drop         = '0;
+    ctx_in_valid = 1'b0;
+    ctx_in       = '0;
+    bank         = '0;
+    u_server.base = BASE;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int s = 0; s < slots; s++) begin
+      pbd_ctx_t ctx;
+      if ((flags[s] & F_GAP) != 0) begin
+        u_server.gap_cnt = BASE + pbd_cnt_t'(start[s] + 2 * nsym[s] - 100);
+      end
+      ctx                 = '0;
+      ctx.seq             = 8'(s + 100);
+      ctx.epoch           = 1'(s % 2);
+      ctx.desc.start      = BASE + pbd_cnt_t'(start[s]);
+      ctx.desc.nsym       = NSYM_W'(nsym[s]);
+      ctx.desc.pre        = pbd_pre_e'(pre[s]);
+      ctx.desc.modulation = MOD_QPSK;
+      ctx.det.decision    = pbd_decision_e'(det_dec[s]);
+      ctx.det.timing      = 6'(det_tim[s]);
+      ctx.det.freq        = 16'(det_freq[s]);
+      if ((flags[s] & F_SKIP) != 0) begin
+        ctx.reason = RSN_NOT_DETECTED;
+      end
+      @(negedge clk);
+      ctx_in       = ctx;
+      ctx_in_valid = 1'b1;
+      do @(posedge clk); while (!ctx_in_ready);
+      @(negedge clk);
+      ctx_in_valid = 1'b0;
+      if ((flags[s] & F_DROP) != 0) begin
+        do @(posedge clk); while (!(rd_req_valid && rd_req_ready));
+        repeat (60) @(posedge clk);
+        @(negedge clk);
+        drop = '{valid: 1'b1, seq: ctx.seq, reason: RSN_OVERFLOW};
+        @(negedge clk);
+        drop = '0;
+      end
+      if ((flags[s] & F_FLUSH) != 0) begin
+        do @(posedge clk); while (!(sym_valid && sym_ready && sym.index == 13'd100));
+        @(negedge clk);
+        flush = '{start: 1'b1, active: 1'b1};
+        @(negedge clk);
+        flush.start = 1'b0;
+        repeat (50) @(negedge clk);
+        flush.active = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  int     ctx_seen;
+  int     sym_slot;
+  int     sym_count;
+  int     sym_errors;
+  int     open_slot;
+  real    evm_acc;
+  real    sq_tim [GROUPS + 1], sq_freq [GROUPS + 1], sq_phase [GROUPS + 1];
+  real    msq_tim [GROUPS + 1], msq_freq [GROUPS + 1], msq_phase [GROUPS + 1];
+  int     group_n [GROUPS + 1];
+  logic   expect_stream [MAX_SLOTS];
+
+  initial begin
+    ctx_seen  = 0;
+    sym_slot  = 0;
+    sym_count = 0;
+    open_slot = -1;
+    for (int g = 0; g <= GROUPS; g++) begin
+      sq_tim[g] = 0; sq_freq[g] = 0; sq_phase[g] = 0;
+      msq_tim[g] = 0; msq_freq[g] = 0; msq_phase[g] = 0;
+      group_n[g] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    ctx_out_ready <= ($urandom_range(0, 3) != 0);
+    sym_ready     <= ($urandom_range(0, 4) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_out_valid && ctx_out_ready) begin
+      int s;
+      s = int'(ctx_out.seq) - 100;
+      ctx_cycle[s] = cycle;
+      if (s != ctx_seen) begin
+        fail($sformatf("context order: got %0d expected %0d", s, ctx_seen));
+      end
+      expect_stream[s] = (ctx_out.reason == RSN_NONE);
+      if ((flags[s] & F_SKIP) != 0) begin
+        if (ctx_out.reason != RSN_NOT_DETECTED || stat.busy) begin
+          fail($sformatf("slot %0d: not passed through", s));
+        end
+      end else if ((flags[s] & F_DROP) != 0) begin
+        if (ctx_out.reason != RSN_OVERFLOW) begin
+          fail($sformatf("slot %0d: reason %0d, dropped slot", s, ctx_out.reason));
+        end
+      end else if (ctx_out.reason != RSN_NONE) begin
+        fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
+      end else if (group[s] < GROUPS) begin
+        int g;
+        int e_t, e_f, e_p;
+        g = group[s];
+        e_t = int'(shortint'(ctx_out.est.timing)) - true_tim[s];
+        e_f = int'(shortint'(ctx_out.est.freq)) - true_freq[s];
+        e_p = wrap16(int'(shortint'(ctx_out.est.phase)) - true_phase[s]);
+        sq_tim[g] += real'(e_t * e_t);
+        sq_freq[g] += real'(e_f * e_f);
+        sq_phase[g] += real'(e_p) * real'(e_p);
+        e_t = mod_tim[s] - true_tim[s];
+        e_f = mod_freq[s] - true_freq[s];
+        e_p = wrap16(mod_phase[s] - true_phase[s]);
+        msq_tim[g] += real'(e_t * e_t);
+        msq_freq[g] += real'(e_f * e_f);
+        msq_phase[g] += real'(e_p) * real'(e_p);
+        group_n[g]++;
+        if ($test$plusargs("VERBOSE")) begin
+          $display("slot %0d: timing %0d/%0d/%0d freq %0d/%0d/%0d phase %0d/%0d/%0d", s,
+                   shortint'(ctx_out.est.timing), mod_tim[s], true_tim[s],
+                   shortint'(ctx_out.est.freq), mod_freq[s], true_freq[s],
+                   shortint'(ctx_out.est.phase), mod_phase[s], true_phase[s]);
+        end
+      end
+      ctx_seen++;
+    end
+  end
+
+  // Symbol stream: order, count, end flags and decisions at high Es/N0
+  always @(posedge clk) begin
+    if (rst_n && sym_valid && sym_ready) begin
+      int s;
+      s = open_slot;
+      if (s < 0) begin
+        while (sym_slot < ctx_seen && !expect_stream[sym_slot]) begin
+          sym_slot++;
+        end
+        s = sym_slot;
+        open_slot = s;
+        sym_count = 0;
+        sym_errors = 0;
+        evm_acc = 0;
+        first_sym[s] = cycle;
+        if (s >= ctx_seen) begin
+          fail("symbol before its context");
+        end
+      end
+      if (!(sym.last && sym.fin.drop)) begin
+        if (int'(sym.index) != sym_count) begin
+          fail($sformatf("slot %0d: index %0d expected %0d", s, sym.index, sym_count));
+        end
+        begin
+          int  code;
+          real ei, eq;
+          code = symbols[s].getc(sym_count) - 48;
+          ei = real'(sym.symbol.i) / 4096.0 * 1.41421356 - ((code % 2) != 0 ? -1.0 : 1.0);
+          eq = real'(sym.symbol.q) / 4096.0 * 1.41421356 - ((code / 2) != 0 ? -1.0 : 1.0);
+          evm_acc += ei * ei + eq * eq;
+          if (((sym.symbol.i < 0) != ((code % 2) != 0)) || ((sym.symbol.q < 0) != ((code / 2) != 0))) begin
+            sym_errors++;
+          end
+        end
+        sym_count++;
+      end
+      if (sym.last) begin
+        last_sym[s] = cycle;
+        if ((flags[s] & F_FLUSH) != 0 || (flags[s] & F_GAP) != 0) begin
+          if (!sym.fin.drop) begin
+            fail($sformatf("slot %0d: stream not ended by a drop", s));
+          end
+          if (sym.fin.reason != (((flags[s] & F_FLUSH) != 0) ? RSN_FLUSH : RSN_GAP)) begin
+            fail($sformatf("slot %0d: end reason %0d", s, sym.fin.reason));
+          end
+        end else begin
+          real evm;
+          if (sym.fin.drop || sym_count != nsym[s]) begin
+            fail($sformatf("slot %0d: %0d symbols, drop %0b", s, sym_count, sym.fin.drop));
+          end
+          evm = $sqrt(evm_acc / real'(sym_count) / 2.0);
+          // The residual frequency left to tracking turns the last of 300
+          // symbols by up to 0.3 rad, hence the error bound at 20 dB.
+          if (group[s] == 0 || group[s] == 4 || group[s] == GROUPS) begin
+            if (sym_errors != 0 || evm > 0.25) begin
+              fail($sformatf("slot %0d: %0d symbol errors, rms error %f", s, sym_errors, evm));
+            end
+          end
+          if ($test$plusargs("VERBOSE")) begin
+            $display("slot %0d: %0d symbol errors, rms error %f, %0d cycles for %0d symbols", s,
+                     sym_errors, evm, last_sym[s] - first_sym[s], sym_count);
+          end
+          if (nsym[s] == 1000) begin
+            $display("slot %0d (P=128, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
+                     s, esn0[s], refined[s] ? "unique word used" : "preamble only",
+                     ctx_cycle[s] - pre_last_cycle[s], refined[s] ? "unique-word" : "preamble",
+                     last_sym[s] - first_sym[s]);
+            if (ctx_cycle[s] - pre_last_cycle[s] > 1500) begin
+              fail($sformatf("slot %0d: estimation over the 1500-cycle budget", s));
+            end
+          end
+        end
+        open_slot = -1;
+        sym_slot = s + 1;
+        if (sym_slot >= slots || (sym_slot == slots - 1 && !expect_stream[slots-1] && ctx_seen == slots)) begin
+          finish_test();
+        end
+      end
+    end
+    if (ctx_seen == slots && open_slot < 0 && sym_slot >= slots) begin
+      finish_test();
+    end
+  end
+
+  // RMS bounds: 1.25 times the float model plus one report LSB step
+  task automatic finish_test();
+    string names [GROUPS];
+    int    refined_n [GROUPS];
+    for (int s = 0; s < slots; s++) begin
+      if (group[s] < GROUPS) begin
+        names[group[s]] = $sformatf("%0d dB P=%0d N=%0d", esn0[s], 32 * (pre[s] + 1), nsym[s]);
+        refined_n[group[s]] += refined[s];
+      end
+    end
+    $display("unique-word reads: %0d", uw_reads);
+    for (int g = 0; g < GROUPS; g++) begin
+      real rt, rf, rp, mt, mf, mp;
+      if (group_n[g] == 0) continue;
+      rt = $sqrt(sq_tim[g] / group_n[g]);
+      rf = $sqrt(sq_freq[g] / group_n[g]);
+      rp = $sqrt(sq_phase[g] / group_n[g]);
+      mt = $sqrt(msq_tim[g] / group_n[g]);
+      mf = $sqrt(msq_freq[g] / group_n[g]);
+      mp = $sqrt(msq_phase[g] / group_n[g]);
+      $display("%-20s n=%0d (uw %0d)  timing rms %6.2f (model %6.2f) 1/256 sym  freq rms %6.2f (model %6.2f) 2^-16 cyc/sym  phase rms %7.1f (model %7.1f) pi/32768",
+               names[g], group_n[g], refined_n[g], rt, mt, rf, mf, rp, mp);
+      if (rt > 1.25 * mt + 2.0 || rf > 1.25 * mf + 2.0 || rp > 1.25 * mp + 200.0) begin
+        fail($sformatf("group %s outside the model bound", names[g]));
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  endtask
+
+endmodule

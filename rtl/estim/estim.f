@@ -1,0 +1,6 @@
++incdir+${PBD_ROOT}/rtl/common
+${PBD_ROOT}/rtl/estim/pbd_estim_seg.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_uw.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_solve.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_interp.sv
+${PBD_ROOT}/rtl/estim/pbd_estim.sv

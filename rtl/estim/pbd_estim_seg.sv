@@ -1,0 +1,277 @@
+// ============================================================================
+// pbd_estim_seg.sv : preamble segment sums at three half-symbol offsets
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_estim_seg
+  import pbd_pkg::*;
+#(
+    localparam int unsigned SEG_W = 21,
+    localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned ENERGY_W = 40
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic               clear_i,
+    input pbd_pre_e           pre_i,
+    input logic               uw_i,
+    input logic signed [15:0] freq_i,
+
+    input logic         sample_valid_i,
+    input pbd_fsample_t sample_i,
+
+    output logic                                     full_o,
+    output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_o,
+    output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_o,
+    output logic [         4:0]                      shift_o,
+    output logic [ENERGY_W-1:0]                      energy_o
+);
+
+  localparam int unsigned CW = 16;
+  localparam int unsigned POS_W = 9;
+
+  typedef logic signed [SEG_W-1:0] seg_t;
+  typedef logic signed [CW-1:0] word_t;
+
+  // ==========================================================================
+  // Coarse derotation of the preamble samples
+  // ==========================================================================
+
+  logic  [POS_W-1:0] pos_in_q;
+  logic  [     16:0] rot_acc_q;
+  logic              rot_valid;
+  word_t             rot_x;
+  word_t             rot_y;
+  logic              in_valid_q;
+  word_t             in_x_q;
+  word_t             in_y_q;
+  logic  [     15:0] in_angle_q;
+  logic  [POS_W-1:0] last_pos;
+
+  // The unique word is read as a 16-symbol preamble of its own
+  assign last_pos = uw_i ? POS_W'(2 * UW_LEN) : POS_W'(64 * (int'(pre_i) + 1));
+
+  // Sample n = j - 1 is turned by -pi f n; the accumulator counts f / 2 cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_in_q   <= '0;
+      rot_acc_q  <= '0;
+      in_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      pos_in_q   <= '0;
+      rot_acc_q  <= -17'(freq_i);
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= sample_valid_i;
+      if (sample_valid_i) begin
+        pos_in_q  <= pos_in_q + POS_W'(1);
+        rot_acc_q <= rot_acc_q + 17'(freq_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i) begin
+      in_x_q     <= CW'(sample_i.i) <<< 1;
+      in_y_q     <= CW'(sample_i.q) <<< 1;
+      in_angle_q <= -rot_acc_q[16:1];
+    end
+  end
+
+  pbd_cordic_rot #(
+      .W   (CW),
+      .ITER(14)
+  ) u_rot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .x_i    (in_x_q),
+      .y_i    (in_y_q),
+      .angle_i(in_angle_q),
+      .valid_o(rot_valid),
+      .x_o    (rot_x),
+      .y_o    (rot_y)
+  );
+
+  // ==========================================================================
+  // Segment sums at three half-symbol offsets
+  // ==========================================================================
+
+  logic        [POS_W-1:0] pos_out_q;
+  seg_t                    acc_re_q   [3];
+  seg_t                    acc_im_q   [3];
+  seg_t                    seg_re_q   [3] [SEGS];
+  seg_t                    seg_im_q   [3] [SEGS];
+  seg_t                    closed_re_q[3];
+  seg_t                    closed_im_q[3];
+  logic        [      2:0] closed_q;
+  logic        [SEG_W-1:0] seg_or_q   [3];
+  logic                    collect;
+  word_t                   x_q;
+  word_t                   y_q;
+  logic signed [     CW:0] sum_xy_q;
+  logic signed [     CW:0] diff_xy_q;
+
+  // Sign sums of the derotated sample, so that every lane needs one adder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collect <= 1'b0;
+    end else begin
+      collect <= rot_valid && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_q       <= rot_x;
+    y_q       <= rot_y;
+    sum_xy_q  <= (CW + 1)'(rot_x) + (CW + 1)'(rot_y);
+    diff_xy_q <= (CW + 1)'(rot_x) - (CW + 1)'(rot_y);
+  end
+
+  for (genvar d = 0; d < 3; d++) begin : g_offset
+    // Offset d - 1: sample n = 2k + d - 1 belongs to symbol k
+    logic signed [POS_W:0] n;
+    logic signed [POS_W:0] twice_k;
+    logic        [    6:0] k;
+    logic                  hit;
+    logic                  bit_i;
+    logic                  bit_q;
+    seg_t                  term_re;
+    seg_t                  term_im;
+    seg_t                  next_re;
+    seg_t                  next_im;
+
+    assign n = signed'({1'b0, pos_out_q}) - (POS_W + 1)'(1);
+    assign twice_k = n - (POS_W + 1)'(d - 1);
+    assign k = twice_k[7:1];
+    assign hit = collect && !twice_k[0] && !twice_k[POS_W] && (twice_k < (POS_W + 1)'(last_pos));
+    assign bit_i = uw_i ? UW_BITS[{k[3:0], 1'b0}] : PREAMBLE_BITS[{k, 1'b0}];
+    assign bit_q = uw_i ? UW_BITS[{k[3:0], 1'b1}] : PREAMBLE_BITS[{k, 1'b1}];
+
+    // y * conj(p) for p = (1 - 2 bit_i) + j (1 - 2 bit_q)
+    assign term_re = (bit_i ^ bit_q) ? seg_t'(diff_xy_q) : seg_t'(sum_xy_q);
+    assign term_im = (bit_i ^ bit_q) ? seg_t'(sum_xy_q) : seg_t'(diff_xy_q);
+    assign next_re = bit_i ? acc_re_q[d] - term_re : acc_re_q[d] + term_re;
+    assign next_im = bit_q ? acc_im_q[d] + term_im : acc_im_q[d] - term_im;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        closed_q[d] <= 1'b0;
+      end else begin
+        closed_q[d] <= hit && (k[2:0] == 3'd7) && !clear_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (clear_i) begin
+        acc_re_q[d] <= '0;
+        acc_im_q[d] <= '0;
+        seg_or_q[d] <= '0;
+      end else begin
+        if (hit) begin
+          if (k[2:0] == 3'd7) begin
+            acc_re_q[d]         <= '0;
+            acc_im_q[d]         <= '0;
+            seg_re_q[d][k[6:3]] <= next_re;
+            seg_im_q[d][k[6:3]] <= next_im;
+            closed_re_q[d]      <= next_re;
+            closed_im_q[d]      <= next_im;
+          end else begin
+            acc_re_q[d] <= next_re;
+            acc_im_q[d] <= next_im;
+          end
+        end
+        if (closed_q[d]) begin
+          seg_or_q[d] <= seg_or_q[d] | (closed_re_q[d][SEG_W-1] ? -closed_re_q[d] : closed_re_q[d])
+                         | (closed_im_q[d][SEG_W-1] ? -closed_im_q[d] : closed_im_q[d]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
+      pos_out_q <= '0;
+    end else if (collect) begin
+      pos_out_q <= pos_out_q + POS_W'(1);
+    end
+  end
+
+  // On-time sample energy for the signal-to-noise estimate
+  logic                power_valid_q;
+  logic [    2*CW-1:0] power_x_q;
+  logic [    2*CW-1:0] power_y_q;
+  logic                sum_valid_q;
+  logic [      2*CW:0] power_q;
+  logic [ENERGY_W-1:0] energy_q;
+  logic                on_time;
+
+  assign on_time = collect && pos_out_q[0] && (pos_out_q < last_pos);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+      sum_valid_q   <= 1'b0;
+    end else begin
+      power_valid_q <= on_time && !clear_i;
+      sum_valid_q   <= power_valid_q && !clear_i;
+    end
+  end
+
+  // Position j = 2k + 1 carries offset 0 of symbol k
+  always_ff @(posedge clk_i) begin
+    power_x_q <= $unsigned((2 * CW)'(x_q) * (2 * CW)'(x_q));
+    power_y_q <= $unsigned((2 * CW)'(y_q) * (2 * CW)'(y_q));
+    power_q   <= (2 * CW + 1)'(power_x_q) + (2 * CW + 1)'(power_y_q);
+    if (clear_i) begin
+      energy_q <= '0;
+    end else if (sum_valid_q) begin
+      energy_q <= energy_q + ENERGY_W'(power_q);
+    end
+  end
+
+  assign energy_o = energy_q;
+
+  // Running OR of segment magnitudes sets one shift for every segment
+  logic [SEG_W-1:0] seg_or;
+
+  assign seg_or = seg_or_q[0] | seg_or_q[1] | seg_or_q[2];
+
+  always_comb begin
+    shift_o = '0;
+    for (int b = 14; b < SEG_W; b++) begin
+      if (seg_or[b]) begin
+        shift_o = 5'(b - 13);
+      end
+    end
+  end
+
+  // The last segment magnitude joins the OR one cycle after it closes
+  logic full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= (pos_out_q == last_pos + POS_W'(1)) && !clear_i;
+    end
+  end
+
+  assign full_o = full_q;
+
+  for (genvar d = 0; d < 3; d++) begin : g_out
+    for (genvar m = 0; m < SEGS; m++) begin : g_seg
+      assign seg_re_o[d][m] = seg_re_q[d][m];
+      assign seg_im_o[d][m] = seg_im_q[d][m];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT_KNOWN(full_known, full_o)
+
+endmodule
