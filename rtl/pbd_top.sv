@@ -121,6 +121,14 @@ module pbd_top
 
   assign init_done = ingest_init_done & store_init_done & ldpc_init_done;
 
+  // No descriptor fetch before every RAM clear has finished
+  pbd_static_t plan_cfg;
+
+  always_comb begin
+    plan_cfg        = static_cfg;
+    plan_cfg.enable = static_cfg.enable & init_done;
+  end
+
   // Idle for the flush sequencer: no stage from detect to ldpc holds a slot
   always_comb begin
     datapath_idle = store_idle;
@@ -200,7 +208,7 @@ module pbd_top
   pbd_plan u_plan (
     .clk_i          (clk_i),
     .rst_ni         (rst_sync_n),
-    .cfg_i          (static_cfg),
+    .cfg_i          (plan_cfg),
     .flush_i        (flush),
     .drop_i         (drop),
     .wr_cnt_i       (wr_cnt),

@@ -18,6 +18,8 @@ module pbd_rst_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // The input is ANDed in so that reset reaches the design while the clock is
+  // stopped, and from time zero in simulation where no falling edge occurs
+  assign rst_no = sync_q[1] & rst_ni;
 
 endmodule
