@@ -407,8 +407,10 @@ module pbd_track
           uw_ok: (uw_errors_q <= cfg.uw_thr)
       };
 
+  // A flush in the cycle of the slot end takes the abort path alone, since
+  // both would otherwise push a last beat for the same slot.
   assign finish = (state_q == ST_RUN) && input_done_q && end_done && (uw_count_q == 5'd16)
-                && hold_valid_q && out_in_ready && loop_idle && anchor_idle;
+                && hold_valid_q && out_in_ready && loop_idle && anchor_idle && !flushing;
   assign abort = (state_q == ST_RUN) && (sym_drop || flushing);
 
   // A drop or flush before ctx_o is presented turns into a reason on the
@@ -599,6 +601,8 @@ module pbd_track
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
+  `PBD_ASSERT(one_end_per_slot, (out_push && out_beat.last) |=> (state_q != ST_ABORT))
+  `PBD_ASSERT(scale_after_estimate, (fifo_out_valid && fifo_out_ready) |-> pre_done)
   `PBD_ASSERT(input_index, (sym_take && !sym_i.fin.drop) |-> (sym_i.index == k_q))
   `PBD_ASSERT(input_last, (sym_take && !sym_i.fin.drop) |-> (sym_i.last == (k_q == last_k_q)))
 

@@ -80,7 +80,9 @@ module pbd_track_loop
     end
   end
 
-  assign ent_ready_o = (32'(skid_count) + 32'(gain_inflight) < SKID_DEPTH) && !clear_i;
+  // Entries wait for run_i because the gain of the slot is known only then,
+  // and a symbol scaled earlier would carry the previous slot's gain.
+  assign ent_ready_o = (32'(skid_count) + 32'(gain_inflight) < SKID_DEPTH) && run_i && !clear_i;
   assign ent_take    = ent_valid_i && ent_ready_o;
 
   function automatic logic signed [15:0] saturate16(input logic signed [33:0] value);

@@ -9,6 +9,8 @@ module tb_demap;
   import pbd_pkg::*;
 
   localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned ABANDON_LIMIT = 100;
+  localparam int unsigned IDLE_LIMIT = 5000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -54,6 +56,16 @@ module tb_demap;
     int pre;
     int pilots;
     int base;
+    // Flush plan and what the driver did
+    bit has_flush;
+    int flush_at;
+    int flush_delay;
+    int flush_extra;
+    int flush_rx_count;
+    bit flush_touch;
+    bit flush_full;
+    bit flush_rx;
+    longint flush_cycle;
   } slot_t;
 
   slot_t slots[$];
@@ -64,6 +76,7 @@ module tb_demap;
   int  errors = 0;
   int  sign_errors = 0;
   int  compared = 0;
+  int  flush_drops = 0;
   real worst = 0.0;
 
   task automatic fail(input string msg);
@@ -85,6 +98,14 @@ module tb_demap;
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "E") break;
+      if (tag == "F") begin
+        code = $fscanf(fd, "%d %d %d %d\n", st.flush_at, st.flush_delay, st.flush_extra,
+                       st.flush_rx_count);
+        st.has_flush = 1'b1;
+        slots[$] = st;
+        continue;
+      end
+      st = '{default: 0};
       code =
           $fscanf(fd, "%d %d %d %d %d\n", st.modulation, st.nvar, st.data_syms, st.pre, st.pilots);
       st.base = in_i.size();
@@ -119,41 +140,120 @@ module tb_demap;
     #1;
   endtask
 
-  task automatic drive();
-    for (int n = 0; n < slots.size(); n++) begin
-      pbd_ctx_t c;
-      c                 = '0;
-      c.seq             = SEQ_W'(n);
-      c.desc.modulation = pbd_mod_e'(slots[n].modulation);
-      c.desc.pre        = pbd_pre_e'(slots[n].pre);
-      c.desc.pilots     = slots[n].pilots[0];
-      c.code.data_syms  = NSYM_W'(slots[n].data_syms);
-      c.code.qm         = 3'(slots[n].modulation + 1);
-      c.trk.amp         = 16'd4096;
-      c.trk.nvar        = 16'(slots[n].nvar);
-      ctx_i             = c;
-      ctx_valid_i       = 1'b1;
-      wait_fire(ctx_valid_i, ctx_ready_o);
-      ctx_valid_i = 1'b0;
-      for (int m = 0; m < slots[n].data_syms; m++) begin
-        pbd_sym_beat_t beat;
-        while (backpressure != 0 && $urandom_range(
-            3
-        ) == 0) begin
-          sym_valid_i = 1'b0;
-          @(posedge clk);
-          #1;
-        end
-        beat          = '0;
-        beat.index    = NSYM_W'(m);
-        beat.last     = (m == slots[n].data_syms - 1);
-        beat.symbol.i = 16'(in_i[slots[n].base+m]);
-        beat.symbol.q = 16'(in_q[slots[n].base+m]);
-        sym_i         = beat;
-        sym_valid_i   = 1'b1;
-        wait_fire(sym_valid_i, sym_ready_o);
-        sym_valid_i = 1'b0;
+  task automatic send_beat(input pbd_sym_beat_t beat);
+    while (backpressure != 0 && $urandom_range(
+        3
+    ) == 0) begin
+      sym_valid_i = 1'b0;
+      @(posedge clk);
+      #1;
+    end
+    sym_i       = beat;
+    sym_valid_i = 1'b1;
+    wait_fire(sym_valid_i, sym_ready_o);
+    sym_valid_i = 1'b0;
+  endtask
+
+  function automatic pbd_sym_beat_t data_beat(input int n, input int m);
+    pbd_sym_beat_t beat;
+    beat          = '0;
+    beat.index    = NSYM_W'(m);
+    beat.last     = (m == slots[n].data_syms - 1);
+    beat.symbol.i = 16'(in_i[slots[n].base+m]);
+    beat.symbol.q = 16'(in_q[slots[n].base+m]);
+    return beat;
+  endfunction
+
+  function automatic pbd_sym_beat_t drop_beat(input int m);
+    pbd_sym_beat_t beat;
+    beat            = '0;
+    beat.index      = NSYM_W'(m);
+    beat.last       = 1'b1;
+    beat.fin.drop   = 1'b1;
+    beat.fin.reason = RSN_FLUSH;
+    return beat;
+  endfunction
+
+  task automatic send_ctx(input int n, input pbd_reason_e reason);
+    pbd_ctx_t c;
+    c                 = '0;
+    c.seq             = SEQ_W'(n);
+    c.desc.modulation = pbd_mod_e'(slots[n].modulation);
+    c.desc.pre        = pbd_pre_e'(slots[n].pre);
+    c.desc.pilots     = slots[n].pilots[0];
+    c.code.data_syms  = NSYM_W'(slots[n].data_syms);
+    c.code.qm         = 3'(slots[n].modulation + 1);
+    c.trk.amp         = 16'd4096;
+    c.trk.nvar        = 16'(slots[n].nvar);
+    c.reason          = reason;
+    ctx_i             = c;
+    ctx_valid_i       = 1'b1;
+    wait_fire(ctx_valid_i, ctx_ready_o);
+    ctx_valid_i = 1'b0;
+  endtask
+
+  // The upstream stage ends a stream cut by the flush with a drop beat, and
+  // offers later contexts either still unmarked, followed by a short stream
+  // and a drop beat, or already marked as flushed.
+  task automatic flush_slot(input int n);
+    int idle_run, waited;
+    repeat (slots[n].flush_delay) @(posedge clk);
+    #1;
+    slots[n].flush_touch = 1'b1;
+    slots[n].flush_full  = (slots[n].flush_at >= slots[n].data_syms - 1);
+    slots[n].flush_cycle = cycle;
+    flush                = '{start: 1'b1, active: 1'b1};
+    @(posedge clk);
+    #1;
+    flush.start = 1'b0;
+    if (!slots[n].flush_full) begin
+      int m;
+      m = slots[n].flush_at + 1;
+      for (int e = 0; e < slots[n].flush_extra && m < slots[n].data_syms - 1; e++) begin
+        send_beat(data_beat(n, m));
+        m++;
       end
+      send_beat(drop_beat(m));
+    end
+    for (int r = 1; r <= slots[n].flush_rx_count; r++) begin
+      slots[n+r].flush_rx = 1'b1;
+      if (r % 2 == 1) begin
+        send_ctx(n + r, RSN_NONE);
+        send_beat(data_beat(n + r, 0));
+        send_beat(drop_beat(1));
+      end else begin
+        send_ctx(n + r, RSN_FLUSH);
+      end
+    end
+    idle_run = 0;
+    waited   = 0;
+    while (idle_run < 16) begin
+      @(posedge clk);
+      #1;
+      idle_run = stat.busy ? 0 : idle_run + 1;
+      waited++;
+      if (waited == IDLE_LIMIT) begin
+        fail($sformatf("slot %0d: not idle %0d cycles into the flush", n, IDLE_LIMIT));
+        break;
+      end
+    end
+    flush = '0;
+  endtask
+
+  task automatic drive();
+    int n;
+    n = 0;
+    while (n < slots.size()) begin
+      int stop;
+      send_ctx(n, RSN_NONE);
+      stop = slots[n].data_syms - 1;
+      if (slots[n].has_flush && slots[n].flush_at < stop) stop = slots[n].flush_at;
+      for (int m = 0; m <= stop; m++) send_beat(data_beat(n, m));
+      if (slots[n].has_flush) begin
+        flush_slot(n);
+        n += slots[n].flush_rx_count;
+      end
+      n++;
     end
   endtask
 
@@ -163,28 +263,58 @@ module tb_demap;
     llr_ready_i <= (backpressure == 0) || ($urandom_range(2) != 0);
   end
 
-  // Contexts may leave ahead of the previous slot's last beat
-  pbd_ctx_t ctx_seen[$];
+  // Contexts may leave ahead of the previous slot's last beat. Every beat is
+  // recorded, so a beat that belongs to no stream is seen by the next one.
+  pbd_ctx_t      ctx_seen  [$];
+  pbd_llr_beat_t beat_seen [$];
+  longint        beat_cycle[$];
   always @(negedge clk) begin
     if (rst_n && ctx_valid_o && ctx_ready_i) ctx_seen.push_back(ctx_o);
+    if (rst_n && llr_valid_o && llr_ready_i) begin
+      beat_seen.push_back(llr_o);
+      beat_cycle.push_back(cycle);
+    end
   end
 
   task automatic monitor();
     for (int n = 0; n < slots.size(); n++) begin
       int qm;
+      pbd_ctx_t c;
       wait (ctx_seen.size() != 0);
-      if (ctx_seen[0].seq != SEQ_W'(n)) fail($sformatf("slot %0d: context order", n));
-      void'(ctx_seen.pop_front());
+      c = ctx_seen.pop_front();
+      if (c.seq != SEQ_W'(n)) fail($sformatf("slot %0d: context order", n));
+      if (slots[n].flush_rx) begin
+        if (c.reason != RSN_FLUSH)
+          fail($sformatf("slot %0d: reason %0d for a context taken in a flush", n, c.reason));
+        continue;
+      end
+      if (c.reason != RSN_NONE) begin
+        if (!(slots[n].flush_touch && c.reason == RSN_FLUSH))
+          fail($sformatf("slot %0d: unexpected reason %0d", n, c.reason));
+        continue;
+      end
       qm = slots[n].modulation + 1;
       for (int m = 0; m < slots[n].data_syms; m++) begin
         pbd_llr_beat_t beat;
-        do @(negedge clk); while (!(llr_valid_o && llr_ready_i));
-        beat = llr_o;
-        @(posedge clk);
-        if (first_out < 0) first_out = cycle;
-        last_out = cycle;
+        wait (beat_seen.size() != 0);
+        beat = beat_seen.pop_front();
+        last_out = beat_cycle.pop_front();
+        if (first_out < 0) first_out = last_out;
         beats_out++;
         if (int'(beat.count) != qm) fail($sformatf("slot %0d: count %0d", n, beat.count));
+        if (beat.fin.drop) begin
+          if (!slots[n].flush_touch) fail($sformatf("slot %0d: unexpected drop", n));
+          if (!beat.last) fail($sformatf("slot %0d: drop beat without last", n));
+          if (beat.fin.reason != RSN_FLUSH)
+            fail($sformatf("slot %0d: drop reason %0d", n, beat.fin.reason));
+          if (last_out - slots[n].flush_cycle > ABANDON_LIMIT)
+            fail($sformatf(
+                 "slot %0d: ended %0d cycles after the flush", n, last_out - slots[n].flush_cycle));
+          flush_drops++;
+          break;
+        end
+        if (beat.last && slots[n].flush_touch && !slots[n].flush_full)
+          fail($sformatf("slot %0d: stream cut by the flush ended without a drop", n));
         if (beat.last != (m == slots[n].data_syms - 1))
           fail($sformatf("slot %0d symbol %0d: last flag", n, m));
         for (int b = 0; b < 4; b++) begin
@@ -242,6 +372,10 @@ module tb_demap;
       drive();
       monitor();
     join
+    repeat (200) @(posedge clk);
+    if (beat_seen.size() != 0 || ctx_seen.size() != 0)
+      fail($sformatf("%0d beats and %0d contexts left over", beat_seen.size(), ctx_seen.size()));
+    if (flush_drops != 0) $display("streams ended by a flush drop: %0d", flush_drops);
     $display("compared %0d LLRs, worst error %0.2f LSB, sign errors %0d", compared, worst,
              sign_errors);
     $display("cycles: %0d LLR beats from cycle %0d to %0d", beats_out, first_out, last_out);

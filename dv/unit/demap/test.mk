@@ -12,5 +12,14 @@ $(BUILD)/gen_demap/llr.txt: $(DEMAP_GEN)
 build-demap_llr: $(BUILD)/gen_demap/llr.txt
 build-demap_llr_bp: $(BUILD)/gen_demap/llr.txt
 
+$(BUILD)/gen_demap/flush.txt: $(DEMAP_GEN)
+	@mkdir -p $(BUILD)/gen_demap
+	@$(PYTHON) $< $@ --seed 6 --scenario flush
+
+build-demap_flush: $(BUILD)/gen_demap/flush.txt
+build-demap_flush_bp: $(BUILD)/gen_demap/flush.txt
+
 $(eval $(call vl_test,demap_llr,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt))
 $(eval $(call vl_test,demap_llr_bp,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt +bp=1))
+$(eval $(call vl_test,demap_flush,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/flush.txt))
+$(eval $(call vl_test,demap_flush_bp,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/flush.txt +bp=1))

@@ -7,7 +7,16 @@
 Line formats (all integers):
   C kp ki r1 r2 uw_thr
   B group nsym pre pilots mod data_syms drop_at drop_reason esn0_q78 uw_errors check
-  then nsym lines "yi yq" and data_syms lines "si sq" (data symbols at 4096).
+  then nsym lines "yi yq" and data_syms lines "si sq" (data symbols at 4096),
+  with four model LLRs appended to each data line in the chain scenario.
+  F at delay extra rx
+  after a burst flushes it: the flush starts delay cycles after input symbol
+  at, or after the second to last data symbol leaves when at is the last
+  symbol. The upstream sends extra more symbols and a drop beat unless the
+  burst was complete, and the next rx bursts only offer contexts during the
+  flush.
+Es/N0 bias is judged per group with +bias=1, except for groups numbered 100
+and above, which are only measured.
 """
 
 import argparse
@@ -29,6 +38,19 @@ def q14(value):
     return int(round(value * 16384))
 
 
+def model_llr(burst, sc, amp, r1, r2):
+    """Max-log LLRs of the data symbols with the true channel phase and gain
+    removed, in demapper output LSBs (0.25 nat at llr_scale 1.0)."""
+    k = burst["data_pos"]
+    y = (burst["yi"][k] + 1j * burst["yq"][k]) * np.exp(-1j * burst["theta"][k]) / amp
+    sigma2 = 10 ** (-sc["esn0"] / 10)
+    out = np.zeros((len(k), 4))
+    for m, pos in enumerate(k):
+        pts, qm = bm.constellation(sc["mod"], r1, r2, odd=bool(pos % 2))
+        out[m, :qm] = 4.0 * bm.maxlog(y[m:m + 1], 1.0, sigma2, pts, qm)[0]
+    return out
+
+
 def scenario(name, rng):
     """Yields keyword sets for make_burst plus test bookkeeping."""
     mods = [0, 1, 2, 3]
@@ -38,6 +60,13 @@ def scenario(name, rng):
                 for _ in range(6):
                     yield dict(group=(pre // 2) * 10 + point, nsym=1000, pre=pre, pilots=0,
                                mod=1, esn0=float(esn0), freq=rng.uniform(-3e-4, 3e-4))
+    elif name == "esn0_pilots":
+        # Groups from 100 up (P = 32) are measured and listed, not judged
+        for pre, base in ((1, 0), (3, 10), (0, 100)):
+            for point, esn0 in enumerate(range(0, 16, 3)):
+                for _ in range(12):
+                    yield dict(group=base + point, nsym=1000, pre=pre, pilots=1, mod=1,
+                               esn0=float(esn0), freq=rng.uniform(-3e-4, 3e-4))
     elif name == "mods":
         for pilots in (0, 1):
             for mod in mods:
@@ -62,6 +91,32 @@ def scenario(name, rng):
         for drop_at in (40, 200, 700, 985, -1):
             yield dict(group=0, nsym=1000, pre=1, pilots=1, mod=1, esn0=20.0,
                        freq=rng.uniform(-1e-3, 1e-3), drop_at=drop_at, check=1)
+    elif name == "flush":
+        # Flushes in every phase of a slot: before and after the preamble
+        # estimate, mid data, and at each cycle after the last input symbol
+        cases = [(at, delay) for at in (0, 5, 16, 31, 32, 33, 40, 60, 64, 70, 95)
+                 for delay in (0, 3)]
+        cases += [(-1, delay) for delay in range(0, 120)]
+        for number, (at, delay) in enumerate(cases):
+            nsym = 32 + 16 + 64 + int(rng.integers(0, 40))
+            normal = dict(group=0, nsym=nsym, pre=0, pilots=1, mod=1, esn0=20.0,
+                          freq=rng.uniform(-1e-3, 1e-3), check=1)
+            yield normal
+            rx = number % 3
+            yield dict(normal, flush=(nsym - 1 if at < 0 else at, delay,
+                                      int(rng.integers(0, 3)), rx))
+            for _ in range(rx):
+                yield dict(normal, nsym=64)
+        yield dict(group=0, nsym=300, pre=1, pilots=1, mod=1, esn0=20.0,
+                   freq=rng.uniform(-1e-3, 1e-3), check=1)
+    elif name == "chain":
+        for pilots in (0, 1):
+            for mod in mods:
+                for _ in range(2):
+                    fmax = 1e-3 if pilots else 3e-4
+                    yield dict(group=0, nsym=600, pre=1, pilots=pilots, mod=mod,
+                               esn0=20.0 if mod < 2 else 26.0,
+                               freq=rng.uniform(-fmax, fmax), check=1)
     elif name == "rate":
         yield dict(group=0, nsym=4096, pre=3, pilots=0, mod=1, esn0=20.0, freq=1e-4, check=1)
     else:
@@ -90,8 +145,15 @@ def main():
                      f"{burst['uw_flips']} {sc.get('check', 0)}")
         for yi, yq in zip(burst["yi"], burst["yq"]):
             lines.append(f"{yi} {yq}")
-        for s in data:
-            lines.append(f"{int(round(4096 * s.real))} {int(round(4096 * s.imag))}")
+        if args.scenario == "chain":
+            llr = model_llr(burst, sc, amp, r1, r2)
+        for m, s in enumerate(data):
+            line = f"{int(round(4096 * s.real))} {int(round(4096 * s.imag))}"
+            if args.scenario == "chain":
+                line += " " + " ".join(f"{v:.3f}" for v in llr[m])
+            lines.append(line)
+        if "flush" in sc:
+            lines.append("F " + " ".join(str(v) for v in sc["flush"]))
     Path(args.out).write_text("\n".join(lines) + "\nE\n")
 
 

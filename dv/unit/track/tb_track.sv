@@ -9,6 +9,8 @@ module tb_track;
   import pbd_pkg::*;
 
   localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned ABANDON_LIMIT = 300;
+  localparam int unsigned IDLE_LIMIT = 5000;
   localparam real PI = 3.141592653589793;
 
   logic clk = 1'b0;
@@ -61,6 +63,15 @@ module tb_track;
     int check;
     int sym_base;
     int data_base;
+    // Flush plan and what the driver did
+    int flush_at;
+    int flush_delay;
+    int flush_extra;
+    int flush_rx_count;
+    bit flush_touch;
+    bit flush_full;
+    bit flush_rx;
+    longint flush_cycle;
   } burst_t;
 
   burst_t bursts[$];
@@ -87,6 +98,13 @@ module tb_track;
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "E") break;
+      if (tag == "F") begin
+        code = $fscanf(fd, "%d %d %d %d\n", bt.flush_at, bt.flush_delay, bt.flush_extra,
+                       bt.flush_rx_count);
+        bursts[$] = bt;
+        continue;
+      end
+      bt = '{flush_at: -1, default: 0};
       code = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d %d %d %d\n",
@@ -164,40 +182,130 @@ module tb_track;
     #1;
   endtask
 
-  task automatic drive();
-    for (int n = 0; n < bursts.size(); n++) begin
-      ctx_i       = make_ctx(n);
-      ctx_valid_i = 1'b1;
-      wait_fire(ctx_valid_i, ctx_ready_o);
-      ctx_valid_i = 1'b0;
-      for (int k = 0; k < bursts[n].nsym; k++) begin
-        pbd_sym_beat_t beat;
-        while (backpressure != 0 && $urandom_range(
-            3
-        ) == 0) begin
-          sym_valid_i = 1'b0;
-          @(posedge clk);
-          #1;
-        end
-        beat          = '0;
-        beat.index    = NSYM_W'(k);
-        beat.last     = (k == bursts[n].nsym - 1);
-        beat.symbol.i = 16'(in_i[bursts[n].sym_base+k]);
-        beat.symbol.q = 16'(in_q[bursts[n].sym_base+k]);
-        if (k == bursts[n].drop_at) begin
-          beat            = '0;
-          beat.index      = NSYM_W'(k);
-          beat.last       = 1'b1;
-          beat.fin.drop   = 1'b1;
-          beat.fin.reason = pbd_reason_e'(bursts[n].drop_reason);
-        end
-        sym_i       = beat;
-        sym_valid_i = 1'b1;
-        wait_fire(sym_valid_i, sym_ready_o);
-        if (first_in_cycle < 0) first_in_cycle = cycle;
-        sym_valid_i = 1'b0;
-        if (k == bursts[n].drop_at) break;
+  task automatic send_beat(input pbd_sym_beat_t beat);
+    while (backpressure != 0 && $urandom_range(
+        3
+    ) == 0) begin
+      sym_valid_i = 1'b0;
+      @(posedge clk);
+      #1;
+    end
+    sym_i       = beat;
+    sym_valid_i = 1'b1;
+    wait_fire(sym_valid_i, sym_ready_o);
+    if (first_in_cycle < 0) first_in_cycle = cycle;
+    sym_valid_i = 1'b0;
+  endtask
+
+  function automatic pbd_sym_beat_t data_beat(input int n, input int k);
+    pbd_sym_beat_t beat;
+    beat          = '0;
+    beat.index    = NSYM_W'(k);
+    beat.last     = (k == bursts[n].nsym - 1);
+    beat.symbol.i = 16'(in_i[bursts[n].sym_base+k]);
+    beat.symbol.q = 16'(in_q[bursts[n].sym_base+k]);
+    return beat;
+  endfunction
+
+  function automatic pbd_sym_beat_t drop_beat(input int k, input pbd_reason_e reason);
+    pbd_sym_beat_t beat;
+    beat            = '0;
+    beat.index      = NSYM_W'(k);
+    beat.last       = 1'b1;
+    beat.fin.drop   = 1'b1;
+    beat.fin.reason = reason;
+    return beat;
+  endfunction
+
+  task automatic send_ctx(input int n, input pbd_reason_e reason);
+    ctx_i        = make_ctx(n);
+    ctx_i.reason = reason;
+    ctx_valid_i  = 1'b1;
+    wait_fire(ctx_valid_i, ctx_ready_o);
+    ctx_valid_i = 1'b0;
+  endtask
+
+  // The upstream stage ends a stream cut by the flush with a drop beat, and
+  // offers later contexts either still unmarked, followed by a short stream
+  // and a drop beat, or already marked as flushed.
+  task automatic flush_slot(input int n);
+    int idle_run, waited;
+    // A complete burst is flushed at an offset from its second to last data
+    // symbol at the output, which sweeps the flush across the slot end.
+    if (bursts[n].flush_at >= bursts[n].nsym - 1) begin
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(sym_valid_o && int'(sym_o.index) == bursts[n].data_syms - 2 && !sym_o.last) &&
+                 waited < IDLE_LIMIT);
+      @(posedge clk);
+      #1;
+    end
+    repeat (bursts[n].flush_delay) @(posedge clk);
+    #1;
+    bursts[n].flush_touch = 1'b1;
+    bursts[n].flush_full  = (bursts[n].flush_at >= bursts[n].nsym - 1);
+    bursts[n].flush_cycle = cycle;
+    flush                 = '{start: 1'b1, active: 1'b1};
+    @(posedge clk);
+    #1;
+    flush.start = 1'b0;
+    if (!bursts[n].flush_full) begin
+      int k;
+      k = bursts[n].flush_at + 1;
+      for (int e = 0; e < bursts[n].flush_extra && k < bursts[n].nsym - 1; e++) begin
+        send_beat(data_beat(n, k));
+        k++;
       end
+      send_beat(drop_beat(k, RSN_FLUSH));
+    end
+    for (int r = 1; r <= bursts[n].flush_rx_count; r++) begin
+      bursts[n+r].flush_rx = 1'b1;
+      if (r % 2 == 1) begin
+        send_ctx(n + r, RSN_NONE);
+        send_beat(data_beat(n + r, 0));
+        send_beat(data_beat(n + r, 1));
+        send_beat(drop_beat(2, RSN_FLUSH));
+      end else begin
+        send_ctx(n + r, RSN_FLUSH);
+      end
+    end
+    idle_run = 0;
+    waited   = 0;
+    while (idle_run < 16) begin
+      @(posedge clk);
+      #1;
+      idle_run = stat.busy ? 0 : idle_run + 1;
+      waited++;
+      if (waited == IDLE_LIMIT) begin
+        fail($sformatf("burst %0d: not idle %0d cycles into the flush", n, IDLE_LIMIT));
+        break;
+      end
+    end
+    flush = '0;
+  endtask
+
+  task automatic drive();
+    int n;
+    n = 0;
+    while (n < bursts.size()) begin
+      int stop;
+      send_ctx(n, RSN_NONE);
+      stop = bursts[n].nsym - 1;
+      if (bursts[n].flush_at >= 0 && bursts[n].flush_at < stop) stop = bursts[n].flush_at;
+      for (int k = 0; k <= stop; k++) begin
+        if (k == bursts[n].drop_at) begin
+          send_beat(drop_beat(k, pbd_reason_e'(bursts[n].drop_reason)));
+          break;
+        end
+        send_beat(data_beat(n, k));
+      end
+      if (bursts[n].flush_at >= 0) begin
+        flush_slot(n);
+        n += bursts[n].flush_rx_count;
+      end
+      n++;
     end
   endtask
 
@@ -211,8 +319,9 @@ module tb_track;
   // Monitor and checks
   // ==========================================================================
 
-  real group_sum  [int];
-  int  group_count[int];
+  int flush_drops = 0;
+  real group_sum[int];
+  int group_count[int];
   longint last_out_cycle, first_out_cycle;
 
   function automatic real wrap(input real angle);
@@ -221,10 +330,17 @@ module tb_track;
     return angle;
   endfunction
 
-  // Contexts may leave ahead of the previous slot's last beat
-  pbd_ctx_t ctx_seen[$];
+  // Contexts may leave ahead of the previous slot's last beat. Every beat is
+  // recorded, so a beat that belongs to no stream is seen by the next one.
+  pbd_ctx_t      ctx_seen  [$];
+  pbd_sym_beat_t beat_seen [$];
+  longint        beat_cycle[$];
   always @(negedge clk) begin
     if (rst_n && ctx_valid_o && ctx_ready_i) ctx_seen.push_back(ctx_o);
+    if (rst_n && sym_valid_o && sym_ready_i) begin
+      beat_seen.push_back(sym_o);
+      beat_cycle.push_back(cycle);
+    end
   end
 
   task automatic monitor();
@@ -233,10 +349,20 @@ module tb_track;
       pbd_ctx_t c;
       int count, big, block_n;
       real amp_sum, block_sum, worst_block, limit;
-      bt = bursts[n];
       wait (ctx_seen.size() != 0);
-      c = ctx_seen.pop_front();
+      c  = ctx_seen.pop_front();
+      bt = bursts[n];
       if (c.seq != SEQ_W'(n)) fail($sformatf("burst %0d: context order", n));
+      if (bt.flush_rx) begin
+        if (c.reason != RSN_FLUSH)
+          fail($sformatf("burst %0d: reason %0d for a context taken in a flush", n, c.reason));
+        continue;
+      end
+      if (bt.flush_touch && c.reason != RSN_NONE) begin
+        if (c.reason != RSN_FLUSH)
+          fail($sformatf("burst %0d: flushed with reason %0d", n, c.reason));
+        continue;
+      end
       if (c.reason != RSN_NONE) begin
         if (!(bt.drop_at >= 0 && c.reason == pbd_reason_e'(bt.drop_reason)))
           fail($sformatf("burst %0d: unexpected reason %0d", n, c.reason));
@@ -252,11 +378,23 @@ module tb_track;
       limit = (bt.modulation == 2) ? PI / 8 : (bt.modulation == 3) ? PI / 12 : PI / 4;
       forever begin
         pbd_sym_beat_t beat;
-        do @(negedge clk); while (!(sym_valid_o && sym_ready_i));
-        beat = sym_o;
-        @(posedge clk);
-        if (first_out_cycle == 0) first_out_cycle = cycle;
-        last_out_cycle = cycle;
+        wait (beat_seen.size() != 0);
+        beat = beat_seen.pop_front();
+        last_out_cycle = beat_cycle.pop_front();
+        if (first_out_cycle == 0) first_out_cycle = last_out_cycle;
+        if (beat.fin.drop && bursts[n].flush_touch) begin
+          if (!beat.last) fail($sformatf("burst %0d: drop beat without last", n));
+          if (beat.fin.reason != RSN_FLUSH)
+            fail($sformatf("burst %0d: flush drop reason %0d", n, beat.fin.reason));
+          if (last_out_cycle - bursts[n].flush_cycle > ABANDON_LIMIT)
+            fail($sformatf(
+                 "burst %0d: ended %0d cycles after the flush",
+                 n,
+                 last_out_cycle - bursts[n].flush_cycle
+                 ));
+          flush_drops++;
+          break;
+        end
         if (beat.fin.drop) begin
           if (!beat.last) fail($sformatf("burst %0d: drop beat without last", n));
           if (bt.drop_at < 0) fail($sformatf("burst %0d: unexpected drop", n));
@@ -287,6 +425,8 @@ module tb_track;
         end
         count++;
         if (beat.last) begin
+          if (bursts[n].flush_touch && !bursts[n].flush_full)
+            fail($sformatf("burst %0d: stream cut by the flush ended without a drop", n));
           if (count != bt.data_syms)
             fail($sformatf("burst %0d: %0d data symbols, expected %0d", n, count, bt.data_syms));
           if (bt.drop_at >= 0) fail($sformatf("burst %0d: missing drop", n));
@@ -364,13 +504,17 @@ module tb_track;
       drive();
       monitor();
     join
+    repeat (200) @(posedge clk);
+    if (beat_seen.size() != 0 || ctx_seen.size() != 0)
+      fail($sformatf("%0d beats and %0d contexts left over", beat_seen.size(), ctx_seen.size()));
     foreach (group_count[g]) begin
       real bias;
       bias = group_sum[g] / group_count[g];
       $display("group %0d: %0d bursts, Es/N0 bias %0.3f dB", g, group_count[g], bias);
-      if (bias_check != 0 && (bias > 0.5 || bias < -0.5))
+      if (bias_check != 0 && g < 100 && (bias > 0.5 || bias < -0.5))
         fail($sformatf("group %0d: Es/N0 bias %0.3f dB", g, bias));
     end
+    if (flush_drops != 0) $display("streams ended by a flush drop: %0d", flush_drops);
     $display("cycles: first input %0d, first output %0d, last output %0d, symbols in %0d",
              first_in_cycle, first_out_cycle, last_out_cycle, in_i.size());
     if (errors == 0) begin

@@ -4,23 +4,32 @@
 
 TRACK_GEN := $(PBD_ROOT)/dv/unit/track/gen_track.py $(PBD_ROOT)/dv/unit/track/burst_model.py
 TRACK_F   := $(PBD_ROOT)/dv/unit/track/track.f
+CHAIN_F   := $(PBD_ROOT)/dv/unit/track/track_demap.f
 
 $(BUILD)/gen_track/%.txt: $(TRACK_GEN)
 	@mkdir -p $(BUILD)/gen_track
 	@$(PYTHON) $< $* $@ --seed 11
 
 build-track_esn0: $(BUILD)/gen_track/esn0.txt
+build-track_esn0_pilots: $(BUILD)/gen_track/esn0_pilots.txt
 build-track_mods: $(BUILD)/gen_track/mods.txt
 build-track_pilots: $(BUILD)/gen_track/pilots.txt
 build-track_uw: $(BUILD)/gen_track/uw.txt
 build-track_drop_bp: $(BUILD)/gen_track/drop.txt
 build-track_mods_bp: $(BUILD)/gen_track/mods.txt
 build-track_rate: $(BUILD)/gen_track/rate.txt
+build-track_demap_chain: $(BUILD)/gen_track/chain.txt
+build-track_flush: $(BUILD)/gen_track/flush.txt
+build-track_flush_bp: $(BUILD)/gen_track/flush.txt
 
 $(eval $(call vl_test,track_esn0,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
+$(eval $(call vl_test,track_esn0_pilots,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/esn0_pilots.txt +bias=1))
 $(eval $(call vl_test,track_mods,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/mods.txt))
 $(eval $(call vl_test,track_pilots,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/pilots.txt))
 $(eval $(call vl_test,track_uw,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/uw.txt))
 $(eval $(call vl_test,track_drop_bp,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/drop.txt +bp=1))
 $(eval $(call vl_test,track_mods_bp,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/mods.txt +bp=1))
 $(eval $(call vl_test,track_rate,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/rate.txt))
+$(eval $(call vl_test,track_flush,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/flush.txt))
+$(eval $(call vl_test,track_flush_bp,tb_track,$(TRACK_F),+stim=$(BUILD)/gen_track/flush.txt +bp=1))
+$(eval $(call vl_test,track_demap_chain,tb_track_demap,$(CHAIN_F),+stim=$(BUILD)/gen_track/chain.txt))
