@@ -135,9 +135,21 @@ module pbd_ctrl
   logic                                               write_en;
   logic                                               read_en;
 
-  assign s_axil_awready_o = !aw_held_q && !b_valid_q;
-  assign s_axil_wready_o = !w_held_q && !b_valid_q;
-  assign s_axil_arready_o = !r_valid_q;
+  // Ready stays low until the first cycle out of reset, so no transfer is
+  // taken while the register logic is still held in reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready_o = active_q && !aw_held_q && !b_valid_q;
+  assign s_axil_wready_o = active_q && !w_held_q && !b_valid_q;
+  assign s_axil_arready_o = active_q && !r_valid_q;
   assign s_axil_bvalid_o = b_valid_q;
   assign s_axil_bresp_o = b_resp_q;
   assign s_axil_rvalid_o = r_valid_q;

@@ -284,8 +284,12 @@ module tb_pbd_ctrl;
     wvalid  = 1'b1;
     wdata   = 32'h1F;
     wstrb   = 4'hF;
+    // Presented in the first cycle after reset, accepted within two cycles
     #1;
-    if (!arready || !awready || !wready) fail("not ready in the first cycle after reset");
+    if (arready || awready || wready) fail("ready while the register logic is in reset");
+    @(negedge clk);
+    #1;
+    if (!arready || !awready || !wready) fail("not ready one cycle after reset");
     @(negedge clk);
     arvalid = 0;
     awvalid = 0;
