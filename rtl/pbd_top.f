@@ -9,8 +9,7 @@ ${PBD_ROOT}/rtl/mf/pbd_mf.sv
 -f ${PBD_ROOT}/rtl/estim/estim.f
 -f ${PBD_ROOT}/rtl/track/track.f
 -f ${PBD_ROOT}/rtl/demap/demap.f
-${PBD_ROOT}/rtl/rrec/pbd_rrec.sv
-${PBD_ROOT}/rtl/rrec/pbd_llr_store.sv
+-f ${PBD_ROOT}/rtl/rrec/rrec.f
 ${PBD_ROOT}/rtl/ldpc/pbd_ldpc.sv
 -f ${PBD_ROOT}/rtl/out/out.f
 ${PBD_ROOT}/rtl/pbd_top.sv

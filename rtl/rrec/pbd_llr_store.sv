@@ -7,37 +7,318 @@
 module pbd_llr_store
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_flush_t                     flush_i,
-  input  logic                           scrub_tick_i,
-  output logic                           init_done_o,
+    input  pbd_flush_t flush_i,
+    input  logic       scrub_tick_i,
+    output logic       init_done_o,
 
-  // Rate-recovery port
-  input  pbd_llr_rd_t                    rrec_rd_i,
-  output pbd_llr_rsp_t                   rrec_rsp_o,
-  input  pbd_llr_wr_t                    rrec_wr_i,
-  input  pbd_release_t                   rrec_release_i,
+    // Rate-recovery port
+    input  pbd_llr_rd_t  rrec_rd_i,
+    output pbd_llr_rsp_t rrec_rsp_o,
+    input  pbd_llr_wr_t  rrec_wr_i,
+    input  pbd_release_t rrec_release_i,
 
-  // Decoder port
-  input  pbd_llr_rd_t                    ldpc_rd_i,
-  output pbd_llr_rsp_t                   ldpc_rsp_o,
-  input  pbd_llr_wr_t                    ldpc_wr_i,
-  input  pbd_release_t                   ldpc_release_i,
+    // Decoder port
+    input  pbd_llr_rd_t  ldpc_rd_i,
+    output pbd_llr_rsp_t ldpc_rsp_o,
+    input  pbd_llr_wr_t  ldpc_wr_i,
+    input  pbd_release_t ldpc_release_i,
 
-  // Decoder queue, two entries
-  input  logic                           job_valid_i,
-  output logic                           job_ready_o,
-  input  pbd_dec_job_t                   job_i,
-  output logic                           job_valid_o,
-  input  logic                           job_ready_i,
-  output pbd_dec_job_t                   job_o,
+    // Decoder queue, two entries
+    input  logic         job_valid_i,
+    output logic         job_ready_o,
+    input  pbd_dec_job_t job_i,
+    output logic         job_valid_o,
+    input  logic         job_ready_i,
+    output pbd_dec_job_t job_o,
 
-  // Owner per buffer: 0 rate recovery, 1 decoder
-  output logic [1:0]                     owner_o,
-  output logic                           idle_o,
-  output pbd_ecc_event_t                 ecc_o
+    // Owner per buffer: 0 rate recovery, 1 decoder
+    output logic           [1:0] owner_o,
+    output logic                 idle_o,
+    output pbd_ecc_event_t       ecc_o
 );
+
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned ROW_WORDS = (LANES * APP_W) / WORD_W;
+  localparam int unsigned QUEUE = 2;
+
+  localparam logic OWNER_RREC = 1'b0;
+  localparam logic OWNER_LDPC = 1'b1;
+
+  typedef struct packed {
+    logic valid;
+    logic buf_idx;
+  } read_tag_t;
+
+  logic [BUFFERS-1:0] owner_q;
+  logic               flushing;
+
+  assign flushing = flush_i.start || flush_i.active;
+
+  // ==========================================================================
+  // Access control
+  // ==========================================================================
+
+  logic           [BUFFERS-1:0]                ram_rd_en;
+  logic           [BUFFERS-1:0][    ROW_W-1:0] ram_rd_row;
+  logic           [BUFFERS-1:0]                ram_wr_en;
+  logic           [BUFFERS-1:0][    ROW_W-1:0] ram_wr_row;
+  pbd_llr_row_t   [BUFFERS-1:0]                ram_wr_data;
+  logic           [BUFFERS-1:0]                ram_rd_valid;
+  pbd_llr_row_t   [BUFFERS-1:0]                ram_rd_data;
+  logic           [BUFFERS-1:0][ROW_WORDS-1:0] ram_corrected;
+  logic           [BUFFERS-1:0][ROW_WORDS-1:0] ram_uncorrectable;
+  logic           [BUFFERS-1:0]                ram_init_done;
+  pbd_ecc_event_t [BUFFERS-1:0]                ram_ecc;
+
+  logic                                        rrec_rd_ok;
+  logic                                        rrec_wr_ok;
+  logic                                        ldpc_rd_ok;
+  logic                                        ldpc_wr_ok;
+  logic                                        rrec_blocked;
+  logic                                        ldpc_blocked;
+
+  assign rrec_rd_ok   = rrec_rd_i.valid && (owner_q[rrec_rd_i.buf_idx] == OWNER_RREC);
+  assign rrec_wr_ok   = rrec_wr_i.valid && (owner_q[rrec_wr_i.buf_idx] == OWNER_RREC);
+  assign ldpc_rd_ok   = ldpc_rd_i.valid && (owner_q[ldpc_rd_i.buf_idx] == OWNER_LDPC);
+  assign ldpc_wr_ok   = ldpc_wr_i.valid && (owner_q[ldpc_wr_i.buf_idx] == OWNER_LDPC);
+
+  assign rrec_blocked = (rrec_rd_i.valid && !rrec_rd_ok) || (rrec_wr_i.valid && !rrec_wr_ok);
+  assign ldpc_blocked = (ldpc_rd_i.valid && !ldpc_rd_ok) || (ldpc_wr_i.valid && !ldpc_wr_ok);
+
+  // The owner bit selects the port, so the two never meet on one buffer
+  always_comb begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (owner_q[buffer] == OWNER_LDPC) begin
+        ram_rd_en[buffer]   = ldpc_rd_ok && (ldpc_rd_i.buf_idx == buffer[0]);
+        ram_rd_row[buffer]  = ldpc_rd_i.row;
+        ram_wr_en[buffer]   = ldpc_wr_ok && (ldpc_wr_i.buf_idx == buffer[0]);
+        ram_wr_row[buffer]  = ldpc_wr_i.row;
+        ram_wr_data[buffer] = ldpc_wr_i.data;
+      end else begin
+        ram_rd_en[buffer]   = rrec_rd_ok && (rrec_rd_i.buf_idx == buffer[0]);
+        ram_rd_row[buffer]  = rrec_rd_i.row;
+        ram_wr_en[buffer]   = rrec_wr_ok && (rrec_wr_i.buf_idx == buffer[0]);
+        ram_wr_row[buffer]  = rrec_wr_i.row;
+        ram_wr_data[buffer] = rrec_wr_i.data;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Buffers
+  // ==========================================================================
+
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buf
+    pbd_ecc_ram_1r1w #(
+        .WORD_W(WORD_W),
+        .WORDS (ROW_WORDS),
+        .DEPTH (LLR_ROWS)
+    ) u_ram (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .init_done_o       (ram_init_done[buffer]),
+        .rd_en_i           (ram_rd_en[buffer]),
+        .rd_addr_i         (ram_rd_row[buffer]),
+        .rd_valid_o        (ram_rd_valid[buffer]),
+        .rd_data_o         (ram_rd_data[buffer]),
+        .rd_corrected_o    (ram_corrected[buffer]),
+        .rd_uncorrectable_o(ram_uncorrectable[buffer]),
+        .wr_en_i           (ram_wr_en[buffer]),
+        .wr_addr_i         (ram_wr_row[buffer]),
+        .wr_data_i         (ram_wr_data[buffer]),
+        .scrub_tick_i      (scrub_tick_i),
+        .ecc_o             (ram_ecc[buffer])
+    );
+  end
+
+  assign init_done_o         = (ram_init_done == '1);
+
+  assign ecc_o.corrected     = (ram_ecc[0].corrected || ram_ecc[1].corrected);
+  assign ecc_o.uncorrectable = (ram_ecc[0].uncorrectable || ram_ecc[1].uncorrectable);
+
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+
+  // Responses go to the port that asked, even if a flush moved the owner since
+  read_tag_t [LLR_RD_LAT-1:0] rrec_tag_q;
+  read_tag_t [LLR_RD_LAT-1:0] ldpc_tag_q;
+  read_tag_t                  rrec_tag;
+  read_tag_t                  ldpc_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rrec_tag_q <= '0;
+      ldpc_tag_q <= '0;
+    end else begin
+      rrec_tag_q[0] <= '{valid: rrec_rd_ok && init_done_o, buf_idx: rrec_rd_i.buf_idx};
+      ldpc_tag_q[0] <= '{valid: ldpc_rd_ok && init_done_o, buf_idx: ldpc_rd_i.buf_idx};
+      for (int stage = 1; stage < LLR_RD_LAT; stage++) begin
+        rrec_tag_q[stage] <= rrec_tag_q[stage-1];
+        ldpc_tag_q[stage] <= ldpc_tag_q[stage-1];
+      end
+    end
+  end
+
+  assign rrec_tag = rrec_tag_q[LLR_RD_LAT-1];
+  assign ldpc_tag = ldpc_tag_q[LLR_RD_LAT-1];
+
+  assign rrec_rsp_o.valid = rrec_tag.valid;
+  assign rrec_rsp_o.data = ram_rd_data[rrec_tag.buf_idx];
+  assign rrec_rsp_o.ecc_corrected = rrec_tag.valid && (ram_corrected[rrec_tag.buf_idx] != '0);
+  assign rrec_rsp_o.ecc_uncorrectable = rrec_tag.valid
+                                      && (ram_uncorrectable[rrec_tag.buf_idx] != '0);
+
+  assign ldpc_rsp_o.valid = ldpc_tag.valid;
+  assign ldpc_rsp_o.data = ram_rd_data[ldpc_tag.buf_idx];
+  assign ldpc_rsp_o.ecc_corrected = ldpc_tag.valid && (ram_corrected[ldpc_tag.buf_idx] != '0);
+  assign ldpc_rsp_o.ecc_uncorrectable = ldpc_tag.valid
+                                      && (ram_uncorrectable[ldpc_tag.buf_idx] != '0);
+
+  // ==========================================================================
+  // Decoder queue
+  // ==========================================================================
+
+  // Entries are edited in place by a flush, so the queue is kept here in
+  // registers instead of in a pbd_fifo.
+  pbd_dec_job_t [QUEUE-1:0] queue_q;
+  logic                     head_q;
+  logic         [      1:0] count_q;
+  logic                     push;
+  logic                     pop;
+  pbd_dec_job_t             push_job;
+  pbd_dec_job_t             head_job;
+  logic                     tail;
+
+  function automatic pbd_dec_job_t flushed(input pbd_dec_job_t job);
+    pbd_dec_job_t marked;
+    marked = job;
+    if (marked.ctx.reason == RSN_NONE) begin
+      marked.ctx.reason = RSN_FLUSH;
+    end
+    marked.ctx.buf_valid = 1'b0;
+    return marked;
+  endfunction
+
+  assign job_ready_o = (count_q != 2'(QUEUE));
+  assign job_valid_o = (count_q != '0);
+  assign push        = job_valid_i && job_ready_o;
+  assign pop         = job_valid_o && job_ready_i;
+  assign tail        = head_q ^ count_q[0];
+
+  assign push_job    = (flushing && job_i.ctx.buf_valid) ? flushed(job_i) : job_i;
+  assign head_job    = queue_q[head_q];
+
+  // No job leaves with a buffer in the cycle that the buffers return
+  assign job_o       = (flush_i.start && head_job.ctx.buf_valid) ? flushed(head_job) : head_job;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= 1'b0;
+      count_q <= '0;
+      for (int entry = 0; entry < QUEUE; entry++) begin
+        queue_q[entry].ctx.buf_valid <= 1'b0;
+      end
+    end else begin
+      if (flush_i.start) begin
+        for (int entry = 0; entry < QUEUE; entry++) begin
+          if (queue_q[entry].ctx.buf_valid) begin
+            queue_q[entry] <= flushed(queue_q[entry]);
+          end
+        end
+      end
+      if (push) begin
+        queue_q[tail] <= push_job;
+      end
+      if (pop) begin
+        head_q <= !head_q;
+      end
+      count_q <= count_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  logic [BUFFERS-1:0] decoder_holds_q;
+  logic               take_buf;
+  logic               ldpc_release_ok;
+  logic               rrec_release_ok;
+
+  assign take_buf        = push && push_job.ctx.buf_valid;
+  assign ldpc_release_ok = ldpc_release_i.valid && decoder_holds_q[ldpc_release_i.buf_idx];
+  assign rrec_release_ok = rrec_release_i.valid && (owner_q[rrec_release_i.buf_idx] == OWNER_RREC);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q         <= '0;
+      decoder_holds_q <= '0;
+    end else if (flush_i.start) begin
+      owner_q         <= '0;
+      decoder_holds_q <= '0;
+    end else begin
+      if (take_buf) begin
+        owner_q[push_job.buf_idx] <= OWNER_LDPC;
+      end
+      if (pop && job_o.ctx.buf_valid) begin
+        decoder_holds_q[job_o.buf_idx] <= 1'b1;
+      end
+      if (ldpc_release_ok) begin
+        owner_q[ldpc_release_i.buf_idx]         <= OWNER_RREC;
+        decoder_holds_q[ldpc_release_i.buf_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // Rate recovery sees no free buffer until both clears are done
+  assign owner_o = init_done_o ? owner_q : '1;
+  assign idle_o  = (owner_q == '0) && (count_q == '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [BUFFERS-1:0] queued;
+  logic [BUFFERS-1:0] queued_twice;
+
+  always_comb begin
+    queued       = '0;
+    queued_twice = '0;
+    for (int entry = 0; entry < QUEUE; entry++) begin
+      if ((2'(entry) < count_q) && queue_q[head_q^entry[0]].ctx.buf_valid) begin
+        queued_twice[queue_q[head_q^entry[0]].buf_idx] = queued[queue_q[head_q^entry[0]].buf_idx];
+        queued[queue_q[head_q^entry[0]].buf_idx] = 1'b1;
+      end
+    end
+  end
+
+  // Each buffer is held by exactly one of rate recovery, the queue and the decoder
+  `PBD_ASSERT(buf0_single_holder, !(queued[0] && decoder_holds_q[0]) && !queued_twice[0])
+  `PBD_ASSERT(buf1_single_holder, !(queued[1] && decoder_holds_q[1]) && !queued_twice[1])
+  `PBD_ASSERT(buf0_owner_matches, owner_q[0] == (queued[0] || decoder_holds_q[0]))
+  `PBD_ASSERT(buf1_owner_matches, owner_q[1] == (queued[1] || decoder_holds_q[1]))
+
+  `PBD_ASSERT(rrec_access_owned, !rrec_blocked)
+  `PBD_ASSERT(ldpc_access_owned, !ldpc_blocked)
+  `PBD_ASSERT(push_buffer_free, take_buf |-> (owner_q[push_job.buf_idx] == OWNER_RREC))
+  `PBD_ASSERT(push_buffer_index,
+              (push && job_i.ctx.buf_valid) |-> (job_i.buf_idx == job_i.ctx.buf_idx))
+  `PBD_ASSERT(push_outside_flush, (push && job_i.ctx.buf_valid) |-> !flushing)
+  `PBD_ASSERT(ldpc_release_stray, (ldpc_release_i.valid && !ldpc_release_ok) |-> flushing)
+  `PBD_ASSERT(rrec_release_stray, (rrec_release_i.valid && !rrec_release_ok) |-> flushing)
+  `PBD_ASSERT(response_in_step, rrec_tag.valid |-> ram_rd_valid[rrec_tag.buf_idx])
+  `PBD_ASSERT(job_out_held, (job_valid_o && !job_ready_i) |=> (job_valid_o && ($stable(job_o)
+                            || flushing)))
+  `PBD_COVER(push_on_full_queue, job_valid_i && !job_ready_o)
+  `PBD_COVER(flush_with_queued_buffer, flush_i.start && (queued != '0))
+  `PBD_COVER(flush_with_decoder_buffer, flush_i.start && (decoder_holds_q != '0))
+
+  `PBD_ASSERT_KNOWN(owner_known, owner_o)
+  `PBD_ASSERT_KNOWN(queue_known, {job_valid_o, job_ready_o, idle_o})
 
 endmodule

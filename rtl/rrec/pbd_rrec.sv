@@ -7,32 +7,512 @@
 module pbd_rrec
   import pbd_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_flush_t                     flush_i,
+    input pbd_flush_t flush_i,
 
-  input  logic                           ctx_valid_i,
-  output logic                           ctx_ready_o,
-  input  pbd_ctx_t                       ctx_i,
+    input  logic     ctx_valid_i,
+    output logic     ctx_ready_o,
+    input  pbd_ctx_t ctx_i,
 
-  input  logic                           llr_valid_i,
-  output logic                           llr_ready_o,
-  input  pbd_llr_beat_t                  llr_i,
+    input  logic          llr_valid_i,
+    output logic          llr_ready_o,
+    input  pbd_llr_beat_t llr_i,
 
-  // LLR store, rate-recovery side
-  input  logic [1:0]                     owner_i,
-  output pbd_llr_rd_t                    rd_o,
-  input  pbd_llr_rsp_t                   rsp_i,
-  output pbd_llr_wr_t                    wr_o,
-  output pbd_release_t                   release_o,
+    // LLR store, rate-recovery side
+    input  logic         [1:0] owner_i,
+    output pbd_llr_rd_t        rd_o,
+    input  pbd_llr_rsp_t       rsp_i,
+    output pbd_llr_wr_t        wr_o,
+    output pbd_release_t       release_o,
 
-  // Decoder queue push, every context in order
-  output logic                           job_valid_o,
-  input  logic                           job_ready_i,
-  output pbd_dec_job_t                   job_o,
+    // Decoder queue push, every context in order
+    output logic         job_valid_o,
+    input  logic         job_ready_i,
+    output pbd_dec_job_t job_o,
 
-  output pbd_stage_stat_t                stat_o
+    output pbd_stage_stat_t stat_o
 );
+
+  localparam int unsigned CURSORS = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  localparam logic [ROW_W-1:0] CLEAR_LAST = ROW_W'(LLR_ROWS - 1);
+  localparam logic [ROW_W-1:0] LAST_ROW_BG1 = ROW_W'(BG1_COLS - 1);
+  localparam logic [ROW_W-1:0] LAST_ROW_BG2 = ROW_W'(BG2_COLS - 1);
+  localparam logic [ROW_W-1:0] RESUME_BG1 = ROW_W'(BG1_SYS_COLS);
+  localparam logic [ROW_W-1:0] RESUME_BG2 = ROW_W'(BG2_SYS_COLS);
+  localparam logic [APP_W-1:0] APP_FILLER = APP_W'(127);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_ALLOC,
+    ST_CLEAR,
+    ST_DATA,
+    ST_CLOSE,
+    ST_DISCARD,
+    ST_PUSH
+  } state_e;
+
+  function automatic pbd_ctx_t mark_flushed(input pbd_ctx_t ctx);
+    pbd_ctx_t marked;
+    marked = ctx;
+    if (marked.reason == RSN_NONE) begin
+      marked.reason = RSN_FLUSH;
+    end
+    marked.buf_valid = 1'b0;
+    marked.buf_idx   = 1'b0;
+    return marked;
+  endfunction
+
+  state_e   state_q;
+  state_e   state_d;
+  pbd_ctx_t ctx_q;
+  pbd_ctx_t ctx_d;
+  logic     flushing;
+
+  assign flushing = flush_i.start || flush_i.active;
+
+  // ==========================================================================
+  // Slot geometry
+  // ==========================================================================
+
+  logic [  ZC_W-1:0] zc_q;
+  logic [   K_W-1:0] kprime_q;
+  logic [   K_W-1:0] k_q;
+  logic [   K_W-1:0] filler_q;
+  logic [       2:0] qm_q;
+  logic [NSYM_W-1:0] stride_q;
+  logic [ NCB_W-1:0] span_q;
+  logic [ NCB_W-1:0] filler_start_q;
+  logic [ ROW_W-1:0] last_row_q;
+  logic [ ROW_W-1:0] resume_row_q;
+  logic [ ROW_W-1:0] filler_row_q;
+  logic [LANE_W-1:0] filler_lane_q;
+  logic              accept_ctx;
+
+  assign ctx_ready_o = (state_q == ST_IDLE);
+  assign accept_ctx  = ctx_valid_i && ctx_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zc_q           <= '0;
+      kprime_q       <= '0;
+      k_q            <= '0;
+      filler_q       <= '0;
+      qm_q           <= '0;
+      stride_q       <= '0;
+      span_q         <= '0;
+      filler_start_q <= '0;
+      last_row_q     <= '0;
+      resume_row_q   <= '0;
+    end else if (accept_ctx) begin
+      zc_q           <= ctx_i.code.zc;
+      kprime_q       <= ctx_i.code.kprime;
+      k_q            <= ctx_i.code.k;
+      filler_q       <= ctx_i.code.filler;
+      qm_q           <= ctx_i.code.qm;
+      stride_q       <= ctx_i.code.data_syms;
+      span_q         <= ctx_i.code.ncb - NCB_W'(ctx_i.code.filler);
+      filler_start_q <= NCB_W'(ctx_i.code.kprime) - NCB_W'({ctx_i.code.zc, 1'b0});
+      last_row_q     <= ctx_i.code.bg2 ? LAST_ROW_BG2 : LAST_ROW_BG1;
+      resume_row_q   <= ctx_i.code.bg2 ? RESUME_BG2 : RESUME_BG1;
+    end
+  end
+
+  // ==========================================================================
+  // Buffer clear
+  // ==========================================================================
+
+  logic         [      1:0] buf_free;
+  logic                     buf_pick;
+  logic                     buf_q;
+  logic                     last_buf_q;
+  logic                     held_q;
+  logic         [ROW_W-1:0] clear_row_q;
+  logic         [NCB_W-1:0] clear_base_q;
+  logic                     clear_done_q;
+  logic                     clear_valid;
+  logic         [NCB_W-1:0] base_end;
+  logic                     row_has_filler;
+  logic                     row_has_kprime;
+  logic         [ ZC_W-1:0] kprime_offset;
+  logic         [ ZC_W-1:0] filler_from;
+  pbd_llr_row_t             clear_data;
+
+  assign buf_free       = ~owner_i;
+  assign buf_pick       = buf_free[!last_buf_q] ? !last_buf_q : last_buf_q;
+
+  assign clear_valid    = (state_q == ST_CLEAR) && !clear_done_q;
+  assign base_end       = clear_base_q + NCB_W'(zc_q);
+  assign row_has_filler = (base_end > NCB_W'(kprime_q)) && (clear_base_q < NCB_W'(k_q));
+  assign row_has_kprime = (clear_base_q <= NCB_W'(kprime_q)) && (NCB_W'(kprime_q) < base_end);
+  assign kprime_offset  = ZC_W'(NCB_W'(kprime_q) - clear_base_q);
+  assign filler_from    = row_has_kprime ? kprime_offset : '0;
+
+  // Fillers are known zeros, so they start at the largest APP value
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (row_has_filler && (ZC_W'(lane) >= filler_from) && (ZC_W'(lane) < zc_q)) begin
+        clear_data[lane] = APP_FILLER;
+      end else begin
+        clear_data[lane] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_row_q   <= '0;
+      clear_base_q  <= '0;
+      clear_done_q  <= 1'b0;
+      filler_row_q  <= '0;
+      filler_lane_q <= '0;
+    end else if (state_q != ST_CLEAR) begin
+      clear_row_q  <= '0;
+      clear_base_q <= '0;
+      clear_done_q <= 1'b0;
+    end else if (clear_valid) begin
+      clear_row_q  <= clear_row_q + 1'b1;
+      clear_base_q <= base_end;
+      clear_done_q <= (clear_row_q == CLEAR_LAST);
+      if (row_has_kprime) begin
+        filler_row_q  <= clear_row_q;
+        filler_lane_q <= LANE_W'(filler_from);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cursor starts
+  // ==========================================================================
+
+  logic                           start_go;
+  logic                           start_done;
+  logic [CURSORS-1:0][ ROW_W-1:0] start_row;
+  logic [CURSORS-1:0][LANE_W-1:0] start_lane;
+  logic                           kill;
+  logic                           load;
+
+  pbd_rrec_start #(
+      .CURSORS(CURSORS)
+  ) u_start (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_go),
+      .kill_i        (kill),
+      .cursors_i     (qm_q),
+      .stride_i      (stride_q),
+      .span_i        (span_q),
+      .filler_start_i(filler_start_q),
+      .filler_i      (filler_q),
+      .zc_i          (zc_q),
+      .done_o        (start_done),
+      .row_o         (start_row),
+      .lane_o        (start_lane)
+  );
+
+  // ==========================================================================
+  // Write cursors
+  // ==========================================================================
+
+  logic [CURSORS-1:0]                       active;
+  logic [CURSORS-1:0]                       step;
+  logic [CURSORS-1:0]                       seg_end;
+  logic [CURSORS-1:0]                       open;
+  logic [CURSORS-1:0]                       hold_valid;
+  logic [CURSORS-1:0]                       hold_take;
+  logic [CURSORS-1:0][ROW_W-1:0]            hold_row;
+  logic [CURSORS-1:0][LANES-1:0][LLR_W-1:0] hold_seg;
+  logic                                     closing;
+  logic                                     data_take;
+
+  assign closing = (state_q == ST_CLOSE) && !flushing;
+
+  for (genvar cursor = 0; cursor < CURSORS; cursor++) begin : g_cursor
+    assign active[cursor] = (32'(qm_q) > cursor);
+    assign step[cursor]   = data_take && active[cursor];
+
+    pbd_rrec_cursor u_cursor (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .zc_i         (zc_q),
+        .filler_row_i (filler_row_q),
+        .filler_lane_i(filler_lane_q),
+        .resume_row_i (resume_row_q),
+        .last_row_i   (last_row_q),
+        .kill_i       (kill),
+        .load_i       (load),
+        .load_row_i   (start_row[cursor]),
+        .load_lane_i  (start_lane[cursor]),
+        .step_i       (step[cursor]),
+        .llr_i        (llr_i.llr[cursor]),
+        .close_i      (closing),
+        .seg_end_o    (seg_end[cursor]),
+        .open_o       (open[cursor]),
+        .hold_valid_o (hold_valid[cursor]),
+        .hold_take_i  (hold_take[cursor]),
+        .hold_row_o   (hold_row[cursor]),
+        .hold_seg_o   (hold_seg[cursor])
+    );
+  end
+
+  // ==========================================================================
+  // Read-modify-write
+  // ==========================================================================
+
+  logic           rmw_busy;
+  pbd_ecc_event_t rmw_ecc;
+
+  pbd_rrec_rmw #(
+      .CURSORS(CURSORS)
+  ) u_rmw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill),
+      .buf_idx_i    (buf_q),
+      .seg_valid_i  (hold_valid),
+      .seg_take_o   (hold_take),
+      .seg_row_i    (hold_row),
+      .seg_data_i   (hold_seg),
+      .clear_valid_i(clear_valid),
+      .clear_row_i  (clear_row_q),
+      .clear_data_i (clear_data),
+      .rd_o         (rd_o),
+      .rsp_i        (rsp_i),
+      .wr_o         (wr_o),
+      .busy_o       (rmw_busy),
+      .ecc_o        (rmw_ecc)
+  );
+
+  // ==========================================================================
+  // Beat intake
+  // ==========================================================================
+
+  logic              drop_beat;
+  logic              stall;
+  logic              beat_take;
+  logic              drop_take;
+  logic              nonzero_beat;
+  logic              nonzero_q;
+  logic [NSYM_W-1:0] beats_q;
+  logic              drained;
+
+  assign drop_beat = llr_valid_i && llr_i.last && llr_i.fin.drop;
+  assign stall     = ((active & seg_end & hold_valid & ~hold_take) != '0);
+
+  // A dropped slot can end while the buffer is still being prepared
+  always_comb begin
+    unique case (state_q)
+      ST_ALLOC, ST_CLEAR: llr_ready_o = drop_beat && !flushing;
+      ST_DATA:            llr_ready_o = !flushing && (drop_beat || !stall);
+      ST_DISCARD:         llr_ready_o = 1'b1;
+      default:            llr_ready_o = 1'b0;
+    endcase
+  end
+
+  assign beat_take = llr_valid_i && llr_ready_o;
+  assign drop_take = drop_beat && !flushing
+                   && ((state_q == ST_ALLOC) || (state_q == ST_CLEAR) || (state_q == ST_DATA));
+  assign data_take = beat_take && !drop_beat && (state_q == ST_DATA);
+
+  always_comb begin
+    nonzero_beat = 1'b0;
+    for (int cursor = 0; cursor < CURSORS; cursor++) begin
+      if (active[cursor] && (llr_i.llr[cursor] != '0)) begin
+        nonzero_beat = 1'b1;
+      end
+    end
+  end
+
+  assign drained = (open == '0) && (hold_valid == '0) && !rmw_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonzero_q <= 1'b0;
+      beats_q   <= '0;
+    end else if (accept_ctx) begin
+      nonzero_q <= 1'b0;
+      beats_q   <= '0;
+    end else if (data_take) begin
+      nonzero_q <= nonzero_q || nonzero_beat;
+      beats_q   <= beats_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Slot sequencer
+  // ==========================================================================
+
+  assign start_go = (state_q == ST_ALLOC) && (buf_free != '0) && !flushing && !drop_take;
+  assign load     = (state_q == ST_CLEAR) && clear_done_q && start_done && !flushing && !drop_take;
+
+  always_comb begin
+    state_d = state_q;
+    ctx_d   = ctx_q;
+    kill    = 1'b0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (accept_ctx) begin
+          ctx_d           = ctx_i;
+          ctx_d.buf_valid = 1'b0;
+          ctx_d.buf_idx   = 1'b0;
+          ctx_d.llr_zero  = 1'b0;
+          if (flushing) begin
+            ctx_d = mark_flushed(ctx_d);
+          end
+          if (ctx_i.reason != RSN_NONE) begin
+            state_d = ST_PUSH;
+          end else if (flushing) begin
+            state_d = ST_DISCARD;
+          end else begin
+            state_d = ST_ALLOC;
+          end
+        end
+      end
+
+      ST_ALLOC: begin
+        if (start_go) begin
+          state_d = ST_CLEAR;
+        end
+      end
+
+      ST_CLEAR: begin
+        if (load) begin
+          state_d = ST_DATA;
+        end
+      end
+
+      ST_DATA: begin
+        if (data_take && llr_i.last) begin
+          state_d = ST_CLOSE;
+        end
+      end
+
+      ST_CLOSE: begin
+        if (drained) begin
+          ctx_d.buf_valid = 1'b1;
+          ctx_d.buf_idx   = buf_q;
+          ctx_d.llr_zero  = !nonzero_q;
+          state_d         = ST_PUSH;
+        end
+      end
+
+      ST_DISCARD: begin
+        if (beat_take && llr_i.last) begin
+          state_d = ST_PUSH;
+        end
+      end
+
+      ST_PUSH: begin
+        if (job_ready_i) begin
+          state_d = ST_IDLE;
+        end
+      end
+
+      default: state_d = ST_IDLE;
+    endcase
+
+    // End-of-slot results ride on the last beat
+    if ((data_take || drop_take || ((state_q == ST_DISCARD) && beat_take)) && llr_i.last) begin
+      ctx_d.fin               = llr_i.fin.fin;
+      ctx_d.ecc_corrected     = ctx_d.ecc_corrected || llr_i.fin.ecc_corrected;
+      ctx_d.ecc_uncorrectable = ctx_d.ecc_uncorrectable || llr_i.fin.ecc_uncorrectable;
+    end
+
+    if (rmw_ecc.corrected) begin
+      ctx_d.ecc_corrected = 1'b1;
+    end
+    if (rmw_ecc.uncorrectable) begin
+      ctx_d.ecc_uncorrectable = 1'b1;
+    end
+
+    if (drop_take) begin
+      ctx_d.reason = llr_i.fin.reason;
+      kill         = 1'b1;
+      state_d      = ST_PUSH;
+    end
+
+    // Flush abandons the slot. Remaining beats are swallowed up to the last.
+    if (flushing && (state_q != ST_IDLE)) begin
+      ctx_d = mark_flushed(ctx_d);
+      unique case (state_q)
+        ST_ALLOC, ST_CLEAR, ST_DATA: begin
+          kill    = 1'b1;
+          state_d = ST_DISCARD;
+        end
+        ST_CLOSE: begin
+          kill    = 1'b1;
+          state_d = ST_PUSH;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= ST_IDLE;
+      ctx_q      <= '0;
+      buf_q      <= 1'b0;
+      last_buf_q <= 1'b1;
+      held_q     <= 1'b0;
+      release_o  <= '0;
+    end else begin
+      state_q   <= state_d;
+      ctx_q     <= ctx_d;
+      release_o <= '0;
+
+      if (start_go) begin
+        buf_q      <= buf_pick;
+        last_buf_q <= buf_pick;
+        held_q     <= 1'b1;
+      end else if (flushing || (state_q == ST_IDLE)) begin
+        held_q <= 1'b0;
+      end else if (drop_take) begin
+        held_q            <= 1'b0;
+        release_o.valid   <= held_q;
+        release_o.buf_idx <= buf_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    job_valid_o = (state_q == ST_PUSH);
+    job_o.ctx = flushing ? mark_flushed(ctx_q) : ctx_q;
+    job_o.buf_idx = job_o.ctx.buf_idx;
+  end
+
+  assign stat_o.busy     = (state_q != ST_IDLE);
+  assign stat_o.progress = accept_ctx || beat_take || (job_valid_o && job_ready_i);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(job_held, (job_valid_o && !job_ready_i && !flushing) |=> (job_valid_o && ($stable
+                        (job_o) || flushing)))
+  `PBD_ASSERT(write_own_buffer, wr_o.valid |-> !owner_i[wr_o.buf_idx])
+  `PBD_ASSERT(read_own_buffer, rd_o.valid |-> !owner_i[rd_o.buf_idx])
+  `PBD_ASSERT(beat_width, data_take |-> (llr_i.count == qm_q))
+  `PBD_ASSERT(beats_in_slot, data_take |-> (llr_i.last == (beats_q == stride_q - 1'b1)))
+  `PBD_ASSERT(last_drop_reason, drop_take |-> (llr_i.fin.reason != RSN_NONE))
+  `PBD_ASSERT(
+      filler_after_punctured,
+      accept_ctx && (ctx_i.reason == RSN_NONE) |-> (NCB_W'(ctx_i.code.kprime) > NCB_W'({ctx_i.code.zc, 1'b0})))
+  `PBD_ASSERT(
+      cursor_count,
+      accept_ctx && (ctx_i.reason == RSN_NONE) |-> ((ctx_i.code.qm >= 3'd1) && (ctx_i.code.qm <= 3'(CURSORS))))
+  `PBD_ASSERT(job_buffer_owned, (job_valid_o && job_o.ctx.buf_valid) |-> !owner_i[job_o.buf_idx])
+  `PBD_ASSERT_KNOWN(job_valid_known, job_valid_o)
+  `PBD_ASSERT_KNOWN(llr_ready_known, llr_ready_o)
+  `PBD_ASSERT_KNOWN(ctx_ready_known, ctx_ready_o)
+  `PBD_ASSERT_KNOWN(access_known, {rd_o.valid, wr_o.valid, release_o.valid})
 
 endmodule

@@ -19,7 +19,8 @@ $(BUILD)/gen_demap/flush.txt: $(DEMAP_GEN)
 build-demap_flush: $(BUILD)/gen_demap/flush.txt
 build-demap_flush_bp: $(BUILD)/gen_demap/flush.txt
 
-$(eval $(call vl_test,demap_llr,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt))
-$(eval $(call vl_test,demap_llr_bp,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/llr.txt +bp=1))
-$(eval $(call vl_test,demap_flush,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/flush.txt))
-$(eval $(call vl_test,demap_flush_bp,tb_demap,$(DEMAP_F),+stim=$(BUILD)/gen_demap/flush.txt +bp=1))
+$(eval $(call vl_build,demap_sim,tb_demap,$(DEMAP_F)))
+$(eval $(call vl_run,demap_llr,demap_sim,+stim=$(BUILD)/gen_demap/llr.txt))
+$(eval $(call vl_run,demap_llr_bp,demap_sim,+stim=$(BUILD)/gen_demap/llr.txt +bp=1))
+$(eval $(call vl_run,demap_flush,demap_sim,+stim=$(BUILD)/gen_demap/flush.txt))
+$(eval $(call vl_run,demap_flush_bp,demap_sim,+stim=$(BUILD)/gen_demap/flush.txt +bp=1))

@@ -1,0 +1,42 @@
+# ============================================================================
+# test.mk : rate recovery and LLR store unit tests
+# ============================================================================
+
+RREC_DIR  := $(PBD_ROOT)/dv/unit/rrec
+RREC_LIST := $(RREC_DIR)/tb_rrec.f
+RREC_DATA := $(BUILD)/rrec_data/seed$(SEED)
+RREC_GEN  := $(RREC_DIR)/gen_rrec.py
+
+# Stimulus and expected buffers for one case: $(call rrec_case,case)
+define rrec_case
+$(RREC_DATA)/$(1)/slots.txt: $(RREC_GEN)
+	@mkdir -p $(RREC_DATA)/$(1)
+	@$(PYTHON) $(RREC_GEN) --case $(1) --out $(RREC_DATA)/$(1) --seed $(SEED)
+endef
+
+$(foreach case,offsets mix flush rate owner,$(eval $(call rrec_case,$(case))))
+
+$(eval $(call vl_build,rrec_sim,tb_rrec,$(RREC_LIST)))
+$(eval $(call vl_run,rrec_offsets,rrec_sim,+data=$(RREC_DATA)/offsets))
+$(eval $(call vl_run,rrec_offsets_gaps,rrec_sim,+data=$(RREC_DATA)/offsets +src_gap=40 +pop_delay=300 +release_delay=500))
+$(eval $(call vl_run,rrec_mix,rrec_sim,+data=$(RREC_DATA)/mix +src_gap=25 +pop_delay=2000 +release_delay=3000 +ecc_slot=2))
+$(eval $(call vl_run,rrec_flush,rrec_sim,+data=$(RREC_DATA)/flush +flush_busy +flush_slot=9 +flush_beat=200 +pop_delay=200 +release_delay=4000))
+$(eval $(call vl_run,rrec_rate,rrec_sim,+data=$(RREC_DATA)/rate +rate_check))
+$(eval $(call vl_run,rrec_reset,rrec_sim,+data=$(RREC_DATA)/offsets +pop_delay=300 +release_delay=800 +reset_slot=6 +reset_beat=100))
+
+run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset: $(RREC_DATA)/offsets/slots.txt
+run-rrec_mix: $(RREC_DATA)/mix/slots.txt
+run-rrec_flush: $(RREC_DATA)/flush/slots.txt
+run-rrec_rate: $(RREC_DATA)/rate/slots.txt
+
+# The ownership probe makes the store's ownership assertions fire on purpose.
+# It runs the rrec_rate binary and passes only if exactly the expected
+# assertions fire and the testbench still passes.
+TESTS += rrec_owner
+.PHONY: run-rrec_owner
+run-rrec_owner: build-rrec_sim $(RREC_DATA)/owner/slots.txt
+	@mkdir -p $(BUILD)/rrec_owner
+	@cd $(BUILD)/rrec_owner && $(BUILD)/rrec_sim/sim $(SIM_ARGS) +verilator+error+limit+10 \
+	  +data=$(RREC_DATA)/owner +owner_test > probe.log 2>&1; echo $$? > rc
+	@$(RREC_DIR)/owner_check.sh $(BUILD)/rrec_owner ldpc_access_owned ldpc_release_stray
+	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/rrec_owner rrec_owner

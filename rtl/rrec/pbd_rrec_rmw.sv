@@ -1,0 +1,198 @@
+// ============================================================================
+// pbd_rrec_rmw.sv : saturating row read-modify-write with forwarding
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_rrec_rmw
+  import pbd_pkg::*;
+#(
+    parameter int unsigned CURSORS = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic kill_i,
+    input logic buf_idx_i,
+
+    // Completed segments from the cursors
+    input  logic [CURSORS-1:0]                       seg_valid_i,
+    output logic [CURSORS-1:0]                       seg_take_o,
+    input  logic [CURSORS-1:0][ROW_W-1:0]            seg_row_i,
+    input  logic [CURSORS-1:0][LANES-1:0][LLR_W-1:0] seg_data_i,
+
+    // Buffer clear, one row per cycle
+    input logic                     clear_valid_i,
+    input logic         [ROW_W-1:0] clear_row_i,
+    input pbd_llr_row_t             clear_data_i,
+
+    // LLR store
+    output pbd_llr_rd_t  rd_o,
+    input  pbd_llr_rsp_t rsp_i,
+    output pbd_llr_wr_t  wr_o,
+
+    output logic           busy_o,
+    output pbd_ecc_event_t ecc_o
+);
+
+  // A read sees only the writes issued before its own cycle and returns two
+  // cycles later. The sums written in the current and the two previous cycles
+  // are kept and forwarded to an update of the same row.
+  localparam int unsigned HISTORY = LLR_RD_LAT + 1;
+
+  localparam logic signed [APP_W:0] APP_MAX = (APP_W + 1)'(127);
+  localparam logic signed [APP_W:0] APP_MIN = -(APP_W + 1)'(127);
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  logic                          issue;
+  logic [CURSORS-1:0]            take;
+  logic [  ROW_W-1:0]            pick_row;
+  logic [  LANES-1:0][LLR_W-1:0] pick_seg;
+
+  logic                          stage1_valid_q;
+  logic [  ROW_W-1:0]            stage1_row_q;
+  logic [  LANES-1:0][LLR_W-1:0] stage1_seg_q;
+  logic                          stage2_valid_q;
+  logic [  ROW_W-1:0]            stage2_row_q;
+  logic [  LANES-1:0][LLR_W-1:0] stage2_seg_q;
+
+  assign issue = (seg_valid_i != '0) && !clear_valid_i;
+
+  // Lowest cursor first
+  always_comb begin
+    take     = '0;
+    pick_row = '0;
+    pick_seg = '0;
+    for (int cursor = CURSORS - 1; cursor >= 0; cursor--) begin
+      if (seg_valid_i[cursor]) begin
+        take         = '0;
+        take[cursor] = issue;
+        pick_row     = seg_row_i[cursor];
+        pick_seg     = seg_data_i[cursor];
+      end
+    end
+  end
+
+  assign seg_take_o   = take;
+
+  assign rd_o.valid   = issue;
+  assign rd_o.buf_idx = buf_idx_i;
+  assign rd_o.row     = pick_row;
+
+  // ==========================================================================
+  // Read latency stages
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else if (kill_i) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= issue;
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage1_row_q <= pick_row;
+    stage1_seg_q <= pick_seg;
+    stage2_row_q <= stage1_row_q;
+    stage2_seg_q <= stage1_seg_q;
+  end
+
+  // ==========================================================================
+  // Forwarding and saturating add
+  // ==========================================================================
+
+  logic         [HISTORY-1:0]            valid_q;
+  logic         [HISTORY-1:0][ROW_W-1:0] row_q;
+  pbd_llr_row_t [HISTORY-1:0]            data_q;
+  pbd_llr_row_t                          base;
+  pbd_llr_row_t                          sum;
+
+  // Entry 0 is the write stage, older writes follow
+  always_comb begin
+    base = rsp_i.data;
+    for (int age = HISTORY - 1; age >= 0; age--) begin
+      if (valid_q[age] && (row_q[age] == stage2_row_q)) begin
+        base = data_q[age];
+      end
+    end
+  end
+
+  always_comb begin
+    logic signed [APP_W:0] lane_sum;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_sum = (APP_W + 1)'($signed(base[lane])) + (APP_W + 1)'($signed(stage2_seg_q[lane]));
+      if (lane_sum > APP_MAX) begin
+        sum[lane] = APP_W'(APP_MAX);
+      end else if (lane_sum < APP_MIN) begin
+        sum[lane] = APP_W'(APP_MIN);
+      end else begin
+        sum[lane] = APP_W'(lane_sum);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write stage and history
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (kill_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[HISTORY-2:0], clear_valid_i || stage2_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_valid_i) begin
+      row_q[0]  <= clear_row_i;
+      data_q[0] <= clear_data_i;
+    end else begin
+      row_q[0]  <= stage2_row_q;
+      data_q[0] <= sum;
+    end
+    for (int age = 1; age < HISTORY; age++) begin
+      row_q[age]  <= row_q[age-1];
+      data_q[age] <= data_q[age-1];
+    end
+  end
+
+  assign wr_o.valid          = valid_q[0];
+  assign wr_o.buf_idx        = buf_idx_i;
+  assign wr_o.row            = row_q[0];
+  assign wr_o.data           = data_q[0];
+
+  assign busy_o              = stage1_valid_q || stage2_valid_q || valid_q[0];
+
+  assign ecc_o.corrected     = stage2_valid_q && rsp_i.valid && rsp_i.ecc_corrected;
+  assign ecc_o.uncorrectable = stage2_valid_q && rsp_i.valid && rsp_i.ecc_uncorrectable;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(read_answered, stage2_valid_q |-> rsp_i.valid)
+  `PBD_ASSERT(clear_alone, clear_valid_i |-> !stage2_valid_q)
+  `PBD_ASSERT(one_take, $onehot0(seg_take_o))
+  `PBD_ASSERT_KNOWN(write_valid_known, wr_o.valid)
+
+  `PBD_COVER(forward_from_write, stage2_valid_q && valid_q[0] && (row_q[0] == stage2_row_q))
+  `PBD_COVER(
+      forward_from_older,
+      stage2_valid_q && valid_q[1] && (row_q[1] == stage2_row_q) && !(valid_q[0] && (row_q[0] == stage2_row_q)))
+  `PBD_COVER(
+      forward_from_oldest,
+      stage2_valid_q && valid_q[2] && (row_q[2] == stage2_row_q) && !(valid_q[1] && (row_q[1] == stage2_row_q)) && !(valid_q[0] && (row_q[0] == stage2_row_q)))
+
+endmodule
