@@ -9,15 +9,15 @@ $(BUILD)/gen_demap/llr.txt: $(DEMAP_GEN)
 	@mkdir -p $(BUILD)/gen_demap
 	@$(PYTHON) $< $@ --seed 5
 
-build-demap_llr: $(BUILD)/gen_demap/llr.txt
-build-demap_llr_bp: $(BUILD)/gen_demap/llr.txt
+run-demap_llr: $(BUILD)/gen_demap/llr.txt
+run-demap_llr_bp: $(BUILD)/gen_demap/llr.txt
 
 $(BUILD)/gen_demap/flush.txt: $(DEMAP_GEN)
 	@mkdir -p $(BUILD)/gen_demap
 	@$(PYTHON) $< $@ --seed 6 --scenario flush
 
-build-demap_flush: $(BUILD)/gen_demap/flush.txt
-build-demap_flush_bp: $(BUILD)/gen_demap/flush.txt
+run-demap_flush: $(BUILD)/gen_demap/flush.txt
+run-demap_flush_bp: $(BUILD)/gen_demap/flush.txt
 
 $(eval $(call vl_build,demap_sim,tb_demap,$(DEMAP_F)))
 $(eval $(call vl_run,demap_llr,demap_sim,+stim=$(BUILD)/gen_demap/llr.txt))

@@ -10,17 +10,17 @@ $(BUILD)/gen_track/%.txt: $(TRACK_GEN)
 	@mkdir -p $(BUILD)/gen_track
 	@$(PYTHON) $< $* $@ --seed 11
 
-build-track_esn0: $(BUILD)/gen_track/esn0.txt
-build-track_esn0_pilots: $(BUILD)/gen_track/esn0_pilots.txt
-build-track_mods: $(BUILD)/gen_track/mods.txt
-build-track_pilots: $(BUILD)/gen_track/pilots.txt
-build-track_uw: $(BUILD)/gen_track/uw.txt
-build-track_drop_bp: $(BUILD)/gen_track/drop.txt
-build-track_mods_bp: $(BUILD)/gen_track/mods.txt
-build-track_rate: $(BUILD)/gen_track/rate.txt
-build-track_demap_chain: $(BUILD)/gen_track/chain.txt
-build-track_flush: $(BUILD)/gen_track/flush.txt
-build-track_flush_bp: $(BUILD)/gen_track/flush.txt
+run-track_esn0: $(BUILD)/gen_track/esn0.txt
+run-track_esn0_pilots: $(BUILD)/gen_track/esn0_pilots.txt
+run-track_mods: $(BUILD)/gen_track/mods.txt
+run-track_pilots: $(BUILD)/gen_track/pilots.txt
+run-track_uw: $(BUILD)/gen_track/uw.txt
+run-track_drop_bp: $(BUILD)/gen_track/drop.txt
+run-track_mods_bp: $(BUILD)/gen_track/mods.txt
+run-track_rate: $(BUILD)/gen_track/rate.txt
+run-track_demap_chain: $(BUILD)/gen_track/chain.txt
+run-track_flush: $(BUILD)/gen_track/flush.txt
+run-track_flush_bp: $(BUILD)/gen_track/flush.txt
 
 $(eval $(call vl_build,track_sim,tb_track,$(TRACK_F)))
 $(eval $(call vl_run,track_esn0,track_sim,+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
