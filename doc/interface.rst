@@ -435,7 +435,9 @@ rejected for a parity or fetch error can neither cause nor lose a change.
 A descriptor rejected for any other reason does count, because its superframe
 number is known to be good. If slots of the older epoch are still in flight,
 so that the target bank is in use, pbd_plan holds the descriptor until they
-retire.
+retire. The change, and with it the choice between the pending set and the
+bank in use, takes effect when the held descriptor is released, which can be
+well after its fetch. ``SUPERFRAME[15:0]`` shows when it has happened.
 
 A set must be committed before the doorbell that posts the first descriptor of
 its superframe. A write to ``COMMIT`` while a set is pending is refused with
