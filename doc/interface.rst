@@ -1049,7 +1049,8 @@ pointer moves to the next slot. Sample writes never stall.
 A flush is started by writing 1 to ``CTRL.flush`` or by a watchdog on a stage
 from pbd_detect to pbd_ldpc. While the flush is active, each stage from
 pbd_detect to pbd_ldpc abandons its current slot, discards its slot data, and
-marks as flushed every slot it holds or receives. Both LLR buffers return to
+marks as flushed every slot it holds or receives. A slot that already carries
+a reject, drop or not-detected reason keeps that reason. Both LLR buffers return to
 rate recovery in one cycle, and in that cycle every slot's buffer reference is
 cleared, so no buffer is released twice. Outstanding sample reads are
 cancelled, pbd_ingest keeps writing samples, and the stored previous end of

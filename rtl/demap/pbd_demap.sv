@@ -279,11 +279,9 @@ module pbd_demap
             if (ctx_i.reason != RSN_NONE || flushing) begin
               ctx_out_q       <= ctx_i;
               ctx_out_valid_q <= 1'b1;
-              if (flushing) begin
+              if (flushing && ctx_i.reason == RSN_NONE) begin
                 ctx_out_q.reason <= RSN_FLUSH;
-                if (ctx_i.reason == RSN_NONE) begin
-                  state_q <= ST_DRAIN;
-                end
+                state_q          <= ST_DRAIN;
               end
             end else begin
               state_q <= ST_SETUP;

@@ -181,7 +181,7 @@ module pbd_detect
             if (real_slot) begin
               state_q <= DT_REQUEST;
             end else begin
-              if (flush_i.start || flush_i.active) begin
+              if ((flush_i.start || flush_i.active) && ctx_i.reason == RSN_NONE) begin
                 ctx_q.reason <= RSN_FLUSH;
               end
               state_q <= DT_OUTPUT;

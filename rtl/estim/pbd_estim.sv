@@ -312,7 +312,7 @@ module pbd_estim
             if (real_slot) begin
               state_q <= ES_PRE_REQUEST;
             end else begin
-              if (flush_i.start || flush_i.active) begin
+              if ((flush_i.start || flush_i.active) && ctx_i.reason == RSN_NONE) begin
                 ctx_q.reason <= RSN_FLUSH;
               end
               state_q <= ES_CTX_OUT;
