@@ -423,6 +423,11 @@ def build(name, seed, out_dir, check_py3gpp):
                                      to_hex(lead + plan["wrap_at"] if "wrap_at" in plan else 0, 8)))
         for where, interval in segments:
             fh.write("{} {}\n".format(to_hex(where + (lead if where else 0), 8), to_hex(interval, 4)))
+    events = plan.get("events", [])
+    with open(os.path.join(out_dir, "events.hex"), "w") as fh:
+        fh.write(to_hex(len(events), 4) + "\n")
+        for kind, where, count in events:
+            fh.write("{} {} {}\n".format(to_hex(kind, 1), to_hex(where + lead, 8), to_hex(count, 8)))
     with open(os.path.join(out_dir, "slots.hex"), "w") as fh:
         fh.write(to_hex(len(slots), 4) + "\n" + "\n".join(slot_lines) + "\n")
     with open(os.path.join(out_dir, "payload.hex"), "w") as fh:

@@ -136,4 +136,205 @@ def muted(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
-SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, reject=reject, muted=muted)
+# ----------------------------------------------------------------------------
+# Front-end and flush corner cases
+# ----------------------------------------------------------------------------
+
+# The channelizer model replays events at a sample index of the stream. A skip
+# loses samples and the counter jumps with them. A jump moves only the counter.
+EVENT_SKIP, EVENT_JUMP = 0, 1
+
+OVERWRITE = 16384
+
+
+def span_end(slot):
+    return slot.rel_start + 2 * slot.nsym + 32
+
+
+def b2b_long(rng):
+    lengths = [(1000, 1, 600), (4096, 3, 1200), (1000, 1, 600), (4096, 3, 1200)]
+    first = [channel(rng, Slot(0, nsym, MOD_QPSK, pre, 0, a, superframe=1)) for nsym, pre, a in lengths]
+    start = OVERWRITE + 2400
+    end = back_to_back(first, start)
+
+    # after an idle stretch, one more pair
+    second = [channel(rng, Slot(0, nsym, MOD_QPSK, pre, 0, a, superframe=1)) for nsym, pre, a in lengths[:2]]
+    back_to_back(second, end + 3000)
+
+    # Decoys sit one buffer length earlier and are never posted, so a read served
+    # before its samples arrive returns a whole decoy burst with another payload.
+    decoys = []
+    for slot in first[:3]:
+        decoy = channel(rng, Slot(slot.rel_start - OVERWRITE, slot.nsym, MOD_QPSK, slot.pre, 0, slot.a_bits,
+                                  superframe=1, group=9))
+        decoys.append(decoy)
+    return dict(slots=first + second + decoys, segments=[(0, 2), (start - 1500, 6)])
+
+
+def wrap(rng):
+    lengths = [(1000, 600), (400, 200), (1000, 600), (400, 200), (1000, 600)]
+    slots = [channel(rng, Slot(0, nsym, MOD_QPSK, 1, 0, a, superframe=1)) for nsym, a in lengths]
+    back_to_back(slots, 0)
+
+    # counter zero falls in the guard after slot 1, inside the search window of slot 2
+    return dict(slots=slots, segments=[(0, 6)], wrap_at=slots[1].rel_start + 2 * slots[1].nsym + 8)
+
+
+def overflow(rng):
+    held = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1)) for _ in range(10)]
+    end = back_to_back(held, 1000)
+
+    # decoded after the ring drains, whatever the release time
+    after = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1, group=1)) for _ in range(3)]
+    back_to_back(after, end + OVERWRITE + 3000)
+    return dict(slots=held + after, segments=[(0, 6)])
+
+
+def flush(rng):
+    slots = [channel(rng, Slot(0, 1000, MOD_QPSK, 1, 0, 200, superframe=1))]
+    back_to_back(slots, 1000)
+
+    # slot 1 is decoding and slot 2 is in the front end when the flush starts
+    pair = [channel(rng, Slot(0, 1000, MOD_QPSK, 1, 0, 200, superframe=1)) for _ in range(2)]
+    back_to_back(pair, span_end(slots[0]) + 3000)
+    slots += pair
+
+    # windows begin later than the longest flush (32,000 cycles, 5,334 samples)
+    flush_at = span_end(pair[0]) + 1500
+    late = [channel(rng, Slot(0, 1000, MOD_QPSK, 1, 0, 600, superframe=1)) for _ in range(2)]
+    back_to_back(late, flush_at + 5334 + 700)
+    slots += late
+
+    # flushed while its payload burst is held, then one more slot
+    written = channel(rng, Slot(0, 1000, MOD_QPSK, 1, 0, 1000, superframe=1, group=1))
+    back_to_back([written], span_end(late[1]) + 3000)
+    final = channel(rng, Slot(0, 1000, MOD_QPSK, 1, 0, 600, superframe=1, group=2))
+    back_to_back([final], span_end(written) + 9000)
+    return dict(slots=slots + [written, final], segments=[(0, 6)])
+
+
+def gap(rng):
+    slots = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1)) for _ in range(9)]
+    end = back_to_back(slots[:6], 1000)
+    back_to_back(slots[6:7], end + 1000)
+    back_to_back(slots[7:], span_end(slots[6]) + 200)
+    events = [
+        (EVENT_SKIP, slots[1].rel_start + 400, 24),         # inside the data of slot 1
+        (EVENT_SKIP, slots[3].rel_start + 2 * 400 + 4, 4),  # where the spans of 3 and 4 overlap
+        (EVENT_SKIP, end + 400, 8),                         # idle, in no span
+        (EVENT_SKIP, slots[7].rel_start - 24, 6),           # search window of slot 7, ahead of its burst
+    ]
+    return dict(slots=slots, segments=[(0, 6)], events=events)
+
+
+def idle_overlap(rng):
+    first = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
+    back_to_back([first], 1000)
+
+    # Counter moved on by 20,000 with no samples lost, then a slot posted after
+    # the jump. The jump waits until the first slot has decoded, because a jump
+    # past a slot still being read drops it for overflow.
+    jumped = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1, group=1))
+    back_to_back([jumped], span_end(first) + 3800)
+
+    # a long idle stretch of real samples, then two slots posted after it
+    idle = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1, group=2)) for _ in range(2)]
+    back_to_back(idle, span_end(jumped) + OVERWRITE + 1200)
+    events = [(EVENT_JUMP, span_end(first) + 3000, 20000)]
+    return dict(slots=[first, jumped] + idle, events=events,
+                segments=[(0, 6), (span_end(jumped) + 500, 2), (idle[0].rel_start - 1500, 6)])
+
+
+SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, reject=reject, muted=muted,
+                 b2b_long=b2b_long, wrap=wrap, overflow=overflow, flush=flush, gap=gap,
+                 idle_overlap=idle_overlap)
+
+
+# ----------------------------------------------------------------------------
+# Target campaigns
+# ----------------------------------------------------------------------------
+
+from pbd_gen import MOD_16APSK, MOD_8PSK, MOD_PI2BPSK  # noqa: E402
+
+TARGET_GUARD = 32
+
+# Modulation, preamble code, pilots and payload bits of the campaign codes
+CODE_QPSK_13 = (MOD_QPSK, 1, 1, 576)
+CODE_APSK_34 = (MOD_16APSK, 1, 1, 2592)
+CODE_QPSK_15 = (MOD_QPSK, 3, 1, 322)
+CODE_QPSK_12 = (MOD_QPSK, 1, 1, 800)
+
+# 10% burst error points of the float receiver (1,000 symbols, pilots on, 1%
+# offset for the loss codes and 2% for rate 1/5), measured before any RTL run.
+# The loss grid runs from 0.4 dB below to 0.8 dB above them in 0.2 dB steps.
+FLOAT_10PCT_QPSK_13 = 0.5
+FLOAT_10PCT_APSK_34 = 11.2
+FLOAT_10PCT_QPSK_15 = -1.3
+
+ESN0_POINTS = (0.0, 2.5, 5.0, 7.5, 10.0, 12.5, 15.0)
+
+
+def target_burst(rng, code, esn0_db, foff, group=0, nsym=1000):
+    modulation, pre, pilots, a_bits = code
+    slot = Slot(0, nsym, modulation, pre, pilots, a_bits, superframe=1, group=group, esn0_db=esn0_db)
+    slot.tau = float(rng.uniform(-0.5, 0.5))
+    slot.foff = float(foff)
+    return slot
+
+
+def shuffled(rng, slots, guard=TARGET_GUARD):
+    slots = [slots[n] for n in rng.permutation(len(slots))]
+    back_to_back(slots, 0, guard=guard)
+    return slots
+
+
+def target_loss(rng, code, centre, per_point):
+    points = [round(centre + 0.2 * n, 2) for n in range(-2, 5)]
+    slots = [target_burst(rng, code, esn0, 0.01 * rng.choice((-1, 1)), group=p)
+             for p, esn0 in enumerate(points) for _ in range(per_point)]
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0])
+
+
+def target_detect(rng, bursts, empty):
+    slots = [target_burst(rng, CODE_QPSK_15, FLOAT_10PCT_QPSK_15, 0.02 * rng.choice((-1, 1)))
+             for _ in range(bursts)]
+    slots += [Slot(0, 200, MOD_QPSK, 3, 0, 20, superframe=1, kind=KIND_EMPTY, group=1,
+                   esn0_db=FLOAT_10PCT_QPSK_15) for _ in range(empty)]
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=FLOAT_10PCT_QPSK_15)
+
+
+# Early stop is off in this run, so every decode takes 20 iterations. The
+# pi/2-BPSK entry decodes all 42 layers of base graph 2.
+THROUGHPUT_CODES = ((MOD_PI2BPSK, 0, 0, 20), CODE_QPSK_15, CODE_QPSK_13, (MOD_8PSK, 1, 1, 1200), CODE_APSK_34)
+
+
+def target_throughput(rng, count=50):
+    slots = [target_burst(rng, THROUGHPUT_CODES[n % len(THROUGHPUT_CODES)], 15.0, rng.uniform(-0.005, 0.005))
+             for n in range(count)]
+    back_to_back(slots, 0)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+# Noise outside every burst stays at the 15 dB floor, and the matched filter
+# lets it into the first and last symbols, so the known symbols at the burst
+# edges see slightly less noise than the stated Es/N0 at the low points.
+def target_esn0(rng, per_point):
+    slots = []
+    for pre in (1, 3, 0):
+        code = (CODE_QPSK_12[0], pre, CODE_QPSK_12[2], CODE_QPSK_12[3])
+        for p, esn0 in enumerate(ESN0_POINTS):
+            slots += [target_burst(rng, code, esn0, rng.uniform(-0.01, 0.01), group=16 * pre + p)
+                      for _ in range(per_point)]
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)])
+
+
+SCENARIOS.update(
+    target_loss_qpsk=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 40),
+    target_loss_apsk=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 40),
+    target_loss_qpsk_full=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 300),
+    target_loss_apsk_full=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 300),
+    target_detect=lambda rng: target_detect(rng, 100, 400),
+    target_detect_full=lambda rng: target_detect(rng, 500, 2000),
+    target_throughput=target_throughput,
+    target_esn0=lambda rng: target_esn0(rng, 16),
+    target_esn0_full=lambda rng: target_esn0(rng, 40))

@@ -251,6 +251,7 @@ class pbd_ref_model;
       return;
     end
     exp = expected.pop_front();
+    history.push_back(report);
     tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
                       name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
                       report.esn0, report.timing, report.freq));
@@ -282,6 +283,13 @@ class pbd_ref_model;
         end
       end
     end
+
+    // gap, overflow and flush rules
+    if (special_outcome(exp, report, written)) begin
+      sample_transition(exp, report);
+      return;
+    end
+    if (check_arrival) arrival_check(exp, report);
 
     decoded = report.outcome == OUT_GOOD || report.outcome == OUT_BAD;
     if (decoded != written) mismatch(exp, "payload written", decoded, written);
@@ -367,5 +375,144 @@ class pbd_ref_model;
       tb_error($sformatf("%s: %0d descriptors fetched but never reported (first tag %0d)", name,
                          expected.size(), expected[0].desc.user_tag));
     end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Gaps, overflow and flush
+  // ------------------------------------------------------------------------
+
+  pbd_report_t       history[$];
+  longint unsigned   gap_first[$];
+  longint unsigned   gap_count[$];
+  longint unsigned   flush_start_w[$];
+  longint unsigned   flush_end_w[$];
+  bit                overflow_watch;
+  bit                check_arrival;
+  pbd_report_t       dropped_reports[$];
+  pbd_report_t       flushed_reports[$];
+
+  // Write counter uncertainty at a flush end, in samples: register polling
+  // and the sample path delay put the observed counter a little late
+  int unsigned       flush_margin = 64;
+
+  function void note_gap(longint unsigned first, longint unsigned count);
+    gap_first.push_back(wrap48(first));
+    gap_count.push_back(count);
+  endfunction
+
+  function void note_flush_start(longint unsigned written);
+    flush_start_w.push_back(wrap48(written));
+    prev_end_valid = 0;
+  endfunction
+
+  function void note_flush_end(longint unsigned written);
+    flush_end_w.push_back(wrap48(written));
+  endfunction
+
+  function bit in_range(longint unsigned counter, longint unsigned from, longint unsigned length);
+    return wrap48(counter - from) < length;
+  endfunction
+
+  function bit not_before(longint unsigned counter, longint unsigned mark);
+    return wrap48(counter - mark) < (64'd1 << 47);
+  endfunction
+
+  function longint unsigned window_of(pbd_desc_t desc);
+    return wrap48(desc.start - SEARCH_HALF - MF_HALF);
+  endfunction
+
+  function longint unsigned span_length(pbd_desc_t desc);
+    return 2 * longint'(desc.nsym) + 2 * (SEARCH_HALF + MF_HALF);
+  endfunction
+
+  // Read span from the window start to 32 samples past the slot end
+  function bit span_has_gap(pbd_desc_t desc);
+    longint unsigned from = window_of(desc);
+    foreach (gap_first[n]) begin
+      if (in_range(gap_first[n], from, span_length(desc)) || in_range(from, gap_first[n], gap_count[n])) return 1;
+    end
+    return 0;
+  endfunction
+
+  // 0: no flush met the slot, 1: its window began before a flush ended,
+  // 2: its window began too close to a flush end to tell
+  function int flush_class(pbd_desc_t desc, output bit arrived);
+    longint unsigned window = window_of(desc);
+    longint unsigned last   = wrap48(window + span_length(desc));
+    arrived = 0;
+    foreach (flush_start_w[n]) begin
+      bit              open  = n >= flush_end_w.size();
+      longint unsigned ended = open ? wrap48(chan.next_cnt()) : flush_end_w[n];
+      longint unsigned lead  = wrap48(window - ended);
+      arrived = not_before(flush_start_w[n], last);
+      if (lead >= (64'd1 << 47) && wrap48(ended - window) > flush_margin) return 1;
+      if (open || lead <= flush_margin || wrap48(ended - window) <= flush_margin) return 2;
+    end
+    return 0;
+  endfunction
+
+  // Returns 1 when a rule of this group decided the report
+  function bit special_outcome(pbd_expect exp, pbd_report_t report, bit written);
+    longint unsigned behind;
+    int              touched;
+    bit              arrived;
+    if (!exp.accepted) return 0;
+
+    if (span_has_gap(exp.desc)) begin
+      if (report.outcome != OUT_DROPPED) mismatch(exp, "outcome (gap in the read span)", OUT_DROPPED, report.outcome);
+      if (report.reason != RSN_GAP) mismatch(exp, "reason (gap in the read span)", RSN_GAP, report.reason);
+      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
+      dropped_reports.push_back(report);
+      return 1;
+    end
+
+    touched = flush_class(exp.desc, arrived);
+    if (touched != 0) begin
+      if (report.outcome == OUT_FLUSHED) begin
+        if (report.reason != RSN_FLUSH) mismatch(exp, "reason (flushed)", RSN_FLUSH, report.reason);
+        if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
+        flushed_reports.push_back(report);
+        return 1;
+      end
+
+      // A slot can only have finished before the flush if its samples had all arrived
+      if (touched == 1 && !arrived) begin
+        mismatch(exp, "outcome (window begun, samples still arriving at the flush)", OUT_FLUSHED, report.outcome);
+        return 1;
+      end
+      return 0;
+    end
+
+    if (overflow_watch && report.outcome == OUT_DROPPED && report.reason == RSN_OVERFLOW) begin
+      behind = wrap48(chan.next_cnt() - window_of(exp.desc));
+      if (behind < SBUF_DEPTH || behind >= (64'd1 << 47)) begin
+        mismatch(exp, "samples past the window start at an overflow drop", SBUF_DEPTH, behind);
+      end
+      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
+      dropped_reports.push_back(report);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // A decoded slot needs its unique word, which ends no earlier than the
+  // slot end less the search half-width, whatever the timing offset
+  function void arrival_check(pbd_expect exp, pbd_report_t report);
+    longint unsigned last;
+    if (!exp.accepted || !(report.outcome inside {OUT_GOOD, OUT_BAD})) return;
+    last = wrap48(exp.desc.start + 2 * longint'(exp.desc.nsym) - SEARCH_HALF);
+    if (!not_before(chan.next_cnt(), last)) begin
+      mismatch(exp, "samples still to come before the unique word ends", 0, wrap48(last - chan.next_cnt()));
+    end
+  endfunction
+
+  function void sample_transition(pbd_expect exp, pbd_report_t report);
+    if (!exp.par.supported || !desc_parity_ok(exp.desc)) return;
+    if (last_valid) cov.transitions.sample(last_mod, last_bg2, exp.desc.modulation, exp.par.bg2, report.outcome);
+    last_valid = 1;
+    last_mod   = exp.desc.modulation;
+    last_bg2   = exp.par.bg2;
   endfunction
 endclass

@@ -25,6 +25,16 @@ $(eval $(call top_test,commit,commit,+max_cycles=800000))
 $(eval $(call top_test,reject,reject,+max_cycles=600000))
 $(eval $(call top_test,muted,muted,+max_cycles=300000))
 
+# front-end and flush corner cases
+$(eval $(call top_test,b2b_long,b2b_long,+max_cycles=450000))
+$(eval $(call top_test,wrap,wrap,+max_cycles=200000))
+$(eval $(call top_test,overflow,overflow,+max_cycles=450000 +hold_drops=0))
+$(eval $(call top_test,overflow_early,overflow,+max_cycles=450000 +hold_drops=1))
+$(eval $(call top_test,overflow_mid,overflow,+max_cycles=450000 +hold_drops=3))
+$(eval $(call top_test,flush,flush,+max_cycles=500000))
+$(eval $(call top_test,gap,gap,+max_cycles=200000))
+$(eval $(call top_test,idle_overlap,idle_overlap,+max_cycles=200000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:
@@ -33,3 +43,68 @@ gen-top_e2e_dual:
 run-top_e2e_dual: gen-top_e2e_dual
 $(eval $(call vl_build,top_dual,pbd_tb_top,$(PBD_ROOT)/dv/top/pbd_tb_dual.f))
 $(eval $(call vl_run,top_e2e_dual,top_dual,+test=e2e_dual +gen=$(BUILD)/gen/e2e_dual +max_cycles=1500000))
+
+# ----------------------------------------------------------------------------
+# Target campaigns
+# ----------------------------------------------------------------------------
+
+TARGET_DIR := $(PBD_ROOT)/dv/targets
+
+# $(call target_sim,test,max cycles): stimulus and RTL run of one campaign.
+# The figure's result starts as FAIL, so a run that never happens still counts.
+define target_sim
+.PHONY: gen-top_$(1) run-top_$(1)
+gen-top_$(1):
+	@mkdir -p $(BUILD)/gen/$(1) $(BUILD)/results
+	@echo FAIL > $(BUILD)/results/$(1)
+	@$(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
+run-top_$(1): gen-top_$(1) build-top_sim
+	@mkdir -p $(BUILD)/top_$(1)
+	@cd $(BUILD)/top_$(1) && $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
+	  +max_cycles=$(2) > run.log 2>&1; echo $$$$? > rc
+	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
+endef
+
+# $(call target_figure,test,script): the figure of one campaign from its RTL run,
+# and float-<test> for the float receiver alone on the same stimulus
+define target_figure
+.PHONY: run-$(1) float-$(1)
+run-$(1): run-top_$(1)
+	@$(PYTHON) $(TARGET_DIR)/$(2) --name $(1) --gen $(BUILD)/gen/$(1) --run $(BUILD)/top_$(1) \
+	  --result $(BUILD)/results/$(1) || true
+float-$(1): gen-top_$(1)
+	@$(PYTHON) $(TARGET_DIR)/$(2) --name $(1) --gen $(BUILD)/gen/$(1) --float-only
+endef
+
+# Reduced forms run in make test. About 12,400 cycles per 1,000-symbol slot.
+TESTS += top_target_loss_qpsk target_loss_qpsk top_target_loss_apsk target_loss_apsk
+TESTS += top_target_detect target_detect top_target_throughput target_throughput
+TESTS += top_target_esn0 target_esn0
+$(eval $(call target_sim,target_loss_qpsk,5000000))
+$(eval $(call target_sim,target_loss_apsk,5000000))
+$(eval $(call target_sim,target_detect,3500000))
+$(eval $(call target_sim,target_throughput,1200000))
+$(eval $(call target_sim,target_esn0,6000000))
+$(eval $(call target_figure,target_loss_qpsk,target_loss.py))
+$(eval $(call target_figure,target_loss_apsk,target_loss.py))
+$(eval $(call target_figure,target_detect,target_detect.py))
+$(eval $(call target_figure,target_esn0,target_esn0.py))
+
+.PHONY: run-target_throughput
+run-target_throughput: run-top_target_throughput
+	@$(PYTHON) $(TARGET_DIR)/target_throughput.py --name target_throughput --gen $(BUILD)/gen/target_throughput \
+	  --run $(BUILD)/top_target_throughput --result $(BUILD)/results/target_throughput || true
+
+# Full forms, outside make test
+$(eval $(call target_sim,target_loss_qpsk_full,32000000))
+$(eval $(call target_sim,target_loss_apsk_full,32000000))
+$(eval $(call target_sim,target_detect_full,15000000))
+$(eval $(call target_sim,target_esn0_full,13000000))
+$(eval $(call target_figure,target_loss_qpsk_full,target_loss.py))
+$(eval $(call target_figure,target_loss_apsk_full,target_loss.py))
+$(eval $(call target_figure,target_detect_full,target_detect.py))
+$(eval $(call target_figure,target_esn0_full,target_esn0.py))
+
+.PHONY: targets-full
+targets-full: run-target_loss_qpsk_full run-target_loss_apsk_full run-target_detect_full run-target_esn0_full \
+              run-target_throughput

@@ -91,8 +91,8 @@ module pbd_ingest
   assign s_axis_tready_o = init_done;
   assign take            = s_axis_tvalid_i && init_done;
 
-  // The first sample after reset has no predecessor and is marked as a gap
-  assign gap             = !expect_valid_q || (s_axis_tuser_i != expect_cnt_q);
+  // The first sample after reset has no predecessor, so it is not a gap
+  assign gap             = expect_valid_q && (s_axis_tuser_i != expect_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -124,7 +124,7 @@ module tb_ingest;
     if (rst_n && s_valid && s_ready) begin
       word_t w;
       w.sample = s_data;
-      w.gap    = !have_prev || (longint'(s_user) != next_cnt);
+      w.gap    = have_prev && (longint'(s_user) != next_cnt);
       w.corrupt = 1'b0;
       if (w.gap) gaps_made++;
       written[longint'(s_user)] = w;
