@@ -68,9 +68,12 @@ Once initialization is complete (``STATUS.init_done`` is 1),
 ``s_axis_tready_o`` is held high and every sample is written, whether or not
 the instance is enabled. Sample writes never stall. The sample counter of
 consecutive transfers normally increases by one, modulo 2^48. A transfer whose
-counter is not the previous counter plus one is a gap. A gap increments the
-gap counter, and every slot whose read span contains it is dropped (section
-9.1). The first transfer after reset is not a gap.
+counter is not the previous counter plus one is a gap, forward or backward,
+and the gap lies at the counter of that transfer. A gap increments the gap
+counter, and every slot whose read span contains it is dropped (section 9.1).
+The first transfer after reset is not a gap. Counters skipped by a forward
+jump are never written, and the write counter moves past them at once, so the
+overflow rule of section 9.2 applies to the jump like any other advance.
 
 The write counter is the counter of the last accepted sample plus one. It is
 readable through ``SAMPLE_CNT_LO`` and ``SAMPLE_CNT_HI`` and drives the
@@ -288,9 +291,11 @@ Register          Bits    Access  Field
 CTRL              [0]     RW      ``enable``. 1 allows descriptor fetch.
 CTRL              [1]     RW      ``flush``. Writing 1 starts a flush.
                                   Reads as 1 while a flush is active.
-STATUS            [0]     RO      ``idle``. No fetch outstanding, slot queue
-                                  empty, no stage from pbd_detect to
-                                  pbd_ldpc holds a slot.
+STATUS            [0]     RO      ``idle``. No fetch outstanding, no stage
+                                  from pbd_detect to pbd_ldpc holds a slot
+                                  and both LLR buffers belong to rate
+                                  recovery. Slots can still wait in the
+                                  slot queue.
 STATUS            [1]     RO      ``flush_active``
 STATUS            [2]     RO      ``init_done``. Every RAM clear has finished.
 STATUS            [3]     RO      ``pending``. A committed set waits for its
@@ -606,7 +611,8 @@ The outcome of a decoded slot is GOOD exactly when ``payload_good`` is 1, and
 The ECC flags and ``axi_error`` never change the outcome. Fields belonging to a
 stage that the slot did not reach read as zero. The descriptor copies
 (``start``, ``user_tag``, ``superframe``, ``modulation``, ``a_bits``) hold the
-fetched values for every outcome, and are undefined for reason FETCH. ``epoch``
+fetched values for every outcome, and are undefined for reason FETCH. The
+measurement fields of a DROPPED or FLUSHED slot are not defined. ``epoch``
 is meaningful only for slots that were accepted. ``bg2`` and ``zc`` are zero
 for reasons PARITY, FETCH and UNSUPPORTED. ``peak`` and ``second`` are valid
 for every slot that detection searched, including NOT_DETECTED.
@@ -861,7 +867,8 @@ gives the reject reason:
    entry is late.
 5. OVERLAP, when ``(start - previous end) mod 2^48 >= 2^47``. The previous end
    is the slot end of the last accepted entry. It is forgotten once the write
-   counter is more than 16,384 samples past it, and after a flush or reset.
+   counter is more than 16,384 samples past it, and after a reset. A flush
+   keeps it, because accepted entries can still wait in the slot queue.
    While no previous end is held, no entry overlaps.
 
 An entry that starts exactly at the previous end is accepted. Accepted entries
@@ -1053,8 +1060,7 @@ marks as flushed every slot it holds or receives. A slot that already carries
 a reject, drop or not-detected reason keeps that reason. Both LLR buffers return to
 rate recovery in one cycle, and in that cycle every slot's buffer reference is
 cleared, so no buffer is released twice. Outstanding sample reads are
-cancelled, pbd_ingest keeps writing samples, and the stored previous end of
-section 6.5 is forgotten.
+cancelled, and pbd_ingest keeps writing samples.
 
 A slot stays in the slot queue until its search window begins, so a flush
 never discards a slot whose window has not begun. Queued slots whose window

@@ -202,8 +202,6 @@ module pbd_plan_check
       if (accept) begin
         prev_end_q   <= end_q;
         prev_valid_q <= 1'b1;
-      end else if (flush_i.start || flush_i.active) begin
-        prev_valid_q <= 1'b0;
       end else if (prev_age_valid_q && !prev_fresh_q && (prev_age_q > KEEP_LIMIT) &&
                    !prev_age_q[CNT_W-1]) begin
         prev_valid_q <= 1'b0;

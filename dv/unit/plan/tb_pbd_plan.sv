@@ -620,9 +620,9 @@ module tb_pbd_plan;
     flush.start <= 1'b0;
     repeat (5) @(posedge clk);
     flush.active <= 1'b0;
-    // After the flush the old end is forgotten: an overlapping entry is accepted
+    // The flush keeps the stored end: an overlapping entry is still rejected
     d = make_desc(next_start + 48'd500, 100, 0, 1, 0, 50, sf_number, 45);
-    post(d, RSN_NONE);
+    post(d, RSN_OVERLAP);
     wait_issued(issued_base + 5);
     ready_ctx_pct = 70;
     set_count(next_start + 48'd700);
