@@ -10,6 +10,6 @@ ${PBD_ROOT}/rtl/mf/pbd_mf.sv
 -f ${PBD_ROOT}/rtl/track/track.f
 -f ${PBD_ROOT}/rtl/demap/demap.f
 -f ${PBD_ROOT}/rtl/rrec/rrec.f
-${PBD_ROOT}/rtl/ldpc/pbd_ldpc.sv
+-f ${PBD_ROOT}/rtl/ldpc/ldpc.f
 -f ${PBD_ROOT}/rtl/out/out.f
 ${PBD_ROOT}/rtl/pbd_top.sv

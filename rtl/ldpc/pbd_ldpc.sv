@@ -6,35 +6,709 @@
 
 module pbd_ldpc
   import pbd_pkg::*;
+  import pbd_ldpc_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  pbd_shadow_t [1:0]              bank_i,
-  input  pbd_flush_t                     flush_i,
-  input  logic                           scrub_tick_i,
-  output logic                           init_done_o,
+    input  pbd_shadow_t [1:0] bank_i,
+    input  pbd_flush_t        flush_i,
+    input  logic              scrub_tick_i,
+    output logic              init_done_o,
 
-  input  logic                           job_valid_i,
-  output logic                           job_ready_o,
-  input  pbd_dec_job_t                   job_i,
+    input  logic         job_valid_i,
+    output logic         job_ready_o,
+    input  pbd_dec_job_t job_i,
 
-  // LLR store, decoder side
-  output pbd_llr_rd_t                    rd_o,
-  input  pbd_llr_rsp_t                   rsp_i,
-  output pbd_llr_wr_t                    wr_o,
-  output pbd_release_t                   release_o,
+    // LLR store, decoder side
+    output pbd_llr_rd_t  rd_o,
+    input  pbd_llr_rsp_t rsp_i,
+    output pbd_llr_wr_t  wr_o,
+    output pbd_release_t release_o,
 
-  // Context with decode results, then payload beats
-  output logic                           ctx_valid_o,
-  input  logic                           ctx_ready_i,
-  output pbd_ctx_t                       ctx_o,
-  output logic                           pay_valid_o,
-  input  logic                           pay_ready_i,
-  output pbd_pay_beat_t                  pay_o,
+    // Context with decode results, then payload beats
+    output logic          ctx_valid_o,
+    input  logic          ctx_ready_i,
+    output pbd_ctx_t      ctx_o,
+    output logic          pay_valid_o,
+    input  logic          pay_ready_i,
+    output pbd_pay_beat_t pay_o,
 
-  output pbd_ecc_event_t                 ecc_o,
-  output pbd_stage_stat_t                stat_o
+    output pbd_ecc_event_t  ecc_o,
+    output pbd_stage_stat_t stat_o
 );
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_DECODE,
+    ST_CHECK,
+    ST_COLLECT_WAIT,
+    ST_COLLECT,
+    ST_PASS
+  } state_e;
+
+  localparam int unsigned LAYERS_IN_FLIGHT_W = $clog2(REC_DEPTH + 1);
+  localparam int unsigned ROW_CNT_W = $clog2(ROW_CREDIT + 1);
+
+  // ==========================================================================
+  // Job state
+  // ==========================================================================
+
+  state_e                     state_q;
+  state_e                     state_d;
+  pbd_ctx_t                   ctx_q;
+  logic                       buf_q;
+  logic                       bg2_q;
+  logic     [            2:0] ils_q;
+  logic     [       ZC_W-1:0] zc_q;
+  logic     [        K_W-1:0] kprime_q;
+  logic     [LAYER_CNT_W-1:0] layers_q;
+  logic     [     ITER_W-1:0] max_iter_q;
+  logic                       early_stop_q;
+  logic     [      LANES-1:0] lane_mask_q;
+  logic                       setup_started_q;
+  logic                       ecc_corrected_q;
+  logic                       ecc_uncorrectable_q;
+  logic                       syndrome_ok_q;
+  logic                       flush_mark_q;
+  logic     [     ITER_W-1:0] iters_done_q;
+  logic                       init_done;
+  logic                       kill;
+  logic                       accept;
+  logic                       real_job;
+  logic                       flushing;
+  logic     [     ITER_W-1:0] job_max_iter;
+  logic                       job_early_stop;
+  logic     [LAYER_CNT_W-1:0] job_layers;
+  logic     [LAYER_CNT_W-1:0] layer_limit;
+
+  assign flushing = flush_i.start || flush_i.active;
+  assign job_ready_o = (state_q == ST_IDLE) && init_done;
+  assign accept = job_valid_i && job_ready_o;
+  assign real_job = job_i.ctx.buf_valid && (job_i.ctx.reason == RSN_NONE) && !flushing;
+  assign job_max_iter = bank_i[job_i.ctx.epoch].max_iter;
+  assign job_early_stop = bank_i[job_i.ctx.epoch].early_stop;
+  assign layer_limit = job_i.ctx.code.bg2 ? LAYER_CNT_W'(BG2_LAYER_MAX)
+                                          : LAYER_CNT_W'(BG1_LAYER_MAX);
+
+  always_comb begin
+    job_layers = job_i.ctx.code.layers;
+    if (job_layers < LAYER_CNT_W'(CORE_LAYERS)) begin
+      job_layers = LAYER_CNT_W'(CORE_LAYERS);
+    end else if (job_layers > layer_limit) begin
+      job_layers = layer_limit;
+    end
+  end
+
+  // ==========================================================================
+  // Base-graph table for the sequencer
+  // ==========================================================================
+
+  logic [     EDGE_W-1:0] seq_edge_q;
+  logic [LAYER_CNT_W-1:0] seq_layer_q;
+  logic [      POS_W-1:0] seq_pos_q;
+  logic [     ITER_W-1:0] seq_iter_q;
+  logic                   seq_done_q;
+  logic [      COL_W-1:0] rom_col;
+  logic                   rom_last;
+  logic [     EDGE_W-1:0] rom_base;
+
+  // The shifts of this table instance are not used, the shift unit reads its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SHIFT_RAW_W-1:0] rom_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pbd_ldpc_rom u_rom (
+      .bg2_i  (bg2_q),
+      .ils_i  (ils_q),
+      .edge_i (seq_edge_q),
+      .col_o  (rom_col),
+      .last_o (rom_last),
+      .shift_o(rom_shift),
+      .layer_i(layers_q),
+      .base_o (rom_base)
+  );
+
+  // ==========================================================================
+  // Shift table
+  // ==========================================================================
+
+  logic           shift_init_done;
+  logic           shift_done;
+  logic           shift_start;
+  pbd_ldpc_rot_t  shift_rot;
+  pbd_ecc_event_t shift_rd_ecc;
+  pbd_ecc_event_t shift_ecc;
+  logic           s1_valid_q;
+  pbd_ldpc_edge_t s1_edge_q;
+
+  assign shift_start = (state_q == ST_SETUP) && !setup_started_q;
+
+  pbd_ldpc_shift u_shift (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .scrub_tick_i(scrub_tick_i),
+      .init_done_o (shift_init_done),
+      .start_i     (shift_start),
+      .bg2_i       (bg2_q),
+      .ils_i       (ils_q),
+      .zc_i        (zc_q),
+      .edges_i     (rom_base),
+      .done_o      (shift_done),
+      .rd_en_i     (s1_valid_q && (s1_edge_q.mode != MODE_COLLECT)),
+      .rd_addr_i   (s1_edge_q.edge_addr),
+      .rd_rot_o    (shift_rot),
+      .rd_ecc_o    (shift_rd_ecc),
+      .ecc_o       (shift_ecc)
+  );
+
+  // ==========================================================================
+  // Read issue
+  // ==========================================================================
+
+  logic           [              COLS-1:0]            pending_q;
+  logic           [              COLS-1:0]            pending_set;
+  logic           [              COLS-1:0]            pending_clear;
+  logic           [        QBUF_CNT_W-1:0]            inflight_q;
+  logic           [LAYERS_IN_FLIGHT_W-1:0]            layers_inflight_q;
+  logic           [         ROW_CNT_W-1:0]            rows_out_q;
+  logic           [             ROW_W-1:0]            row_q;
+  logic           [               K_W-1:0]            row_base_q;
+  logic                                               stop_q;
+  logic                                               issue;
+  logic                                               seq_first;
+  logic                                               seq_iter_last;
+  pbd_ldpc_edge_t                                     issue_edge;
+  logic           [             ROW_W-1:0]            issue_row;
+  logic                                               upd_pop;
+  logic                                               upd_layer_done;
+  logic                                               upd_clear_valid;
+  logic           [             COL_W-1:0]            upd_clear_col;
+  logic                                               row_pop;
+  logic           [             RAW_GAP:0]            clear_valid_q;
+  logic           [             RAW_GAP:0][COL_W-1:0] clear_col_q;
+
+  assign seq_first     = (seq_pos_q == '0);
+  assign seq_iter_last = rom_last && (seq_layer_q == layers_q - 1'b1);
+
+  always_comb begin
+    issue = 1'b0;
+    unique case (state_q)
+      ST_DECODE: begin
+        issue = !seq_done_q && !stop_q && !pending_q[rom_col]
+              && (inflight_q < QBUF_CNT_W'(QBUF_DEPTH))
+              && (!seq_first || (layers_inflight_q < LAYERS_IN_FLIGHT_W'(REC_DEPTH)));
+      end
+      ST_CHECK: begin
+        issue = !seq_done_q;
+      end
+      ST_COLLECT: begin
+        issue = (row_base_q < kprime_q) && (rows_out_q < ROW_CNT_W'(ROW_CREDIT));
+      end
+      default: issue = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    issue_edge.mode       = (state_q == ST_CHECK)   ? MODE_CHECK
+                          : (state_q == ST_COLLECT) ? MODE_COLLECT : MODE_DECODE;
+    issue_edge.edge_addr = seq_edge_q;
+    issue_edge.layer = seq_layer_q;
+    issue_edge.pos = seq_pos_q;
+    issue_edge.col = rom_col;
+    issue_edge.first = seq_first;
+    issue_edge.last = rom_last;
+    issue_edge.iter_last = seq_iter_last;
+    issue_edge.fresh = (seq_iter_q == ITER_W'(1));
+    issue_row = (state_q == ST_COLLECT) ? row_q : ROW_W'(rom_col);
+  end
+
+  // Sequencer walk over layers and iterations
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_edge_q  <= '0;
+      seq_layer_q <= '0;
+      seq_pos_q   <= '0;
+      seq_iter_q  <= '0;
+      seq_done_q  <= 1'b0;
+      row_q       <= '0;
+      row_base_q  <= '0;
+    end else if (state_q != state_d) begin
+      seq_edge_q  <= '0;
+      seq_layer_q <= '0;
+      seq_pos_q   <= '0;
+      seq_iter_q  <= ITER_W'(1);
+      seq_done_q  <= 1'b0;
+      row_q       <= '0;
+      row_base_q  <= '0;
+    end else if (issue) begin
+      if (state_q == ST_COLLECT) begin
+        row_q      <= row_q + 1'b1;
+        row_base_q <= row_base_q + K_W'(zc_q);
+      end else if (seq_iter_last) begin
+        seq_edge_q  <= '0;
+        seq_layer_q <= '0;
+        seq_pos_q   <= '0;
+        seq_iter_q  <= seq_iter_q + 1'b1;
+        if ((state_q == ST_CHECK) || (seq_iter_q == max_iter_q)) begin
+          seq_done_q <= 1'b1;
+        end
+      end else begin
+        seq_edge_q <= seq_edge_q + 1'b1;
+        if (rom_last) begin
+          seq_layer_q <= seq_layer_q + 1'b1;
+          seq_pos_q   <= '0;
+        end else begin
+          seq_pos_q <= seq_pos_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Column scoreboard and credits. A pending bit clears RAW_GAP cycles after the
+  // update stage of its write, so the next read of the column reaches the store
+  // RAW_GAP + 1 cycles after the write. Reads run on into the next iteration
+  // before the early-stop decision, and the update unit drops their writes.
+  always_comb begin
+    pending_set   = '0;
+    pending_clear = '0;
+    if (issue && (state_q == ST_DECODE)) begin
+      pending_set[rom_col] = 1'b1;
+    end
+    if (clear_valid_q[RAW_GAP]) begin
+      pending_clear[clear_col_q[RAW_GAP]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q         <= '0;
+      inflight_q        <= '0;
+      layers_inflight_q <= '0;
+      rows_out_q        <= '0;
+      clear_valid_q     <= '0;
+      clear_col_q       <= '0;
+    end else if (kill) begin
+      pending_q         <= '0;
+      inflight_q        <= '0;
+      layers_inflight_q <= '0;
+      rows_out_q        <= '0;
+      clear_valid_q     <= '0;
+    end else begin
+      pending_q <= (pending_q & ~pending_clear) | pending_set;
+      clear_valid_q <= $bits(clear_valid_q)'({clear_valid_q, upd_clear_valid});
+      clear_col_q <= $bits(clear_col_q)'({clear_col_q, upd_clear_col});
+      inflight_q    <= inflight_q + QBUF_CNT_W'(issue && (state_q == ST_DECODE))
+                     - QBUF_CNT_W'(upd_pop);
+      layers_inflight_q <= layers_inflight_q
+                         + LAYERS_IN_FLIGHT_W'(issue && (state_q == ST_DECODE) && seq_first)
+                         - LAYERS_IN_FLIGHT_W'(upd_layer_done);
+      rows_out_q <= rows_out_q + ROW_CNT_W'(issue && (state_q == ST_COLLECT)) - ROW_CNT_W'(row_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  logic                       s2_valid_q;
+  pbd_ldpc_edge_t             s2_edge_q;
+  logic                       s3_valid_q;
+  pbd_ldpc_edge_t             s3_edge_q;
+  logic                       s4_valid_q;
+  pbd_ldpc_edge_t             s4_edge_q;
+  pbd_ldpc_rot_t              s4_back_q;
+  pbd_ldpc_app_t              s4_app_q;
+  pbd_ldpc_app_t              s3_rotated;
+  pbd_ldpc_rot_t              s3_back;
+  logic           [ROW_W-1:0] s1_row_q;
+  logic           [LANES-1:0] rsp_hard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else if (kill) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q && (s3_edge_q.mode != MODE_COLLECT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_edge_q <= issue_edge;
+      s1_row_q  <= issue_row;
+    end
+    if (s1_valid_q) begin
+      s2_edge_q <= s1_edge_q;
+    end
+    if (s2_valid_q) begin
+      s3_edge_q <= s2_edge_q;
+    end
+    if (s3_valid_q) begin
+      s4_edge_q <= s3_edge_q;
+      s4_back_q <= s3_back;
+      s4_app_q  <= s3_rotated;
+    end
+  end
+
+  assign rd_o.valid   = s1_valid_q && !flush_i.start;
+  assign rd_o.buf_idx = buf_q;
+  assign rd_o.row     = s1_row_q;
+
+  pbd_ldpc_rotate #(
+      .W(APP_W)
+  ) u_rotate (
+      .data_i(rsp_i.data),
+      .rot_i (shift_rot),
+      .data_o(s3_rotated)
+  );
+
+  // Rotation by Zc - s undoes the rotation by s
+  always_comb begin
+    if (shift_rot.a == '0) begin
+      s3_back.a = '0;
+      s3_back.b = zc_q;
+    end else begin
+      s3_back.a = shift_rot.b[SHIFT_W-1:0];
+      s3_back.b = ZC_W'(shift_rot.a);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rsp_hard
+    assign rsp_hard[lane] = rsp_i.data[lane][APP_W-1];
+  end
+
+  // ==========================================================================
+  // Check-node and update units
+  // ==========================================================================
+
+  logic                       check_init_done;
+  logic                       update_init_done;
+  logic                       q_valid;
+  pbd_ldpc_qctl_t             q_ctl;
+  pbd_ldpc_app_t              q_data;
+  logic           [LANES-1:0] q_old;
+  logic                       rec_valid;
+  pbd_ldpc_rec_t              rec;
+  logic                       upd_iter_done;
+  logic                       upd_iter_clean;
+  pbd_llr_wr_t                upd_wr;
+  pbd_ecc_event_t             check_rd_ecc;
+  pbd_ecc_event_t             check_ecc;
+  pbd_ecc_event_t             update_rd_ecc;
+  pbd_ecc_event_t             update_ecc;
+
+  pbd_ldpc_check u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .scrub_tick_i(scrub_tick_i),
+      .init_done_o (check_init_done),
+      .rd_valid_i  (s2_valid_q && (s2_edge_q.mode == MODE_DECODE) && !s2_edge_q.fresh),
+      .rd_edge_i   (s2_edge_q.edge_addr),
+      .rd_layer_i  (s2_edge_q.layer),
+      .in_valid_i  (s4_valid_q),
+      .in_edge_i   (s4_edge_q),
+      .in_back_i   (s4_back_q),
+      .in_app_i    (s4_app_q),
+      .q_valid_o   (q_valid),
+      .q_ctl_o     (q_ctl),
+      .q_data_o    (q_data),
+      .q_old_o     (q_old),
+      .rec_valid_o (rec_valid),
+      .rec_o       (rec),
+      .rd_ecc_o    (check_rd_ecc),
+      .ecc_o       (check_ecc)
+  );
+
+  pbd_ldpc_update u_update (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill),
+      .scrub_tick_i (scrub_tick_i),
+      .init_done_o  (update_init_done),
+      .buf_idx_i    (buf_q),
+      .lane_mask_i  (lane_mask_q),
+      .early_stop_i (early_stop_q),
+      .q_valid_i    (q_valid),
+      .q_ctl_i      (q_ctl),
+      .q_data_i     (q_data),
+      .q_old_i      (q_old),
+      .rec_valid_i  (rec_valid),
+      .rec_i        (rec),
+      .pop_o        (upd_pop),
+      .layer_done_o (upd_layer_done),
+      .clear_valid_o(upd_clear_valid),
+      .clear_col_o  (upd_clear_col),
+      .iter_done_o  (upd_iter_done),
+      .iter_clean_o (upd_iter_clean),
+      .wr_o         (upd_wr),
+      .rd_ecc_o     (update_rd_ecc),
+      .ecc_o        (update_ecc)
+  );
+
+  always_comb begin
+    wr_o       = upd_wr;
+    wr_o.valid = upd_wr.valid && !flush_i.start;
+  end
+
+  // ==========================================================================
+  // Final syndrome pass
+  // ==========================================================================
+
+  logic [LANES-1:0] check_parity_q;
+  logic [LANES-1:0] check_parity_d;
+  logic [LANES-1:0] check_hard;
+  logic             check_fail_q;
+  logic             check_pass;
+
+  assign check_pass = s4_valid_q && (s4_edge_q.mode == MODE_CHECK);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      check_hard[lane] = s4_app_q[lane][APP_W-1];
+    end
+    check_parity_d = s4_edge_q.first ? check_hard : (check_parity_q ^ check_hard);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_fail_q <= 1'b0;
+    end else if (state_q == ST_DECODE) begin
+      check_fail_q <= 1'b0;
+    end else if (check_pass && s4_edge_q.last && ((check_parity_d & lane_mask_q) != '0)) begin
+      check_fail_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_pass) begin
+      check_parity_q <= check_parity_d;
+    end
+  end
+
+  // ==========================================================================
+  // Packing and output
+  // ==========================================================================
+
+  logic     pack_start;
+  logic     pack_done;
+  logic     pack_crc_ok;
+  logic     pack_busy;
+  logic     send;
+  logic     send_payload;
+  pbd_ctx_t send_ctx;
+  logic     collect_done;
+  logic     read_idle;
+
+  assign read_idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign pack_start = (state_q == ST_COLLECT_WAIT) && !pack_busy;
+  assign collect_done = (state_q == ST_COLLECT) && (row_base_q >= kprime_q) && read_idle
+                      && (rows_out_q == '0) && pack_done && !flush_i.start;
+
+  pbd_ldpc_pack u_pack (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill),
+      .start_i       (pack_start),
+      .kprime_i      (kprime_q),
+      .zc_i          (zc_q),
+      .row_valid_i   (s3_valid_q && (s3_edge_q.mode == MODE_COLLECT)),
+      .row_hard_i    (rsp_hard),
+      .row_pop_o     (row_pop),
+      .done_o        (pack_done),
+      .crc_ok_o      (pack_crc_ok),
+      .send_i        (send),
+      .send_payload_i(send_payload),
+      .send_ctx_i    (send_ctx),
+      .busy_o        (pack_busy),
+      .ctx_valid_o   (ctx_valid_o),
+      .ctx_ready_i   (ctx_ready_i),
+      .ctx_o         (ctx_o),
+      .pay_valid_o   (pay_valid_o),
+      .pay_ready_i   (pay_ready_i),
+      .pay_o         (pay_o)
+  );
+
+  always_comb begin
+    send_ctx                   = ctx_q;
+    send_ctx.ecc_corrected     = ctx_q.ecc_corrected || ecc_corrected_q;
+    send_ctx.ecc_uncorrectable = ctx_q.ecc_uncorrectable || ecc_uncorrectable_q;
+    send_ctx.dec.done          = 1'b1;
+    send_ctx.dec.syndrome_ok   = syndrome_ok_q;
+    send_ctx.dec.crc_ok        = pack_crc_ok;
+    send_ctx.dec.iterations    = iters_done_q;
+    send_payload               = 1'b1;
+    send                       = collect_done;
+    if (state_q == ST_PASS) begin
+      send_ctx     = ctx_q;
+      send_payload = 1'b0;
+      send         = !pack_busy;
+      if (flushing || flush_mark_q) begin
+        if (ctx_q.reason == RSN_NONE) begin
+          send_ctx.reason = RSN_FLUSH;
+        end
+        send_ctx.buf_valid = 1'b0;
+      end
+    end
+  end
+
+  assign release_o.valid   = collect_done && !flushing;
+  assign release_o.buf_idx = buf_q;
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  logic decode_end;
+
+  assign decode_end = upd_iter_done
+                    && ((early_stop_q && upd_iter_clean) || (iters_done_q + 1'b1 == max_iter_q));
+
+  always_comb begin
+    state_d = state_q;
+    kill    = 1'b0;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (accept) begin
+          state_d = real_job ? ST_SETUP : ST_PASS;
+        end
+      end
+      ST_SETUP: begin
+        if (setup_started_q && shift_done) begin
+          state_d = ST_DECODE;
+        end
+      end
+      ST_DECODE: begin
+        if (decode_end) begin
+          kill    = 1'b1;
+          state_d = upd_iter_clean ? ST_COLLECT_WAIT : ST_CHECK;
+        end
+      end
+      ST_CHECK: begin
+        if (seq_done_q && read_idle) begin
+          state_d = ST_COLLECT_WAIT;
+        end
+      end
+      ST_COLLECT_WAIT: begin
+        if (pack_start) begin
+          state_d = ST_COLLECT;
+        end
+      end
+      ST_COLLECT: begin
+        if (collect_done) begin
+          state_d = ST_IDLE;
+        end
+      end
+      ST_PASS: begin
+        if (send) begin
+          state_d = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+
+    // Flush abandons the job and reports its context as flushed
+    if (flush_i.start) begin
+      kill = 1'b1;
+      if ((state_q != ST_IDLE) && (state_q != ST_PASS)) begin
+        state_d = ST_PASS;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q             <= ST_IDLE;
+      setup_started_q     <= 1'b0;
+      stop_q              <= 1'b0;
+      iters_done_q        <= '0;
+      flush_mark_q        <= 1'b0;
+      syndrome_ok_q       <= 1'b0;
+      ecc_corrected_q     <= 1'b0;
+      ecc_uncorrectable_q <= 1'b0;
+    end else begin
+      state_q         <= state_d;
+      setup_started_q <= (state_q == ST_SETUP) && (state_d == ST_SETUP);
+
+      if (accept) begin
+        iters_done_q        <= '0;
+        flush_mark_q        <= flushing;
+        syndrome_ok_q       <= 1'b0;
+        stop_q              <= 1'b0;
+        ecc_corrected_q     <= 1'b0;
+        ecc_uncorrectable_q <= 1'b0;
+      end else begin
+        if (upd_iter_done && (state_q == ST_DECODE)) begin
+          iters_done_q  <= iters_done_q + 1'b1;
+          syndrome_ok_q <= upd_iter_clean;
+        end
+        if (flush_i.start && (state_q != ST_IDLE)) begin
+          flush_mark_q <= 1'b1;
+        end
+        if ((state_q == ST_CHECK) && (state_d == ST_COLLECT_WAIT)) begin
+          syndrome_ok_q <= !check_fail_q;
+        end
+        if ((s3_valid_q && (rsp_i.ecc_corrected || shift_rd_ecc.corrected))
+            || check_rd_ecc.corrected || update_rd_ecc.corrected) begin
+          ecc_corrected_q <= 1'b1;
+        end
+        if ((s3_valid_q && (rsp_i.ecc_uncorrectable || shift_rd_ecc.uncorrectable))
+            || check_rd_ecc.uncorrectable || update_rd_ecc.uncorrectable) begin
+          ecc_uncorrectable_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ctx_q        <= job_i.ctx;
+      buf_q        <= job_i.buf_idx;
+      bg2_q        <= job_i.ctx.code.bg2;
+      ils_q        <= job_i.ctx.code.ils;
+      zc_q         <= job_i.ctx.code.zc;
+      kprime_q     <= job_i.ctx.code.kprime;
+      layers_q     <= job_layers;
+      max_iter_q   <= (job_max_iter == '0) ? ITER_W'(MAX_ITER) : job_max_iter;
+      early_stop_q <= job_early_stop;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        lane_mask_q[lane] <= (ZC_W'(lane) < job_i.ctx.code.zc);
+      end
+    end
+  end
+
+  assign init_done = shift_init_done && check_init_done && update_init_done;
+  assign init_done_o = init_done;
+
+  assign ecc_o.corrected = shift_ecc.corrected || check_ecc.corrected || update_ecc.corrected;
+  assign ecc_o.uncorrectable = shift_ecc.uncorrectable || check_ecc.uncorrectable
+                             || update_ecc.uncorrectable;
+
+  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS);
+  assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
+  `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
+  `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
+  `PBD_ASSERT(credit_in_range, inflight_q <= QBUF_CNT_W'(QBUF_DEPTH))
+  `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
+                                    pay_valid_o, job_ready_o})
 
 endmodule

@@ -1,0 +1,300 @@
+#!/usr/bin/env python3
+# ============================================================================
+# ldpc_cases.py : LDPC unit test cases and bit-true decoder model
+# ============================================================================
+"""Writes the code blocks and expected decoder results of one LDPC unit test.
+
+Code blocks are encoded with the py3gpp TS 38.212 base graphs, sent as BPSK
+over AWGN, quantized to 6-bit channel LLRs and laid out as LLR buffer rows.
+The expected results come from a layered normalized min-sum model written
+here from the decoder specification. Usage:
+ldpc_cases.py <test> <output file> <ROM file>
+"""
+
+import re
+import sys
+
+import numpy as np
+from py3gpp.nrCRCEncode import nrCRCEncode
+from py3gpp.nrDLSCHInfo import getZarray
+from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_basegraph
+
+# Decoder figures from the specification
+LANES = 128
+ROWS = 68
+APP_MAX = 127
+CHK_MAX = 31
+LLR_MAX = 31
+FILLER = 127
+LLR_SCALE = 6.0
+ECC_LANES = 4
+
+KIND_DATA = 0
+KIND_EMPTY = 1
+KIND_REJECTED = 2
+
+
+# ============================================================================
+# Code construction
+# ============================================================================
+
+def lifting_set(zc):
+    for ils, sizes in enumerate(getZarray()):
+        if zc in sizes:
+            return ils
+    raise ValueError(f"no lifting set for {zc}")
+
+
+def systematic_columns(bg2):
+    return 10 if bg2 else 22
+
+
+def base_graph(bg2, zc):
+    return _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
+
+
+def crc24a_ok(bits):
+    padded = nrCRCEncode(np.asarray(bits[:-24], dtype=int), "24A")[:, 0]
+    return bool(np.array_equal(padded[-24:], np.asarray(bits[-24:], dtype=int)))
+
+
+def encode(bg2, zc, kprime, rng, crc_good=True):
+    """Code block c (all columns) with payload, CRC24A and zero fillers."""
+    payload = rng.integers(0, 2, kprime - 24)
+    block = nrCRCEncode(payload, "24A")[:, 0].astype(int)
+    if not crc_good:
+        block[-1] ^= 1
+    sys_cols = systematic_columns(bg2)
+    k = sys_cols * zc
+    message = np.zeros(k, dtype=int)
+    message[:kprime] = block
+    matrix = base_graph(bg2, zc).astype(float)
+    k_b = sys_cols
+    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = _gen_submat(matrix, k_b, zc, 2 if bg2 else 1)
+    code = _encode(message, pcm_a, pcm_b_inv, pcm_c1, pcm_c2).astype(int)
+    pcm = _lift_basegraph(matrix, zc)
+    assert not np.any((pcm @ code) % 2), "encoder output fails the parity checks"
+    return code
+
+
+def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng):
+    """LLR buffer rows: lane l of row r holds bit r * Zc + l."""
+    sys_cols = systematic_columns(bg2)
+    cols_tx = sys_cols + layers
+    sigma = 10 ** (-snr_db / 20.0)
+    symbols = 1.0 - 2.0 * code + sigma * rng.standard_normal(code.size)
+    llr = np.clip(np.round(symbols * LLR_SCALE), -LLR_MAX, LLR_MAX).astype(int)
+    rows = rng.integers(-128, 128, (ROWS, LANES))
+    for row in range(ROWS):
+        values = np.zeros(zc, dtype=int)
+        if 2 <= row < cols_tx:
+            values = llr[row * zc:(row + 1) * zc]
+        rows[row, :zc] = values
+    for bit in range(kprime, sys_cols * zc):
+        rows[bit // zc, bit % zc] = FILLER
+    return rows
+
+
+# ============================================================================
+# Decoder model
+# ============================================================================
+
+def rom_order(rom_path):
+    """Layer column order as committed in the generated ROM."""
+    pattern = re.compile(r"\{1'b(\d), 8'd(\d+)\}\s*: entry = 80'h([0-9a-f]+);")
+    order = {0: [[]], 1: [[]]}
+    with open(rom_path, encoding="ascii") as handle:
+        for line in handle:
+            match = pattern.search(line)
+            if not match:
+                continue
+            bg2 = int(match.group(1))
+            value = int(match.group(3), 16)
+            order[bg2][-1].append((value >> 72) & 0x7F)
+            if value >> 79:
+                order[bg2].append([])
+    return {bg2: layers[:-1] for bg2, layers in order.items()}
+
+
+def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None):
+    """Layered normalized min-sum, bit-true to the decoder specification."""
+    matrix = base_graph(bg2, zc)
+    app = [np.array(rows[row, :zc], dtype=int) for row in range(ROWS)]
+    messages = {}
+    iterations = max_iter
+    for iteration in range(1, max_iter + 1):
+        clean = True
+        for layer in range(layers):
+            cols = order[bg2][layer]
+            shifts = [int(matrix[layer, col]) % zc for col in cols]
+            reads = np.array([np.roll(app[col], -shift) for col, shift in zip(cols, shifts)])
+            if iteration == 1:
+                old = np.zeros_like(reads)
+            else:
+                old = messages[layer].copy()
+                if inject and inject[0] == iteration and inject[1] == layer:
+                    lanes = slice(ECC_LANES * inject[2], ECC_LANES * (inject[2] + 1))
+                    old[:, lanes] = 0
+            q = np.clip(reads - old, -APP_MAX, APP_MAX)
+            mags = np.minimum(CHK_MAX, (3 * np.abs(q)) >> 2)
+            signs = (q < 0).astype(int)
+            new = np.zeros_like(q)
+            for edge in range(len(cols)):
+                others = [j for j in range(len(cols)) if j != edge]
+                magnitude = mags[others].min(axis=0)
+                sign = signs[others].sum(axis=0) % 2
+                new[edge] = np.where(sign == 1, -magnitude, magnitude)
+            messages[layer] = new
+            updated = np.clip(q + new, -APP_MAX, APP_MAX)
+            hard_new = (updated < 0).astype(int)
+            if np.any(hard_new != (reads < 0)):
+                clean = False
+            if np.any(hard_new.sum(axis=0) % 2):
+                clean = False
+            for edge, (col, shift) in enumerate(zip(cols, shifts)):
+                app[col] = np.roll(updated[edge], shift)
+        if early_stop and clean:
+            iterations = iteration
+            break
+    hard = np.concatenate([(app[row] < 0).astype(int) for row in range(ROWS)])
+    syndrome_ok = True
+    for layer in range(layers):
+        parity = np.zeros(zc, dtype=int)
+        for col in np.nonzero(matrix[layer] >= 0)[0]:
+            parity ^= np.roll(hard[col * zc:(col + 1) * zc], -(int(matrix[layer, col]) % zc))
+        if np.any(parity):
+            syndrome_ok = False
+    return hard, iterations, syndrome_ok
+
+
+def payload_words(bits):
+    """c_0 first, MSB first in bytes, bytes little-endian in 64-bit words."""
+    words = []
+    for start in range(0, len(bits), 64):
+        chunk = list(bits[start:start + 64]) + [0] * (64 - len(bits[start:start + 64]))
+        word = 0
+        for n, bit in enumerate(chunk):
+            word |= int(bit) << ((n // 8) * 8 + 7 - (n % 8))
+        words.append(word)
+    return words
+
+
+# ============================================================================
+# Test lists
+# ============================================================================
+
+def sample_sizes(rng, count):
+    sizes = sorted({z for sizes in getZarray() for z in sizes if z <= 128})
+    picked = [2, 128] + list(rng.choice(sizes, count - 2, replace=False))
+    return [int(z) for z in picked]
+
+
+def kprime_for(bg2, zc, rng):
+    sys_cols = systematic_columns(bg2)
+    high = sys_cols * zc
+    low = max(25, high - zc + 1) if zc > 2 else 25
+    low = min(low, high)
+    return int(rng.integers(low, high + 1))
+
+
+def case_list(test, rng):
+    cases = []
+
+    def add(**fields):
+        base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
+                    snr=4.0, crc_good=True, inject=None, kprime=None)
+        base.update(fields)
+        cases.append(base)
+
+    if test == "ldpc_basic":
+        add(bg2=1, zc=16, layers=8, snr=6.0)
+        add(kind=KIND_EMPTY)
+        add(bg2=0, zc=24, layers=4, snr=6.0, max_iter=6)
+        add(kind=KIND_REJECTED)
+        add(bg2=1, zc=40, layers=12, snr=0.0, max_iter=3, early_stop=1)
+        add(bg2=1, zc=8, layers=6, snr=6.0, early_stop=0, max_iter=5)
+        add(bg2=1, zc=36, layers=10, snr=6.0, crc_good=False)
+        add(bg2=1, zc=64, layers=20, snr=5.0, max_iter=6, early_stop=0, inject=(3, 2, 1))
+    elif test == "ldpc_sweep":
+        for bg2 in (0, 1):
+            for ils in range(8):
+                # K' of at least 25 bits rules out BG2 with Zc = 2
+                sizes = [z for z in getZarray()[ils] if z <= 128 and (bg2 == 0 or z > 2)]
+                zc = int(rng.choice(sizes))
+                limit = 13 if bg2 == 0 else 42
+                add(bg2=bg2, zc=zc, layers=int(rng.integers(4, limit + 1)),
+                    snr=float(rng.choice([5.0, 8.0, 10.0] if bg2 == 0 else [-1.0, 1.0, 3.0, 6.0])),
+                    max_iter=int(rng.integers(1, 12)), early_stop=int(rng.integers(0, 2)),
+                    crc_good=bool(rng.random() > 0.2))
+                if rng.random() < 0.3:
+                    add(kind=int(rng.choice([KIND_EMPTY, KIND_REJECTED])))
+        for zc in sample_sizes(rng, 6):
+            add(bg2=int(rng.integers(0, 2)) if zc > 2 else 0, zc=zc, layers=int(rng.integers(4, 14)),
+                snr=float(rng.choice([0.0, 3.0, 6.0])), max_iter=int(rng.integers(1, 10)),
+                early_stop=1)
+        add(bg2=0, zc=96, layers=13, snr=4.0, max_iter=5, early_stop=0, inject=(2, 0, 5))
+        add(bg2=1, zc=15, layers=4, snr=2.0, max_iter=0, early_stop=1)
+    elif test in ("ldpc_flush", "ldpc_reset"):
+        for _ in range(24):
+            zc = int(rng.choice([6, 10, 16, 24, 32]))
+            add(bg2=1, zc=zc, layers=int(rng.integers(4, 20)), snr=float(rng.choice([0.0, 5.0])),
+                max_iter=int(rng.integers(2, 8)), early_stop=int(rng.integers(0, 2)))
+            if rng.random() < 0.4:
+                add(kind=KIND_EMPTY)
+    elif test == "ldpc_budget":
+        add(bg2=1, zc=128, layers=42, snr=-3.0, max_iter=20, early_stop=0)
+        add(bg2=1, zc=128, layers=42, snr=-9.0, max_iter=20, early_stop=0)
+        add(bg2=0, zc=128, layers=13, snr=-3.0, max_iter=20, early_stop=0)
+        add(bg2=1, zc=3, layers=42, snr=-3.0, max_iter=20, early_stop=0)
+        add(bg2=0, zc=2, layers=13, snr=-3.0, max_iter=20, early_stop=0)
+    else:
+        raise ValueError(f"unknown test {test}")
+    return cases
+
+
+# ============================================================================
+# Output
+# ============================================================================
+
+def main():
+    test, out_path, rom_path = sys.argv[1], sys.argv[2], sys.argv[3]
+    seeds = {"ldpc_basic": 101, "ldpc_sweep": 202, "ldpc_budget": 303, "ldpc_flush": 404,
+             "ldpc_reset": 505}
+    rng = np.random.default_rng(seeds[test])
+    order = rom_order(rom_path)
+    cases = case_list(test, rng)
+    lines = [f"{len(cases)}"]
+    for case in cases:
+        if case["kind"] != KIND_DATA:
+            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0")
+            continue
+        bg2, zc = case["bg2"], case["zc"]
+        ils = lifting_set(zc)
+        kprime = case["kprime"] or kprime_for(bg2, zc, rng)
+        max_iter = case["max_iter"] if case["max_iter"] else 32
+        code = encode(bg2, zc, kprime, rng, case["crc_good"])
+        rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng)
+        hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
+                                               case["early_stop"], order, case["inject"])
+        crc_ok = crc24a_ok(hard[:kprime])
+        words = payload_words(hard[:kprime])
+        inject = case["inject"] or (0, 0, 0)
+        lines.append(
+            f"{KIND_DATA} {bg2} {ils} {zc} {kprime} {case['layers']} {case['max_iter']} "
+            f"{case['early_stop']} {1 if case['inject'] else 0} {inject[0]} {inject[1]} "
+            f"{inject[2]} {iterations} {int(syndrome_ok)} {int(crc_ok)}")
+        for row in range(ROWS):
+            value = 0
+            for lane in range(LANES):
+                value |= (int(rows[row, lane]) & 0xFF) << (8 * lane)
+            lines.append(f"{value:0256x}")
+        lines.append(f"{len(words)}")
+        lines.extend(f"{word:016x}" for word in words)
+        print(f"{test}: BG{2 if bg2 else 1} Zc={zc} K'={kprime} layers={case['layers']} "
+              f"iterations={iterations} syndrome_ok={int(syndrome_ok)} crc_ok={int(crc_ok)}")
+    with open(out_path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
