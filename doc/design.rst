@@ -37,32 +37,51 @@ The data path is shown below.
 
 The ports, registers, formats and rules seen from outside are defined in the
 Pawcatuck-BDM Interface Specification. This document describes how the units
-meet them.
+meet them, as the RTL is built. Where a unit departs from the architecture it
+was planned against, its section says so.
+
+The whole instance runs on ``clk_i``. The asynchronous reset is released
+through ``pbd_rst_sync``, which is ANDed with ``rst_ni`` so that reset reaches
+the design while the clock is stopped. Descriptor fetch is held off until the
+RAM clears of pbd_ingest, pbd_llr_store and pbd_ldpc have all finished.
 
 2 Slot flow
 ===========
 
-A slot context (``pbd_ctx_t``) carries the descriptor, the derived code
-parameters, the epoch, the reason so far, the ECC flags and the measurements
-each stage adds. Each stage-to-stage link carries, per slot, the context ahead
-of the first data beat and exactly one last beat. A context flagged as
-carrying no data has no data beats. Results that a stage knows only at the end
-of a slot, such as the Es/N0 estimate, ride on the last beat (``pbd_end_t``).
-A stage with nothing to do for a slot passes the context on without data.
-No stage reorders, drops or duplicates contexts.
+A slot context (``pbd_ctx_t``) carries a sequence number, the epoch, the
+descriptor, the derived code parameters, the reason so far, the ECC flags, the
+results each stage adds and the LLR buffer reference. Each stage-to-stage link
+carries, per slot, the context ahead of the first data beat and exactly one
+last beat. A context flagged with a reason carries no data beats. Results that
+a stage knows only at the end of a slot, such as the Es/N0 estimate, ride on
+the last beat (``pbd_end_t``). No stage reorders, drops or duplicates contexts.
 
 Sample reads are requests (``pbd_rd_req_t``) of a tag, a start counter and a
-length in filtered outputs. The tag names the epoch, the slot, the pass and
-the request. pbd_ingest reads the raw samples from 16 before the start to 16
-after the end, and pbd_mf emits exactly the requested number of outputs, each
-tagged with the counter it is centred on. Requests are served in chunks of 64
-outputs. A chunk is served only once the write counter has passed its last raw
-sample, and the round robin between the two requesters skips a requester whose
-next chunk is not ready. A requester cancels by pulsing its cancel line with
-the tag, and pbd_ingest then ends the request with one beat marked cancel.
-Every requester discards each beat whose tag is not that of its open request.
-A slot dropped while its data moves is marked on its context and on its last
-beat, and every later stage ends it there.
+length in filtered outputs. The tag holds the epoch, the low four bits of the
+sequence number, the pass and the request number. Each requester has at most
+one open request. pbd_ingest reads raw samples from 16 before the start to 16
+after the end, and serves them in chunks. The first chunk of a request is 96
+raw samples (64 outputs and the filter warm-up) and every later one 64. A
+chunk is served only once the write counter has passed its last raw sample,
+and the round robin between the two requesters skips a requester whose next
+chunk is not ready. pbd_mf emits exactly the requested number of outputs, each
+tagged with the counter it is centred on.
+
+A requester cancels by pulsing its cancel line, and a flush start cancels
+every open request. pbd_ingest then ends the request with one beat marked
+cancel, which passes through the filter. Every requester discards each beat
+whose tag is not that of its open request. A sample that follows a counter gap
+carries a gap flag, and the filter ORs the flags of its window, so a requester
+that meets a gap ends the slot with reason GAP and cancels the rest of the
+read.
+
+pbd_plan, pbd_detect and pbd_estim each drive a protect pointer, the window
+start of the accepted slot they hold. pbd_ingest takes the pointer of
+pbd_estim if it is valid, then that of pbd_detect, then that of pbd_plan, and
+drops that slot when the next write would reach it. The drop is a pulse with
+the sequence number and reason OVERFLOW. Each holder marks the slot, cancels
+its reads and passes the context on, and every later stage ends the slot at
+its last beat.
 
 3 Units
 =======
@@ -70,205 +89,413 @@ beat, and every later stage ends it there.
 3.1 pbd_ctrl
 ------------
 
-pbd_ctrl holds the AXI4-Lite registers, the two shadow banks and the epoch,
-the per-stage watchdogs, the flush sequencer, the scrub tick and the
-interrupt. At a superframe change pbd_plan raises ``sf_req`` with the new
-number, and pbd_ctrl copies either the pending set or the bank in use into the
-other bank, flips the epoch and acknowledges. It counts the slots issued and
-retired per epoch so that a copy never overwrites a bank that slots still
-read. The flush sequencer asserts ``flush.start`` for one cycle and holds
-``flush.active`` until the data path reports idle.
+pbd_ctrl holds the AXI4-Lite registers and contains three submodules. Its
+register ports stay not ready until the first cycle out of reset.
+
+* ``pbd_ctrl_bank`` holds the two shadow banks and the epoch. It counts the
+  contexts in flight per epoch, from ``issue`` (pbd_plan stamps a context with
+  its epoch) to ``retire`` (pbd_out finishes its report). On a superframe
+  request from pbd_plan it waits until no context of the other epoch is in
+  flight, copies either the pending set or the bank in use into the other
+  bank, flips the epoch and acknowledges.
+* ``pbd_ctrl_wdog`` holds one watchdog per stage, the flush sequencer and the
+  scrub tick. A watchdog counts while its stage is busy without progress, and
+  trips once, one cycle after the count reaches the limit. A trip on
+  pbd_detect to pbd_ldpc, or a write to ``CTRL.flush``, starts a flush. The
+  sequencer pulses ``flush.start`` for one cycle and holds ``flush.active``
+  for at least four cycles and until the data path and pbd_plan report idle.
+* ``pbd_ctrl_irq`` holds the interrupt status, the report coalescing with a
+  prescaler of 256 cycles, and the four counters kept in pbd_ctrl.
+
+Two read values go beyond the Pawcatuck-BDM Interface Specification.
+``STATUS`` bit 5 is set when the last superframe change copied the bank in use
+unchanged, and a read of ``COMMIT`` returns the pending flag in bit 16 and the
+pending superframe number in bits 15:0.
 
 3.2 pbd_plan
 ------------
 
-pbd_plan is the AXI4 read manager on the descriptor ring. It fetches up to
-eight descriptors per burst while the 16-entry slot queue has room, checks
-fetch response and parity, then support, lateness and order against the
-previous accepted entry, and derives the code parameters. The derivation uses
-a small table of lifting sizes and fixed-point compares, with no divider. A
-queued slot is released to pbd_detect once the write counter has reached its
-window start. pbd_plan drives the first protect pointer, for queued slots.
+pbd_plan is the AXI4 read manager on the descriptor ring and holds the slot
+queue. It contains four submodules.
+
+* ``pbd_plan_fetch`` issues one read burst at a time, of up to eight
+  descriptors, while the instance is enabled and the queue has room for all
+  of them. A burst stays within one group of eight ring entries, so it never
+  crosses a 128-byte block or the ring end.
+* ``pbd_plan_queue`` holds the 16 entries in flip-flops. It compares one
+  entry per cycle with the write counter and marks an entry begun once the
+  counter has reached its window start. A rejected context leaves at once and
+  an accepted one once begun. Drop and flush marks are applied to the entries
+  in place, and the queue drives the protect pointer of the oldest accepted
+  entry.
+* ``pbd_plan_check`` checks the oldest unchecked entry in the order of
+  section 6.5 of the Pawcatuck-BDM Interface Specification. A parity-good
+  entry first goes through the superframe handshake with pbd_ctrl, which
+  stamps its epoch. It then keeps the end of the last accepted entry for the
+  overlap rule.
+* ``pbd_plan_code`` derives the code parameters of section 6 of the
+  Pawcatuck-BDM Interface Specification sequentially, from a lifting-size
+  table and a table of Kb times Zc, with no divider.
 
 3.3 pbd_ingest
 --------------
 
-pbd_ingest accepts one sample per cycle, checks counter continuity, and writes
-the SECDED sample buffer, which is split into two banks of even and odd
-counters so that one write and one read can proceed in the same cycle. It
-serves the tagged read requests of pbd_detect and pbd_estim in round robin,
-marks samples that follow a gap, and compares the write counter with the
-protect pointers of pbd_plan, pbd_detect and pbd_estim to drop the oldest slot
-before its samples are overwritten.
+pbd_ingest holds ``s_axis_tready_o`` high once its RAM clear is done and
+writes every sample, whether or not the instance is enabled. A sample is
+registered for one cycle and then written with its gap flag. The write counter
+moves once the write has reached the array. The sample buffer is two
+single-port SECDED RAMs for even and odd counters. A read of the bank being
+written in that cycle waits, so writes never stall.
+
+Each requester has a small state machine (idle, setup, arm, active) with its
+tag, next raw counter, remaining length and a saturated count of samples
+available. A chunk is granted to one requester and issued one raw sample per
+cycle. Reads return after the two-cycle RAM latency into a four-entry output
+FIFO, and a read is issued only with credit for every read in flight. Cancel
+markers take priority over reads.
+
+The overflow check takes the distance from the next expected counter to the
+protected start. It fires at two samples short of a full buffer, so the drop
+is out no later than the write that reaches the protected start. The drop can
+therefore come up to two samples earlier than section 9.2 of the
+Pawcatuck-BDM Interface Specification states. One slot is dropped once, even
+while its holder takes several cycles to move on.
 
 3.4 pbd_mf
 ----------
 
-pbd_mf is a root-raised-cosine filter of 33 symmetric taps at two samples per
-symbol. Symmetric pairs are added before the 17 multiplies. The coefficient
-set comes from the bank of the slot's epoch. The filter keeps one delay line
-per requester, so interleaved chunks of the two requesters never mix, and
-each request carries its own warm-up samples. Outputs keep the tag of the
-request.
+pbd_mf keeps one 33-tap delay line per requester, with the gap and ECC flags
+of each tap. A beat shifts only the line of its requester, so interleaved
+chunks never mix. A request emits nothing until 33 of its own beats are in
+the line, so its first 32 raw samples are warm-up and the lines need no reset.
+
+The filter computes one output per cycle in a nine-stage pipeline:
+
+1. beat information and the coefficient set, ``SH_MF_SEL`` of the bank of the
+   tag's epoch selecting one of the four static sets
+2. symmetric pre-add of 16 tap pairs, plus the centre tap
+3. 34 products (17 for I and 17 for Q)
+4. five stages of adder tree
+5. round half up, then shift by 15 and saturate to the filtered-sample
+   width.
+
+A twelve-entry output FIFO holds credit for every beat in the pipeline, and
+one shared output bus carries a valid per requester. Cancel beats pass through
+without a sample.
+
+The architecture planned one output every two cycles with 17 multipliers. The
+filter as built computes one output per cycle with 34.
 
 3.5 pbd_detect
 --------------
 
-pbd_detect waits for the whole search window and evaluates the 33
-half-symbol hypotheses by differential correlation of 8-symbol coherent
-segments. For each hypothesis it accumulates the segment products and the
-window energy, and compares the normalized metric with the threshold of the
-slot's preamble length by cross-multiplication. It keeps the peak, the best
-second peak at least two symbols away, and the phase of the segment products
-at the peak for the coarse frequency. It drives the protect pointer for the
-slot it holds.
+pbd_detect handles one slot at a time with a state machine (idle, request,
+receive, cancel, drain, search, output). It reads the search window of section
+5.1 of the Pawcatuck-BDM Interface Specification as one request and correlates
+the samples as they arrive.
+
+``pbd_detect_corr`` holds 33 hypothesis lanes and accepts one sample every
+three cycles. Each sample updates the segment sum of every lane whose
+preamble symbol it carries, using sign sums (I + Q and I - Q), so a lane needs
+one adder per part, and adds the sample power to the lane's window energy. A
+closed segment goes through three holding slots to one shared complex
+multiplier (four multipliers), which forms the product with the lane's
+previous segment and accumulates it into the lane's sum D.
+
+``pbd_detect_peak`` runs once the last sample is in. Per lane it shifts D
+and the energy into range, takes the magnitude and angle of D from a vectoring
+CORDIC, and divides the magnitude by 16 times the energy with a
+16-step restoring division. With reference symbols of plus or minus 1 per
+component, D is twice C of section 7.2 of the Pawcatuck-BDM Interface
+Specification, so the quotient is the metric L as an unsigned Q0.16 value. A
+zero energy gives a zero metric. The peak, the second peak at least four lanes
+away, the decision and the collision test follow section 7.2 of the
+Pawcatuck-BDM Interface Specification, with the collision level formed by one
+multiplication. The timing is the peak lane less 16, in half symbols, and the
+coarse frequency is the angle at the peak divided by eight.
+
+The metric is computed by division, where section 7.2 of the Pawcatuck-BDM
+Interface Specification calls for comparisons by multiplication, and the
+magnitude of C comes from the CORDIC rather than an exact modulus.
 
 3.6 pbd_estim
 -------------
 
-pbd_estim reads the preamble and postamble at the detected timing and
-estimates fractional timing with drift, frequency and phase, data-aided and
-feedforward. Frequency comes from the whole preamble. The postamble phase
-refines it only when the error bound of the preamble estimate keeps the phase
-branch across the burst unambiguous. It then reads the whole burst and streams
-it through a cubic Farrow interpolator to one sample per symbol and a CORDIC
-derotator (``pbd_cordic_rot``). It drives the protect pointer until its second
-pass has read the last sample.
+pbd_estim handles one slot at a time with a fifteen-state sequencer and makes
+up to three reads, each with its own tag:
+
+1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
+2. the unique word, 33 outputs, only when the preamble estimate allows it
+3. the whole burst in the second pass, 2N + 2 outputs.
+
+``pbd_estim_seg`` derotates the preamble samples by the coarse frequency and
+forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
+and the on-time energy. The unique word is read as a 16-symbol preamble of
+its own, derotated by the preamble estimate.
+
+``pbd_estim_solve`` shares one vectoring CORDIC. Frequency comes from the
+segment products at lags of 1, P/32 and P/16 segments, each lag unwrapping
+the next. Timing comes from a parabola through the three correlations,
+corrected for the raised-cosine peak shape (tau = p (1.15 - 0.6 p^2)).
+Frequency and phase are then estimated again from segments interpolated at
+that timing, and the phase refers to symbol 0.
+
+``pbd_estim_uw`` decides whether the unique word may refine the frequency.
+It reads the unique word only when the preamble signal-to-noise ratio exceeds
+29.2 D^2 / P^3, D being the distance in symbols, which keeps four standard
+deviations of the phase across D within half a cycle. The phase error at the
+unique word then gives a frequency correction by a restoring division by D.
+Otherwise the residual is left to pbd_track.
+
+``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator at a fixed
+fractional timing per burst, followed by a CORDIC rotation (``pbd_cordic_rot``)
+by the running phase. Its output is four times the filtered sample,
+saturated, one value per burst symbol from the
+preamble through the postamble, through a twelve-entry output queue.
+
+The context leaves for pbd_track before the burst read starts. pbd_estim
+holds its protect pointer from the slot's arrival until the burst read has
+delivered its last sample.
+
+The estimator does not measure timing drift, so the drift field of the
+context is always zero, and the interpolator phase does not change within a
+burst. The architecture planned both.
+
+The RMS errors below were measured by ``make run-estim_unit`` on 1,000-symbol
+bursts with P = 128 at 15 dB.
+
+============== ==================================
+Quantity       RMS error
+============== ==================================
+Timing         1.68 / 256 symbol
+Frequency      0.82 / 65,536 cycle per symbol
+Phase          105.5 (pi is 32,768)
+============== ==================================
 
 3.7 pbd_track
 -------------
 
-pbd_track estimates amplitude and noise variance from the preamble before the
-first data symbol leaves. It applies pilot-aided phase interpolation with one
-pilot period of look-ahead and a decision-directed second-order loop, which
-alone tracks when pilots are off. Es/N0 is computed data-aided over preamble,
-pilots and postamble, with signal power estimated block by block, and
-converted to dB through a logarithm table. The unique word is checked symbol
-by symbol against the known sequence.
+pbd_track handles one slot at a time (idle, run, abort, drain). Input symbols
+enter a 96-entry look-ahead queue, and phase-corrected data symbols leave
+through an eight-entry output queue. It contains four submodules.
+
+* ``pbd_track_stats`` removes the known symbols and sums blocks of 16 symbols
+  (preamble and unique word) and of 4 (pilots), with the coherent power of
+  each block and the totals.
+* ``pbd_track_est`` works in the log domain with 128-entry logarithm and
+  power tables, without a divider. From the preamble it sets the gain that
+  puts a unit-energy point at 4,096 and the normalized noise variance
+  (``ctx.trk.nvar``, noise variance over squared amplitude, Q2.14). At the
+  slot end it forms Es/N0 in Q7.8 over every full known block, floored at
+  -30 dB.
+* ``pbd_track_anchor`` takes the block phases of the preamble end, every
+  pilot block and the unique word from a vectoring CORDIC, chains them, and
+  queues the interpolation segments between neighbouring anchors.
+* ``pbd_track_loop`` applies the gain, interpolates the phase between anchors
+  and runs the decision-directed second-order loop with the gains of
+  ``SH_LOOP_GAIN``. The error of a symbol is folded in when the symbol three
+  later issues. The loop also makes the unique-word decisions.
+
+The context leaves once the preamble estimate is done, ahead of the first data
+symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and
+``uw_ok`` ride on the last beat. Only data symbols are passed on.
 
 3.8 pbd_demap
 -------------
 
-pbd_demap computes max-log LLRs for the four constellations, scales them by
-the inverse noise variance from a reciprocal table and by the LLR scale
-register, and saturates them to 6 bits. It emits up to four LLRs per beat.
+``pbd_demap_core`` correlates each symbol with all 16 candidate points in
+parallel and takes the max-log minima in one tree per bit and value, in an
+eleven-stage pipeline at one symbol per cycle. ``pbd_demap`` sets up each
+slot, forms the scale from ``SH_LLR_SCALE`` and a 128-entry reciprocal table
+of the amplitude times the noise variance, and emits Qm LLRs per beat through
+a 16-entry output FIFO. One LLR LSB is 0.25 nat at a scale of 1.0. For
+pi/2-BPSK the parity of the data index stands for that of the burst index,
+which is equal because P is even and pilot blocks hold four symbols.
 
 3.9 pbd_rrec and pbd_llr_store
 ------------------------------
 
-pbd_rrec waits for a free LLR buffer, clears it with filler positions set to
-the largest positive value, and then deinterleaves with one write cursor per
-interleaver row. Each cursor assembles a row segment and adds it into the
-buffer row with a saturating read-modify-write, which also accumulates
-repeated bits. A read-modify-write of a row whose previous update is still in
-flight takes the pending sum by forwarding. pbd_rrec sets ``llr_zero`` on the
-context when every channel LLR of the slot was zero.
+pbd_rrec handles one slot at a time with a state machine (idle, allocate,
+clear, data, close, discard, push). It takes a free buffer, alternating
+between the two, and clears its 68 rows at one row per cycle with filler
+lanes set to +127. In parallel, ``pbd_rrec_start`` computes the start
+position of each cursor by shift and subtract, in about 22 cycles per cursor.
 
-pbd_llr_store holds the two buffers and their owner bits. Ownership passes to
-the decoder with the job pushed into its two-entry input queue, and passes
-back on a release from pbd_ldpc or pbd_rrec. A flush returns both buffers in
-one cycle. Accesses from the non-owner are blocked and trip an assertion.
+Each of the four cursors (``pbd_rrec_cursor``) serves one interleaver row, so
+Qm of them are used. A cursor steps through the circular buffer, wrapping at
+Zc and Ncb and skipping the filler run, and collects a row segment.
+``pbd_rrec_rmw`` takes completed segments, lowest cursor first, and adds each
+into its buffer row with a saturating read-modify-write. The sums written in
+the current and the two previous cycles are forwarded to an update of the
+same row. When the last beat has drained, pbd_rrec sets ``llr_zero`` if every
+channel LLR was zero and pushes the context with its buffer into the decoder
+queue. A slot that ends with a drop releases the buffer it holds. A flush
+abandons the slot and swallows its remaining beats up to the last.
+
+pbd_llr_store holds the two buffers (``pbd_ecc_ram_1r1w``) and one owner bit
+per buffer, which steers the buffer's ports to rate recovery or the decoder.
+A blocked access gets no response and trips an assertion. Ownership passes to
+the decoder when a job with a buffer is pushed into the two-entry decoder
+queue, and back to rate recovery on a release from pbd_ldpc. The queue is
+kept in registers so that a flush can edit it in place. A flush returns both
+buffers in one cycle and clears the buffer reference of every queued job.
+Until both RAM clears finish, the owner output shows both buffers taken. A
+double-bit error reads as zero in the lanes of its 64-bit word and is
+repaired by the owner's next write of that row.
+
+A new slot's clear cannot start while the previous slot's push waits on a full
+decoder queue.
 
 3.10 pbd_ldpc
 -------------
 
 pbd_ldpc is a 128-lane row-layered normalized min-sum decoder that processes
-one circulant per cycle. APP values live in the owned LLR buffer and the
-compressed check messages in a SECDED check memory. Shift values for both
-base graphs and all eight lifting sets come from a generated ROM and are
-reduced modulo Zc by a sequential circuit before the decode starts. Layers are
-pipelined, and a column scoreboard stalls a layer that would read a column
-whose previous write is still pending. The column order within a layer comes
-from the ROM and is chosen to shorten stalls. The decoder stops early on a
-zero syndrome, reports the syndrome of the final hard decisions and checks
-CRC24A on them.
+one circulant per cycle. Its controller steps through setup, decode, a final
+check, collection and output, and passes contexts without a buffer straight
+on. The layer count of a job is held between the four core layers and the
+largest for its base graph. The iteration limit comes from ``SH_DEC_CTRL`` of
+the job's epoch.
+
+* ``pbd_ldpc_rom`` holds the base-graph columns and shifts of both graphs and
+  all eight lifting sets, generated from Tables 5.3.2-2 and 5.3.2-3 of TS
+  38.212, with the column order within each layer chosen to shorten stalls.
+* ``pbd_ldpc_shift`` reduces every shift modulo Zc by conditional subtraction
+  during setup and stores it in a SECDED table.
+* ``pbd_ldpc_rotate`` rotates a row cyclically within Zc lanes.
+* ``pbd_ldpc_check`` holds the check messages in two SECDED RAMs (one sign bit
+  per edge and lane, and per layer and lane a record of sign, position and the
+  two smallest normalized magnitudes), and forms Q values and layer minima.
+* ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
+  values with saturation, checks the hard decisions and writes the rows back.
+* ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit
+  words, checks CRC24A and hands the context and payload to pbd_out.
+
+A column scoreboard stalls a read of a column whose previous write is still
+pending. With early stop on, decoding ends after an iteration that changed no
+hard decision and met every check. Otherwise a final pass computes the
+syndrome of the final hard decisions. The buffer is released once the hard
+decisions are collected.
 
 3.11 pbd_out
 ------------
 
-pbd_out is the AXI4 write manager with up to four bursts outstanding. For each
-slot in order it writes the payload, waits for every response, writes the
-report, waits again, and then advances the producer index and signals the
-report event. CRC24A is computed again on the words leaving the payload
-staging buffer, which has no ECC. pbd_out keeps the statistics counters.
+pbd_out takes each context in order. For a slot with a decoded payload it
+first loads the payload into a 44-word staging buffer of flip-flops, without
+ECC. It then waits for ring room, writes the payload through
+``pbd_out_writer`` and waits for every response, writes the 4-beat report and
+waits again, and then advances ``RPT_PROD`` and signals the report and retire
+events. ``pbd_out_writer`` keeps up to four bursts outstanding, each within
+one 128-byte block. ``pbd_out_stage`` computes CRC24A again on the words read
+out for writing, plus one tail read of the word that holds only CRC bits.
+pbd_out keeps the ten statistics counters that follow reports.
+
+A context with reason NONE whose decode is not marked done gets no payload
+and outcome BAD.
+
+3.12 Common blocks
+------------------
+
+The common blocks are listed below.
+
+========================== =====================================================
+Block                      Function
+========================== =====================================================
+pbd_secded_enc, _dec       Hamming code plus overall parity. All-zero data
+                           encodes to an all-zero code word.
+pbd_ecc_ram_1r1w, _sp      SECDED wrapper with clear after reset, correction,
+                           flags and scrub. Read latency two cycles, the second
+                           for the check. An uncorrectable word reads as zero.
+                           The scrub queue holds up to 15 ticks.
+pbd_ram_1r1w, pbd_ram_sp   Behavioural arrays. A read of the address written in
+                           the same cycle returns the old word.
+pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
+                           throughput needs a depth of two or more.
+pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
+                           latency of the iteration count plus two.
+pbd_rst_sync               Asynchronous assert, synchronous release.
+========================== =====================================================
 
 4 Memories
 ==========
 
-Every RAM is a SECDED wrapper (``pbd_ecc_ram_1r1w`` or ``pbd_ecc_ram_sp``)
-with at most 64 data bits per code word around a plain array
-(``pbd_ram_1r1w`` or ``pbd_ram_sp``). The wrapper clears the array with valid
-check bits after reset, corrects single-bit errors, flags double-bit errors,
-and scrubs one word per scrub tick. Its read latency is two cycles, the second
-for the ECC check. Arrays above 4,096 bits are meant to map to IHP SG13G2
-SRAM macros in synthesis. Smaller arrays are flip-flops without ECC.
+Every RAM is a SECDED wrapper around a plain array, with at most 64 data bits
+per code word. Arrays above 4,096 bits are meant to map to IHP SG13G2 SRAM
+macros in synthesis. That mapping is not done, so every build uses the
+behavioural arrays. The slot queue, FIFOs, look-ahead queues, delay lines and
+payload staging are flip-flops without ECC.
 
 The RAMs are listed below.
 
-=================== ============== ========================================= ===========================
-Memory              Unit           Organization                              Ports
-=================== ============== ========================================= ===========================
-Sample buffer       pbd_ingest     16,384 samples of 24 data bits, two       one per bank
-                                   banks of 8,192
-LLR buffer 0 and 1  pbd_llr_store  68 rows of 128 lanes of 8-bit LLR,        one read and one write
-                                   16 code words per row
-Check memory        pbd_ldpc       compressed messages and edge signs for    one read and one write
-                                   42 layers and 197 circulants, 128 lanes
-=================== ============== ========================================= ===========================
+================== ============== ================================== ==========
+Memory             Unit           Organization                       Ports
+================== ============== ================================== ==========
+Sample buffer      pbd_ingest     two banks of 8,192 words of 24     single
+                                  sample bits and a gap flag         port each
+LLR buffer 0, 1    pbd_llr_store  68 rows of 128 lanes of 8 bits,    1R1W
+                                  16 code words per row
+Check signs        pbd_ldpc       197 edges of 128 bits              1R1W
+Check records      pbd_ldpc       42 layers of 128 lanes of 16 bits  1R1W
+Shift table        pbd_ldpc       197 edges                          1R1W
+Q buffer           pbd_ldpc       32 entries of 128 Q values and     1R1W
+                                  hard decisions
+================== ============== ================================== ==========
 
 5 Cycle budgets
 ===============
 
-At 8 Msym/s a symbol is 12 cycles and a sample 6. A 1,000-symbol burst with an
-8-symbol guard occupies 12,096 cycles. Stages are pipelined across slots, so
+At 8 Msym/s a symbol is 12 cycles. Stages are pipelined across slots, so
 each stage has one slot time for its share, and the decoder may run one slot
-behind rate recovery. The budgets that keep back-to-back 1,000-symbol bursts
-at 20 iterations free of drops are given below.
+behind rate recovery. The budgets below keep back-to-back 1,000-symbol bursts
+at 20 iterations free of drops. The table gives each stage's budget, the
+figure measured on the RTL and the make target that measured it.
 
-=========================== ================================================ ==========================
-Stage                       Requirement                                      Cycles per 1,000-symbol
-                                                                             slot (P = 128)
-=========================== ================================================ ==========================
-pbd_ingest writes           one sample per cycle peak, one per 6 sustained   not on the slot path
-pbd_mf                      one output per 2 cycles                          about 5,600 for 2,800
-                                                                             outputs of both passes
-pbd_detect                  search done within 2,000 cycles of the window    2,000
-                            read
-pbd_estim                   estimation within 1,500 cycles of the            about 5,500
-                            postamble's arrival, then one symbol per 4
-                            cycles
-pbd_track, pbd_demap,       one symbol per 4 cycles (pbd_rrec for Zc of 8    overlapped with the second
-pbd_rrec                    or more)                                         pass
-pbd_ldpc                    20 iterations of any supported code within       11,000
-                            11,000 cycles from handoff to release, at most
-                            500 cycles per iteration of full base graph 2
-pbd_out                     one report and payload within 300 cycles         300
-                            without backpressure
-=========================== ================================================ ==========================
+============== ========================== =============================== =========================
+Stage          Budget                     Measured                        Make target
+============== ========================== =============================== =========================
+pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make run-ingest_random``
+               for writes                 4,037 cycles, writes not
+                                          measured
+pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
+pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
+               of the window read         last window sample
+pbd_estim      estimation within 1,500    334 to 335 cycles (preamble     ``make run-estim_unit``
+               cycles of the postamble,   only), 76 to 78 (unique word
+               then one symbol per 4      used), 2,889 to 3,032 cycles
+               cycles                     per 1,000 symbols
+pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
+pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
+pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
+               (Zc of 8 or more)          data, 1.080 from context to
+                                          push
+pbd_ldpc       20 iterations within       at most 9,452 cycles, 450 per   ``make run-ldpc_budget``
+               11,000 cycles, at most     iteration of full base graph 2
+               500 per iteration of full
+               base graph 2
+pbd_out        report and payload within  not measured                    none
+               300 cycles
+============== ========================== =============================== =========================
 
-The sample buffer holds 98,304 cycles of samples at the top rate, about eight
-slots, so a slot has several slot times to finish its second pass. The longest
-decode (32 iterations of full base graph 2) is about 16,000 cycles, which sets
-the flush bound.
+The decoder test fails if either decoder budget is exceeded. No test measures
+the pbd_out budget yet.
 
 6 Timing and word widths
 ========================
 
-Timing is closed at 96 MHz on IHP SG13G2 at the slow corner. Every multiply
-and every add wider than 16 bits gets its own stage, and the SECDED check of a
-RAM output gets its own stage. The 128-lane cyclic shifters and the
-check-node datapath are the expected long paths.
+The target is 96 MHz on IHP SG13G2 at the slow corner. Every multiply and
+every add wider than 16 bits has its own stage, and the SECDED check of a RAM
+output has its own stage. Synthesis and timing have not been run, so no slack
+figure exists.
 
-The starting word widths are given below. They are to be confirmed against
-the implementation-loss target.
+The word widths as built are given below.
 
-======================= =========
+======================= ===================================
 Quantity                Width
-======================= =========
-Input sample            12 bits
-Filtered sample         14 bits
+======================= ===================================
+Input sample            12 bits per component
+Filtered sample         14 bits per component
+Symbol to pbd_track     16 bits per component
 Channel LLR             6 bits
 APP value               8 bits
-Check message           6 bits
+Check message           sign and 5-bit magnitude
 Normalization factor    0.75
-======================= =========
+======================= ===================================

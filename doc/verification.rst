@@ -11,172 +11,306 @@ Pawcatuck-BDM Verification Plan
 ========
 
 The block is verified against the Pawcatuck-BDM Interface Specification with
-self-checking SystemVerilog testbenches in Verilator, with assertions on and
-random initial state. Stimulus is constrained-random on fixed seeds, and
-coverage decides where more stimulus is needed.
+self-checking SystemVerilog testbenches in Verilator, with assertions on,
+random initial state and a fixed seed (``SEED``, 1 by default). Each test
+writes PASS or FAIL, and ``make test`` runs every test and counts the results.
+A test that fails on the main branch is listed with its reason in the
+Pawcatuck-BDM Known Issues, and only such a listed failure does not fail the
+run. ``make run-<test>`` runs one test.
 
-The top-level testbench contains the following models of the outside devices:
-
-* a channelizer model that replays pulse-shaped bursts with AWGN, carrier and
-  timing offset and phase noise, quantized to 12 bits and recorded as sent;
-* a controller model that writes registers and plans, consumes reports and
-  services the interrupt;
-* an AXI4 memory model with random backpressure on every channel.
-
-A passive monitor per instance feeds one transaction-level reference model per
-instance, which maps every descriptor to its expected report and payload. The
-reference model and the tests are written from the specification. The
-scoreboard checks one report per descriptor in ring order, the report fields,
-and the payload of every report marked good. Expected values come from the
-reference model or from an independent implementation, never from the design.
-
-Bursts, LDPC encodings, rate matching and CRCs come from a Python generator
-that uses py3gpp 0.6.0 and NumPy at fixed seeds. It runs at test time and
-writes its output into the build folder. A NumPy floating-point receiver with
-the same algorithms runs on the recorded samples for the implementation-loss
-comparison.
-
-A reset of one instance also resets that instance's port of the memory model
-and its controller model, as the AXI reset rule requires.
+Stimulus and expected values come from Python generators (py3gpp 0.6.0 and
+NumPy) at fixed seeds. They run at test time and write into the build folder.
+Expected values come from these models or from an independent implementation
+in the testbench, never from the design. The RTL assertions of every unit
+(handshake stability, buffer ownership, FIFO credit and others) are active in
+every test.
 
 2 Unit tests
 ============
 
-Units whose behaviour is hard to reach from the top level have testbenches of
-their own, each against an independent model. They are listed below with their
-state at the time of writing.
+Every unit has a testbench of its own against an independent model. The
+tests are listed below. Every test in the table exists and runs in
+``make test``.
 
-================ ================ =========================================== ========
-Test             Unit             Checks                                      State
-================ ================ =========================================== ========
-common_secded    SECDED codec     every single-bit and double-bit error       written
-                                  pattern at each data width used
-common_fifo      pbd_fifo         full throughput, full and empty, clear,     written
-                                  random backpressure
-common_ecc_ram   ECC RAM          clear after reset, read latency, correction written
-                                  and flags, scrub against functional writes
-common_cordic    CORDIC           rotation and vectoring accuracy over the    written
-                                  full angle range
-plan_unit        pbd_plan         code parameters of random descriptors       written
-                                  against an independent derivation, reject
-                                  reasons and their order, lateness, overlap
-                                  across the counter wrap, queue release at
-                                  the window start, superframe requests
-ingest_unit      pbd_ingest       chunk readiness against the write counter,  planned
-                                  round robin, cancel with end marker, gap
-                                  marking, overflow drop with reads in flight
-mf_unit          pbd_mf           filter outputs against a model,             planned
-                                  interleaved chunks of both requesters with
-                                  one delay line each, coefficient set per
-                                  epoch
-detect_unit      pbd_detect       metric, peak, second peak, decision and     planned
-                                  coarse frequency against a model, zero
-                                  metric and zero energy
-estim_unit       pbd_estim        timing, frequency and phase against a       planned
-                                  model, branch choice at 2% offset
-track_unit       pbd_track        phase tracking, Es/N0 and unique-word       planned
-                                  errors, every pilot layout
-demap_unit       pbd_demap        LLRs of all four constellations against a   planned
-                                  model, saturation
-rrec_unit        pbd_rrec         LLR buffer contents against a model,        planned
-                                  cursor offsets of -1, 0 and +1 symbols
-                                  modulo the non-filler count for 2, 3 and 4
-                                  bits per symbol and small Zc, all-zero LLRs
-ldpc_unit        pbd_ldpc         decoded bits, iterations, syndrome and CRC  planned
-                                  against a model for both base graphs and
-                                  every lifting size, stalls, double-bit
-                                  error mid-decode
-================ ================ =========================================== ========
+================= ============== ==============================================
+Test              Unit           Checks
+================= ============== ==============================================
+common_secded     SECDED codec   every single-bit and double-bit error at
+                                 every position
+common_fifo       pbd_fifo       random traffic against a queue model, full
+                                 throughput, depth 1
+common_ecc_ram    ECC RAMs       clear after reset, read latency, single and
+                                 double errors at every bit, scrub repair,
+                                 scrub write-back cancelled by a functional
+                                 write at each offset
+common_cordic     CORDIC         rotation and vectoring over the full range
+                                 against real arithmetic, within error bounds
+ctrl_unit         pbd_ctrl       access in the first cycle after reset, reset
+                                 values, SLVERR cases, the LO/HI latch,
+                                 counters, W1C and the interrupt line,
+                                 coalescing by count and timeout, flush by
+                                 register, watchdogs, scrub ticks, commits
+                                 before, during and after their superframe
+plan_unit         pbd_plan       code parameters of 600 random descriptors
+                                 against an independent derivation, with
+                                 ring wrap, backpressure, read errors and
+                                 doorbells during a fetch; every reject
+                                 reason, a parity-bad first descriptor,
+                                 entries across the counter wrap, the stored
+                                 end ageing out and kept across a flush, drop
+                                 and flush marks, the protect pointer
+ingest_random     pbd_ingest     samples against a model, chunk readiness,
+                                 round robin at chunk boundaries, cancels
+                                 with end markers, counter jumps, double-bit
+                                 errors, start near the counter wrap, no
+                                 sample during the clear, flush with open
+                                 requests, the overflow holder order and a
+                                 single drop pulse
+mf_random         pbd_mf         outputs against a reference convolution for
+                                 all four sets (two of them saturating) and
+                                 both epochs, interleaved and separate
+                                 chunks with backpressure, throughput
+detect_unit       pbd_detect     decision, peak, second peak, timing and
+                                 coarse frequency against a floating-point
+                                 model for every hypothesis, fractional
+                                 offsets near the low operating point, noise
+                                 only, muted carrier, contention pairs,
+                                 reject, gap, ECC, drop and flush cases, the
+                                 search time against its budget, protect
+                                 pointer and busy
+estim_unit        pbd_estim      timing, frequency and phase RMS errors per
+                                 group within 1.25 times the floating-point
+                                 model plus one report step (200 for phase),
+                                 symbol stream order, count, end flags and
+                                 decisions, drop, flush, gap and skipped
+                                 slots
+track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
+                                 pilots off
+track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
+                                 and listed only
+track_mods        pbd_track      phase tracking of every modulation, pilots
+                                 on and off
+track_mods_bp     pbd_track      the same with output backpressure
+track_pilots      pbd_track      every data-region length modulo 64
+track_uw          pbd_track      ``uw_errors`` and ``uw_ok`` for 0 to 7
+                                 flipped unique-word symbols
+track_drop_bp     pbd_track      drops at every phase of a slot, with
+                                 backpressure
+track_flush       pbd_track      flushes at every phase of a slot and at each
+                                 cycle after the last input symbol
+track_flush_bp    pbd_track      the same with backpressure
+track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
+track_demap_chain pbd_track and  pbd_track into pbd_demap, LLR signs against
+                  pbd_demap      model LLRs for every modulation
+demap_llr         pbd_demap      LLRs of all four constellations against
+                                 exact max-log values, saturation
+demap_llr_bp      pbd_demap      the same with backpressure
+demap_flush       pbd_demap      flushes at every phase of a slot
+demap_flush_bp    pbd_demap      the same with backpressure
+rrec_offsets      pbd_rrec,      LLR buffer contents against a model for
+                  pbd_llr_store  lengths of -1, 0 and +1 symbols around the
+                                 non-filler span, Qm of 2 to 4 and small Zc
+rrec_offsets_gaps pbd_rrec       the same with source gaps and slow decoder
+                                 pops and releases
+rrec_mix          pbd_rrec       data, not-detected, late, gap and overflow
+                                 slots, all-zero and saturating LLRs,
+                                 correctable upsets
+rrec_flush        pbd_rrec       flush with one buffer queued and the other in
+                                 the decoder
+rrec_rate         pbd_rrec       cycles per symbol for every Qm
+rrec_reset        pbd_rrec       reset in mid-traffic, next context in the
+                                 first cycle after reset
+rrec_owner        pbd_llr_store  blocked decoder-side accesses trip exactly
+                                 the expected ownership assertions
+ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
+                                 against a bit-true model, contexts without a
+                                 buffer, early stop on and off, bad CRC, a
+                                 double-bit error in the check memory
+ldpc_sweep        pbd_ldpc       both base graphs and all eight lifting sets
+                                 with random layers and iteration limits,
+                                 with backpressure
+ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 and of
+                                 base graph 1 at large and small Zc, against
+                                 the decode and iteration budgets
+ldpc_flush        pbd_ldpc       flushes at random points of a decode
+out_unit          pbd_out        reports and payloads against a model, bits
+                                 past A zero, ring full with a staged
+                                 payload, error and slow responses, a flipped
+                                 staging bit caught by the CRC recheck, the
+                                 4 KB rule
+================= ============== ==============================================
+
+The rate recovery model is cross-checked against a direct NumPy
+implementation of sections 5.4.2.1 and 5.4.2.2 of TS 38.212. The decoder
+model is written from the decoder description, and its code blocks are
+encoded with py3gpp.
 
 3 Top-level tests
 =================
 
-The top-level tests run the whole instance between the testbench models. They
-are listed below with their state at the time of writing.
+3.1 Testbench
+-------------
 
-===================== ============================================================ ========
-Test                  Checks                                                       State
-===================== ============================================================ ========
-top_e2e_qpsk_bg2      fixed-seed QPSK bursts on base graph 2, pilots off, decode    planned
-                      to the model's payloads at high Es/N0
-top_reset             reset in mid-traffic at each AXI phase (address handshake,    planned
-                      inside a read burst, inside a write burst, waiting for a
-                      write response), an access in the first cycle after reset,
-                      then a full decode
-top_regs              reset values, access types, SLVERR cases, W1C, the LO/HI      planned
-                      latch, interrupt coalescing
-top_commit            sets committed before, during and after the prefetch of      planned
-                      their superframe, a parity-bad first descriptor, a flipped
-                      superframe bit, a superframe without slots, the bank each
-                      slot used
-top_reject            parity, fetch error, every unsupported rule, late,           planned
-                      overlapping, touching, out-of-order and wrap-crossing
-                      entries, an entry after a counter jump of more than 2^47
-top_muted             all-zero samples and all-zero channel LLRs                   planned
-top_flush             flush with reads in flight at each front-end stage, with     planned
-                      the report ring full and both buffers busy, with future
-                      slots queued, and the idle bound
-top_overflow          overflow forced with reads in flight at each front-end       planned
-                      stage, followed by slots that must still decode
-top_stale             back-to-back 1,000- and 4,096-symbol bursts after an idle    planned
-                      gap
-top_staging_crc       a bit of the payload staging flipped by force                planned
-top_phase             2% offset, pilots off, 15 dB, P = 32, 1,000- and             planned
+The top-level testbench contains the following models of the outside devices:
+
+* a channelizer model that replays pulse-shaped bursts with AWGN, carrier and
+  timing offset and phase noise, quantized to 12 bits, and that can skip
+  samples or jump the counter at set points
+* a controller model that writes registers and plans, consumes reports and
+  services the interrupt
+* an AXI4 memory model with random backpressure on every channel, which
+  checks the 4 KB rule and the write strobes.
+
+A passive monitor per instance feeds one transaction-level reference model per
+instance, which maps every descriptor to its expected report and payload. The
+reference model follows the register writes and the superframe commits, and
+checks the gap, overflow and flush rules against the samples sent. The
+scoreboard checks one report per descriptor in ring order, the ring index and
+slot, the descriptor copies, the reject reasons, the fields of stages the slot
+did not reach, and the payload of every report marked good. The generator and
+the testbench derive the code parameters independently and must agree. A
+reset of one instance also resets that instance's port of the memory model
+and its controller model.
+
+Every burst sent at 10 dB or more must decode. Its report is checked against
+the channel with the tolerances below.
+
+================ ==========================================
+Field            Tolerance
+================ ==========================================
+esn0             1.5 dB
+timing           1/4 symbol
+freq             33 / 65,536 cycle per symbol
+iterations       at most the limit, exactly it without
+                 early stop
+uw_errors        at most ``SH_UW_THR``
+================ ==========================================
+
+The checks of every top-level test include three invariants. Every accepted
+plan entry yields exactly one report in slot order, which the scoreboard
+checks. No payload is marked good without both syndrome and CRC passing,
+which the scoreboard checks on every report. Each LLR buffer is owned by
+exactly one of rate recovery and the decoder, which the assertions of
+pbd_llr_store check.
+
+3.2 Tests
+---------
+
+The top-level tests are listed below. Every test in the table exists and runs
+in ``make test``.
+
+================== ===============================================================
+Test               Checks
+================== ===============================================================
+top_e2e_qpsk       QPSK bursts on base graph 2 at 8 and 1 Msym/s, every one good
+top_e2e_dual       the same plan on two instances sharing the memory model
+top_reset          reset at each AXI phase (read address, inside a read burst,
+                   write address, inside a write burst, waiting for a write
+                   response), a register read in the first cycle after reset
+                   and its ready within four cycles, then a clean decode
+top_regs           reset values, unmapped addresses, read-only and static
+                   registers, SLVERR on a pending commit, W1C, the LO/HI latch
+top_commit         sets committed before, during and after the prefetch of their
+                   superframe, a superframe without slots, a parity-bad first
+                   descriptor, the bank each slot used
+top_reject         parity, every unsupported rule, overlapping, touching and
+                   out-of-order entries, bursts across the counter wrap, a late
+                   entry
+top_muted          muted carrier with P = 64 and 128, an empty slot, good bursts
+                   around them
+top_b2b_long       back-to-back 1,000- and 4,096-symbol bursts after an idle
+                   stretch, with decoys one buffer length earlier
+top_wrap           back-to-back bursts with the counter wrap inside a search
+                   window
+top_overflow       overflow behind a report ring held full, every drop reported,
+                   later slots good
+top_overflow_early the same, ring released after the first drop
+top_overflow_mid   the same, ring released after the third drop
+top_flush          flush while one slot decodes, one is in the front end and one
+                   waits, the idle bound, a payload burst held across the flush,
+                   restart
+top_gap            counter gaps inside a burst, where two read spans overlap,
+                   outside every span and in a search window, the gap and drop
+                   counters
+top_idle_overlap   a counter jump and a long idle stretch, entries after them
+                   accepted
+================== ===============================================================
+
+The top-level tests below are planned and not yet written.
+
+===================== =========================================================
+Test                  Checks
+===================== =========================================================
+top_phase             2% offset, pilots off, 15 dB, P = 32, 1,000- and
                       4,096-symbol bursts, payload and Es/N0
-top_impl_loss         implementation-loss target                                   planned
-top_detection         detection target                                             planned
-top_throughput        throughput target                                            planned
-top_esn0              Es/N0 accuracy target at P = 64 and P = 128, with the        planned
-                      figure at P = 32 measured and listed
-top_corner_wrap       back-to-back bursts across the sample-counter wrap           planned
-top_corner_graphs     a base-graph and lifting-size change on every slot           planned
-top_corner_offset     carrier offset at the 2% edge                                planned
-top_corner_collision  two overlapping terminals in a contention slot               planned
-top_corner_ecc        a double-bit error in LLR memory mid-decode                  planned
-top_corner_wdog_axi   a watchdog flush during an AXI write burst                   planned
-top_regression        random plans on two instances with resets and flushes at     planned
+top_staging_crc       a payload staging bit flipped by force in the instance
+top_corner_graphs     a base-graph and lifting-size change on every slot,
+                      every modulation
+top_corner_offset     carrier offset at the 2% edge
+top_corner_collision  two overlapping terminals in a contention slot
+top_corner_ecc        a double-bit error in an LLR buffer mid-decode
+top_corner_wdog_axi   a watchdog flush during an AXI write burst
+top_regression        random plans on two instances with resets and flushes at
                       random intervals
-===================== ============================================================ ========
+===================== =========================================================
 
-The checks of every top-level test include the three invariants: every
-accepted plan entry yields exactly one report in slot order, no payload is
-marked good without both syndrome and CRC passing, and each LLR buffer is
-owned by exactly one of rate recovery and the decoder.
+A flipped staging bit and a double-bit error in the check memory are
+exercised at unit level by out_unit and ldpc_basic, not in the instance.
 
 4 Requirement targets
 =====================
 
-The four targets of the requirements are measured by ``make test``. They are
-listed below. The results column is filled from ``make test`` once the tests
-exist.
+Each requirement target is measured by a campaign. The generator writes the
+campaign's plan, the top-level test of the same name replays it through one
+instance and prints one line per report, and a script computes the figure and
+the verdict. A missing report or an unfinished run is a failure. The
+implementation loss is judged against a floating-point receiver with the same
+algorithms, run on the same recorded 12-bit samples.
 
-================== ============================================================= ================ ========================
-Target             Requirement                                                   Test             Result
-================== ============================================================= ================ ========================
-Implementation     Es/N0 at 10% burst error rate within 0.4 dB of the NumPy      top_impl_loss    not yet measured
-loss               floating-point receiver, QPSK rate 1/3 and 16APSK rate 3/4,
-                   1,000-symbol bursts, 1% carrier offset, 300 bursts per point,
-                   0.2 dB steps
-Detection          at most 1% missed bursts over 500 QPSK rate-1/5 bursts at     top_detection    not yet measured
-                   that code's 10% error-rate point, at most 2 false alarms in
-                   2,000 noise-only slots
-Throughput         back-to-back bursts of 1,000 symbols or more at 8 Msym/s      top_throughput   not yet measured
-                   with 8-symbol guards and 20 iterations, none dropped for
-                   lack of decoder time
-Es/N0 accuracy     reported bias within 0.5 dB from 0 to 15 dB on 1,000-symbol   top_esn0         not yet measured
-                   bursts
-================== ============================================================= ================ ========================
+Every campaign has a reduced form that runs in ``make test`` and a full form
+with the requirement's burst counts that runs in ``make targets-full``. Only
+a full form measures its target as the requirement states it. The reduced
+forms use fewer bursts, and the detection form scales its false-alarm limit
+with the number of noise-only slots. The targets are listed below.
 
-5 Cover points
-==============
+================== ======================================== ================================== =================
+Target             Requirement                              Make target (full form)            Status
+================== ======================================== ================================== =================
+Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` no RTL result
+loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` recorded
+                   QPSK rate 1/3 and 16APSK rate 3/4,
+                   1,000-symbol bursts, 1% carrier offset,
+                   300 bursts per point, 0.2 dB steps
+Detection          at most 1% missed bursts over 500 QPSK   ``make run-target_detect_full``    no RTL result
+                   rate-1/5 bursts at that code's 10%                                          recorded
+                   error-rate point, at most 2 false alarms
+                   in 2,000 noise-only slots
+Throughput         back-to-back bursts of 1,000 symbols or  ``make run-target_throughput``     no RTL result
+                   more at 8 Msym/s with 8-symbol guards                                       recorded
+                   and 20 iterations, none dropped for lack
+                   of decoder time
+Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_esn0_full``      no RTL result
+                   15 dB on 1,000-symbol bursts, judged at                                     recorded
+                   P = 64 and 128, P = 32 listed only
+================== ======================================== ================================== =================
 
-Coverage is collected per instance. The main cross is the MODCOD-to-MODCOD
-transition crossed with the burst outcome. A MODCOD is the pair of modulation
-(four values) and base graph (two values), so there are 64 transitions between
-consecutive reports of one instance, each crossed with the six outcomes of the
-report. The regression test closes the holes that directed tests leave.
+The throughput campaign has one form, which is the full one and also runs in
+``make test``. ``make float-<test>`` runs the floating-point receiver alone
+on a campaign's stimulus.
 
-The further cover points are listed below.
+5 Coverage model
+================
+
+The main cross is the MODCOD-to-MODCOD transition crossed with the burst
+outcome. A MODCOD is the pair of modulation (four values) and base graph (two
+values), so there are 64 transitions between consecutive reports of one
+instance, each crossed with the six outcomes, 384 bins in all. The cross is a
+covergroup of the reference model, sampled on every report whose descriptor
+has good parity and a supported code. No make target collects or reports it
+yet. pbd_llr_store also carries RTL cover points for a push on a full decoder
+queue and a flush with a buffer queued or in the decoder.
+
+The further cover points below are planned.
 
 ============================ ===================================================
 Cover point                  Bins
@@ -199,32 +333,36 @@ Sample counter               wrap inside a slot, gap inside a read span
 6 Sign-off targets
 ==================
 
-The make targets are listed below with their state at the time of writing. CI
-runs ``make lint test elab``.
+The make targets are listed below with their state. CI runs ``make lint``,
+``make test`` and ``make elab``.
 
 =========== ========================================================================== =========
 Target      Checks                                                                     State
 =========== ========================================================================== =========
-lint        Verilator -Wall and slang on each shipped build, every waiver with a       exists
+lint        Verilator -Wall and slang on the instance build, every waiver with a       exists
             reason
-test        every unit and top-level test, and the four requirement targets            exists
-elab        Yosys reads the whole design and finds no unintended latch,                exists
-            combinational loop, undriven or multiply driven net
+test        every unit and top-level test of sections 2 and 3, and the reduced         exists
+            campaigns of section 4
+elab        Yosys reads the whole design and finds no latch, combinational loop,       exists
+            undriven or multiply driven net
+mutants     one-line RTL faults drawn across the units, half in control logic, each    script
+            applied to a copy of the tree and run against the test that must catch     exists
+            it
 coverage    90% of RTL lines and branches, every exclusion with a reason, and the      planned
             cover points of section 5
 formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      planned
             delivery, LLR buffer ownership, the slot queue and the flush progress
             bound, each property also run as concurrent SVA in Verilator
-mutants     30 one-line RTL faults drawn across the units, half in control logic,      planned
-            each applied to a copy and run against the test that must catch it
-synth       full-size synthesis and timing                                             planned
+synth       full-size synthesis and timing                                             no result
 pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    planned
             test of the synthesized netlist
 =========== ========================================================================== =========
 
-A target marked as existing is defined in the Makefile with its script in the
-repository. ``make test`` runs the tests of sections 2 and 3 that are written,
-and the four requirement targets are not yet measured. A bounded formal proof
-states its depth. Mutant faults are deliberate test
-bugs, kept in one table with the old text, the new text and the test that
-catches each.
+The mutation script draws faults at a fixed seed from a fixed operator list
+and keeps them in one table with the file, line, old text, new text and the
+test that must catch each. ``make mutants`` runs them after ``make test``,
+against passing tests only. A mutant is killed when its test fails through
+its checks or its watchdog, and a build failure is not a kill. No faults have
+been drawn yet, so the table does not exist and the kill rate is not known.
+The synth target is defined in the Makefile with its script, and no run has
+been recorded. A bounded formal proof will state its depth.
