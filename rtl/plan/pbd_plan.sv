@@ -128,7 +128,6 @@ module pbd_plan
       .rst_ni        (rst_ni),
       .wr_cnt_i      (wr_cnt_i),
       .wr_cnt_valid_i(wr_cnt_valid_i),
-      .flush_i       (flush_i),
       .check_valid_i (check_valid),
       .check_desc_i  (check_desc),
       .check_error_i (check_error),

@@ -12,7 +12,6 @@ module pbd_plan_check
 
     input pbd_cnt_t   wr_cnt_i,
     input logic       wr_cnt_valid_i,
-    input pbd_flush_t flush_i,
 
     // Oldest unchecked queue entry
     input  logic      check_valid_i,
