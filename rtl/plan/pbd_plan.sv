@@ -100,7 +100,7 @@ module pbd_plan
       .rst_ni        (rst_ni),
       .wr_cnt_i      (wr_cnt_i),
       .wr_cnt_valid_i(wr_cnt_valid_i),
-      .flush_start_i (flush_i.start),
+      .flushing_i    (flush_i.start || flush_i.active),
       .drop_i        (drop_i),
       .beat_valid_i  (beat_valid),
       .beat_high_i   (beat_high),

@@ -16,7 +16,7 @@ module pbd_plan_queue
 
     input pbd_cnt_t  wr_cnt_i,
     input logic      wr_cnt_valid_i,
-    input logic      flush_start_i,
+    input logic      flushing_i,
     input pbd_drop_t drop_i,
 
     // Fetched descriptor halves
@@ -129,7 +129,7 @@ module pbd_plan_queue
         if (checked[entry] && ctx_q[entry].reason == RSN_NONE) begin
           if (drop_i.valid && ctx_q[entry].seq == drop_i.seq) begin
             ctx_q[entry].reason <= drop_i.reason;
-          end else if (flush_start_i && begun_q[entry]) begin
+          end else if (flushing_i && begun_q[entry]) begin
             ctx_q[entry].reason <= RSN_FLUSH;
           end
         end
@@ -170,7 +170,7 @@ module pbd_plan_queue
     if (ctx_q[rd_idx].reason == RSN_NONE) begin
       if (drop_i.valid && ctx_q[rd_idx].seq == drop_i.seq) begin
         ctx_o.reason = drop_i.reason;
-      end else if (flush_start_i && begun_q[rd_idx]) begin
+      end else if (flushing_i && begun_q[rd_idx]) begin
         ctx_o.reason = RSN_FLUSH;
       end
     end
