@@ -266,7 +266,7 @@ Address      Name               Access Reset       Description
 0x120        SH_APSK_RADII      SH     0x486E196A  16APSK ring radii
 0x124        SH_LLR_SCALE       SH     0x00000100  LLR scale
 0x128        SH_DEC_CTRL        SH     0x00001401  Decoder control
-0x140        COMMIT             WO     0x00000000  Commit the shadow set
+0x140        COMMIT             RW     0x00000000  Commit the shadow set
 0x200-0x234  CNT[0..13]         RO     0x00000000  Statistics counters
 0x400-0x5C0  MF_COEF[s][t]      ST     0x00000000  Matched-filter
                                                    coefficients
@@ -302,6 +302,9 @@ STATUS            [3]     RO      ``pending``. A committed set waits for its
                                   superframe.
 STATUS            [4]     RO      ``epoch``. Bank used by the newest accepted
                                   superframe.
+STATUS            [5]     RO      ``kept``. The last superframe change
+                                  copied the bank in use unchanged, so a
+                                  set may still be pending.
 SUPERFRAME        [15:0]  RO      Current superframe number
 SUPERFRAME        [31:16] RO      Pending superframe number
 DESC_BASE_LO      [31:0]  ST      Address bits [31:0], 128-byte aligned
@@ -333,8 +336,9 @@ IRQ_COALESCE      [15:0]  RW      Report count threshold, 0 and 1 mean every
 IRQ_COALESCE      [31:16] RW      Timeout in units of 256 cycles, 0 is none
 SCRUB_INTERVAL    [31:0]  ST      Cycles between scrub steps, 0 is off
 WDOG_LIMIT[n]     [31:0]  ST      Limit in cycles for stage ``n``, 0 is off
-COMMIT            [15:0]  WO      Superframe from which the shadow set
-                                  applies
+COMMIT            [15:0]  RW      Superframe from which the shadow set
+                                  applies. Reads the pending number.
+COMMIT            [16]    RO      Reads 1 while a set is pending.
 ================= ======= ======= ===========================================
 
 The reset value of ``STATUS`` is 0x00000001 until the RAM clears finish and
@@ -902,8 +906,10 @@ segments of 8 symbols:
 * ``L(h) = |C(h)| / (8 G(h))``, which is (M - 1) / M for a noiseless burst.
 
 The peak is the largest L(h), and the second peak the largest L(h) over the
-hypotheses at least two symbols (4 steps) from the peak. The comparisons are
-made by multiplication, without division. A slot is NOT_DETECTED when the peak
+hypotheses at least two symbols (4 steps) from the peak. The threshold and
+collision comparisons are made by multiplication. The reported ``peak`` and
+``second`` are the quotients, truncated to Q0.16, and ``|C|`` is a CORDIC
+magnitude with an error of about one part in 2^13. A slot is NOT_DETECTED when the peak
 is below ``SH_DET_THR`` of its preamble length, or when C or G is zero at the
 peak (a muted carrier). On a contention slot, a collision is decided when the
 second peak is at or above the same threshold and at least ``SH_COLL_RATIO``
@@ -1048,7 +1054,8 @@ second-pass reads are not complete, whether it is queued or in the front end.
 The sample written at counter ``n`` overwrites counter ``n - 16384``. When the
 next write would overwrite a sample at or after the protect pointer, the
 oldest slot is dropped whole wherever it is, its reads are cancelled, and the
-pointer moves to the next slot. Sample writes never stall.
+pointer moves to the next slot. The drop can come up to two samples before
+that write, never after it. Sample writes never stall.
 
 9.3 Flush
 ---------
@@ -1097,8 +1104,9 @@ case the slot is flagged ``ecc_uncorrectable`` and counted.
 Memory                 Effect of a double-bit error
 ====================== ======================================================
 Sample buffer          The sample reads as zero
-LLR buffer             The lanes of that code word are erased to zero and
-                       rewritten
+LLR buffer             The lanes of that code word read as zero, and the
+                       owner's next write of the row stores them with valid
+                       check bits
 Check memory           The affected check messages read as zero
 ====================== ======================================================
 
