@@ -44,7 +44,7 @@ The faults are listed below.
        its last raw sample, filter tail included, for every requester. The
        round robin skips a requester that is not ready. An assertion checks
        that no read returns a counter at or beyond the write counter.
-     - top_stale, ingest_unit
+     - top_b2b_long, ingest_random
    * - 2
      - A slot is dropped for overflow while its samples are in the RAM, ECC
        and filter pipelines. pbd_estim moves on to the next slot and takes
@@ -55,7 +55,8 @@ The faults are listed below.
        ends the request with an in-band end marker, requesters discard beats
        with a foreign tag, and drops travel in-band on the context and the
        last beat.
-     - top_overflow, top_flush, ingest_unit
+     - top_overflow, top_overflow_early, top_overflow_mid, top_flush,
+       ingest_random
    * - 3
      - With the report ring full, the decoder queue holds a flushed slot on
        LLR buffer A. The flush returns A to rate recovery, which refills it
@@ -66,7 +67,8 @@ The faults are listed below.
        clears the buffer reference of every context in the same cycle. Idle
        after a flush means no stage processing and both buffers with rate
        recovery.
-     - top_flush, formal ownership property (planned)
+     - top_flush, rrec_flush, ldpc_flush, and the ownership assertions of
+       pbd_llr_store. The formal proof is planned.
    * - 4
      - The instance is reset while pbd_out has sent 6 of 16 write beats and
        pbd_plan has half a read burst. The memory still owes read beats and
@@ -88,7 +90,7 @@ The faults are listed below.
        shadow set for a named superframe, the copy happens at the first
        parity-good descriptor with a new number, and shadow writes are
        refused while a set is pending.
-     - top_commit
+     - top_commit, ctrl_unit
    * - 6
      - A parity-good descriptor whose slot lies before the previous accepted
        one was accepted, so reports left slot order and the slot escaped the
@@ -97,7 +99,7 @@ The faults are listed below.
      - An entry is accepted only if it starts at or after the end of the
        previous accepted entry, compared modulo 2^48. An assertion at the
        slot queue checks that accepted starts increase.
-     - top_reject, plan_unit
+     - top_idle_overlap, plan_unit
    * - 7
      - QPSK with A = 72 and 736 data symbols gives E of twice the non-filler
        count, so two cursors update one LLR row in consecutive cycles and the
@@ -105,7 +107,7 @@ The faults are listed below.
      - medium
      - pbd_rrec forwards the pending sum to a read-modify-write of a row
        whose update is still in flight.
-     - rrec_unit
+     - rrec_offsets, rrec_offsets_gaps
    * - 8
      - Lag-one differential correlation at the 10% point of QPSK rate 1/5
        (about -3 dB) with P = 128 misses about 30% of bursts at the threshold
@@ -115,14 +117,16 @@ The faults are listed below.
      - Coherent 8-symbol segments with differential products of consecutive
        segments, at about 0.4 dB of segment loss at 2% offset. One threshold
        register per preamble length.
-     - top_detection
+     - detect_unit on the model thresholds. The detection target run is
+       planned and has not been measured.
    * - 9
      - At 0 dB, 1,000-symbol bursts with P = 32 were missed most of the time,
        so no Es/N0 was reported and the reported values were biased.
      - medium
      - Bursts of 1,000 symbols or more that must report Es/N0 down to 0 dB use
        P of 64 or more, where the segment detector misses about 0.3%.
-     - top_esn0 at P = 64 and 128, with the P = 32 figure measured and listed
+     - track_esn0 and track_esn0_pilots at P = 64 and 128, with P = 32
+       measured. The top-level accuracy run is planned.
    * - 10
      - The preamble-to-postamble phase difference is ambiguous, and the
        preamble estimate picks the wrong branch on 5% to 64% of long bursts.
@@ -134,34 +138,35 @@ The faults are listed below.
        chained pilot phases when pilots are on, and otherwise by the loop,
        whose pull-in covers the residual. Signal power for Es/N0 is estimated
        block by block.
-     - top_phase, estim_unit
+     - estim_unit. The top-level case at 2% offset with pilots off is
+       planned.
    * - 11
      - With pilots on, data regions whose length modulo 64 was 0 or 61 to 63
        had no pilot layout.
      - low
      - Pilot positions follow from the position in the data region (j mod 64
        of 60 or more).
-     - track_unit, pilot-layout cover point
+     - track_pilots, every data-region length remainder
    * - 12
      - A good payload held in the staging buffer, which has no ECC, behind a
        full ring takes an upset and is still written as good.
      - low
      - pbd_out checks CRC24A again on the words it writes.
-     - top_staging_crc
+     - out_unit, a staging bit flipped by the testbench
    * - 13
      - A register set committed for a superframe that has no slots stayed
        pending for ever and locked the shadow registers.
      - high
      - The pending set applies when the new superframe number equals or has
        passed the pending one, modulo 2^16.
-     - top_commit
+     - top_commit, ctrl_unit
    * - 14
      - A muted carrier (every sample zero) produced an all-zero payload that
        was marked good.
      - high
      - A zero metric or zero window energy is not detected, and a slot whose
        channel LLRs are all zero is never good.
-     - top_muted, detect_unit, rrec_unit
+     - top_muted, detect_unit, rrec_mix
    * - 15
      - A flush discarded a future slot that detection had already taken.
      - medium
@@ -173,7 +178,7 @@ The faults are listed below.
        slots in the matched-filter delay line.
      - high
      - pbd_mf keeps one delay line per requester.
-     - mf_unit
+     - mf_random
    * - 17
      - A carrier idle for more than 2^47 samples rejected every new entry as
        overlapping.
