@@ -88,7 +88,8 @@ TOP ?= pbd_top
 .PHONY: synth pnr
 
 synth:
-	@$(PBD_ROOT)/syn/synth.sh $(TOP)
+	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
 
 pnr:
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk \
+	  DESIGN_NAME=$(TOP)

@@ -99,7 +99,7 @@ The faults are listed below.
      - An entry is accepted only if it starts at or after the end of the
        previous accepted entry, compared modulo 2^48. An assertion at the
        slot queue checks that accepted starts increase.
-     - top_idle_overlap, plan_unit
+     - top_reject, plan_unit
    * - 7
      - QPSK with A = 72 and 736 data symbols gives E of twice the non-filler
        count, so two cursors update one LLR row in consecutive cycles and the
@@ -185,4 +185,4 @@ The faults are listed below.
      - medium
      - The stored end of the previous accepted entry is forgotten once the
        write counter is more than 16,384 samples past it.
-     - top_reject, plan_unit
+     - top_idle_overlap, plan_unit

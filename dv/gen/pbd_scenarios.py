@@ -318,23 +318,23 @@ def target_throughput(rng, count=50):
 # Noise outside every burst stays at the 15 dB floor, and the matched filter
 # lets it into the first and last symbols, so the known symbols at the burst
 # edges see slightly less noise than the stated Es/N0 at the low points.
-def target_esn0(rng, per_point):
+def target_esn0(rng, per_point, points=ESN0_POINTS):
     slots = []
     for pre in (1, 3, 0):
         code = (CODE_QPSK_12[0], pre, CODE_QPSK_12[2], CODE_QPSK_12[3])
-        for p, esn0 in enumerate(ESN0_POINTS):
+        for p, esn0 in enumerate(points):
             slots += [target_burst(rng, code, esn0, rng.uniform(-0.01, 0.01), group=16 * pre + p)
                       for _ in range(per_point)]
     return dict(slots=shuffled(rng, slots), segments=[(0, 6)])
 
 
 SCENARIOS.update(
-    target_loss_qpsk=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 40),
-    target_loss_apsk=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 40),
+    target_loss_qpsk=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 20),
+    target_loss_apsk=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 20),
     target_loss_qpsk_full=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 300),
     target_loss_apsk_full=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 300),
-    target_detect=lambda rng: target_detect(rng, 100, 400),
+    target_detect=lambda rng: target_detect(rng, 60, 200),
     target_detect_full=lambda rng: target_detect(rng, 500, 2000),
     target_throughput=target_throughput,
-    target_esn0=lambda rng: target_esn0(rng, 16),
+    target_esn0=lambda rng: target_esn0(rng, 12, ESN0_POINTS[::2]),
     target_esn0_full=lambda rng: target_esn0(rng, 40))

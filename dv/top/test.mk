@@ -76,15 +76,16 @@ float-$(1): gen-top_$(1)
 	@$(PYTHON) $(TARGET_DIR)/$(2) --name $(1) --gen $(BUILD)/gen/$(1) --float-only
 endef
 
-# Reduced forms run in make test. About 12,400 cycles per 1,000-symbol slot.
+# Reduced forms run in make test. About 12,400 cycles per 1,000-symbol slot,
+# and the whole instance simulates at roughly 8,500 cycles a second.
 TESTS += top_target_loss_qpsk target_loss_qpsk top_target_loss_apsk target_loss_apsk
 TESTS += top_target_detect target_detect top_target_throughput target_throughput
 TESTS += top_target_esn0 target_esn0
-$(eval $(call target_sim,target_loss_qpsk,5000000))
-$(eval $(call target_sim,target_loss_apsk,5000000))
-$(eval $(call target_sim,target_detect,3500000))
+$(eval $(call target_sim,target_loss_qpsk,2500000))
+$(eval $(call target_sim,target_loss_apsk,2500000))
+$(eval $(call target_sim,target_detect,2000000))
 $(eval $(call target_sim,target_throughput,1200000))
-$(eval $(call target_sim,target_esn0,6000000))
+$(eval $(call target_sim,target_esn0,2600000))
 $(eval $(call target_figure,target_loss_qpsk,target_loss.py))
 $(eval $(call target_figure,target_loss_apsk,target_loss.py))
 $(eval $(call target_figure,target_detect,target_detect.py))
