@@ -82,6 +82,9 @@ def candidates(units):
     for unit in sorted(units):
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             text = path.read_text().splitlines()
+            # Generated constant tables are not hand-written logic
+            if any("generated" in line.lower() for line in text[:12]):
+                continue
             for number, line in enumerate(text, 1):
                 code = line.split("//")[0]
                 if not code.strip() or SKIP.match(code):
