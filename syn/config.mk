@@ -1,0 +1,64 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for IHP SG13G2
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PBD_ROOT        ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export PLATFORM         = ihp-sg13g2
+export DESIGN_NAME     ?= pbd_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+export WORK_HOME       ?= $(PBD_ROOT)/build/pnr/$(DESIGN_NAME)
+
+# The whole file list is read for any top, and slang elaborates only the
+# hierarchy below DESIGN_NAME, so a unit can be laid out alone.
+export VERILOG_FILES        := $(shell PBD_ROOT=$(PBD_ROOT) $(PBD_ROOT)/syn/flist.sh $(PBD_ROOT)/rtl/pbd_top.f)
+export VERILOG_INCLUDE_DIRS := $(PBD_ROOT)/rtl/common
+export SDC_FILE             := $(PBD_ROOT)/syn/pbd.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# ----------------------------------------------------------------------------
+# Corners and timing repair
+# ----------------------------------------------------------------------------
+
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+# The power ring needs a core of at least 100 um and 20 um between core and
+# die edge.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 20
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 40 40
+
+# ----------------------------------------------------------------------------
+# SRAM macros
+# ----------------------------------------------------------------------------
+
+# The RAM wrappers do not yet instantiate SG13G2 macros, so the arrays above
+# SYNTH_MEMORY_MAX_BITS (sample buffer banks, LLR buffers, check memory) stop
+# the flow at synthesis. Once the wrappers map them, the macro views are added
+# as below for every macro size used, and the macro power grid joins VDD!,
+# VDDARRAY! and VSS! from Metal4 by Metal5 stripes.
+#
+# SRAM_DIR              = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+# SRAM_MACROS           = RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_2P_1024x32_c2_bm_bist
+# export ADDITIONAL_LEFS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+# export ADDITIONAL_GDS        += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+# export ADDITIONAL_SLOW_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+# export ADDITIONAL_TYP_LIBS   += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+# export ADDITIONAL_FAST_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
