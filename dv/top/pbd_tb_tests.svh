@@ -984,12 +984,15 @@ class pbd_tests;
   endfunction
 
   // Posts the whole plan as ring room allows and prints one line per report.
-  // A stall of stall_limit cycles without a report ends the run.
+  // A stall of stall_limit cycles without a report ends the run. Scoreboard
+  // errors still fail the run, but they no longer stop it, so that the
+  // campaign's figure is measured on every burst.
   task target_run(string campaign, pbd_settings_t set, int unsigned stall_limit);
     pbd_env      e       = env[0];
     int unsigned total   = plan.slots.size();
     int unsigned posted  = 0;
     int unsigned printed = 0;
+    error_limit = total * 8 + 20;
     e.port.set_backpressure(90, 4);
     bring_up(e, set, 1);
     e.chan.running = 1;
