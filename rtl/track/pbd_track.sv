@@ -46,12 +46,14 @@ module pbd_track
     ST_DRAIN
   } state_e;
 
+  // The segment number is counted again behind the lookahead queue, which
+  // keeps the queue within the flop array limit.
   typedef struct packed {
-    pbd_symbol_t      symbol;
-    pbd_trk_kind_e    kind;
-    logic [1:0]       ref_bits;
-    logic             odd;
-    logic [SEG_W-1:0] seg;
+    pbd_symbol_t   symbol;
+    pbd_trk_kind_e kind;
+    logic [1:0]    ref_bits;
+    logic          odd;
+    logic          seg_end;
   } entry_t;
 
   state_e      state_q;
@@ -166,7 +168,7 @@ module pbd_track
           kind: kind,
           ref_bits: ref_bits,
           odd: k_q[0],
-          seg: seg_q
+          seg_end: is_pilot && blk_end
       };
 
   pbd_fifo #(
@@ -187,15 +189,13 @@ module pbd_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      k_q   <= '0;
-      j_q   <= '0;
-      u_q   <= '0;
-      seg_q <= '0;
+      k_q <= '0;
+      j_q <= '0;
+      u_q <= '0;
     end else if (state_q != ST_RUN) begin
-      k_q   <= '0;
-      j_q   <= '0;
-      u_q   <= '0;
-      seg_q <= '0;
+      k_q <= '0;
+      j_q <= '0;
+      u_q <= '0;
     end else if (sym_take && !sym_i.fin.drop) begin
       k_q <= k_q + 1'b1;
       if (in_uw) begin
@@ -203,9 +203,17 @@ module pbd_track
       end else if (!in_pre) begin
         j_q <= j_q + 1'b1;
       end
-      if (is_pilot && blk_end) begin
-        seg_q <= seg_q + 1'b1;
-      end
+    end
+  end
+
+  // Segment of the queue head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_q <= '0;
+    end else if (clear_units) begin
+      seg_q <= '0;
+    end else if (fifo_out_valid && fifo_out_ready && fifo_out.seg_end) begin
+      seg_q <= seg_q + 1'b1;
     end
   end
 
@@ -345,7 +353,7 @@ module pbd_track
       .ent_kind_i  (fifo_out.kind),
       .ent_ref_i   (fifo_out.ref_bits),
       .ent_odd_i   (fifo_out.odd),
-      .ent_seg_i   (fifo_out.seg),
+      .ent_seg_i   (seg_q),
       .par_valid_i (par_valid),
       .par_ready_o (par_ready),
       .par_seg_i   (par_seg),

@@ -119,6 +119,7 @@ module pbd_track_anchor
   param_t                     par_out;
   logic                       direct_q;
   logic        [CENTRE_W-1:0] dist_full;
+  logic        [        16:0] recip;
 
   assign take       = angle_valid && (stale_q == '0) && !clear_i;
   assign inflight_d = inflight_q + 5'(anchor_valid_i) - 5'(angle_valid);
@@ -131,6 +132,7 @@ module pbd_track_anchor
     end
   end
   assign dist_full = centre - prev_centre_q;
+  assign recip     = (dist_q == DIST_W'(1)) ? 17'h10000 : {1'b0, RECIP_TABLE[dist_q]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +177,7 @@ module pbd_track_anchor
     calc_seg_q[1]  <= calc_seg_q[0];
     calc_base_q[1] <= calc_base_q[0];
     offset_q[1]    <= offset_q[0];
-    slope_q        <= delta_q * $signed({1'b0, RECIP_TABLE[dist_q]});
+    slope_q        <= delta_q * $signed({1'b0, recip});
 
     calc_seg_q[2]  <= calc_seg_q[1];
     calc_base_q[2] <= calc_base_q[1];

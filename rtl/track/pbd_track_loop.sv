@@ -233,12 +233,22 @@ module pbd_track_loop
   logic signed [      32:0] int_in_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic        [      15:0] kp_q;
+  logic        [      15:0] ki_q;
+
+  // The bank gains are held for the slot, so they are registered here to
+  // keep the bank select out of the multiplier path.
+  always_ff @(posedge clk_i) begin
+    kp_q <= kp_i;
+    ki_q <= ki_i;
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       err_q <= lag_reached ? err_value : 16'sd0;
     end
-    prop_q   <= $signed(err_q) * $signed({1'b0, kp_i});
-    int_in_q <= $signed(err_q) * $signed({1'b0, ki_i});
+    prop_q   <= $signed(err_q) * $signed({1'b0, kp_q});
+    int_in_q <= $signed(err_q) * $signed({1'b0, ki_q});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,6 +287,11 @@ module pbd_track_loop
   logic signed [          15:0] rot_q_q;
   logic        [           9:0] trig_index;
   logic        [TRIG_IDX_W-1:0] trig_fine;
+  logic                         trig_upper;
+  logic        [ OCT_IDX_W-1:0] oct_index;
+  logic                         oct_point;
+  logic signed [          15:0] oct_cos;
+  logic signed [          15:0] oct_sin;
   logic signed [          15:0] cos_base;
   logic signed [          15:0] sin_base;
 
@@ -292,8 +307,16 @@ module pbd_track_loop
 
   assign trig_index = 10'((total_phase_q + 16'd32) >> 6);
   assign trig_fine  = trig_index[TRIG_IDX_W-1:0];
-  assign cos_base   = COS_TABLE[9'(trig_fine)];
-  assign sin_base   = COS_TABLE[9'((1<<TRIG_IDX_W)-32'(trig_fine))];
+
+  // Octant folding, the upper octant reads the tables mirrored
+  assign trig_upper = trig_fine[TRIG_IDX_W-1];
+  assign oct_index  = trig_upper ? OCT_IDX_W'(-trig_fine[OCT_IDX_W-1:0])
+                                 : trig_fine[OCT_IDX_W-1:0];
+  assign oct_point  = trig_upper && (trig_fine[OCT_IDX_W-1:0] == '0);
+  assign oct_cos    = oct_point ? TRIG_OCTANT : COS_TABLE[oct_index];
+  assign oct_sin    = oct_point ? TRIG_OCTANT : SIN_TABLE[oct_index];
+  assign cos_base   = trig_upper ? oct_sin : oct_cos;
+  assign sin_base   = trig_upper ? oct_cos : oct_sin;
 
   always_ff @(posedge clk_i) begin
     stage_entry_q[0] <= skid_out;

@@ -45,23 +45,32 @@ package pbd_track_pkg;
   localparam int unsigned LOOP_LAG = 3;
 
   // ==========================================================================
-  // Sine and cosine table, quarter wave plus end point, Q1.14
+  // Sine and cosine tables, first octant, Q1.14
   // ==========================================================================
 
+  // A quarter wave holds 1 << TRIG_IDX_W steps. Both tables cover the first
+  // octant, and the octant point itself (cos = sin) is a constant.
   localparam int unsigned TRIG_IDX_W = 8;
-  localparam int unsigned TRIG_SIZE = (1 << TRIG_IDX_W) + 1;
+  localparam int unsigned OCT_IDX_W = TRIG_IDX_W - 1;
+  localparam int unsigned OCT_SIZE = 1 << OCT_IDX_W;
+  localparam logic signed [15:0] TRIG_OCTANT = 16'sd11585;
 
-  typedef logic signed [15:0] trig_table_t[TRIG_SIZE];
+  typedef logic signed [15:0] trig_table_t[OCT_SIZE];
 
-  function automatic trig_table_t build_cos_table();
+  // The sine is taken as the cosine of the complement so that every entry
+  // rounds exactly as in a quarter-wave cosine table.
+  function automatic trig_table_t build_trig_table(input bit sine);
     trig_table_t table_value;
-    for (int unsigned i = 0; i < TRIG_SIZE; i++) begin
-      table_value[i] = 16'(int'($cos(3.141592653589793 * real'(i) / 512.0) * 16384.0));
+    for (int unsigned i = 0; i < OCT_SIZE; i++) begin
+      int unsigned step;
+      step = sine ? (1 << TRIG_IDX_W) - i : i;
+      table_value[i] = 16'(int'($cos(3.141592653589793 * real'(step) / 512.0) * 16384.0));
     end
     return table_value;
   endfunction
 
-  localparam trig_table_t COS_TABLE = build_cos_table();
+  localparam trig_table_t COS_TABLE = build_trig_table(1'b0);
+  localparam trig_table_t SIN_TABLE = build_trig_table(1'b1);
 
   // ==========================================================================
   // Logarithm and power of two, mantissa tables
@@ -101,13 +110,15 @@ package pbd_track_pkg;
   localparam int unsigned DIST_W = 8;
   localparam int unsigned DIST_SIZE = 1 << DIST_W;
 
-  typedef logic [16:0] recip_table_t[DIST_SIZE];
+  // Entry 1 would need a 17th bit, so the anchor unit substitutes 1.0 there
+  typedef logic [15:0] recip_table_t[DIST_SIZE];
 
   function automatic recip_table_t build_recip_table();
     recip_table_t table_value;
     table_value[0] = '0;
-    for (int unsigned i = 1; i < DIST_SIZE; i++) begin
-      table_value[i] = 17'((65536 + i / 2) / i);
+    table_value[1] = '0;
+    for (int unsigned i = 2; i < DIST_SIZE; i++) begin
+      table_value[i] = 16'((65536 + i / 2) / i);
     end
     return table_value;
   endfunction
