@@ -262,7 +262,7 @@ Address      Name               Access Reset       Description
                                                    preamble length
 0x114        SH_COLL_RATIO      SH     0x00008000  Collision ratio
 0x118        SH_UW_THR          SH     0x00000002  Unique-word error limit
-0x11C        SH_LOOP_GAIN       SH     0x00200400  Phase loop gains
+0x11C        SH_LOOP_GAIN       SH     0x00010100  Phase loop gains
 0x120        SH_APSK_RADII      SH     0x486E196A  16APSK ring radii
 0x124        SH_LLR_SCALE       SH     0x00000100  LLR scale
 0x128        SH_DEC_CTRL        SH     0x00001401  Decoder control
@@ -363,7 +363,10 @@ SH_UW_THR         [4:0]   Largest number of unique-word symbol errors
 SH_LOOP_GAIN      [15:0]  Proportional gain of the phase loop, unsigned
                           Q0.16
 SH_LOOP_GAIN      [31:16] Integral gain of the phase loop, unsigned
-                          Q0.16
+                          Q0.16. Both gains scale the phase detector
+                          output Im(y conj(d)), which follows the sine
+                          of the phase error. The reset values are the
+                          gains of the target measurements.
 SH_APSK_RADII     [15:0]  Inner radius r1, unsigned Q2.14
 SH_APSK_RADII     [31:16] Outer radius r2, unsigned Q2.14
 SH_LLR_SCALE      [15:0]  Multiplier after noise scaling, unsigned Q8.8

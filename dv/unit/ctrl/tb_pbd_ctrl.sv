@@ -310,7 +310,7 @@ module tb_pbd_ctrl;
     // ------------------------------------------------------------------------
     defaults = bank[0];
     if (bank[1] != defaults || defaults.det_thr[2] != 16'h28F6 || defaults.coll_ratio != 16'h8000 ||
-        defaults.uw_thr != 5'd2 || defaults.loop_kp != 16'h0400 || defaults.loop_ki != 16'h0020 ||
+        defaults.uw_thr != 5'd2 || defaults.loop_kp != 16'h0100 || defaults.loop_ki != 16'h0001 ||
         defaults.apsk_r1 != 16'h196A || defaults.apsk_r2 != 16'h486E ||
         defaults.llr_scale != 16'h0100 || defaults.max_iter != 6'd20 || !defaults.early_stop ||
         defaults.mf_sel != 2'd0)
