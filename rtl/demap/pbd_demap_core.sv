@@ -176,7 +176,8 @@ module pbd_demap_core
   // Max-log trees
   // ==========================================================================
 
-  logic signed [METRIC_W-1:0] tree_q[LEVELS][8][SLOTS/2];
+  // Packed, so synthesis keeps the tree in flops instead of inferring a memory
+  logic [LEVELS-1:0][7:0][SLOTS/2-1:0][METRIC_W-1:0] tree_q;
 
   function automatic logic signed [METRIC_W-1:0] larger(input logic signed [METRIC_W-1:0] a,
                                                         input logic signed [METRIC_W-1:0] b);
@@ -199,7 +200,7 @@ module pbd_demap_core
       end
       for (int l = 1; l < LEVELS; l++) begin
         for (int n = 0; n < (SLOTS >> (l + 1)); n++) begin
-          tree_q[l][t][n] <= larger(tree_q[l-1][t][2*n], tree_q[l-1][t][2*n+1]);
+          tree_q[l][t][n] <= larger($signed(tree_q[l-1][t][2*n]), $signed(tree_q[l-1][t][2*n+1]));
         end
       end
     end
@@ -229,8 +230,11 @@ module pbd_demap_core
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < 4; b++) begin
-      diff_q[b] <= (METRIC_W + 1)'(tree_q[LEVELS-1][2*b][0])
-                 - (METRIC_W + 1)'(tree_q[LEVELS-1][2*b+1][0]);
+      logic signed [METRIC_W-1:0] best_zero;
+      logic signed [METRIC_W-1:0] best_one;
+      best_zero = tree_q[LEVELS-1][2*b][0];
+      best_one  = tree_q[LEVELS-1][2*b+1][0];
+      diff_q[b] <= (METRIC_W + 1)'(best_zero) - (METRIC_W + 1)'(best_one);
       prod_q[b] <= diff_q[b] * $signed({1'b0, scale_mant_i});
       if (tag_q[PIPE_STAGES-2].fin.drop || (32'(b) >= 32'(bits_per_symbol(
               mod_q[PIPE_STAGES-2]

@@ -101,17 +101,16 @@ def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng):
 
 def rom_order(rom_path):
     """Layer column order as committed in the generated ROM."""
-    pattern = re.compile(r"\{1'b(\d), 8'd(\d+)\}\s*: entry = 80'h([0-9a-f]+);")
+    pattern = re.compile(r"8'd\d+\s*: bg(\d)_column = \{1'b(\d), 7'd(\d+)\};")
     order = {0: [[]], 1: [[]]}
     with open(rom_path, encoding="ascii") as handle:
         for line in handle:
             match = pattern.search(line)
             if not match:
                 continue
-            bg2 = int(match.group(1))
-            value = int(match.group(3), 16)
-            order[bg2][-1].append((value >> 72) & 0x7F)
-            if value >> 79:
+            bg2 = int(match.group(1)) - 1
+            order[bg2][-1].append(int(match.group(3)))
+            if int(match.group(2)):
                 order[bg2].append([])
     return {bg2: layers[:-1] for bg2, layers in order.items()}
 

@@ -113,7 +113,6 @@ def main():
         base.append(address)
         bases.append((bg2, layers, base))
 
-    entry_w = 1 + COL_W + ILS_COUNT * SHIFT_W
     lines = []
     lines.append("// " + "=" * 76)
     lines.append("// pbd_ldpc_rom.sv : base-graph columns and shifts, generated")
@@ -135,38 +134,63 @@ def main():
     lines.append("    output logic [     EDGE_W-1:0] base_o")
     lines.append(");")
     lines.append("")
-    lines.append(f"  localparam int unsigned ENTRY_W = {entry_w};")
+    lines.append("  // Synthesis infers a ROM from every table, and the layout flow refuses any")
+    lines.append("  // above 4,096 bits. The tables are split by base graph and lifting set to")
+    lines.append("  // keep each one at 256 entries.")
+    for bg2 in (0, 1):
+        lines.append(f"  logic [        COL_W:0]                  bg{bg2 + 1}_column;")
+    for bg2 in (0, 1):
+        for ils in range(ILS_COUNT):
+            lines.append(f"  logic [SHIFT_RAW_W-1:0]                  bg{bg2 + 1}_shift_set{ils};")
+    for bg2 in (0, 1):
+        lines.append(f"  logic [            {ILS_COUNT - 1}:0][SHIFT_RAW_W-1:0] bg{bg2 + 1}_shift;")
+    lines.append("  logic [  LAYER_CNT_W:0]                  layer_index;")
     lines.append("")
-    lines.append("  logic [ENTRY_W-1:0] entry;")
-    lines.append("  logic [EDGE_W:0] edge_index;")
-    lines.append("  logic [LAYER_CNT_W:0] layer_index;")
-    lines.append("")
-    lines.append("  assign edge_index  = {bg2_i, edge_i};")
     lines.append("  assign layer_index = {bg2_i, layer_i};")
+
+    def table(title, name, values):
+        lines.append("")
+        lines.append("  // " + "=" * 74)
+        lines.append(f"  // {title}")
+        lines.append("  // " + "=" * 74)
+        lines.append("")
+        lines.append("  always_comb begin")
+        lines.append("    unique case (edge_i)")
+        for address, value in values:
+            lines.append(f"      8'd{address}: {name} = {value};")
+        lines.append(f"      default: {name} = '0;")
+        lines.append("    endcase")
+        lines.append("  end")
+
+    for bg2 in (0, 1):
+        rows = [(address, f"{{1'b{int(last)}, {COL_W}'d{col}}}")
+                for code, address, col, last, _ in edges if code == bg2]
+        table(f"BG{bg2 + 1} last flags and columns", f"bg{bg2 + 1}_column", rows)
+    for bg2 in (0, 1):
+        for ils in range(ILS_COUNT):
+            rows = [(address, f"{SHIFT_W}'d{shifts[ils]}")
+                    for code, address, _, _, shifts in edges if code == bg2]
+            table(f"BG{bg2 + 1} shifts, lifting set {ils}", f"bg{bg2 + 1}_shift_set{ils}", rows)
+
     lines.append("")
-    lines.append("  // ==========================================================================")
-    lines.append("  // Circulants: last, column, shift per lifting set (set 7 first)")
-    lines.append("  // ==========================================================================")
+    lines.append("  // " + "=" * 74)
+    lines.append("  // Table outputs")
+    lines.append("  // " + "=" * 74)
     lines.append("")
-    lines.append("  always_comb begin")
-    lines.append("    unique case (edge_index)")
-    for bg2, address, col, last, shifts in edges:
-        value = int(last)
-        value = (value << COL_W) | col
+    for bg2 in (0, 1):
+        lines.append(f"  assign bg{bg2 + 1}_shift = {{")
         for ils in reversed(range(ILS_COUNT)):
-            value = (value << SHIFT_W) | shifts[ils]
-        lines.append(f"      {{1'b{bg2}, 8'd{address}}} : entry = {entry_w}'h{value:0{(entry_w + 3) // 4}x};")
-    lines.append("      default: entry = '0;")
-    lines.append("    endcase")
-    lines.append("  end")
+            separator = "," if ils else ""
+            lines.append(f"    bg{bg2 + 1}_shift_set{ils}{separator}")
+        lines.append("  };")
     lines.append("")
-    lines.append("  assign last_o  = entry[ENTRY_W-1];")
-    lines.append("  assign col_o   = entry[ENTRY_W-2-:COL_W];")
-    lines.append("  assign shift_o = entry[ils_i*SHIFT_RAW_W+:SHIFT_RAW_W];")
+    lines.append("  assign last_o = bg2_i ? bg2_column[COL_W] : bg1_column[COL_W];")
+    lines.append("  assign col_o = bg2_i ? bg2_column[COL_W-1:0] : bg1_column[COL_W-1:0];")
+    lines.append("  assign shift_o = bg2_i ? bg2_shift[ils_i] : bg1_shift[ils_i];")
     lines.append("")
-    lines.append("  // ==========================================================================")
+    lines.append("  // " + "=" * 74)
     lines.append("  // First circulant of each layer")
-    lines.append("  // ==========================================================================")
+    lines.append("  // " + "=" * 74)
     lines.append("")
     lines.append("  always_comb begin")
     lines.append("    unique case (layer_index)")
