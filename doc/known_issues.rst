@@ -7,24 +7,106 @@
 Pawcatuck-BDM Known Issues
 ######################################
 
-1 Open issues
-=============
+1 Failing tests
+===============
 
-The open issues are listed below, each with its reason.
+The tests below fail on the current design. They stay in ``make test`` and are
+named in ``dv/known_failures.txt``, so that they are reported without failing
+the run. Each is listed with its reason.
 
-* SRAM macro mapping is not done, so every build, synthesis included, uses the
-  behavioural arrays of the RAM wrappers. The macro wrappers for IHP SG13G2
-  have not been written.
-* The coverage, formal, mutants, synth and pnr targets are not yet built.
-  They need every unit running at the top level.
-* The four requirement targets (implementation loss, detection, throughput and
-  Es/N0 accuracy) are not yet measured. The top-level tests that measure them
-  are not yet written.
-* Most unit and top-level tests of the Pawcatuck-BDM Verification Plan are
-  still planned. Only the common-block tests and the pbd_plan unit test are
-  written.
+===================== =========================================================
+Test                  Reason
+===================== =========================================================
+target_loss_apsk      The implementation loss of 16APSK rate 3/4 is 0.70 dB
+                      against the limit of 0.4 dB (RTL 11.80 dB, floating-point
+                      receiver 11.10 dB at 10% burst error rate). The RTL
+                      fails 5 to 15% of bursts between 11.6 and 12.0 dB, all
+                      of them with a carrier offset of -1%, so the cause is
+                      suspected in the handling of negative offsets.
+top_target_throughput The throughput figure passes (no burst dropped), but the
+                      scoreboard finds reported frequencies 40 to 90 LSB from
+                      the channel's offset where it allows 33, one Es/N0
+                      1.6 dB off, and one 16APSK burst at 15 dB and -0.3%
+                      offset that fails to decode.
+top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
+                      finds the same frequency errors as above.
+===================== =========================================================
 
-2 Out of scope
+2 Requirement targets
+=====================
+
+The four targets are measured by ``make test`` in reduced campaigns, because
+the campaign sizes of the requirements take about 2.5 hours of simulation on
+one core. The reduced forms use fewer bursts per point than the requirements
+ask for, so their figures carry more statistical noise. The full campaigns are
+run by ``make targets-full``.
+
+* Implementation loss is measured with 20 bursts per point in ``make test``.
+  The full campaign of 300 bursts per point (``make run-target_loss_qpsk_full``
+  and ``make run-target_loss_apsk_full``) has not been run.
+* Detection is measured with 60 bursts and 200 noise-only slots in
+  ``make test``. The full campaign (``make run-target_detect_full``) was run
+  once and met the target.
+* The full Es/N0 campaign (``make run-target_esn0_full``) did not finish. It
+  stopped on the scoreboard's error limit, which has since been raised, and it
+  has not been run again.
+* The 10% point of a campaign is taken as the lowest Es/N0 above which every
+  measured burst error rate stays below 10%. This rule was chosen after the
+  first runs and is stricter than the first crossing.
+
+3 Sign-off targets not yet built
+================================
+
+The targets below are part of the release flow and do not exist yet.
+
+* ``make coverage`` (90% of lines and branches, the cover points of the
+  verification plan). The MODCOD transition cross is collected by the
+  reference model, but no target reports it.
+* ``make formal``. No SymbiYosys proof exists. The ordering and ownership
+  properties are checked only as assertions in simulation.
+* ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
+  mapping that the layout needs is not done (section 4).
+* ``make synth`` has timed each unit alone at the slow corner. The synthesis
+  of the whole instance did not finish within 20 minutes and has no result.
+
+4 Design limitations
+====================
+
+The limitations below are known in the design as it stands.
+
+* Every RAM wrapper uses a behavioural array, in synthesis too. The mapping to
+  IHP SG13G2 SRAM macros is not done. With real macros the 8,192-word sample
+  buffer banks will need their read data registered before the SECDED check,
+  because the slow-corner clock-to-output of those macros leaves about
+  1.7 ns too little for the present read path.
+* pbd_estim does not measure the timing drift between preamble and postamble.
+  ``est.drift`` is always zero and the interpolator phase is fixed per burst.
+* Counters skipped by a forward jump of the sample counter are never written.
+  A read span that lies wholly inside the skipped counters reads stale samples
+  and is not dropped, because the gap lies at the counter after the jump.
+* pbd_mf computes one output per cycle with 34 multipliers, twice the rate the
+  budget asks for. Folding it to one output per 2 cycles would save area.
+* pbd_rrec handles one slot at a time, so the clear of the next slot cannot
+  overlap a push that waits on a full decoder queue.
+* A drop or flush can change the reason of a context that pbd_plan or
+  pbd_detect is already offering on its output. The sequence number and the
+  descriptor stay stable. pbd_ldpc finishes a context it is already offering
+  when a flush starts, payload included.
+* Simultaneous ECC events from several RAMs of one unit are merged into one
+  event, so the ECC counters can count low.
+* The 300-cycle budget of pbd_out is not measured by any test.
+* Early stop in pbd_ldpc ends after an iteration in which every layer check
+  passed and no hard decision changed, which can take one iteration more than
+  stopping on a zero syndrome alone.
+
+5 Mutants
+=========
+
+Of the 30 faults in ``dv/mutants/mutants.tsv``, 22 are killed by their tests.
+The survivors are listed in ``dv/mutants/open_survivors.tsv`` until a new test
+kills them or an equivalence proof passes.
+
+6 Out of scope
 ==============
 
 The features below are outside this release, each for the reason given.

@@ -51,14 +51,30 @@ m_axi AW/W/B <- | pbd_out <-------------------------------------- pbd_ldpc      
 
 ## Measured results
 
-The results are to be filled from `make test`.
+The requirement targets are measured by `make test` in reduced campaigns, with
+fewer bursts per point than the requirements ask for. The full campaigns run
+with `make targets-full`. The Pawcatuck-BDM Known Issues list what is reduced,
+failing or not yet run.
 
-| Target                 | Requirement                                      | Result                        |
-|------------------------|--------------------------------------------------|-------------------------------|
-| Implementation loss    | within 0.4 dB of the floating-point receiver     | to be filled from `make test` |
-| Detection              | at most 1% missed, at most 2 false alarms        | to be filled from `make test` |
-| Throughput             | no burst dropped for lack of decoder time        | to be filled from `make test` |
-| Es/N0 accuracy         | bias within 0.5 dB from 0 to 15 dB               | to be filled from `make test` |
+| Target              | Requirement                                  | Result                                                        | Make target                    |
+|---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
+| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: 0.20 dB (reduced, 20 bursts per point)        | `make run-target_loss_qpsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.70 dB, missed (reduced)                   | `make run-target_loss_apsk`    |
+| Detection           | at most 1% missed, at most 2 false alarms    | 0 of 500 missed, 0 of 2,000 false alarms                     | `make run-target_detect_full`  |
+| Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped      | `make run-target_throughput`   |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.25 dB at P = 64 and 128 (reduced)              | `make run-target_esn0`         |
+
+The unit budgets measured by the unit tests are listed below.
+
+| Stage      | Budget                                   | Measured                                   | Make target               |
+|------------|------------------------------------------|--------------------------------------------|---------------------------|
+| pbd_mf     | one output per 2 cycles                  | 1.02 cycles per output                     | `make run-mf_random`      |
+| pbd_detect | 2,000 cycles after the window            | 656 cycles                                 | `make run-detect_unit`    |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | 335 cycles, then 2.9 cycles per symbol     | `make run-estim_unit`     |
+| pbd_track  | 4 cycles per symbol                      | 3.91 cycles per symbol                     | `make run-track_rate`     |
+| pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
+| pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
+| pbd_ldpc   | 20 iterations within 11,000 cycles       | at most 9,452 cycles                       | `make run-ldpc_budget`    |
 
 ## Build and test
 
@@ -67,8 +83,11 @@ The results are to be filled from `make test`.
 | `make lint` | Verilator -Wall and slang on the shipped builds             |
 | `make test` | unit and top-level tests in Verilator                       |
 | `make elab` | Yosys elaboration with latch, loop and driver checks        |
+| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, after `make test` |
+| `make synth TOP=<module>` | synthesis and slow-corner timing of one module   |
 
-CI runs `make lint test elab`. Build output goes to `build/`.
+CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
+`make test`, `make elab` and `make mutants`. Build output goes to `build/`.
 
 The tools are Verilator, slang, Yosys and Python 3. The test generator uses
 py3gpp 0.6.0 and NumPy for bursts, LDPC encodings, rate matching and CRCs.
