@@ -42,6 +42,7 @@ module pbd_detect_peak
     PK_WAIT,
     PK_DIVIDE,
     PK_SCAN,
+    PK_SETTLE,
     PK_DECIDE,
     PK_DONE
   } peak_state_e;
@@ -136,21 +137,35 @@ module pbd_detect_peak
   // Restoring division, 16 quotient bits per hypothesis
   // ==========================================================================
 
-  logic [       4:0] div_step_q;
-  logic [ DEN_W+1:0] rem_q;
-  logic [QUOT_W-2:0] quot_acc_q;
-  logic [QUOT_W-1:0] quot_q       [LANES_N];
-  logic [ DEN_W+2:0] rem_shift;
-  logic [ DEN_W-1:0] div_den;
-  logic [LANE_W-1:0] best_q;
-  logic [QUOT_W-1:0] best_val_q;
-  logic [QUOT_W-1:0] second_val_q;
-  logic [QUOT_W-1:0] next_quot;
-  logic [QUOT_W-1:0] div_result;
-  logic              div_finish;
-  logic              div_bit;
+  logic [         4:0] div_step_q;
+  logic [   DEN_W+1:0] rem_q;
+  logic [  QUOT_W-2:0] quot_acc_q;
+  logic [  QUOT_W-1:0] quot_q       [LANES_N];
+  logic [   DEN_W+2:0] rem_shift;
+  logic [   DEN_W-1:0] div_den;
+  logic [  LANE_W-1:0] best_q;
+  logic [  QUOT_W-1:0] best_val_q;
+  logic [  QUOT_W-1:0] second_val_q;
+  logic [  QUOT_W-1:0] next_quot;
+  logic [  LANE_W-1:0] fetch_q;
+  logic [   DEN_W-1:0] fetch_den_q;
+  logic [   DEN_W-1:0] lane_den_q;
+  logic [CORDIC_W-1:0] fetch_mag_q;
+  logic [  QUOT_W-1:0] div_result;
+  logic                div_finish;
+  logic                div_bit;
 
-  assign div_den   = den_q[index_q];
+  // The lane read one cycle ahead keeps the 33-way read muxes and their select
+  // fanout off the divider. fetch_q names the lane that starts next.
+  always_ff @(posedge clk_i) begin
+    fetch_den_q <= den_q[fetch_q];
+    fetch_mag_q <= mag_q[fetch_q];
+    if (div_step_q == 5'd0) begin
+      lane_den_q <= fetch_den_q;
+    end
+  end
+
+  assign div_den   = (div_step_q == 5'd0) ? fetch_den_q : lane_den_q;
   assign rem_shift = {rem_q, 1'b0};
   assign div_bit   = (rem_shift >= (DEN_W + 3)'(div_den));
   assign next_quot = {quot_acc_q, div_bit};
@@ -164,7 +179,7 @@ module pbd_detect_peak
       if (div_den == '0) begin
         div_finish = 1'b1;
         div_result = '0;
-      end else if ((DEN_W + 3)'(mag_q[index_q]) >= (DEN_W + 3)'(div_den)) begin
+      end else if ((DEN_W + 3)'(fetch_mag_q) >= (DEN_W + 3)'(div_den)) begin
         div_finish = 1'b1;
         div_result = '1;
       end
@@ -180,6 +195,9 @@ module pbd_detect_peak
   logic                        far;
   logic         [  LANE_W-1:0] distance;
   logic         [2*QUOT_W-1:0] coll_level_q;
+  logic                        scan_valid_q;
+  logic                        scan_far_q;
+  logic         [  QUOT_W-1:0] scan_val_q;
   pbd_det_res_t                result_q;
 
   assign distance = (index_q > best_q) ? index_q - best_q : best_q - index_q;
@@ -187,14 +205,19 @@ module pbd_detect_peak
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= PK_IDLE;
-      issue_q   <= '0;
-      collect_q <= '0;
+      state_q      <= PK_IDLE;
+      issue_q      <= '0;
+      collect_q    <= '0;
+      fetch_q      <= '0;
+      scan_valid_q <= 1'b0;
     end else if (clear_i) begin
-      state_q   <= PK_IDLE;
-      issue_q   <= '0;
-      collect_q <= '0;
+      state_q      <= PK_IDLE;
+      issue_q      <= '0;
+      collect_q    <= '0;
+      fetch_q      <= '0;
+      scan_valid_q <= 1'b0;
     end else begin
+      scan_valid_q <= (state_q == PK_SCAN);
       if (cordic_valid) begin
         collect_q <= collect_q + LANE_W'(1);
       end
@@ -215,17 +238,26 @@ module pbd_detect_peak
         PK_WAIT: begin
           if (cordic_valid && collect_q == LAST_LANE) begin
             state_q <= PK_DIVIDE;
+            fetch_q <= LANE_W'(1);
           end
         end
         PK_DIVIDE: begin
-          if (div_finish && index_q == LAST_LANE) begin
-            state_q <= PK_SCAN;
+          if (div_finish) begin
+            if (index_q == LAST_LANE) begin
+              state_q <= PK_SCAN;
+              fetch_q <= '0;
+            end else if (fetch_q != LAST_LANE) begin
+              fetch_q <= fetch_q + LANE_W'(1);
+            end
           end
         end
         PK_SCAN: begin
           if (index_q == LAST_LANE) begin
-            state_q <= PK_DECIDE;
+            state_q <= PK_SETTLE;
           end
+        end
+        PK_SETTLE: begin
+          state_q <= PK_DECIDE;
         end
         PK_DECIDE: begin
           state_q <= PK_DONE;
@@ -252,7 +284,7 @@ module pbd_detect_peak
       end
       PK_DIVIDE: begin
         if (div_step_q == 5'd0) begin
-          rem_q      <= (DEN_W + 2)'(mag_q[index_q]);
+          rem_q      <= (DEN_W + 2)'(fetch_mag_q);
           quot_acc_q <= '0;
         end else begin
           rem_q      <= (DEN_W + 2)'(div_bit ? rem_shift - (DEN_W + 3)'(div_den) : rem_shift);
@@ -271,15 +303,22 @@ module pbd_detect_peak
         end
       end
       PK_SCAN: begin
-        index_q <= index_q + LANE_W'(1);
-        if (far && quot_q[index_q] > second_val_q) begin
-          second_val_q <= quot_q[index_q];
-        end
+        index_q      <= index_q + LANE_W'(1);
         coll_level_q <= coll_ratio_i * best_val_q;
       end
       default: begin
       end
     endcase
+
+    // Second peak, compared one cycle after the lane is read
+    if (scan_valid_q && scan_far_q && scan_val_q > second_val_q) begin
+      second_val_q <= scan_val_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scan_val_q <= quot_q[index_q];
+    scan_far_q <= far;
   end
 
   // ==========================================================================
@@ -311,6 +350,8 @@ module pbd_detect_peak
   // ==========================================================================
 
   `PBD_ASSERT(start_when_idle, start_i |-> state_q == PK_IDLE)
+  `PBD_ASSERT(fetch_ahead,
+              state_q == PK_DIVIDE && index_q != LAST_LANE |-> fetch_q == index_q + LANE_W'(1))
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -59,12 +59,17 @@ module pbd_plan_queue
   logic     [  PTR_W:0] checked_count;
   logic     [DEPTH-1:0] checked;
   logic                 pop;
+  logic                 head_valid;
+  pbd_ctx_t             head_ctx;
+  logic                 out_valid_q;
+  pbd_ctx_t             out_ctx_q;
+  pbd_cnt_t             out_window_q;
 
   assign wr_idx        = wr_ptr_q[PTR_W-1:0];
   assign check_idx     = check_ptr_q[PTR_W-1:0];
   assign rd_idx        = rd_ptr_q[PTR_W-1:0];
   assign checked_count = check_ptr_q - rd_ptr_q;
-  assign count_o       = COUNT_W'(wr_ptr_q - rd_ptr_q);
+  assign count_o       = COUNT_W'(wr_ptr_q - rd_ptr_q) + COUNT_W'(out_valid_q);
 
   always_comb begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
@@ -101,7 +106,7 @@ module pbd_plan_queue
   // Entry updates
   // ==========================================================================
 
-  assign pop = ctx_valid_o && ctx_ready_i;
+  assign pop = head_valid && (!out_valid_q || ctx_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,16 +166,58 @@ module pbd_plan_queue
   assign check_error_o = error_q[check_idx];
 
   // Rejected contexts leave at once, accepted ones once their window has begun
-  assign ctx_valid_o = (checked_count != '0) &&
-                       ((ctx_q[rd_idx].reason != RSN_NONE) || begun_q[rd_idx]);
+  assign head_valid = (checked_count != '0) &&
+                      ((ctx_q[rd_idx].reason != RSN_NONE) || begun_q[rd_idx]);
 
-  // A drop or flush mark that arrives as the head leaves goes out with it
+  // Only the fields the checks fill are carried, so the rest are constant. A
+  // drop or flush mark that arrives as the head leaves goes with it.
   always_comb begin
-    ctx_o = ctx_q[rd_idx];
+    head_ctx        = '0;
+    head_ctx.seq    = ctx_q[rd_idx].seq;
+    head_ctx.epoch  = ctx_q[rd_idx].epoch;
+    head_ctx.desc   = ctx_q[rd_idx].desc;
+    head_ctx.code   = ctx_q[rd_idx].code;
+    head_ctx.reason = ctx_q[rd_idx].reason;
     if (ctx_q[rd_idx].reason == RSN_NONE) begin
       if (drop_i.valid && ctx_q[rd_idx].seq == drop_i.seq) begin
-        ctx_o.reason = drop_i.reason;
+        head_ctx.reason = drop_i.reason;
       end else if (flushing_i && begun_q[rd_idx]) begin
+        head_ctx.reason = RSN_FLUSH;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  // The head moves here once it may leave, so the queue read mux stays off the
+  // ports. The slot still counts as queued for the fetch room and the protect
+  // pointer. Its window has begun unless it is rejected, so a flush marks it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_ctx_q    <= '0;
+      out_window_q <= '0;
+    end else begin
+      out_valid_q <= pop || (out_valid_q && !ctx_ready_i);
+      if (pop) begin
+        out_ctx_q    <= head_ctx;
+        out_window_q <= window_q[rd_idx];
+      end else if (out_valid_q) begin
+        out_ctx_q.reason <= ctx_o.reason;
+      end
+    end
+  end
+
+  assign ctx_valid_o = out_valid_q;
+
+  always_comb begin
+    ctx_o = out_ctx_q;
+    if (out_ctx_q.reason == RSN_NONE) begin
+      if (drop_i.valid && out_ctx_q.seq == drop_i.seq) begin
+        ctx_o.reason = drop_i.reason;
+      end else if (flushing_i) begin
         ctx_o.reason = RSN_FLUSH;
       end
     end
@@ -194,6 +241,11 @@ module pbd_plan_queue
         protect_d.start = window_q[entry];
       end
     end
+    if (out_valid_q && out_ctx_q.reason == RSN_NONE) begin
+      protect_d.valid = 1'b1;
+      protect_d.seq   = out_ctx_q.seq;
+      protect_d.start = out_window_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,7 +266,8 @@ module pbd_plan_queue
   `PBD_ASSERT(a_check_in_range, check_done_i |-> check_valid_o)
   `PBD_ASSERT(a_pointer_order, (check_ptr_q - rd_ptr_q) <= (wr_ptr_q - rd_ptr_q))
   `PBD_ASSERT(a_head_valid_holds, ctx_valid_o && !ctx_ready_i |=> ctx_valid_o)
-  `PBD_ASSERT(a_head_seq_stable, ctx_valid_o && !ctx_ready_i |=> $stable(ctx_o.seq))
+  `PBD_ASSERT(a_head_stable, ctx_valid_o && !ctx_ready_i |=> $stable({ctx_o.seq, ctx_o.epoch,
+                                                                      ctx_o.desc, ctx_o.code}))
   `PBD_ASSERT_KNOWN(a_ctx_valid_known, ctx_valid_o)
 
 endmodule
