@@ -268,8 +268,8 @@ bursts with P = 128 at 15 dB.
 Quantity       RMS error
 ============== ==================================
 Timing         1.68 / 256 symbol
-Frequency      0.82 / 65,536 cycle per symbol
-Phase          105.5 (pi is 32,768)
+Frequency      below 0.5 / 65,536 cycle per symbol
+Phase          156.8 (pi is 32,768)
 ============== ==================================
 
 3.7 pbd_track

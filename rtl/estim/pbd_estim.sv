@@ -383,10 +383,10 @@ module pbd_estim
             phase_q          <= pre_phase;
             mu_q             <= pre_tau[13:0];
             read_start_q     <= pre_start_q + pbd_cnt_t'(2'(pre_tau >>> 14));
-            ctx_q.est.freq   <= 16'(pre_freq >>> 8);
+            ctx_q.est.freq   <= 16'((pre_freq + FREQ_W'(128)) >>> 8);
             ctx_q.est.phase  <= pre_phase;
             ctx_q.est.drift  <= '0;
-            ctx_q.est.timing <= (16'(ctx_q.det.timing) <<< 7) + 16'(pre_tau >>> 7);
+            ctx_q.est.timing <= (16'(ctx_q.det.timing) <<< 7) + 16'((pre_tau + TAU_W'(64)) >>> 7);
             stream_q         <= 1'b1;
             state_q          <= ES_CTX_OUT;
           end

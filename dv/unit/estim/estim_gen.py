@@ -19,14 +19,18 @@ SPACING_MARGIN = 160
 THR = [0.25, 0.20, 0.17, 0.15]
 F_DROP, F_FLUSH, F_GAP, F_SKIP = 8, 16, 2, 32
 
-GROUPS = [  # Es/N0 dB, preamble code, symbols, slots
-    (20.0, 3, 300, 10),
-    (10.0, 1, 300, 10),
-    (3.0, 3, 300, 10),
-    (-3.0, 3, 300, 10),
-    (15.0, 3, 1000, 6),
-    (10.0, 3, 1000, 4),
-    (20.0, 3, 4096, 2),
+# Es/N0 dB, preamble code, symbols, slots and a fixed offset in cycles per
+# symbol, or None for a uniform draw within 2%
+GROUPS = [
+    (20.0, 3, 300, 10, None),
+    (10.0, 1, 300, 10, None),
+    (3.0, 3, 300, 10, None),
+    (-3.0, 3, 300, 10, None),
+    (15.0, 3, 1000, 6, None),
+    (10.0, 3, 1000, 4, None),
+    (20.0, 3, 4096, 2, None),
+    (12.0, 1, 1000, 6, -0.01),
+    (12.0, 1, 1000, 6, 0.01),
 ]
 
 
@@ -38,9 +42,9 @@ def main():
     rng = np.random.default_rng(args.seed)
 
     cases = []
-    for group, (esn0, pre, nsym, count) in enumerate(GROUPS):
+    for group, (esn0, pre, nsym, count, offset) in enumerate(GROUPS):
         for _ in range(count):
-            cases.append(dict(group=group, esn0=esn0, pre=pre, nsym=nsym, flags=0))
+            cases.append(dict(group=group, esn0=esn0, pre=pre, nsym=nsym, flags=0, offset=offset))
     cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=200, flags=F_DROP))
     cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=300, flags=F_FLUSH))
     cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=300, flags=F_GAP))
@@ -60,6 +64,8 @@ def main():
         pre_len = 32 * (c["pre"] + 1)
         c["tau"] = rng.uniform(-8, 8)
         c["freq"] = rng.uniform(-0.02, 0.02)
+        if c.get("offset") is not None:
+            c["freq"] = c["offset"]
         c["phase"] = rng.uniform(-np.pi, np.pi)
         syms.append(fm.add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
                                  c["freq"], c["phase"]))

@@ -5,8 +5,8 @@
 module tb_estim;
   import pbd_pkg::*;
 
-  localparam int unsigned MAX_SLOTS = 64;
-  localparam int unsigned GROUPS    = 7;
+  localparam int unsigned MAX_SLOTS = 80;
+  localparam int unsigned GROUPS    = 9;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
@@ -240,6 +240,9 @@ module tb_estim;
   real    sq_tim [GROUPS + 1], sq_freq [GROUPS + 1], sq_phase [GROUPS + 1];
   real    msq_tim [GROUPS + 1], msq_freq [GROUPS + 1], msq_phase [GROUPS + 1];
   int     group_n [GROUPS + 1];
+  int     freq_diff_sum;
+  int     timing_diff_sum;
+  int     diff_count;
   logic   expect_stream [MAX_SLOTS];
 
   initial begin
@@ -247,6 +250,9 @@ module tb_estim;
     sym_slot  = 0;
     sym_count = 0;
     open_slot = -1;
+    freq_diff_sum = 0;
+    timing_diff_sum = 0;
+    diff_count = 0;
     for (int g = 0; g <= GROUPS; g++) begin
       sq_tim[g] = 0; sq_freq[g] = 0; sq_phase[g] = 0;
       msq_tim[g] = 0; msq_freq[g] = 0; msq_phase[g] = 0;
@@ -295,6 +301,9 @@ module tb_estim;
         msq_freq[g] += real'(e_f * e_f);
         msq_phase[g] += real'(e_p) * real'(e_p);
         group_n[g]++;
+        freq_diff_sum += int'(shortint'(ctx_out.est.freq)) - mod_freq[s];
+        timing_diff_sum += int'(shortint'(ctx_out.est.timing)) - mod_tim[s];
+        diff_count++;
         if ($test$plusargs("VERBOSE")) begin
           $display("slot %0d: timing %0d/%0d/%0d freq %0d/%0d/%0d phase %0d/%0d/%0d", s,
                    shortint'(ctx_out.est.timing), mod_tim[s], true_tim[s],
@@ -369,8 +378,8 @@ module tb_estim;
                      sym_errors, evm, last_sym[s] - first_sym[s], sym_count);
           end
           if (nsym[s] == 1000) begin
-            $display("slot %0d (P=128, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
-                     s, esn0[s], refined[s] ? "unique word used" : "preamble only",
+            $display("slot %0d (P=%0d, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
+                     s, 32 * (pre[s] + 1), esn0[s], refined[s] ? "unique word used" : "preamble only",
                      ctx_cycle[s] - pre_last_cycle[s], refined[s] ? "unique-word" : "preamble",
                      last_sym[s] - first_sym[s]);
             if (ctx_cycle[s] - pre_last_cycle[s] > 1500) begin
@@ -416,6 +425,24 @@ module tb_estim;
         fail($sformatf("group %s outside the model bound", names[g]));
       end
     end
+
+    // Both round to the report LSB, so the mean difference stays near zero
+    if (diff_count == 0) begin
+      fail("no estimates for the bias check");
+    end else begin
+      real bias;
+      bias = real'(freq_diff_sum) / real'(diff_count);
+      $display("freq bias against the model %5.2f 2^-16 cyc/sym over %0d slots", bias, diff_count);
+      if (bias > 0.25 || bias < -0.25) begin
+        fail($sformatf("freq bias %f against the model", bias));
+      end
+      bias = real'(timing_diff_sum) / real'(diff_count);
+      $display("timing bias against the model %5.2f / 256 sym over %0d slots", bias, diff_count);
+      if (bias > 0.25 || bias < -0.25) begin
+        fail($sformatf("timing bias %f against the model", bias));
+      end
+    end
+
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
