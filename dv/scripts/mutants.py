@@ -146,11 +146,12 @@ def run_one(row, build, passing):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it, so look for the one line that matches
+        # Edits above the line move it, so take the matching line nearest to
+        # where it was drawn
         matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row["id"], "line gone", "the drawn line no longer matches"
-        index = matches[0]
+        index = min(matches, key=lambda n: abs(n - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
