@@ -93,3 +93,12 @@ synth:
 pnr:
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(TOP)
+
+# ----------------------------------------------------------------------------
+# Equivalence proofs of surviving mutants
+# ----------------------------------------------------------------------------
+
+.PHONY: mutants-equiv
+
+mutants-equiv:
+	@$(PYTHON) $(PBD_ROOT)/dv/mutants/equiv/equiv.py --build $(BUILD)/mutants_equiv

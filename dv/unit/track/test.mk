@@ -34,3 +34,13 @@ $(eval $(call vl_run,track_rate,track_sim,+stim=$(BUILD)/gen_track/rate.txt))
 $(eval $(call vl_run,track_flush,track_sim,+stim=$(BUILD)/gen_track/flush.txt))
 $(eval $(call vl_run,track_flush_bp,track_sim,+stim=$(BUILD)/gen_track/flush.txt +bp=1))
 $(eval $(call vl_test,track_demap_chain,tb_track_demap,$(CHAIN_F),+stim=$(BUILD)/gen_track/chain.txt))
+
+# Context output held past a drop, and a slot with every symbol zero
+TRACK_CTX_F := $(PBD_ROOT)/dv/unit/track/track_ctx.f
+
+run-track_ctx_hold: $(BUILD)/gen_track/drop.txt
+run-track_mute: $(BUILD)/gen_track/drop.txt
+
+$(eval $(call vl_build,track_ctx_sim,tb_track_ctx,$(TRACK_CTX_F)))
+$(eval $(call vl_run,track_ctx_hold,track_ctx_sim,+stim=$(BUILD)/gen_track/drop.txt +hold_ctx=1 +drop_at=80))
+$(eval $(call vl_run,track_mute,track_ctx_sim,+stim=$(BUILD)/gen_track/drop.txt +mute=4))

@@ -1,0 +1,38 @@
+# ============================================================================
+# mutant_22.eqy : pbd_demap leading-one loop bound
+# ============================================================================
+
+[options]
+
+[gold]
+plugin -i slang
+read_slang -DSYNTHESIS -I @GOLD@/rtl/common \
+  @GOLD@/rtl/pkg/pbd_pkg.sv \
+  @GOLD@/rtl/common/pbd_fifo.sv \
+  @GOLD@/rtl/demap/pbd_demap_core.sv \
+  @GOLD@/rtl/demap/pbd_demap.sv \
+  --top pbd_demap
+prep -flatten -top pbd_demap
+memory_map
+opt_clean
+
+[gate]
+plugin -i slang
+read_slang -DSYNTHESIS -I @GATE@/rtl/common \
+  @GATE@/rtl/pkg/pbd_pkg.sv \
+  @GATE@/rtl/common/pbd_fifo.sv \
+  @GATE@/rtl/demap/pbd_demap_core.sv \
+  @GATE@/rtl/demap/pbd_demap.sv \
+  --top pbd_demap
+prep -flatten -top pbd_demap
+memory_map
+opt_clean
+
+[match *]
+gold-nomatch \$*
+gate-nomatch \$*
+
+[strategy sby]
+use sby
+engine smtbmc
+depth 5
