@@ -105,9 +105,15 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-Of the 30 faults in ``dv/mutants/mutants.tsv``, 22 are killed by their tests.
-The survivors are listed in ``dv/mutants/open_survivors.tsv`` until a new test
-kills them or an equivalence proof passes.
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI. The
+table says which of them are killed by their tests. Of the survivors, mutants
+15, 19 and 21 are proved equivalent by ``make mutants-equiv`` (eqy with the
+sby strategy, a bounded proof of depth 5), and mutants 7 and 18 are waived in
+``dv/mutants/waivers.tsv``, each with its reason. Mutant 22 is still open: its
+proof had not finished, and it is listed in ``dv/mutants/open_survivors.tsv``.
+The equivalence proofs ran while the demapper was still being edited, and they
+have not been run again on the final tree. ``make mutants-equiv`` takes about
+20 minutes per demapper setup and is not part of CI.
 
 6 Out of scope
 ==============
