@@ -334,7 +334,7 @@ Sample counter               wrap inside a slot, gap inside a read span
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test`` and ``make elab``.
+``make test``, ``make elab`` and ``make mutants``.
 
 =========== ========================================================================== =========
 Target      Checks                                                                     State
@@ -345,15 +345,16 @@ test        every unit and top-level test of sections 2 and 3, and the reduced  
             campaigns of section 4
 elab        Yosys reads the whole design and finds no latch, combinational loop,       exists
             undriven or multiply driven net
-mutants     one-line RTL faults drawn across the units, half in control logic, each    script
-            applied to a copy of the tree and run against the test that must catch     exists
+mutants     one-line RTL faults drawn across the units, half in control logic, each    exists
+            applied to a copy of the tree and run against the test that must catch
             it
 coverage    90% of RTL lines and branches, every exclusion with a reason, and the      planned
             cover points of section 5
 formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      planned
             delivery, LLR buffer ownership, the slot queue and the flush progress
             bound, each property also run as concurrent SVA in Verilator
-synth       full-size synthesis and timing                                             no result
+synth       synthesis and slow-corner timing, per unit (the full-size run has no       per unit
+            result)
 pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    planned
             test of the synthesized netlist
 =========== ========================================================================== =========
@@ -362,7 +363,9 @@ The mutation script draws faults at a fixed seed from a fixed operator list
 and keeps them in one table with the file, line, old text, new text and the
 test that must catch each. ``make mutants`` runs them after ``make test``,
 against passing tests only. A mutant is killed when its test fails through
-its checks or its watchdog, and a build failure is not a kill. No faults have
-been drawn yet, so the table does not exist and the kill rate is not known.
-The synth target is defined in the Makefile with its script, and no run has
-been recorded. A bounded formal proof will state its depth.
+its checks or its watchdog, and a build failure is not a kill. The first 30
+faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
+``make mutants-equiv`` or waived in ``dv/mutants/waivers.tsv`` with a reason,
+and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
+results per unit are given in the Pawcatuck-BDM Design Description. A bounded
+formal proof will state its depth.
