@@ -179,11 +179,11 @@ def run(jobs, passing_file):
     build.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, passing), rows))
-    # Waived survivors (at most two, each with a reason) and open survivors
-    # that wait for a new test or an equivalence proof, as listed in the
-    # known issues
+    # Waived survivors (at most two, each with a reason), survivors proved
+    # equivalent, and open survivors that wait for a new test or a proof, as
+    # listed in the known issues
     waived = {}
-    for name in ("waivers.tsv", "open_survivors.tsv"):
+    for name in ("waivers.tsv", "open_survivors.tsv", "equivalent.tsv"):
         listing = ROOT / "dv" / "mutants" / name
         if listing.exists():
             for line in listing.read_text().splitlines():
