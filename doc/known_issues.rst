@@ -105,10 +105,11 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI. The
-table says which of them are killed by their tests. Of the survivors, mutants
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI, and
+24 of them are killed by their tests. Of the six survivors, mutants
 15, 19 and 21 are proved equivalent by ``make mutants-equiv`` (eqy with the
-sby strategy, a bounded proof of depth 5), and mutants 7 and 18 are waived in
+sby strategy, a bounded proof of depth 5, listed in
+``dv/mutants/equivalent.tsv``), and mutants 7 and 18 are waived in
 ``dv/mutants/waivers.tsv``, each with its reason. Mutant 22 is still open: its
 proof had not finished, and it is listed in ``dv/mutants/open_survivors.tsv``.
 The equivalence proofs ran while the demapper was still being edited, and they
