@@ -61,8 +61,9 @@ all: lint test elab
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@printf '%s\n' $(sort $(TESTS)) > $(BUILD)/tests.txt
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
-	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt
+	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt $(BUILD)/tests.txt
 
 lint:
 	@$(PBD_ROOT)/syn/lint.sh
