@@ -549,7 +549,9 @@ Bits      Word Word bits  Field              Meaning
 [108:107] 1    [44:43]    modulation         From the descriptor
 [109]     1    [45]       bg2                1 for base graph 2
 [117:110] 1    [53:46]    zc                 Lifting size
-[127:118] 1    [63:54]    rsvd1              Zero
+[127:118] 1    [63:54]    drift              Timing drift in 2^-22 symbol
+                                             per symbol, signed, saturated
+                                             to plus or minus 511
 [143:128] 2    [15:0]     esn0               Es/N0 in dB, signed Q7.8
 [159:144] 2    [31:16]    timing             Timing offset in 1/256 symbol,
                                              signed
@@ -571,7 +573,9 @@ The measurements are defined as follows. The received burst is modelled as
 in samples, where ``k`` counts symbols from preamble symbol 0. ``timing`` is
 ``round(256 tau)``, ``freq`` is ``round(65536 f)`` with ``f`` in cycles per
 symbol (2% of the symbol rate is 1311), and ``phase`` is ``phi`` scaled so that
-pi is 2^15. ``esn0`` is ``10 log10`` of the ratio of symbol energy to noise
+pi is 2^15. With a symbol-rate offset the time of symbol ``k`` is
+``start + 2 (k (1 + d) + tau)`` samples, and ``drift`` is ``round(2^22 d)``
+(50 ppm is 210). ``esn0`` is ``10 log10`` of the ratio of symbol energy to noise
 variance, estimated data-aided from the preamble, pilots and postamble. It is
 valid whenever the burst was detected and demodulated, whether or not it
 decoded.

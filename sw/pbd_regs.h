@@ -336,6 +336,9 @@ enum pbd_reason {
 #define PBD_RPT_ZC_WORD                1u
 #define PBD_RPT_ZC_SHIFT               46u
 #define PBD_RPT_ZC_WIDTH               8u
+#define PBD_RPT_DRIFT_WORD             1u
+#define PBD_RPT_DRIFT_SHIFT            54u
+#define PBD_RPT_DRIFT_WIDTH            10u
 
 /* Word 2 fields are signed */
 #define PBD_RPT_ESN0_WORD              2u

@@ -266,7 +266,7 @@ class pbd_ref_model;
       if (report.a_bits != exp.desc.a_bits) mismatch(exp, "a_bits", exp.desc.a_bits, report.a_bits);
       if (report.modulation != exp.desc.modulation) mismatch(exp, "modulation", exp.desc.modulation, report.modulation);
     end
-    if (report.rsvd1 != 0 || report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, 1);
+    if (report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, 1);
 
     // invariant: good means syndrome, CRC and the payload all right
     if (report.outcome == OUT_GOOD || report.payload_good) begin

@@ -238,8 +238,22 @@ module pbd_out
   // Report
   // ==========================================================================
 
-  pbd_outcome_e outcome;
-  logic         payload_good;
+  localparam int signed DRIFT_MAX = 511;
+
+  pbd_outcome_e      outcome;
+  logic              payload_good;
+  logic signed [9:0] drift_sat;
+
+  // Report drift saturated to its field
+  always_comb begin
+    if (ctx_q.est.drift > 16'(DRIFT_MAX)) begin
+      drift_sat = 10'(DRIFT_MAX);
+    end else if (ctx_q.est.drift < -16'(DRIFT_MAX)) begin
+      drift_sat = -10'(DRIFT_MAX);
+    end else begin
+      drift_sat = ctx_q.est.drift[9:0];
+    end
+  end
 
   assign payload_good = has_payload_q && ctx_q.dec.syndrome_ok && ctx_q.dec.crc_ok && crc_ok &&
                         !ctx_q.llr_zero;
@@ -283,6 +297,7 @@ module pbd_out
       report_q.timing            <= ctx_q.est.timing;
       report_q.freq              <= ctx_q.est.freq;
       report_q.phase             <= ctx_q.est.phase;
+      report_q.drift             <= drift_sat;
       report_q.ring_index        <= index_q;
       report_q.peak              <= ctx_q.det.peak;
       report_q.second            <= ctx_q.det.second;

@@ -606,7 +606,7 @@ package pbd_pkg;
     logic signed [15:0] timing;
     logic signed [15:0] esn0;
     // word 1
-    logic [9:0]         rsvd1;
+    logic signed [9:0]  drift;
     logic [ZC_W-1:0]    zc;
     logic               bg2;
     pbd_mod_e           modulation;

@@ -243,6 +243,9 @@ module tb_pbd_out;
     rpt[108:107] = c.desc.modulation;
     rpt[109] = c.code.bg2;
     rpt[117:110] = c.code.zc;
+    if (c.est.drift > 16'sd511) rpt[127:118] = 10'sd511;
+    else if (c.est.drift < -16'sd511) rpt[127:118] = -10'sd511;
+    else rpt[127:118] = c.est.drift[9:0];
     // word 2
     rpt[143:128] = c.fin.esn0;
     rpt[159:144] = c.est.timing;
