@@ -628,7 +628,82 @@ is meaningful only for slots that were accepted. ``bg2`` and ``zc`` are zero
 for reasons PARITY, FETCH and UNSUPPORTED. ``peak`` and ``second`` are valid
 for every slot that detection searched, including NOT_DETECTED.
 
-4.5 Payload slot
+4.5 Measurement accuracy
+------------------------
+
+The measurement fields of a report are data-aided estimates from the known
+symbols of the burst. Each is within a bound set by the known symbols it uses,
+the Es/N0 of the burst and the roll-off of the matched filter. The bound is
+five times the standard deviation that the Cramér-Rao bound gives for a
+data-aided estimate from those symbols, plus one step of the field. With five
+standard deviations an efficient estimator exceeds its bound on fewer than one
+burst in a million, so that campaigns of thousands of bursts do not fail by
+chance, and an estimator somewhat worse than the bound still meets it. The
+step covers the rounding of the report and of the value sent.
+
+The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
+is 0 dB or more, in white Gaussian noise, with a carrier offset of up to 2% of
+the symbol rate, a symbol-rate offset of up to 50 ppm and a timing offset
+inside the search window. The known symbols used by each measurement are listed
+below. D = N - P/2 - 8 is the distance in symbols between the centres of the
+preamble and the postamble.
+
+=========== ===================================================================
+Field       Known symbols used
+=========== ===================================================================
+freq        The preamble. The postamble is added whenever Es/N0 is at least
+            58.4 D^2 / P^3 (linear), where the preamble estimate leaves the
+            phase across D unambiguous. It may also be added below that
+            level, and the bound of the preamble alone then still holds.
+            Pilots do not enter ``freq``, because they serve the phase
+            tracking.
+timing      The preamble and the postamble, fitted jointly with ``drift`` to
+drift       the symbol times of section 4.4.
+esn0        The preamble, the postamble and every full pilot block. A pilot
+            block cut short by the postamble is not counted.
+=========== ===================================================================
+
+Let K be the set of indices ``k`` of the known symbols used, L their number,
+``m`` their mean and S the sum of ``(k - m)^2`` over K. With rho the Es/N0 of
+the burst as a linear ratio and ``a`` the roll-off of the coefficient set in
+use, the raised-cosine pulse has the normalized mean-square bandwidth
+``xi = 1/12 + a^2 (1/4 - 2/pi^2)``. The standard deviations are given below.
+
+====== ========================================== ================= ==========
+Field  Variance                                   Unit              Step
+====== ========================================== ================= ==========
+freq   ``1 / (8 pi^2 rho S)``                     cycle per symbol  2^-16
+timing ``(1/L + m^2/S) / (8 pi^2 xi rho)``        symbol            1/256
+drift  ``1 / (8 pi^2 xi rho S)``                  symbol per symbol 2^-22
+esn0   ``(10 / ln 10)^2 (1 + 2/rho) / L``         dB                1/256
+====== ========================================== ================= ==========
+
+A burst passes when the reported field differs from the value sent by at most
+five standard deviations, expressed in steps of the field, plus one step. The
+value sent for ``drift`` is saturated like the field. When the carrier phase
+also follows a random walk of variance q rad^2 per symbol, the variance of
+``freq`` grows by ``q / (4 pi^2)`` times the sum over j >= 1 of
+``(sum over k in K with k >= j of (k - m) / S)^2``.
+
+The bounds at roll-off 0.35 and without phase noise are listed below for some
+common bursts, in steps of each field.
+
+====== ==== ====== ====== ===== ====== ====== ========
+N      P    Pilots Es/N0  freq  timing drift  esn0
+====== ==== ====== ====== ===== ====== ====== ========
+1,000  32   off    15 dB  126.6 16.4   441.9  3.24 dB
+1,000  64   off    15 dB  45.4  12.1   409.9  2.51 dB
+1,000  64   on     0 dB   250.5 63.4   2300.5 3.23 dB
+1,000  128  on     0 dB   89.2  47.2   2243.8 2.69 dB
+1,000  128  on     15 dB  2.9   9.2    399.8  1.60 dB
+4,096  128  on     20 dB  9.8   5.3    53.1   1.12 dB
+====== ==== ====== ====== ===== ====== ====== ========
+
+Note that the drift of a 1,000-symbol burst is not resolved to 50 ppm (210)
+at 15 dB, and that a 32-symbol preamble gives a coarse frequency. Bursts that
+need a close frequency or drift report use the longer preambles.
+
+4.6 Payload slot
 ----------------
 
 The payload bits ``a_0`` to ``a_(A-1)`` are packed most significant bit first

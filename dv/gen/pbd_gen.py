@@ -62,6 +62,7 @@ class Slot:
     esn0_db: float = 15.0
     tau: float = 0.0
     foff: float = 0.0
+    drift: float = 0.0
     phase_noise: float = 0.0
     contention: int = 0
     rv: int = 0
@@ -297,15 +298,17 @@ def mf_coefficients():
     return sets
 
 
-def shape(symbols, tau, beta, length):
-    # symbol k is centred on sample 2 (k + tau) of the returned block
-    norm = rrc_norm(beta)
+def shape(symbols, tau, beta, length, drift=0.0):
+    # symbol k is centred on sample 2 (k (1 + drift) + tau) of the returned block
+    period = 1.0 + drift
+    norm = rrc_norm(beta) / np.sqrt(period)
     out = np.zeros(length, dtype=complex)
     n = np.arange(length)
     for k, s in enumerate(symbols):
-        lo = max(0, int(np.floor(2 * (k + tau - TX_SPAN))))
-        hi = min(length, int(np.ceil(2 * (k + tau + TX_SPAN))) + 1)
-        out[lo:hi] += s * norm * rrc(n[lo:hi] / 2.0 - k - tau, beta)
+        centre = k * period + tau
+        lo = max(0, int(np.floor(2 * (centre - TX_SPAN * period))))
+        hi = min(length, int(np.ceil(2 * (centre + TX_SPAN * period))) + 1)
+        out[lo:hi] += s * norm * rrc((n[lo:hi] / 2.0 - centre) / period, beta)
     return out
 
 
@@ -351,6 +354,7 @@ def build(name, seed, out_dir, check_py3gpp):
     zero_mask = np.zeros(stream_len, dtype=bool)
     slot_lines = []
     payload_lines = []
+    channel_lines = []
     mismatches = 0
 
     for index, slot in enumerate(slots):
@@ -384,8 +388,8 @@ def build(name, seed, out_dir, check_py3gpp):
                     raise RuntimeError("rate matching disagrees with py3gpp")
             symbols = burst_symbols(slot, par, f)
             start = origin - 2 * TX_SPAN - 4
-            length = 2 * slot.nsym + 4 * TX_SPAN + 8
-            block = shape(symbols, slot.tau + (origin - start) / 2.0, beta, length)
+            length = 2 * slot.nsym + 4 * TX_SPAN + 8 + int(np.ceil(2 * slot.nsym * abs(slot.drift)))
+            block = shape(symbols, slot.tau + (origin - start) / 2.0, beta, length, slot.drift)
             n = np.arange(start, start + length)
             phase = 2 * np.pi * slot.foff * (n - origin) / 2.0 + rng.uniform(-np.pi, np.pi)
             if slot.phase_noise > 0:
@@ -405,6 +409,8 @@ def build(name, seed, out_dir, check_py3gpp):
             to_hex(par["kprime"], 3), to_hex(par["filler"], 3), to_hex(par["layers"], 2),
             to_hex(slot.group, 2), to_hex(len(words), 2)]))
         payload_lines.append(" ".join([to_hex(index, 4)] + [to_hex(w, 16) for w in words]))
+        channel_lines.append(" ".join([to_hex(index, 4), to_hex(int(round(slot.drift * 2 ** 22)), 4),
+                                       to_hex(int(round(slot.phase_noise * 1e6)), 8)]))
 
     noise = (rng.normal(size=stream_len) + 1j * rng.normal(size=stream_len)) * np.sqrt(noise_var / 2.0)
     samples = (signal + noise) * LEVEL
@@ -432,6 +438,8 @@ def build(name, seed, out_dir, check_py3gpp):
         fh.write(to_hex(len(slots), 4) + "\n" + "\n".join(slot_lines) + "\n")
     with open(os.path.join(out_dir, "payload.hex"), "w") as fh:
         fh.write("\n".join(payload_lines) + "\n")
+    with open(os.path.join(out_dir, "channel.hex"), "w") as fh:
+        fh.write(to_hex(len(slots), 4) + "\n" + "\n".join(channel_lines) + "\n")
     with open(os.path.join(out_dir, "mf_coef.hex"), "w") as fh:
         for taps in mf_coefficients():
             fh.write("\n".join(to_hex(t, 4) for t in taps) + "\n")

@@ -295,9 +295,12 @@ def target_loss(rng, code, centre, per_point):
     return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0])
 
 
+# Burst starts are drawn over the whole timing window of plus or minus 8 symbols
 def target_detect(rng, bursts, empty):
     slots = [target_burst(rng, CODE_QPSK_15, FLOAT_10PCT_QPSK_15, 0.02 * rng.choice((-1, 1)))
              for _ in range(bursts)]
+    for slot in slots:
+        slot.tau = float(rng.uniform(-8.0, 8.0))
     slots += [Slot(0, 200, MOD_QPSK, 3, 0, 20, superframe=1, kind=KIND_EMPTY, group=1,
                    esn0_db=FLOAT_10PCT_QPSK_15) for _ in range(empty)]
     return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=FLOAT_10PCT_QPSK_15)
@@ -338,3 +341,7 @@ SCENARIOS.update(
     target_throughput=target_throughput,
     target_esn0=lambda rng: target_esn0(rng, 12, ESN0_POINTS[::2]),
     target_esn0_full=lambda rng: target_esn0(rng, 40))
+
+from pbd_scenarios_acc import ACCURACY_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(ACCURACY_SCENARIOS)

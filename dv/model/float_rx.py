@@ -502,6 +502,77 @@ def decode(app, bg2, z, layers, settings, alpha=0.75):
 
 
 # ----------------------------------------------------------------------------
+# Measurement accuracy bounds
+# ----------------------------------------------------------------------------
+
+ACCURACY_SIGMAS = 5.0
+ROLL_OFFS       = (0.05, 0.1, 0.2, 0.35)
+
+
+def known_indices(nsym, preamble, postamble):
+    k = np.arange(preamble)
+    return np.concatenate([k, np.arange(nsym - UW_LEN, nsym)]) if postamble else k
+
+
+def walk_slope_var(k, nsym, walk_var):
+    """Variance of the least-squares phase slope over indices k under a phase random walk."""
+    if walk_var == 0.0:
+        return 0.0
+    weights = np.zeros(nsym)
+    weights[k] = (k - k.mean()) / np.sum((k - k.mean()) ** 2)
+    tail = np.cumsum(weights[::-1])[::-1][1:]
+    return walk_var * float(np.sum(tail ** 2))
+
+
+def accuracy_limits(slot, mf_sel=3, phase_noise=0.0):
+    """Allowed errors of freq (Q0.16), timing (1/256 symbol), drift (2^-22) and esn0 (Q7.8) in LSB."""
+    rho = 10 ** (slot.esn0_db / 10.0)
+    preamble = 32 * (slot.pre + 1)
+    alpha = ROLL_OFFS[mf_sel]
+    xi = 1.0 / 12.0 + alpha ** 2 * (0.25 - 2.0 / np.pi ** 2)
+    distance = slot.nsym - preamble / 2.0 - 8.0
+    refined = rho >= 58.4 * distance ** 2 / preamble ** 3
+
+    k = known_indices(slot.nsym, preamble, refined)
+    spread = np.sum((k - k.mean()) ** 2)
+    freq_var = 1.0 / (8 * np.pi ** 2 * rho * spread) + \
+        walk_slope_var(k, slot.nsym, 2.0 * phase_noise ** 2) / (4 * np.pi ** 2)
+
+    k = known_indices(slot.nsym, preamble, True)
+    spread = np.sum((k - k.mean()) ** 2)
+    timing_var = (1.0 / len(k) + k.mean() ** 2 / spread) / (8 * np.pi ** 2 * xi * rho)
+    drift_var = 1.0 / (8 * np.pi ** 2 * xi * rho * spread)
+
+    known = preamble + UW_LEN + (4 * ((slot.nsym - preamble - UW_LEN) // PILOT_PERIOD) if slot.pilots else 0)
+    esn0_sigma = 10.0 / np.log(10.0) * np.sqrt((1.0 + 2.0 / rho) / known)
+    scale = ACCURACY_SIGMAS
+    return dict(freq=scale * np.sqrt(freq_var) * 65536 + 1, timing=scale * np.sqrt(timing_var) * 256 + 1,
+                drift=scale * np.sqrt(drift_var) * 2 ** 22 + 1, esn0=scale * esn0_sigma * 256 + 1)
+
+
+def load_channel(folder):
+    """Phase noise per sample of every slot index, zero where the file is absent."""
+    path = os.path.join(folder, "channel.hex")
+    noise = {}
+    if os.path.exists(path):
+        with open(path) as fh:
+            count = int(fh.readline(), 16)
+            for _ in range(count):
+                f = [int(w, 16) for w in fh.readline().split()]
+                noise[f[0]] = f[2] * 1e-6
+    return noise
+
+
+def accuracy_errors(result, mf_sel=3, phase_noise=0.0):
+    """Fields of one detected burst outside the bounds, as (field, error, limit) in LSB."""
+    slot = result.slot
+    limits = accuracy_limits(slot, mf_sel, phase_noise)
+    errors = dict(freq=(result.freq - slot.foff) * 65536, timing=(result.timing - slot.tau) * 256,
+                  esn0=(result.esn0_db - slot.esn0_db) * 256)
+    return [(name, value, limits[name]) for name, value in errors.items() if abs(value) > limits[name]]
+
+
+# ----------------------------------------------------------------------------
 # Burst outcomes
 # ----------------------------------------------------------------------------
 
@@ -584,6 +655,7 @@ def main():
     parser.add_argument("--mf-sel", type=int, default=3)
     parser.add_argument("--loop-gain", type=lambda v: int(v, 0), nargs=2, metavar=("KP", "KI"),
                         help="Q0.16 proportional and integral gains")
+    parser.add_argument("--accuracy", action="store_true", help="check measurements against the accuracy bounds")
     args = parser.parse_args()
     settings = Settings(mf_sel=args.mf_sel, max_iter=args.max_iter, early_stop=not args.no_early_stop)
     if args.det_thr:
@@ -592,10 +664,22 @@ def main():
         settings.loop_kp, settings.loop_ki = args.loop_gain
     outcomes = run_scenario(args.folder, settings)
     counts = {name: 0 for name in OUTCOMES}
+    noise = load_channel(args.folder)
+    checked = 0
+    outside = 0
     for result in outcomes:
         print(format_outcome(result))
         counts[result.outcome] += 1
+        if args.accuracy and result.outcome != "NOT_DETECTED" and result.slot.esn0_db >= 0:
+            checked += 1
+            errors = accuracy_errors(result, settings.mf_sel, noise.get(result.slot.index, 0.0))
+            outside += bool(errors)
+            for name, value, limit in errors:
+                print("FLOAT accuracy tag {} {} off by {:.1f} LSB, {:.1f} allowed".format(
+                    result.slot.user_tag, name, value, limit))
     print("FLOAT summary " + " ".join("{} {}".format(k, v) for k, v in counts.items()))
+    if args.accuracy:
+        print("FLOAT accuracy {} bursts checked, {} outside the bounds".format(checked, outside))
 
 
 if __name__ == "__main__":

@@ -78,10 +78,7 @@ class pbd_ref_model;
   int unsigned       last_mod;
   bit                last_bg2;
 
-  // tolerances
-  int                esn0_tol_q8   = 384;
-  int                timing_tol_q8 = 64;
-  int                freq_tol_q16  = 33;
+  // outcome and measurement checks
   bit                check_estimates = 1;
   int                good_min_esn0_q8 = 10 * 256;
 
@@ -241,7 +238,6 @@ class pbd_ref_model;
     pbd_expect exp;
     bit        decoded;
     bit        burst;
-    int        esn0_err;
 
     reports++;
     outcome_count[report.outcome]++;
@@ -294,6 +290,7 @@ class pbd_ref_model;
     decoded = report.outcome == OUT_GOOD || report.outcome == OUT_BAD;
     if (decoded != written) mismatch(exp, "payload written", decoded, written);
 
+    burst = exp.slot != null && exp.slot.kind == KIND_BURST;
     if (!exp.accepted) begin
       if (report.reason != exp.reason) mismatch(exp, "reason", exp.reason, report.reason);
       if (report.outcome != outcome_of(exp.reason)) mismatch(exp, "outcome", outcome_of(exp.reason), report.outcome);
@@ -302,7 +299,6 @@ class pbd_ref_model;
         mismatch(exp, "bg2 and zc of an entry without code parameters", 0, {report.bg2, report.zc});
       end
     end else begin
-      burst = exp.slot != null && exp.slot.kind == KIND_BURST;
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       if (report.bg2 != exp.par.bg2) mismatch(exp, "bg2", exp.par.bg2, report.bg2);
       if (report.zc != exp.par.zc) mismatch(exp, "zc", exp.par.zc, report.zc);
@@ -321,21 +317,14 @@ class pbd_ref_model;
         end else if (report.iterations != max_iter_of(exp.set)) begin
           mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
         end
-        if (check_estimates) begin
-          esn0_err = int'(report.esn0) - exp.slot.esn0_q8;
-          if (esn0_err > esn0_tol_q8 || esn0_err < -esn0_tol_q8) mismatch(exp, "esn0 (Q7.8)", exp.slot.esn0_q8, report.esn0);
-          if (int'(report.timing) - exp.slot.tau_q8 > timing_tol_q8 || exp.slot.tau_q8 - int'(report.timing) > timing_tol_q8) begin
-            mismatch(exp, "timing (1/256 symbol)", exp.slot.tau_q8, report.timing);
-          end
-          if (int'(report.freq) - exp.slot.foff_q16 > freq_tol_q16 || exp.slot.foff_q16 - int'(report.freq) > freq_tol_q16) begin
-            mismatch(exp, "freq (Q0.16)", exp.slot.foff_q16, report.freq);
-          end
-        end
       end else if (exp.slot == null || exp.slot.kind != KIND_BURST) begin
         if (report.outcome != OUT_NOT_DETECTED) mismatch(exp, "outcome", OUT_NOT_DETECTED, report.outcome);
         if (report.reason != RSN_NOT_DETECTED) mismatch(exp, "reason", RSN_NOT_DETECTED, report.reason);
         unreached(exp, report);
       end
+    end
+    if (burst && exp.accepted && check_estimates && report.esn0_valid && exp.slot.esn0_q8 >= 0) begin
+      accuracy_check(exp, report);
     end
     if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
 
@@ -514,5 +503,104 @@ class pbd_ref_model;
     last_valid = 1;
     last_mod   = exp.desc.modulation;
     last_bg2   = exp.par.bg2;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Measurement accuracy
+  // ------------------------------------------------------------------------
+
+  // Bound of the interface specification: five standard deviations of the
+  // data-aided bound for the known symbols in use, plus one step of the field
+  localparam int     DRIFT_LIMIT     = 511;
+  real               accuracy_sigmas = 5.0;
+  real               roll_off[4]     = '{0.05, 0.1, 0.2, 0.35};
+
+  // Count, mean index and spread sum (k - mean)^2 of preamble and postamble
+  function void known_spread(int nsym, int preamble, bit postamble, output real count, output real mean,
+                             output real spread);
+    count  = postamble ? preamble + int'(UW_LEN) : preamble;
+    mean   = 0.0;
+    spread = 0.0;
+    for (int k = 0; k < nsym; k++) if (k < preamble || (postamble && k >= nsym - int'(UW_LEN))) mean += k;
+    mean = mean / count;
+    for (int k = 0; k < nsym; k++) begin
+      if (k < preamble || (postamble && k >= nsym - int'(UW_LEN))) spread += (k - mean) * (k - mean);
+    end
+  endfunction
+
+  // Variance of the least-squares phase slope caused by a phase random walk
+  // of variance walk_var per symbol, in (rad/symbol)^2
+  function real walk_slope_var(int nsym, int preamble, bit postamble, real mean, real spread, real walk_var);
+    real tail   = 0.0;
+    real result = 0.0;
+    if (walk_var == 0.0) return 0.0;
+    for (int k = nsym - 1; k >= 1; k--) begin
+      if (k < preamble || (postamble && k >= nsym - int'(UW_LEN))) tail += (k - mean) / spread;
+      result += tail * tail;
+    end
+    return walk_var * result;
+  endfunction
+
+  function void accuracy_field(pbd_expect exp, string field, int expected_value, int got, real sigma, real step);
+    real limit = accuracy_sigmas * sigma / step + 1.0;
+    int  error = got - expected_value;
+    if (error > limit || -error > limit) begin
+      tb_error($sformatf("%s report %0d (tag %0d): %s expected %0d, got %0d, off by %0d where %.1f is allowed",
+                         name, exp.index, exp.desc.user_tag, field, expected_value, got, error < 0 ? -error : error,
+                         limit));
+    end
+  endfunction
+
+  function void accuracy_check(pbd_expect exp, pbd_report_t report);
+    pbd_slot_info slot;
+    int           nsym;
+    int           preamble;
+    int           drift;
+    int           region;
+    int           known;
+    bit           refined;
+    real          pi;
+    real          rho;
+    real          alpha;
+    real          xi;
+    real          walk;
+    real          distance;
+    real          count;
+    real          mean;
+    real          spread;
+    real          freq_var;
+
+    slot     = exp.slot;
+    nsym     = slot.nsym;
+    preamble = 32 * (slot.pre + 1);
+    pi       = 3.14159265358979;
+    rho      = $pow(10.0, slot.esn0_q8 / 2560.0);
+    alpha    = roll_off[exp.set.mf_sel % 4];
+    xi       = 1.0 / 12.0 + alpha * alpha * (0.25 - 2.0 / (pi * pi));
+    walk     = 2.0 * $pow(chan.phase_noise_of(slot.index), 2.0);
+    distance = nsym - preamble / 2.0 - 8.0;
+    refined  = rho >= 58.4 * distance * distance / $pow(preamble, 3.0);
+
+    // frequency from the preamble, and the postamble where it must refine
+    known_spread(nsym, preamble, refined, count, mean, spread);
+    freq_var = 1.0 / (8.0 * pi * pi * rho * spread) +
+               walk_slope_var(nsym, preamble, refined, mean, spread, walk) / (4.0 * pi * pi);
+    accuracy_field(exp, "freq (Q0.16)", slot.foff_q16, int'(report.freq), $sqrt(freq_var), 1.0 / 65536.0);
+
+    // timing at symbol 0 and drift, fitted jointly over preamble and postamble
+    known_spread(nsym, preamble, 1'b1, count, mean, spread);
+    accuracy_field(exp, "timing (1/256 symbol)", slot.tau_q8, int'(report.timing),
+                   $sqrt((1.0 / count + mean * mean / spread) / (8.0 * pi * pi * xi * rho)), 1.0 / 256.0);
+    drift = chan.drift_of(slot.index);
+    if (drift > DRIFT_LIMIT) drift = DRIFT_LIMIT;
+    if (drift < -DRIFT_LIMIT) drift = -DRIFT_LIMIT;
+    accuracy_field(exp, "drift (2^-22)", drift, int'(report.drift), $sqrt(1.0 / (8.0 * pi * pi * xi * rho * spread)),
+                   1.0 / 4194304.0);
+
+    // Es/N0 over preamble, postamble and the full pilot blocks
+    region = nsym - preamble - int'(UW_LEN);
+    known  = preamble + int'(UW_LEN) + (slot.pilots != 0 ? 4 * (region / 64) : 0);
+    accuracy_field(exp, "esn0 (Q7.8)", slot.esn0_q8, int'(report.esn0),
+                   10.0 / $ln(10.0) * $sqrt((1.0 + 2.0 / rho) / known), 1.0 / 256.0);
   endfunction
 endclass

@@ -10,9 +10,45 @@ class pbd_chan;
   longint unsigned    sent_cycle[$];
   bit                 running;
 
+  // channel of each slot as sent, by slot index
+  int                 drift_q22[int unsigned];
+  int unsigned        phase_noise_urad[int unsigned];
+
   function new(virtual pbd_axis_if vif, pbd_plan_file plan);
     this.vif  = vif;
     this.plan = plan;
+    load_channel();
+  endfunction
+
+  function void load_channel();
+    int          fd;
+    int          count;
+    int          got;
+    int unsigned index;
+    int unsigned drift;
+    int unsigned noise;
+    fd = plan.open_file("channel.hex");
+    got = $fscanf(fd, "%h", count);
+    if (got != 1) tb_fail("channel.hex unreadable");
+    for (int n = 0; n < count; n++) begin
+      got = $fscanf(fd, "%h %h %h", index, drift, noise);
+      if (got != 3) tb_fail($sformatf("channel.hex line %0d unreadable", n));
+      drift_q22[index]        = int'(16'(drift) ^ 16'h8000) - 32768;
+      phase_noise_urad[index] = noise;
+    end
+    $fclose(fd);
+  endfunction
+
+  // Symbol-rate offset in 2^-22, time of symbol k at start + 2 (k (1 + d) + tau)
+  function int drift_of(int unsigned index);
+    if (!drift_q22.exists(index)) tb_fail($sformatf("no channel record for slot %0d", index));
+    return drift_q22[index];
+  endfunction
+
+  // Phase random walk, standard deviation per sample in radians
+  function real phase_noise_of(int unsigned index);
+    if (!phase_noise_urad.exists(index)) tb_fail($sformatf("no channel record for slot %0d", index));
+    return phase_noise_urad[index] * 1.0e-6;
   endfunction
 
   // counter of the next sample to leave, modulo 2^48

@@ -35,6 +35,11 @@ $(eval $(call top_test,flush,flush,+max_cycles=500000))
 $(eval $(call top_test,gap,gap,+max_cycles=200000))
 $(eval $(call top_test,idle_overlap,idle_overlap,+max_cycles=200000))
 
+# measurement accuracy, symbol-rate and carrier offsets, timing window edges
+$(eval $(call top_test,drift,drift,+max_cycles=600000))
+$(eval $(call top_test,window,window,+max_cycles=300000))
+$(eval $(call top_test,corner_offset,corner_offset,+max_cycles=600000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:

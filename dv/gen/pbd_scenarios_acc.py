@@ -1,0 +1,71 @@
+# ============================================================================
+# pbd_scenarios_acc.py : slot plans of the measurement accuracy tests
+# ============================================================================
+
+from pbd_gen import MOD_16APSK, MOD_8PSK, MOD_QPSK, Slot
+
+GUARD = 8
+PPM   = 1.0e-6
+
+
+def place(slots, first=0, guard=GUARD):
+    position = first
+    for slot in slots:
+        slot.rel_start = position
+        position += 2 * (slot.nsym + guard)
+    return position
+
+
+def burst(rng, nsym, modulation, pre, pilots, a_bits, esn0_db=15.0, tau=None, foff=None, drift=0.0):
+    slot = Slot(0, nsym, modulation, pre, pilots, a_bits, superframe=1, esn0_db=esn0_db)
+    slot.tau = float(rng.uniform(-0.4, 0.4)) if tau is None else float(tau)
+    slot.foff = float(rng.uniform(-0.002, 0.002)) if foff is None else float(foff)
+    slot.drift = drift
+    slot.phase_noise = 0.002
+    return slot
+
+
+# ----------------------------------------------------------------------------
+# Scenarios
+# ----------------------------------------------------------------------------
+
+# 4,096-symbol bursts at both ends of the symbol-rate offset range and at zero
+def drift(rng):
+    cases = [(MOD_16APSK, 50), (MOD_8PSK, -50), (MOD_16APSK, 0), (MOD_8PSK, 50), (MOD_16APSK, -50), (MOD_8PSK, 0)]
+    slots = [burst(rng, 4096, modulation, 3, 1, 1200, esn0_db=20.0, drift=ppm * PPM) for modulation, ppm in cases]
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+# Timing offsets at the edges of the search window. Neighbours sit at
+# 8-symbol guards, so a burst late by 8 symbols touches the next slot's start.
+WINDOW_OFFSETS = (0.0, -8.0, -8.25, -7.75, 7.75, 8.0, 8.25, 8.0, 0.0, -8.0, 8.0, 0.0)
+WINDOW_CODES = ((400, MOD_QPSK, 1, 0, 200), (600, MOD_16APSK, 1, 1, 800), (800, MOD_8PSK, 3, 0, 800))
+
+
+def window(rng):
+    slots = []
+    for n, offset in enumerate(WINDOW_OFFSETS):
+        nsym, modulation, pre, pilots, a_bits = WINDOW_CODES[n % len(WINDOW_CODES)]
+        slots.append(burst(rng, nsym, modulation, pre, pilots, a_bits, tau=offset))
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+# Carrier offset at plus and minus 2% of the symbol rate
+def corner_offset(rng):
+    slots = []
+    for modulation, a_bits in ((MOD_QPSK, 576), (MOD_16APSK, 2592)):
+        for pre in (1, 3):
+            for pilots in (1, 0):
+                for sign in (1, -1):
+                    slots.append(burst(rng, 1000, modulation, pre, pilots, a_bits, foff=0.02 * sign))
+    for sign in (1, -1):
+        slots.append(burst(rng, 300, MOD_QPSK, 0, 0, 200, foff=0.02 * sign))
+        slots.append(burst(rng, 4096, MOD_16APSK, 3, 0, 1200, foff=0.02 * sign))
+    slots = [slots[n] for n in rng.permutation(len(slots))]
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset)
