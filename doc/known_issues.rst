@@ -23,13 +23,26 @@ target_loss_apsk      The implementation loss of 16APSK rate 3/4 is 0.70 dB
                       fails 5 to 15% of bursts between 11.6 and 12.0 dB, all
                       of them with a carrier offset of -1%, so the cause is
                       suspected in the handling of negative offsets.
-top_target_throughput The throughput figure passes (no burst dropped), but the
-                      scoreboard finds reported frequencies 40 to 90 LSB from
-                      the channel's offset where it allows 33, one Es/N0
-                      1.6 dB off, and one 16APSK burst at 15 dB and -0.3%
-                      offset that fails to decode.
+top_target_throughput The throughput figure passes (no burst dropped), but one
+                      16APSK rate-3/4 burst (tag 49 of seed 1, P = 64, pilots
+                      on, 15 dB, -0.3% offset) fails to decode, which the
+                      floating-point receiver decodes in two iterations. Every
+                      measurement is within the accuracy bounds of the
+                      interface specification.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
+top_drift             pbd_estim does not estimate the timing drift (section
+                      4), so ``drift`` reads 0 where 210 or -210 (50 ppm) is
+                      sent. At plus and minus 50 ppm the reported Es/N0 of the
+                      20 dB bursts is about 4 dB low, and one 8PSK burst at
+                      +50 ppm fails to decode, because the interpolator phase
+                      stays fixed over the 4,096 symbols.
+top_window            A 16APSK burst (tag 10 of seed 1, N = 600, P = 64,
+                      pilots on, 15 dB) at a timing offset of +8 symbols fails
+                      to decode after 20 iterations, although its timing,
+                      frequency and Es/N0 are within their bounds and the
+                      floating-point receiver decodes it. The bursts at the
+                      other window edges decode.
 ===================== =========================================================
 
 2 Requirement targets

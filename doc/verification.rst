@@ -172,19 +172,26 @@ the testbench derive the code parameters independently and must agree. A
 reset of one instance also resets that instance's port of the memory model
 and its controller model.
 
-Every burst sent at 10 dB or more must decode. Its report is checked against
-the channel with the tolerances below.
+Every burst sent at 10 dB or more must decode, and its report is checked as
+below.
 
 ================ ==========================================
-Field            Tolerance
+Field            Check
 ================ ==========================================
-esn0             1.5 dB
-timing           1/4 symbol
-freq             33 / 65,536 cycle per symbol
 iterations       at most the limit, exactly it without
                  early stop
 uw_errors        at most ``SH_UW_THR``
 ================ ==========================================
+
+The measurement fields (``freq``, ``timing``, ``drift`` and ``esn0``) of
+every burst reported with ``esn0_valid`` set at 0 dB or more are checked
+against the bounds of section 4.5 of the Pawcatuck-BDM Interface
+Specification. The model computes each bound per burst from the burst length,
+preamble, pilots and Es/N0, the roll-off of the coefficient set in use and the
+phase noise of the channel. The channelizer model records for every slot the
+timing, carrier and symbol-rate offsets and the phase noise as sent. The
+floating-point receiver checks its own estimates against the same bounds
+(``float_rx.py --accuracy``).
 
 The checks of every top-level test include three invariants. Every accepted
 plan entry yields exactly one report in slot order, which the scoreboard
@@ -234,6 +241,16 @@ top_gap            counter gaps inside a burst, where two read spans overlap,
                    counters
 top_idle_overlap   a counter jump and a long idle stretch, entries after them
                    accepted
+top_drift          4,096-symbol 16APSK and 8PSK bursts at 20 dB with symbol-rate
+                   offsets of +50, -50 and 0 ppm, decoded, ``drift`` and the
+                   other measurements within their bounds
+top_window         bursts at timing offsets of 0, plus and minus 7.75, 8 and 8.25
+                   symbols between neighbours at 8-symbol guards, decoded, with
+                   ``timing`` within its bound
+top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
+                   P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
+                   for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
+                   pilots off, decoded, ``freq`` within its bound
 ================== ===============================================================
 
 The top-level tests below are planned and not yet written.
@@ -246,7 +263,6 @@ top_phase             2% offset, pilots off, 15 dB, P = 32, 1,000- and
 top_staging_crc       a payload staging bit flipped by force in the instance
 top_corner_graphs     a base-graph and lifting-size change on every slot,
                       every modulation
-top_corner_offset     carrier offset at the 2% edge
 top_corner_collision  two overlapping terminals in a contention slot
 top_corner_ecc        a double-bit error in an LLR buffer mid-decode
 top_corner_wdog_axi   a watchdog flush during an AXI write burst

@@ -75,10 +75,18 @@ def main():
         worst_key = max(judged, key=lambda k: abs(judged[k][0]))
         worst = judged[worst_key][0]
         listed = [c[0] for k, c in cells.items() if k[0] in LISTED_PRE and c[0] is not None]
-        listed_text = "P = 32 worst {:+.2f} dB, listed only".format(max(listed, key=abs)) if listed else \
-            "P = 32 not measured"
-        text = "worst bias {:+.2f} dB at P = {}, {:.1f} dB, limit {} dB; {} ({}, {})".format(
-            worst, 32 * (worst_key[0] + 1), worst_key[1], LIMIT_DB, listed_text, size, campaign.sim_status(args.run))
+        listed_missing = [k for k, c in cells.items() if k[0] in LISTED_PRE and c[0] is None]
+        if listed:
+            listed_worst = max(listed, key=abs)
+            listed_text = "P = 32 worst {:+.2f} dB, {}{}, listed only".format(
+                listed_worst, "met" if abs(listed_worst) <= LIMIT_DB and not listed_missing else "not met",
+                ", no valid Es/N0 at {} points".format(len(listed_missing)) if listed_missing else "")
+        else:
+            listed_text = "P = 32 not measured"
+        covered = " and ".join(str(32 * (pre + 1)) for pre in TARGET_PRE)
+        text = "worst bias {:+.2f} dB over P = {} (at P = {}, {:.1f} dB), limit {} dB; {} ({}, {})".format(
+            worst, covered, 32 * (worst_key[0] + 1), worst_key[1], LIMIT_DB, listed_text, size,
+            campaign.sim_status(args.run))
         return campaign.verdict(args.name, abs(worst) <= LIMIT_DB, text, args.result)
     except campaign.CampaignError as error:
         return campaign.verdict(args.name, False, str(error), args.result)
