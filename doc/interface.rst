@@ -652,11 +652,12 @@ preamble and the postamble.
 Field       Known symbols used
 =========== ===================================================================
 freq        The preamble. The postamble is added whenever Es/N0 is at least
-            58.4 D^2 / P^3 (linear), where the preamble estimate leaves the
-            phase across D unambiguous. It may also be added below that
-            level, and the bound of the preamble alone then still holds.
-            Pilots do not enter ``freq``, because they serve the phase
-            tracking.
+            58.4 D^2 / P^3 (linear). At that level the phase across D that
+            the preamble estimate predicts has a standard deviation of a
+            twentieth of a cycle, so its branch is unambiguous. The
+            postamble may also be added below that level, and the bound of
+            the preamble alone then still holds. Pilots do not enter
+            ``freq``, because they serve the phase tracking.
 timing      The preamble and the postamble, fitted jointly with ``drift`` to
 drift       the symbol times of section 4.4.
 esn0        The preamble, the postamble and every full pilot block. A pilot
@@ -685,8 +686,8 @@ also follows a random walk of variance q rad^2 per symbol, the variance of
 ``freq`` grows by ``q / (4 pi^2)`` times the sum over j >= 1 of
 ``(sum over k in K with k >= j of (k - m) / S)^2``.
 
-The bounds at roll-off 0.35 and without phase noise are listed below for some
-common bursts, in steps of each field.
+The allowed errors at roll-off 0.35 and without phase noise are listed below
+for some common bursts, in steps of each field and for ``esn0`` in dB.
 
 ====== ==== ====== ====== ===== ====== ====== ========
 N      P    Pilots Es/N0  freq  timing drift  esn0

@@ -29,8 +29,6 @@ top_target_throughput The throughput figure passes (no burst dropped), but one
                       floating-point receiver decodes in two iterations. Every
                       measurement is within the accuracy bounds of the
                       interface specification.
-top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
-                      finds the same frequency errors as above.
 top_drift             pbd_estim does not estimate the timing drift (section
                       4), so ``drift`` reads 0 where 210 or -210 (50 ppm) is
                       sent. At plus and minus 50 ppm the reported Es/N0 of the
