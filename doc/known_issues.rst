@@ -40,7 +40,10 @@ top_window            A 16APSK burst (tag 10 of seed 1, N = 600, P = 64,
                       to decode after 20 iterations, although its timing,
                       frequency and Es/N0 are within their bounds and the
                       floating-point receiver decodes it. The bursts at the
-                      other window edges decode.
+                      other window edges decode, and the same plan at seed 2
+                      passes whole, so the failure looks like the 16APSK one
+                      of top_target_throughput rather than a window-edge
+                      fault.
 ===================== =========================================================
 
 2 Requirement targets

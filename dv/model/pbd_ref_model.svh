@@ -509,8 +509,8 @@ class pbd_ref_model;
   // Measurement accuracy
   // ------------------------------------------------------------------------
 
-  // Bound of the interface specification: five standard deviations of the
-  // data-aided bound for the known symbols in use, plus one step of the field
+  // Allowed error: five standard deviations of the data-aided bound for the
+  // known symbols in use, plus one step of the field
   localparam int     DRIFT_LIMIT     = 511;
   real               accuracy_sigmas = 5.0;
   real               roll_off[4]     = '{0.05, 0.1, 0.2, 0.35};
