@@ -578,7 +578,7 @@ pi is 2^15. With a symbol-rate offset the time of symbol ``k`` is
 (50 ppm is 210). ``esn0`` is ``10 log10`` of the ratio of symbol energy to noise
 variance, estimated data-aided from the preamble, pilots and postamble. It is
 valid whenever the burst was detected and demodulated, whether or not it
-decoded.
+decoded. The accuracy of these fields is given in section 4.5.
 
 The outcome codes are listed below.
 
