@@ -222,11 +222,12 @@ magnitude of C comes from the CORDIC rather than an exact modulus.
 -------------
 
 pbd_estim handles one slot at a time with a fifteen-state sequencer and makes
-up to three reads, each with its own tag:
+three reads, each with its own tag:
 
 1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
-2. the unique word, 33 outputs, only when the preamble estimate allows it
-3. the whole burst in the second pass, 2N + 2 outputs.
+2. the unique word, 33 outputs centred on the preamble timing rounded to a
+   sample
+3. the whole burst in the second pass, 2N + 3 outputs.
 
 ``pbd_estim_seg`` derotates the preamble samples by the coarse frequency and
 forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
@@ -235,31 +236,45 @@ its own, derotated by the preamble estimate.
 
 ``pbd_estim_solve`` shares one vectoring CORDIC. Frequency comes from the
 segment products at lags of 1, P/32 and P/16 segments, each lag unwrapping
-the next. Timing comes from a parabola through the three correlations,
-corrected for the raised-cosine peak shape (tau = p (1.15 - 0.6 p^2)).
-Frequency and phase are then estimated again from segments interpolated at
-that timing, and the phase refers to symbol 0.
+the next. Timing comes from the vertex p of a parabola through the three
+correlation magnitudes, mapped to the offset of a raised-cosine peak
+(roll-off 0.2) by a 33-entry table over |p| up to 2 with linear interpolation.
+The table is computed at elaboration. The preamble vertex is held to one
+sample, because detection leaves the preamble within half a sample of its
+lane. Frequency and phase are then estimated again from segments interpolated
+at that timing.
+
+The unique word goes through the same timing steps, with its vertex allowed
+up to two samples, because a symbol-rate offset of 50 ppm moves it by up to
+0.4 sample on the longest burst. The two timings refer to the preamble and
+unique-word centres, which lie D = N - 8 - P/2 symbols apart. Their
+difference t (in samples) gives the drift d = t / 2D, by a restoring division
+by D, rounded to 2^-22 and held to plus or minus 511 (122 ppm), the range of
+the report field. The limit also keeps the interpolator within one sample of
+its start over a 4,096-symbol burst. The timing at symbol 0 is the preamble
+timing less d (P - 1) samples, and the phase refers to that instant.
 
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency.
-It reads the unique word only when the preamble signal-to-noise ratio exceeds
-29.2 D^2 / P^3, D being the distance in symbols, which keeps four standard
-deviations of the phase across D within half a cycle. The phase error at the
-unique word then gives a frequency correction by a restoring division by D.
-Otherwise the residual is left to pbd_track.
+The correction is applied only when the preamble signal-to-noise ratio
+exceeds 29.2 D^2 / P^3, which keeps four standard deviations of the phase
+across D within half a cycle. The phase error at the unique word, sampled at
+its own timing, then gives a frequency correction by a second restoring
+division by D, run in step with the drift division. Otherwise the residual
+is left to pbd_track. The frequency passed on is per symbol index, that is
+f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
 
-``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator at a fixed
-fractional timing per burst, followed by a CORDIC rotation (``pbd_cordic_rot``)
-by the running phase. Its output is four times the filtered sample,
-saturated, one value per burst symbol from the
-preamble through the postamble, through a twelve-entry output queue.
+``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator followed by a
+CORDIC rotation (``pbd_cordic_rot``) by the running phase. A 21-bit
+fractional position starts at the timing of symbol 0 and moves by d every
+symbol. Each symbol carries its own fraction through the Farrow pipeline, and
+a wrap of the fraction moves the next symbol's window by one sample (three
+samples after the previous one, or one). The output is four times the
+filtered sample, saturated, one value per burst symbol from the preamble
+through the postamble, through a twelve-entry output queue.
 
-The context leaves for pbd_track before the burst read starts. pbd_estim
-holds its protect pointer from the slot's arrival until the burst read has
-delivered its last sample.
-
-The estimator does not measure timing drift, so the drift field of the
-context is always zero, and the interpolator phase does not change within a
-burst. The architecture planned both.
+The context leaves for pbd_track once the unique word has been estimated,
+before the burst read starts. pbd_estim holds its protect pointer from the
+slot's arrival until the burst read has delivered its last sample.
 
 The RMS errors below were measured by ``make run-estim_unit`` on 1,000-symbol
 bursts with P = 128 at 15 dB.
@@ -267,10 +282,32 @@ bursts with P = 128 at 15 dB.
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         1.68 / 256 symbol
-Frequency      below 0.5 / 65,536 cycle per symbol
-Phase          156.8 (pi is 32,768)
+Timing         2.31 / 256 symbol
+Frequency      0.41 / 65,536 cycle per symbol
+Phase          131.2 (pi is 32,768)
 ============== ==================================
+
+The RMS drift errors below were measured by ``make run-estim_unit`` in
+2^-22 units (4.19 is 1 ppm). The floating-point model of the unit test gives
+the same figures within one unit. On short bursts the drift is dominated by
+the timing error of the 16-symbol unique word, whose adjacent data symbols
+disturb its correlation at the half-symbol offsets.
+
+=========================================== ========== ================
+Bursts                                      Offset     RMS drift error
+=========================================== ========== ================
+4,096 symbols, P = 128, 20 dB, 3 bursts     +50 ppm    32.7
+4,096 symbols, P = 128, 20 dB, 3 bursts     -50 ppm    23.8
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          11.3
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          70.9
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    259.5
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    452.7
+=========================================== ========== ================
+
+On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
+last 64 symbols after a common rotation is within 0.001 of the model's
+(0.10 to 0.12 at 20 dB), where an interpolator at a fixed timing gives 0.31
+to 0.34.
 
 3.7 pbd_track
 -------------

@@ -82,8 +82,6 @@ The limitations below are known in the design as it stands.
   buffer banks will need their read data registered before the SECDED check,
   because the slow-corner clock-to-output of those macros leaves about
   1.7 ns too little for the present read path.
-* pbd_estim does not measure the timing drift between preamble and postamble.
-  ``est.drift`` is always zero and the interpolator phase is fixed per burst.
 * Counters skipped by a forward jump of the sample counter are never written.
   A read span that lies wholly inside the skipped counters reads stale samples
   and is not dropped, because the gap lies at the counter after the jump.

@@ -78,11 +78,18 @@ detect_unit       pbd_detect     decision, peak, second peak, timing and
                                  reject, gap, ECC, drop and flush cases, the
                                  search time against its budget, protect
                                  pointer and busy
-estim_unit        pbd_estim      timing, frequency and phase RMS errors per
-                                 group within 1.25 times the floating-point
-                                 model plus one report step (200 for phase),
-                                 symbol stream order, count, end flags and
-                                 decisions, drop, flush, gap and skipped
+estim_unit        pbd_estim      timing, frequency, phase and drift RMS
+                                 errors per group within 1.25 times the
+                                 floating-point model plus one report step
+                                 (200 for phase), symbol-rate offsets of 0
+                                 and plus or minus 50 ppm on 4,096-symbol and
+                                 300-symbol bursts, the error of the last 64
+                                 symbols of every burst within 1.2 times the
+                                 model's plus 0.02, start offsets of plus and
+                                 minus 8 symbols with carrier offsets of plus
+                                 and minus 2%, the estimation budget on every
+                                 burst, symbol stream order, count, end flags
+                                 and decisions, drop, flush, gap and skipped
                                  slots
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off

@@ -71,6 +71,7 @@ module pbd_estim
   logic signed  [FREQ_W-1:0] freq_q;
   logic signed  [      15:0] phase_q;
   logic         [      13:0] mu_q;
+  logic signed  [      15:0] drift_q;
   logic                      uw_mode_q;
   pbd_cnt_t                  pre_start_q;
   pbd_cnt_t                  read_start_q;
@@ -129,16 +130,17 @@ module pbd_estim
   // ==========================================================================
 
   logic                     pre_clear;
-  logic                     pre_done;
-  logic signed [FREQ_W-1:0] pre_freq;
-  logic signed [ TAU_W-1:0] pre_tau;
-  logic signed [      15:0] pre_phase;
+  logic                     est_done;
+  logic signed [FREQ_W-1:0] est_freq;
+  logic signed [ TAU_W-1:0] est_tau;
+  logic signed [      15:0] est_phase;
+  logic signed [      15:0] est_drift;
+  logic signed [       1:0] est_uw_offset;
   logic                     interp_clear;
   logic                     interp_idle;
   logic                     end_valid;
 
   logic                     seg_clear;
-  logic                     pre_refine;
 
   assign pre_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST});
   assign seg_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST, ES_UW_REQUEST});
@@ -167,7 +169,7 @@ module pbd_estim
   // The unique word is derotated by the preamble estimate
   logic signed [15:0] seg_freq;
 
-  assign seg_freq = uw_mode_q ? 16'((pre_freq + FREQ_W'(128)) >>> 8) : ctx_q.det.freq;
+  assign seg_freq = uw_mode_q ? 16'((est_freq + FREQ_W'(128)) >>> 8) : ctx_q.det.freq;
 
   pbd_estim_seg u_seg (
       .clk_i         (clk_i),
@@ -186,22 +188,23 @@ module pbd_estim
   );
 
   pbd_estim_solve u_solve (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (pre_clear),
-      .start_i   (solve_start),
-      .pre_i     (ctx_q.desc.pre),
-      .det_freq_i(ctx_q.det.freq),
-      .seg_re_i  (seg_re),
-      .seg_im_i  (seg_im),
-      .shift_i   (seg_shift),
-      .energy_i  (seg_energy),
-      .nsym_i    (ctx_q.desc.nsym),
-      .done_o    (pre_done),
-      .refine_o  (pre_refine),
-      .freq_o    (pre_freq),
-      .tau_o     (pre_tau),
-      .phase_o   (pre_phase)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pre_clear),
+      .start_i    (solve_start),
+      .pre_i      (ctx_q.desc.pre),
+      .det_freq_i (ctx_q.det.freq),
+      .seg_re_i   (seg_re),
+      .seg_im_i   (seg_im),
+      .shift_i    (seg_shift),
+      .energy_i   (seg_energy),
+      .nsym_i     (ctx_q.desc.nsym),
+      .done_o     (est_done),
+      .uw_offset_o(est_uw_offset),
+      .freq_o     (est_freq),
+      .tau_o      (est_tau),
+      .phase_o    (est_phase),
+      .drift_o    (est_drift)
   );
 
   pbd_estim_interp u_interp (
@@ -209,6 +212,7 @@ module pbd_estim
       .rst_ni        (rst_ni),
       .clear_i       (interp_clear),
       .mu_i          (mu_q),
+      .drift_i       (drift_q),
       .freq_i        (freq_q),
       .phase_i       (phase_q),
       .nsym_i        (ctx_q.desc.nsym),
@@ -273,6 +277,13 @@ module pbd_estim
     end
   end
 
+  // The unique word is read at the preamble timing rounded to a sample
+  logic [14:0] uw_span_q;
+
+  always_ff @(posedge clk_i) begin
+    uw_span_q <= 15'({ctx_q.desc.nsym - NSYM_W'(UW_LEN), 1'b0}) + 15'(signed'(est_uw_offset));
+  end
+
   // Offset h - 1 of the first sample read, as a signed count
   logic signed [6:0] first_offset;
 
@@ -293,6 +304,7 @@ module pbd_estim
       freq_q         <= '0;
       phase_q        <= '0;
       mu_q           <= '0;
+      drift_q        <= '0;
       uw_mode_q      <= 1'b0;
       pre_start_q    <= '0;
       read_start_q   <= '0;
@@ -374,19 +386,20 @@ module pbd_estim
           if (abort_now) begin
             ctx_q.reason <= abort_reason;
             state_q      <= ES_CTX_OUT;
-          end else if (state_q == ES_ESTIMATE && pre_done && pre_refine) begin
+          end else if (state_q == ES_ESTIMATE && est_done) begin
             uw_mode_q    <= 1'b1;
-            read_start_q <= pre_start_q + pbd_cnt_t'({ctx_q.desc.nsym - NSYM_W'(UW_LEN), 1'b0});
+            read_start_q <= pre_start_q + pbd_cnt_t'(uw_span_q);
             state_q      <= ES_UW_REQUEST;
-          end else if (pre_done && (state_q == ES_ESTIMATE || refine_started_q)) begin
-            freq_q           <= pre_freq;
-            phase_q          <= pre_phase;
-            mu_q             <= pre_tau[13:0];
-            read_start_q     <= pre_start_q + pbd_cnt_t'(2'(pre_tau >>> 14));
-            ctx_q.est.freq   <= 16'((pre_freq + FREQ_W'(128)) >>> 8);
-            ctx_q.est.phase  <= pre_phase;
-            ctx_q.est.drift  <= '0;
-            ctx_q.est.timing <= (16'(ctx_q.det.timing) <<< 7) + 16'((pre_tau + TAU_W'(64)) >>> 7);
+          end else if (state_q == ES_REFINE && est_done && refine_started_q) begin
+            freq_q           <= est_freq;
+            phase_q          <= est_phase;
+            mu_q             <= est_tau[13:0];
+            drift_q          <= est_drift;
+            read_start_q     <= pre_start_q + pbd_cnt_t'(2'(est_tau >>> 14));
+            ctx_q.est.freq   <= 16'((est_freq + FREQ_W'(128)) >>> 8);
+            ctx_q.est.phase  <= est_phase;
+            ctx_q.est.drift  <= est_drift;
+            ctx_q.est.timing <= (16'(ctx_q.det.timing) <<< 7) + 16'((est_tau + TAU_W'(64)) >>> 7);
             stream_q         <= 1'b1;
             state_q          <= ES_CTX_OUT;
           end
@@ -433,7 +446,7 @@ module pbd_estim
     rd_req_o.tag   = tag;
     rd_req_o.start = read_start_q;
     if (state_q == ES_BURST_REQUEST) begin
-      rd_req_o.len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 2);
+      rd_req_o.len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 3);
     end else if (state_q == ES_UW_REQUEST) begin
       rd_req_o.len = RD_LEN_W'(2 * UW_LEN + 1);
     end else begin

@@ -15,6 +15,7 @@ module pbd_estim_interp
 
     input logic                     clear_i,
     input logic        [  MU_W-1:0] mu_i,
+    input logic signed [      15:0] drift_i,
     input logic signed [FREQ_W-1:0] freq_i,
     input logic signed [      15:0] phase_i,
     input logic        [NSYM_W-1:0] nsym_i,
@@ -36,6 +37,7 @@ module pbd_estim_interp
   localparam int unsigned XW = FSAMP_W;
   localparam int unsigned WW = FSAMP_W + 5;
   localparam int unsigned PW = WW + MU_W + 1;
+  localparam int unsigned POS_W = 21;
   localparam int unsigned FARROW_N = 10;
   localparam int unsigned ROT_LAT = 16;
   localparam int unsigned FIFO_N = 32;
@@ -48,34 +50,59 @@ module pbd_estim_interp
   typedef struct packed {
     logic [NSYM_W-1:0] index;
     logic              last;
+    logic [MU_W-1:0]   mu;
   } meta_t;
 
   // ==========================================================================
   // Sample window
   // ==========================================================================
 
-  x_t                win_i_q    [4];
-  x_t                win_q_q    [4];
-  logic [NSYM_W+1:0] count_q;
-  logic              emit;
-  logic [NSYM_W-1:0] emit_index;
+  x_t                       win_i_q   [4];
+  x_t                       win_q_q   [4];
+  logic        [NSYM_W+1:0] count_q;
+  logic        [NSYM_W+1:0] due_q;
+  logic        [NSYM_W-1:0] index_q;
+  logic        [ POS_W-1:0] frac_q;
+  logic signed [ POS_W+1:0] frac_next;
+  logic                     take;
+  logic                     emit;
 
-  // Symbol k takes samples 2k .. 2k + 3 and is due once sample 2k + 3 is in
-  assign emit       = sample_valid_i && sample_ready_o && count_q[0] && (count_q >= 3);
-  assign emit_index = NSYM_W'((count_q - (NSYM_W + 2)'(3)) >> 1);
+  // Symbol k takes the four samples up to the one at which it is due. The
+  // fraction of a sample at which it sits moves by the drift, 2^-21 sample
+  // per symbol per unit, and every wrap moves the next symbol by one sample.
+  assign take      = sample_valid_i && sample_ready_o;
+  assign emit      = take && (count_q == due_q) && (index_q != nsym_i);
+  assign frac_next = (POS_W + 2)'(signed'({1'b0, frac_q})) + (POS_W + 2)'(drift_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      due_q   <= '0;
+      index_q <= '0;
+      frac_q  <= '0;
     end else if (clear_i) begin
       count_q <= '0;
-    end else if (sample_valid_i && sample_ready_o) begin
-      count_q <= count_q + 1'b1;
+      due_q   <= (NSYM_W + 2)'(3);
+      index_q <= '0;
+      frac_q  <= {mu_i, (POS_W - MU_W)'(0)};
+    end else begin
+      if (take) begin
+        count_q <= count_q + 1'b1;
+      end
+      if (emit) begin
+        index_q <= index_q + 1'b1;
+        frac_q  <= frac_next[POS_W-1:0];
+        if (frac_next[POS_W]) begin
+          due_q <= due_q + (NSYM_W + 2)'(frac_next[POS_W+1] ? 1 : 3);
+        end else begin
+          due_q <= due_q + (NSYM_W + 2)'(2);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sample_valid_i && sample_ready_o) begin
+    if (take) begin
       win_i_q[0] <= win_i_q[1];
       win_i_q[1] <= win_i_q[2];
       win_i_q[2] <= win_i_q[3];
@@ -112,8 +139,9 @@ module pbd_estim_interp
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      meta_q[0].index <= emit_index;
-      meta_q[0].last  <= (emit_index == nsym_i - NSYM_W'(1));
+      meta_q[0].index <= index_q;
+      meta_q[0].last  <= (index_q == nsym_i - NSYM_W'(1));
+      meta_q[0].mu    <= frac_q[POS_W-1:POS_W-MU_W];
     end
     for (int s = 1; s <= FARROW_N; s++) begin
       meta_q[s] <= meta_q[s-1];
@@ -173,7 +201,7 @@ module pbd_estim_interp
       w1_q[1] <= d3_q - w1_q[0];
       x0_q[2] <= x0_q[1];
 
-      m3_q    <= PW'(w3_q) * PW'(signed'({1'b0, mu_i}));
+      m3_q    <= PW'(w3_q) * PW'(signed'({1'b0, meta_q[3].mu}));
       w2_q[1] <= w2_q[0];
       w1_q[2] <= w1_q[1];
       x0_q[3] <= x0_q[2];
@@ -182,14 +210,14 @@ module pbd_estim_interp
       w1_q[3] <= w1_q[2];
       x0_q[4] <= x0_q[3];
 
-      m2_q    <= PW'(t2_q) * PW'(signed'({1'b0, mu_i}));
+      m2_q    <= PW'(t2_q) * PW'(signed'({1'b0, meta_q[5].mu}));
       w1_q[4] <= w1_q[3];
       x0_q[5] <= x0_q[4];
 
       t1_q    <= w_t'(m2_q >>> MU_W) + w1_q[4];
       x0_q[6] <= x0_q[5];
 
-      m1_q    <= PW'(t1_q) * PW'(signed'({1'b0, mu_i}));
+      m1_q    <= PW'(t1_q) * PW'(signed'({1'b0, meta_q[7].mu}));
       x0_q[7] <= x0_q[6];
 
       y6_q    <= (WW + 2)'(m1_q >>> MU_W) + (WW + 2)'(x0_q[7]);

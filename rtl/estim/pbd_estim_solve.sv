@@ -27,10 +27,11 @@ module pbd_estim_solve
     input logic        [  NSYM_W-1:0]                      nsym_i,
 
     output logic                     done_o,
-    output logic                     refine_o,
+    output logic signed [       1:0] uw_offset_o,
     output logic signed [FREQ_W-1:0] freq_o,
     output logic signed [ TAU_W-1:0] tau_o,
-    output logic signed [      15:0] phase_o
+    output logic signed [      15:0] phase_o,
+    output logic signed [      15:0] drift_o
 );
 
   localparam int unsigned CW = 16;
@@ -38,6 +39,7 @@ module pbd_estim_solve
   localparam int unsigned CORR_W = 21;
   localparam int unsigned WEIGHT_W = 17;
   localparam int unsigned ONE_Q14 = 16384;
+  localparam int unsigned SHAPE_N = 33;
 
   typedef logic signed [CW-1:0] word_t;
   typedef logic signed [LAG_W-1:0] lag_t;
@@ -63,6 +65,7 @@ module pbd_estim_solve
     SV_PHASE,
     SV_SNR,
     SV_DONE,
+    SV_UW_SETUP,
     SV_UW_INTERP,
     SV_UW_VEC,
     SV_REFINE
@@ -79,6 +82,8 @@ module pbd_estim_solve
   logic                      fix_done;
   logic signed  [FREQ_W-1:0] fix_dfreq;
   logic signed  [      15:0] fix_back;
+  logic signed  [      15:0] fix_drift;
+  logic                      refine;
   corr_t                     uw_sum_re_q;
   corr_t                     uw_sum_im_q;
   logic signed  [FREQ_W-1:0] dfreq_q;
@@ -122,10 +127,13 @@ module pbd_estim_solve
   logic [ 3:0] lag_a;
   logic [ 3:0] lag_b;
   logic [21:0] recip;
+  logic [ 6:0] pre_last;
 
-  assign segs  = 4'(4 * (int'(pre_i) + 1) - 1);
+  // The unique word is two segments long
+  assign segs = uw_q ? 4'd1 : 4'(4 * (int'(pre_i) + 1) - 1);
   assign lag_a = 4'(int'(pre_i) + 1);
   assign lag_b = 4'(2 * (int'(pre_i) + 1));
+  assign pre_last = 7'(32 * (int'(pre_i) + 1) - 1);
 
   // 32 * 2^16 / lag_b turns a lag_b angle into 2^-24 cycles per symbol
   always_comb begin
@@ -136,6 +144,59 @@ module pbd_estim_solve
       default: recip = 22'd262144;
     endcase
   end
+
+  // ==========================================================================
+  // Vertex to timing table
+  // ==========================================================================
+
+  typedef logic [SHAPE_N-1:0][TAU_W-2:0] shape_table_t;
+
+  // Raised cosine of roll-off 0.2, as seen after the matched filter
+  function automatic real pulse(input real t);
+    real x;
+    real value;
+    x = 3.141592653589793 * t;
+    value = 1.0;
+    if (t != 0.0) begin
+      value = $sin(x) / x * $cos(0.2 * x) / (1.0 - 0.16 * t * t);
+    end
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real vertex(input real offset);
+    real a;
+    real b;
+    real c;
+    a = pulse((-1.0 - offset) / 2.0);
+    b = pulse(-offset / 2.0);
+    c = pulse((1.0 - offset) / 2.0);
+    return (c - a) / (2.0 * (2.0 * b - a - c));
+  endfunction
+
+  // Entry i holds the offset in Q14 samples whose vertex is i / 16, by
+  // bisection over one sample
+  function automatic shape_table_t shape_table();
+    shape_table_t table_value;
+    real low;
+    real high;
+    real middle;
+    for (int i = 0; i < SHAPE_N; i++) begin
+      low  = 0.0;
+      high = 1.0;
+      for (int n = 0; n < 40; n++) begin
+        middle = (low + high) / 2.0;
+        if (vertex(middle) < real'(i) / 16.0) begin
+          low = middle;
+        end else begin
+          high = middle;
+        end
+      end
+      table_value[i] = (TAU_W - 1)'($rtoi((low + high) / 2.0 * 16384.0 + 0.5));
+    end
+    return table_value;
+  endfunction
+
+  localparam shape_table_t SHAPE = shape_table();
 
   // ==========================================================================
   // Interpolated segments
@@ -368,7 +429,7 @@ module pbd_estim_solve
   always_ff @(posedge clk_i) begin
     vec_x_q <= word_t'(vec_src_re >>> vec_shift);
     vec_y_q <= word_t'(vec_src_im >>> vec_shift);
-    if (state_q == SV_REFINE && fix_done) begin
+    if (state_q == SV_REFINE && fix_done && refine) begin
       base_angle_q <= base_angle_q - fix_back;
     end
     if (vec_valid) begin
@@ -424,7 +485,7 @@ module pbd_estim_solve
   logic                     rot_done;
 
   assign rot_second  = (state_q == SV_ROT2);
-  assign rot_freq    = rot_second ? dfreq2_q : dfreq_q;
+  assign rot_freq    = uw_q ? '0 : (rot_second ? dfreq2_q : dfreq_q);
   assign phase_step  = 32'(rot_freq) <<< 3;
   assign phase_first = phase_first_q;
 
@@ -499,20 +560,26 @@ module pbd_estim_solve
   logic        [   CW-1:0] last_mag_q;
   logic        [   CW+2:0] rem_q;
   logic        [   CW+3:0] rem_shift;
-  logic        [     13:0] quot_q;
+  logic        [     14:0] quot_q;
   logic                    neg_q;
   logic                    sat_q;
   logic                    div_bit;
   logic signed [TAU_W-1:0] p_q;
+  logic        [TAU_W-2:0] p_abs_q;
+  logic        [TAU_W-2:0] shape_base_q;
+  logic        [TAU_W-2:0] shape_step_q;
+  logic        [      9:0] shape_frac_q;
+  logic        [     24:0] shape_prod_q;
+  logic        [TAU_W-2:0] tau_abs_q;
   logic signed [     31:0] square_q;
-  logic signed [TAU_W+1:0] shape_q;
-  logic signed [     33:0] tau_prod_q;
   logic signed [TAU_W-1:0] tau_q;
   logic signed [  TAU_W:0] tau_square_q;
   weight_t                 weight_q     [3];
+  logic        [      4:0] shape_index;
 
   assign rem_shift = {rem_q, 1'b0};
-  assign div_bit   = (rem_shift >= (CW + 4)'(den_q));
+  assign div_bit = (rem_shift >= (CW + 4)'(den_q));
+  assign shape_index = p_abs_q[TAU_W-2:10];
 
   logic                          interp_run_q;
   logic        [            3:0] interp_m_q;
@@ -538,12 +605,21 @@ module pbd_estim_solve
 
   logic [3:0] interp_last;
 
-  assign interp_last = uw_q ? 4'd1 : segs;
+  assign interp_last = segs;
   assign lag_start   = (state_q == SV_IDLE) && start_i;
   assign lag2_start  = (state_q == SV_INTERP) && interp2_valid_q && interp2_m_q == segs;
 
   logic signed [FREQ_W+TAU_W-1:0] phase_prod_q;
   logic signed [            15:0] phase_q;
+  logic signed [       TAU_W-1:0] tau_pre_q;
+  logic signed [       TAU_W-1:0] tau_ref;
+  logic signed [       TAU_W-1:0] tau_start_q;
+  logic signed [             1:0] uw_offset_q;
+  logic signed [         TAU_W:0] delta_part_q;
+  logic signed [       TAU_W+1:0] delta_q;
+  logic signed [            15:0] drift_q;
+  logic signed [            23:0] drift_prod_q;
+  logic signed [     FREQ_W+15:0] freq_drift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,7 +674,7 @@ module pbd_estim_solve
           end
         end
         SV_DIVIDE: begin
-          if (step_q == 5'd16) begin
+          if (step_q == 5'd17) begin
             state_q <= SV_SHAPE;
             step_q  <= '0;
           end
@@ -611,7 +687,7 @@ module pbd_estim_solve
         end
         SV_WEIGHT: begin
           if (step_q == 5'd2) begin
-            state_q <= SV_INTERP;
+            state_q      <= uw_q ? SV_UW_INTERP : SV_INTERP;
             interp_run_q <= 1'b1;
           end
         end
@@ -647,7 +723,7 @@ module pbd_estim_solve
           end
         end
         SV_PHASE: begin
-          if (step_q == 5'd1) begin
+          if (step_q == 5'd3) begin
             state_q <= uw_q ? SV_DONE : SV_SNR;
             step_q  <= '0;
           end
@@ -659,9 +735,15 @@ module pbd_estim_solve
         end
         SV_DONE: begin
           if (start_i) begin
-            state_q      <= SV_UW_INTERP;
-            uw_q         <= 1'b1;
-            interp_run_q <= 1'b1;
+            state_q <= SV_UW_SETUP;
+            uw_q    <= 1'b1;
+            step_q  <= '0;
+          end
+        end
+        SV_UW_SETUP: begin
+          if (step_q == 5'd3) begin
+            state_q   <= SV_ROT;
+            rot_run_q <= 1'b1;
           end
         end
         SV_UW_INTERP: begin
@@ -696,7 +778,7 @@ module pbd_estim_solve
 
   always_ff @(posedge clk_i) begin
     // rotation issue and collection
-    if (clear_i || (state_q == SV_FREQ) || (state_q == SV_FREQ2)) begin
+    if (clear_i || (state_q inside {SV_FREQ, SV_FREQ2, SV_UW_SETUP})) begin
       rot_d_q     <= '0;
       rot_m_q     <= '0;
       rot_out_d_q <= '0;
@@ -764,7 +846,9 @@ module pbd_estim_solve
       endcase
     end
 
-    // parabola p = (c - a) / (2 (2 b - a - c)) in Q1.14
+    // Parabola p = (c - a) / (2 (2 b - a - c)) in Q2.14. The preamble lies
+    // within half a sample of its lane, so its vertex is held to one sample;
+    // the unique word may have drifted further and is allowed two.
     if (state_q == SV_CORR_VEC && vec_last) begin
       num_q      <= (CW + 3)'(vec_mag) - (CW + 3)'(corr_mag_q[0]);
       den_part_q <= ((CW + 3)'(corr_mag_q[1]) <<< 2) - ((CW + 3)'(corr_mag_q[0]) <<< 1);
@@ -776,28 +860,38 @@ module pbd_estim_solve
         neg_q <= num_q[CW+2];
         rem_q <= num_q[CW+2] ? (CW + 3)'(-num_q) : (CW + 3)'(num_q);
       end else if (step_q == 5'd1) begin
-        sat_q  <= (rem_q >= (CW + 3)'(den_q));
+        sat_q  <= uw_q ? ((CW + 4)'(rem_q) >= (CW + 4)'(den_q) <<< 1) : (rem_q >= (CW + 3)'(den_q));
         quot_q <= '0;
-      end else if (step_q <= 5'd15) begin
+      end else if (step_q == 5'd2) begin
+        if (rem_q >= (CW + 3)'(den_q)) begin
+          rem_q  <= rem_q - (CW + 3)'(den_q);
+          quot_q <= 15'd1;
+        end
+      end else if (step_q <= 5'd16) begin
         rem_q  <= div_bit ? (CW + 3)'(rem_shift - (CW + 4)'(den_q)) : rem_shift[CW+2:0];
-        quot_q <= {quot_q[12:0], div_bit};
+        quot_q <= {quot_q[13:0], div_bit};
       end else if (den_q <= 0) begin
         p_q <= '0;
       end else if (sat_q) begin
-        p_q <= neg_q ? -TAU_W'(ONE_Q14) : TAU_W'(ONE_Q14);
+        p_q <= uw_q ? (neg_q ? -TAU_W'(2 * ONE_Q14 - 1) : TAU_W'(2 * ONE_Q14 - 1))
+                    : (neg_q ? -TAU_W'(ONE_Q14) : TAU_W'(ONE_Q14));
       end else begin
         p_q <= neg_q ? -TAU_W'(quot_q) : TAU_W'(quot_q);
       end
     end
 
-    // tau = p (1.15 - 0.6 p^2) follows the raised-cosine peak
+    // tau from the vertex table, interpolated between entries
     if (state_q == SV_SHAPE) begin
       unique case (step_q)
-        5'd0:    square_q <= 32'(p_q) * 32'(p_q);
-        5'd1:    square_q <= (square_q >>> 14) * 9830;
-        5'd2:    shape_q <= (TAU_W + 2)'(18842) - (TAU_W + 2)'(square_q >>> 14);
-        5'd3:    tau_prod_q <= 34'(p_q) * 34'(shape_q);
-        default: tau_q <= TAU_W'(tau_prod_q >>> 14);
+        5'd0: p_abs_q <= p_q[TAU_W-1] ? (TAU_W - 1)'(-p_q) : (TAU_W - 1)'(p_q);
+        5'd1: begin
+          shape_base_q <= SHAPE[shape_index];
+          shape_step_q <= SHAPE[6'(shape_index)+6'd1] - SHAPE[shape_index];
+          shape_frac_q <= p_abs_q[9:0];
+        end
+        5'd2: shape_prod_q <= 25'(shape_step_q) * 25'(shape_frac_q);
+        5'd3: tau_abs_q <= shape_base_q + (TAU_W - 1)'(shape_prod_q >> 10);
+        default: tau_q <= p_q[TAU_W-1] ? -TAU_W'(tau_abs_q) : TAU_W'(tau_abs_q);
       endcase
     end
 
@@ -814,18 +908,42 @@ module pbd_estim_solve
       endcase
     end
 
-    // refined frequency
-    if (state_q == SV_REFINE && fix_done) begin
-      freq_q <= freq_q + fix_dfreq;
+    // refined frequency, and the drift in every case
+    if (clear_i) begin
+      drift_q <= '0;
+    end else if (state_q == SV_REFINE && fix_done) begin
+      drift_q <= fix_drift;
+      if (refine) begin
+        freq_q <= freq_q + fix_dfreq;
+      end
     end
 
-    // phase at the instant of symbol 0
+    // preamble timing and the unique-word read offset, rounded to a sample
+    if (state_q == SV_SNR) begin
+      tau_pre_q   <= tau_q;
+      uw_offset_q <= 2'((tau_q + TAU_W'(ONE_Q14 / 2)) >>> 14);
+    end
+
+    // unique-word timing against the preamble, in Q14 samples
+    delta_part_q <= (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(tau_pre_q);
+    delta_q      <= (TAU_W + 2)'(delta_part_q) + ((TAU_W + 2)'(uw_offset_q) <<< 14);
+
+    // Timing moved back from the preamble centre to symbol 0 by the drift,
+    // then the phase at that instant. Symbols are counted, not timed, so the
+    // frequency per symbol grows by the drift.
     if (state_q == SV_PHASE) begin
-      if (step_q == 5'd0) begin
-        phase_prod_q <= (FREQ_W + TAU_W)'(freq_q) * (FREQ_W + TAU_W)'(tau_q);
-      end else begin
-        phase_q <= signed'(base_angle_q) + 16'(phase_prod_q >>> 23);
-      end
+      unique case (step_q)
+        5'd0: drift_prod_q <= 24'(drift_q) * 24'(signed'({1'b0, pre_last}));
+        5'd1: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
+        5'd2: begin
+          phase_prod_q <= (FREQ_W + TAU_W)'(freq_q) * (FREQ_W + TAU_W)'(tau_start_q);
+          freq_drift_q <= (FREQ_W + 16)'(freq_q) * (FREQ_W + 16)'(drift_q);
+        end
+        default: begin
+          phase_q <= signed'(base_angle_q) + 16'(phase_prod_q >>> 23);
+          freq_q  <= freq_q + FREQ_W'(freq_drift_q >>> 22);
+        end
+      endcase
     end
   end
 
@@ -869,7 +987,8 @@ module pbd_estim_solve
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd1) && !uw_q;
+  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd3) && !uw_q;
+  assign tau_ref    = uw_q ? tau_pre_q : tau_q;
   assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
@@ -884,20 +1003,25 @@ module pbd_estim_solve
       .shift_i     (shift_i),
       .energy_i    (energy_i),
       .gate_done_o (gate_done),
-      .refine_o    (refine_o),
+      .refine_o    (refine),
       .fix_start_i (fix_start),
       .freq_i      (freq_q),
       .uw_angle_i  (sum_angle_q),
       .base_angle_i(base_angle_q),
+      .uw_offset_i (uw_offset_q),
+      .delta_i     (delta_q),
       .fix_done_o  (fix_done),
       .dfreq_o     (fix_dfreq),
-      .back_o      (fix_back)
+      .back_o      (fix_back),
+      .drift_o     (fix_drift)
   );
 
-  assign done_o  = (state_q == SV_DONE);
-  assign freq_o  = freq_q;
-  assign tau_o   = tau_q;
-  assign phase_o = phase_q;
+  assign done_o      = (state_q == SV_DONE);
+  assign uw_offset_o = uw_offset_q;
+  assign freq_o      = freq_q;
+  assign tau_o       = tau_start_q;
+  assign phase_o     = phase_q;
+  assign drift_o     = drift_q;
 
   // ==========================================================================
   // Assertions

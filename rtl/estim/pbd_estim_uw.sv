@@ -9,7 +9,8 @@ module pbd_estim_uw
 #(
     localparam int unsigned FREQ_W   = 24,
     localparam int unsigned CORR_W   = 21,
-    localparam int unsigned ENERGY_W = 40
+    localparam int unsigned ENERGY_W = 40,
+    localparam int unsigned DELTA_W  = 18
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,13 +27,16 @@ module pbd_estim_uw
     output logic                       gate_done_o,
     output logic                       refine_o,
 
-    input  logic                     fix_start_i,
-    input  logic signed [FREQ_W-1:0] freq_i,
-    input  logic        [      15:0] uw_angle_i,
-    input  logic        [      15:0] base_angle_i,
-    output logic                     fix_done_o,
-    output logic signed [FREQ_W-1:0] dfreq_o,
-    output logic signed [      15:0] back_o
+    input  logic                      fix_start_i,
+    input  logic signed [ FREQ_W-1:0] freq_i,
+    input  logic        [       15:0] uw_angle_i,
+    input  logic        [       15:0] base_angle_i,
+    input  logic signed [        1:0] uw_offset_i,
+    input  logic signed [DELTA_W-1:0] delta_i,
+    output logic                      fix_done_o,
+    output logic signed [ FREQ_W-1:0] dfreq_o,
+    output logic signed [       15:0] back_o,
+    output logic signed [       15:0] drift_o
 );
 
   typedef enum logic [1:0] {
@@ -43,6 +47,7 @@ module pbd_estim_uw
   } uw_state_e;
 
   localparam logic [15:0] RATIO_MAX = 16'd64881;
+  localparam int unsigned DRIFT_MAX = 511;
 
   uw_state_e state_q;
   logic [4:0] step_q;
@@ -211,26 +216,48 @@ module pbd_estim_uw
   // ==========================================================================
 
   // Phase error e at the unique word over D symbols gives df = e / D, and the
-  // preamble phase moves back by df (P - 1) / 2.
+  // preamble phase moves back by df (P - 1) / 2. The unique word is read
+  // uw_offset samples off the preamble timing, which the predicted phase
+  // includes. The timing difference t over the same D, in Q14 samples, gives
+  // the drift t 2^7 / D in 2^-22, by a second division in step with the first.
   logic signed [38:0] uw_pred_prod_q;
   logic signed [15:0] uw_error_q;
   logic               uw_neg_q;
   logic        [22:0] uw_rem_q;
   logic        [23:0] uw_quot_q;
+  logic        [15:0] delta_abs;
+  logic               drift_neg_q;
+  logic        [22:0] drift_rem_q;
+  logic        [23:0] drift_quot_q;
+  logic        [22:0] drift_abs_q;
+  logic signed [15:0] drift_q;
+  logic        [14:0] uw_span;
+
+  assign uw_span = 15'({nsym_i - NSYM_W'(UW_LEN), 1'b0}) + 15'(signed'(uw_offset_i));
+
+  always_comb begin
+    delta_abs = 16'hFFFF;
+    if (delta_i > -DELTA_W'(65536) && delta_i < DELTA_W'(65536)) begin
+      delta_abs = delta_i[DELTA_W-1] ? 16'(-delta_i) : 16'(delta_i);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (state_q == UW_FIX) begin
       if (step_q == 5'd0) begin
-        uw_pred_prod_q <= 39'(freq_i) * 39'(signed'({1'b0, nsym_i - NSYM_W'(UW_LEN)}));
+        uw_pred_prod_q <= 39'(freq_i) * 39'(signed'({1'b0, uw_span}));
       end else if (step_q == 5'd1) begin
-        uw_error_q <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(uw_pred_prod_q >>> 8);
-        uw_rem_q   <= '0;
-        uw_quot_q  <= '0;
+        uw_error_q  <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(uw_pred_prod_q >>> 9);
+        uw_rem_q    <= '0;
+        uw_quot_q   <= '0;
+        drift_rem_q <= '0;
+        drift_neg_q <= delta_i[DELTA_W-1];
+        drift_quot_q <= {delta_abs, 8'h00};
       end else if (step_q == 5'd2) begin
         uw_neg_q  <= uw_error_q[15];
         uw_quot_q <= {(uw_error_q[15] ? 16'(-uw_error_q) : 16'(uw_error_q)), 8'h00};
       end else if (step_q <= 5'd26) begin
-        // restoring division of |e| 2^8 by D, quotient shifted in from the right
+        // restoring divisions by D, quotients shifted in from the right
         if ({uw_rem_q, uw_quot_q[23]} >= 24'(distance)) begin
           uw_rem_q  <= 23'({uw_rem_q, uw_quot_q[23]} - 24'(distance));
           uw_quot_q <= {uw_quot_q[22:0], 1'b1};
@@ -238,10 +265,25 @@ module pbd_estim_uw
           uw_rem_q  <= {uw_rem_q[21:0], uw_quot_q[23]};
           uw_quot_q <= {uw_quot_q[22:0], 1'b0};
         end
+        if ({drift_rem_q, drift_quot_q[23]} >= 24'(distance)) begin
+          drift_rem_q  <= 23'({drift_rem_q, drift_quot_q[23]} - 24'(distance));
+          drift_quot_q <= {drift_quot_q[22:0], 1'b1};
+        end else begin
+          drift_rem_q  <= {drift_rem_q[21:0], drift_quot_q[23]};
+          drift_quot_q <= {drift_quot_q[22:0], 1'b0};
+        end
       end else if (step_q == 5'd27) begin
-        uw_dfreq_q <= uw_neg_q ? -FREQ_W'(uw_quot_q) : FREQ_W'(uw_quot_q);
+        uw_dfreq_q  <= uw_neg_q ? -FREQ_W'(uw_quot_q) : FREQ_W'(uw_quot_q);
+        drift_abs_q <= 23'((drift_quot_q + 24'd1) >> 1);
       end else if (step_q == 5'd28) begin
         uw_back_q <= (FREQ_W + 9)'(uw_dfreq_q) * (FREQ_W + 9)'(signed'({1'b0, twice_p}) - 10'sd2);
+        // Held to the report range, which also keeps the interpolator
+        // within one sample of its start over the longest burst
+        if (drift_abs_q > 23'(DRIFT_MAX)) begin
+          drift_q <= drift_neg_q ? -16'(DRIFT_MAX) : 16'(DRIFT_MAX);
+        end else begin
+          drift_q <= drift_neg_q ? -16'(drift_abs_q) : 16'(drift_abs_q);
+        end
       end
     end
   end
@@ -259,6 +301,7 @@ module pbd_estim_uw
   assign refine_o = refine_q;
   assign dfreq_o  = uw_dfreq_q;
   assign back_o   = 16'(uw_back_q >>> 10);
+  assign drift_o  = drift_q;
 
   // ==========================================================================
   // Assertions

@@ -4,7 +4,8 @@
 # ============================================================================
 """Writes samples.hex, slots.txt and symbols.txt for the pbd_estim testbench.
 Each slot line holds the descriptor, the detection result of the float model,
-the true offsets and the float-model estimates in the report units."""
+the true offsets and the float-model estimates in the report units, and the
+model's error at the end of the burst."""
 
 import argparse
 import os
@@ -18,20 +19,136 @@ import fe_model as fm  # noqa: E402
 SPACING_MARGIN = 160
 THR = [0.25, 0.20, 0.17, 0.15]
 F_DROP, F_FLUSH, F_GAP, F_SKIP = 8, 16, 2, 32
+DRIFT_SCALE = 2.0 ** 22
+DRIFT_MAX = 511
+END_SYMBOLS = 64
 
-# Es/N0 dB, preamble code, symbols, slots and a fixed offset in cycles per
-# symbol, or None for a uniform draw within 2%
+# Es/N0 dB, preamble code, symbols, slots, carrier offset in cycles per symbol
+# (None for a uniform draw within 2%, or a list taken in turn), symbol-rate
+# offset in ppm, and start offset in symbols (None for a uniform draw within
+# the 8-symbol window, or a list taken in turn)
 GROUPS = [
-    (20.0, 3, 300, 10, None),
-    (10.0, 1, 300, 10, None),
-    (3.0, 3, 300, 10, None),
-    (-3.0, 3, 300, 10, None),
-    (15.0, 3, 1000, 6, None),
-    (10.0, 3, 1000, 4, None),
-    (20.0, 3, 4096, 2, None),
-    (12.0, 1, 1000, 6, -0.01),
-    (12.0, 1, 1000, 6, 0.01),
+    (20.0, 3, 300, 10, None, 0, None),
+    (10.0, 1, 300, 10, None, 0, None),
+    (3.0, 3, 300, 10, None, 0, None),
+    (-3.0, 3, 300, 10, None, 0, None),
+    (15.0, 3, 1000, 6, None, 0, None),
+    (10.0, 3, 1000, 4, None, 0, None),
+    (20.0, 3, 4096, 3, None, 0, None),
+    (12.0, 1, 1000, 6, -0.01, 0, None),
+    (12.0, 1, 1000, 6, 0.01, 0, None),
+    (20.0, 3, 4096, 3, None, 50, None),
+    (20.0, 3, 4096, 3, None, -50, None),
+    (15.0, 1, 300, 6, None, 50, None),
+    (15.0, 1, 300, 6, None, -50, None),
+    (20.0, 1, 300, 4, [0.02, -0.02, -0.02, 0.02], 0, [-8.0, 8.0, -8.0, 8.0]),
+    (10.0, 3, 1000, 4, [-0.02, 0.02, 0.02, -0.02], 0, [-7.75, 7.75, -8.0, 8.0]),
 ]
+
+
+# ----------------------------------------------------------------------------
+# Bursts with a symbol-rate offset
+# ----------------------------------------------------------------------------
+
+def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift):
+    """Adds a burst whose symbol k sits at sample start + 2 (k (1 + drift) + tau)."""
+    syms = fm.burst_symbols(rng, nsym, pre_len)
+    stretch = 1.0 + drift
+    first = max(int(np.floor(start + 2 * tau)) - 40, 0)
+    last = min(int(np.ceil(start + 2 * (tau + nsym * stretch))) + 40, raw.size)
+    n = np.arange(first, last)
+    t = (n - start) / 2.0
+    sig = np.zeros(n.size, complex)
+    for k in range(nsym):
+        d = t - k * stretch - tau
+        sel = np.abs(d) < 12
+        sig[sel] += syms[k] * fm.rrc(d[sel])
+    sig *= fm.NOMINAL_LEVEL / fm.PULSE_NORM * np.exp(1j * (phase + 2 * np.pi * freq * t))
+    raw[first:last] += sig
+    return syms
+
+
+# ----------------------------------------------------------------------------
+# Float model of the drift estimate
+# ----------------------------------------------------------------------------
+
+def vertex_to_offset(p):
+    """Timing offset in samples from the parabola vertex p, within one sample."""
+    vertex, grid = fm._parabola_table()
+    return float(np.interp(p, vertex, grid))
+
+
+def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
+    """Preamble estimate of the front-end model, then the unique word read at
+    the preamble timing rounded to a sample, its own timing, the drift over
+    the distance between the two, and the unique-word frequency refinement
+    where the preamble estimate allows it."""
+    pre = fm.estimate(fs, start, pre_len, det_timing, det_freq, None)
+    tau_s = pre["tau_s"]
+    freq = pre["freq"]
+    base = pre["phase"] - np.pi * freq * tau_s
+    s0 = start + det_timing
+
+    # unique word at its own timing
+    shift = int(np.floor(tau_s + 0.5))
+    u0 = s0 + 2 * (nsym - fm.UW_LEN) + shift
+    ku = np.arange(fm.UW_LEN)
+    useg = {}
+    for d in (-1, 0, 1):
+        n = 2 * ku + d
+        y = fs[u0 + n] * np.exp(-1j * np.pi * freq * n)
+        useg[d] = np.sum(y * np.conj(fm.UW[:fm.UW_LEN]))
+    am, b, ap = (abs(useg[d]) for d in (-1, 0, 1))
+    den = 2 * (am - 2 * b + ap)
+    p = float(np.clip((am - ap) / den, -2, 2)) if den < 0 else 0.0
+    tau_u = vertex_to_offset(p)
+    weight = {-1: tau_u * (tau_u - 1) / 2, 0: 1 - tau_u ** 2, 1: tau_u * (tau_u + 1) / 2}
+    usum = sum(weight[d] * useg[d] for d in (-1, 0, 1))
+
+    # drift over the distance between the preamble and unique-word centres
+    distance = nsym - fm.SEGMENT_LEN - pre_len / 2
+    drift = (shift + tau_u - tau_s) / (2 * distance)
+    drift = float(np.clip(drift, -DRIFT_MAX / DRIFT_SCALE, DRIFT_MAX / DRIFT_SCALE))
+
+    # frequency refinement under the branch rule of the front-end model
+    q = fm.GATE_K * distance ** 2 / pre_len ** 3
+    refined = pre["ratio"] * (1 + q) > q
+    if refined:
+        predicted = base + 2 * np.pi * freq * (nsym - fm.UW_LEN + shift / 2)
+        delta = fm._wrap(np.angle(usum) - predicted) / (2 * np.pi * distance)
+        freq += delta
+        base -= 2 * np.pi * delta * (pre_len - 1) / 2
+
+    tau0 = tau_s - drift * (pre_len - 1)
+    return dict(timing=(det_timing + tau0) / 2, freq=freq * (1 + drift),
+                phase=fm._wrap(base + np.pi * freq * tau0), drift=drift, refined=refined)
+
+
+def end_error(fs, start, est, syms):
+    """RMS error per component of the last symbols, sampled by a cubic
+    Lagrange interpolator at the model's timing and drift, after the best
+    common rotation. Scaled as the testbench scales the estimator output."""
+    nsym = syms.size
+    k = np.arange(nsym - END_SYMBOLS, nsym)
+    x = start + 2 * (est["timing"] + k * (1 + est["drift"]))
+    i = np.floor(x).astype(int)
+    mu = x - i
+    taps = [fs[i - 1], fs[i], fs[i + 1], fs[i + 2]]
+    weights = [-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
+               -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6]
+    y = sum(w * t for w, t in zip(weights, taps))
+    y = y * np.exp(-1j * (est["phase"] + 2 * np.pi * est["freq"] * k)) * 4 / 4096 * np.sqrt(2)
+    s = syms[k] * np.sqrt(2)
+    error = np.sum(np.abs(y) ** 2) + np.sum(np.abs(s) ** 2) - 2 * abs(np.sum(y * np.conj(s)))
+    return float(np.sqrt(max(error, 0.0) / END_SYMBOLS / 2))
+
+
+# ----------------------------------------------------------------------------
+# Cases
+# ----------------------------------------------------------------------------
+
+def pick(value, index):
+    return value[index % len(value)] if isinstance(value, list) else value
 
 
 def main():
@@ -42,14 +159,16 @@ def main():
     rng = np.random.default_rng(args.seed)
 
     cases = []
-    for group, (esn0, pre, nsym, count, offset) in enumerate(GROUPS):
-        for _ in range(count):
-            cases.append(dict(group=group, esn0=esn0, pre=pre, nsym=nsym, flags=0, offset=offset))
-    cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=200, flags=F_DROP))
-    cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=300, flags=F_FLUSH))
-    cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=300, flags=F_GAP))
-    cases.append(dict(group=len(GROUPS), esn0=20.0, pre=1, nsym=200, flags=F_SKIP))
-    cases.append(dict(group=len(GROUPS), esn0=20.0, pre=0, nsym=200, flags=0))
+    for group, (esn0, pre, nsym, count, offset, ppm, tau) in enumerate(GROUPS):
+        for n in range(count):
+            cases.append(dict(group=group, esn0=esn0, pre=pre, nsym=nsym, flags=0,
+                              offset=pick(offset, n), drift=ppm * 1e-6, start=pick(tau, n)))
+    extra = dict(group=len(GROUPS), esn0=20.0, pre=1, drift=0.0)
+    cases.append(dict(extra, nsym=200, flags=F_DROP))
+    cases.append(dict(extra, nsym=300, flags=F_FLUSH))
+    cases.append(dict(extra, nsym=300, flags=F_GAP))
+    cases.append(dict(extra, nsym=200, flags=F_SKIP))
+    cases.append(dict(extra, pre=0, nsym=200, flags=0))
 
     pos = 600
     starts = []
@@ -66,9 +185,11 @@ def main():
         c["freq"] = rng.uniform(-0.02, 0.02)
         if c.get("offset") is not None:
             c["freq"] = c["offset"]
+        if c.get("start") is not None:
+            c["tau"] = c["start"]
         c["phase"] = rng.uniform(-np.pi, np.pi)
-        syms.append(fm.add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
-                                 c["freq"], c["phase"]))
+        syms.append(add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
+                              c["freq"], c["phase"], c["drift"]))
         lo = starts[n] - SPACING_MARGIN
         hi = starts[n] + 2 * c["nsym"] + SPACING_MARGIN
         sigma[lo:hi] = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (c["esn0"] / 10) / 2)
@@ -87,15 +208,18 @@ def main():
             pre_len = 32 * (c["pre"] + 1)
             det = fm.detect(fs, starts[n], pre_len, THR[c["pre"]], 0.5, False)
             det_freq_q = int(np.clip(round(det["freq"] * 65536), -32768, 32767))
-            est = fm.estimate(fs, starts[n], pre_len, det["timing"], det_freq_q / 65536, c["nsym"])
+            est = estimate(fs, starts[n], pre_len, det["timing"], det_freq_q / 65536, c["nsym"])
+            error = end_error(fs, starts[n], est, syms[n])
             true_phase = c["phase"] + 2 * np.pi * c["freq"] * c["tau"]
             f.write(f"{starts[n]} {c['pre']} {c['nsym']} {c['flags']} {c['group']} "
                     f"{int(round(c['esn0']))} "
                     f"{det['timing']} {det_freq_q} {det['decision']} "
-                    f"{round(c['tau'] * 256)} {round(c['freq'] * 65536)} "
+                    f"{round(c['tau'] * 256)} {round(c['freq'] * (1 + c['drift']) * 65536)} "
                     f"{round(fm._wrap(true_phase) / np.pi * 32768)} "
                     f"{round(est['timing'] * 256)} {round(est['freq'] * 65536)} "
-                    f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])}\n")
+                    f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
+                    f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
+                    f"{round(error * 1e6)}\n")
             s = syms[n]
             codes = (s.real < 0).astype(int) + 2 * (s.imag < 0).astype(int)
             g.write("".join(str(x) for x in codes) + "\n")

@@ -5,8 +5,8 @@
 module tb_estim;
   import pbd_pkg::*;
 
-  localparam int unsigned MAX_SLOTS = 80;
-  localparam int unsigned GROUPS    = 9;
+  localparam int unsigned MAX_SLOTS = 100;
+  localparam int unsigned GROUPS    = 15;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
@@ -14,6 +14,8 @@ module tb_estim;
   localparam int F_DROP  = 8;
   localparam int F_FLUSH = 16;
   localparam int F_SKIP  = 32;
+
+  localparam int END_SYMBOLS = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -94,6 +96,7 @@ module tb_estim;
   int     det_tim [MAX_SLOTS], det_freq [MAX_SLOTS], det_dec [MAX_SLOTS];
   int     true_tim [MAX_SLOTS], true_freq [MAX_SLOTS], true_phase [MAX_SLOTS];
   int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
+  int     true_drift [MAX_SLOTS], mod_drift [MAX_SLOTS], mod_end [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -126,12 +129,13 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", start[slots],
-                  pre[slots], nsym[slots], flags[slots], group[slots], esn0[slots],
-                  det_tim[slots], det_freq[slots], det_dec[slots], true_tim[slots],
-                  true_freq[slots], true_phase[slots], mod_tim[slots], mod_freq[slots],
-                  mod_phase[slots], refined[slots]);
-      if (n == 16) begin
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+                  start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
+                  esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
+                  true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
+                  mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
+                  mod_drift[slots], mod_end[slots]);
+      if (n == 19) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -237,10 +241,16 @@ module tb_estim;
   int     sym_errors;
   int     open_slot;
   real    evm_acc;
+  real    end_power;
+  real    end_cross_re;
+  real    end_cross_im;
+  real    sq_drift [GROUPS + 1], msq_drift [GROUPS + 1];
   real    sq_tim [GROUPS + 1], sq_freq [GROUPS + 1], sq_phase [GROUPS + 1];
   real    msq_tim [GROUPS + 1], msq_freq [GROUPS + 1], msq_phase [GROUPS + 1];
   int     group_n [GROUPS + 1];
   int     freq_diff_sum;
+  longint estim_max;
+  real    stream_max;
   int     timing_diff_sum;
   int     diff_count;
   logic   expect_stream [MAX_SLOTS];
@@ -251,11 +261,14 @@ module tb_estim;
     sym_count = 0;
     open_slot = -1;
     freq_diff_sum = 0;
+    estim_max = 0;
+    stream_max = 0;
     timing_diff_sum = 0;
     diff_count = 0;
     for (int g = 0; g <= GROUPS; g++) begin
       sq_tim[g] = 0; sq_freq[g] = 0; sq_phase[g] = 0;
       msq_tim[g] = 0; msq_freq[g] = 0; msq_phase[g] = 0;
+      sq_drift[g] = 0; msq_drift[g] = 0;
       group_n[g] = 0;
     end
   end
@@ -286,8 +299,12 @@ module tb_estim;
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
       end else if (group[s] < GROUPS) begin
         int g;
-        int e_t, e_f, e_p;
+        int e_t, e_f, e_p, e_d;
         g = group[s];
+        e_d = int'(shortint'(ctx_out.est.drift)) - true_drift[s];
+        sq_drift[g] += real'(e_d * e_d);
+        e_d = mod_drift[s] - true_drift[s];
+        msq_drift[g] += real'(e_d * e_d);
         e_t = int'(shortint'(ctx_out.est.timing)) - true_tim[s];
         e_f = int'(shortint'(ctx_out.est.freq)) - true_freq[s];
         e_p = wrap16(int'(shortint'(ctx_out.est.phase)) - true_phase[s]);
@@ -305,10 +322,11 @@ module tb_estim;
         timing_diff_sum += int'(shortint'(ctx_out.est.timing)) - mod_tim[s];
         diff_count++;
         if ($test$plusargs("VERBOSE")) begin
-          $display("slot %0d: timing %0d/%0d/%0d freq %0d/%0d/%0d phase %0d/%0d/%0d", s,
-                   shortint'(ctx_out.est.timing), mod_tim[s], true_tim[s],
+          $display("slot %0d: timing %0d/%0d/%0d freq %0d/%0d/%0d phase %0d/%0d/%0d drift %0d/%0d/%0d",
+                   s, shortint'(ctx_out.est.timing), mod_tim[s], true_tim[s],
                    shortint'(ctx_out.est.freq), mod_freq[s], true_freq[s],
-                   shortint'(ctx_out.est.phase), mod_phase[s], true_phase[s]);
+                   shortint'(ctx_out.est.phase), mod_phase[s], true_phase[s],
+                   shortint'(ctx_out.est.drift), mod_drift[s], true_drift[s]);
         end
       end
       ctx_seen++;
@@ -329,6 +347,9 @@ module tb_estim;
         sym_count = 0;
         sym_errors = 0;
         evm_acc = 0;
+        end_power = 0;
+        end_cross_re = 0;
+        end_cross_im = 0;
         first_sym[s] = cycle;
         if (s >= ctx_seen) begin
           fail("symbol before its context");
@@ -345,6 +366,16 @@ module tb_estim;
           ei = real'(sym.symbol.i) / 4096.0 * 1.41421356 - ((code % 2) != 0 ? -1.0 : 1.0);
           eq = real'(sym.symbol.q) / 4096.0 * 1.41421356 - ((code / 2) != 0 ? -1.0 : 1.0);
           evm_acc += ei * ei + eq * eq;
+          if (sym_count >= nsym[s] - END_SYMBOLS) begin
+            real yi, yq, si, sq;
+            yi = real'(sym.symbol.i) / 4096.0 * 1.41421356;
+            yq = real'(sym.symbol.q) / 4096.0 * 1.41421356;
+            si = ((code % 2) != 0) ? -1.0 : 1.0;
+            sq = ((code / 2) != 0) ? -1.0 : 1.0;
+            end_power += yi * yi + yq * yq + si * si + sq * sq;
+            end_cross_re += yi * si + yq * sq;
+            end_cross_im += yq * si - yi * sq;
+          end
           if (((sym.symbol.i < 0) != ((code % 2) != 0)) || ((sym.symbol.q < 0) != ((code / 2) != 0))) begin
             sym_errors++;
           end
@@ -362,6 +393,8 @@ module tb_estim;
           end
         end else begin
           real evm;
+          real end_error;
+          real end_bound;
           if (sym.fin.drop || sym_count != nsym[s]) begin
             fail($sformatf("slot %0d: %0d symbols, drop %0b", s, sym_count, sym.fin.drop));
           end
@@ -373,18 +406,36 @@ module tb_estim;
               fail($sformatf("slot %0d: %0d symbol errors, rms error %f", s, sym_errors, evm));
             end
           end
+          // Error of the last symbols after the best common rotation, against
+          // the float model sampling at its own timing and drift
+          end_error = $sqrt((end_power - 2.0 * $sqrt(end_cross_re * end_cross_re
+                                                     + end_cross_im * end_cross_im))
+                            / real'(END_SYMBOLS) / 2.0);
+          end_bound = 1.2 * real'(mod_end[s]) / 1.0e6 + 0.02;
+          if (group[s] < GROUPS && end_error > end_bound) begin
+            fail($sformatf("slot %0d: rms error %f over the last %0d symbols, model %f", s,
+                           end_error, END_SYMBOLS, real'(mod_end[s]) / 1.0e6));
+          end
           if ($test$plusargs("VERBOSE")) begin
-            $display("slot %0d: %0d symbol errors, rms error %f, %0d cycles for %0d symbols", s,
-                     sym_errors, evm, last_sym[s] - first_sym[s], sym_count);
+            $display("slot %0d: %0d symbol errors, rms error %f, end %f (model %f), %0d cycles for %0d symbols",
+                     s, sym_errors, evm, end_error, real'(mod_end[s]) / 1.0e6,
+                     last_sym[s] - first_sym[s], sym_count);
+          end
+          if (ctx_cycle[s] - pre_last_cycle[s] > estim_max) begin
+            estim_max = ctx_cycle[s] - pre_last_cycle[s];
+          end
+          if (nsym[s] >= 1000
+              && real'(last_sym[s] - first_sym[s]) / real'(nsym[s]) > stream_max) begin
+            stream_max = real'(last_sym[s] - first_sym[s]) / real'(nsym[s]);
+          end
+          if (ctx_cycle[s] - pre_last_cycle[s] > 1500) begin
+            fail($sformatf("slot %0d: estimation over the 1500-cycle budget", s));
           end
           if (nsym[s] == 1000) begin
             $display("slot %0d (P=%0d, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
                      s, 32 * (pre[s] + 1), esn0[s], refined[s] ? "unique word used" : "preamble only",
                      ctx_cycle[s] - pre_last_cycle[s], refined[s] ? "unique-word" : "preamble",
                      last_sym[s] - first_sym[s]);
-            if (ctx_cycle[s] - pre_last_cycle[s] > 1500) begin
-              fail($sformatf("slot %0d: estimation over the 1500-cycle budget", s));
-            end
           end
         end
         open_slot = -1;
@@ -405,13 +456,16 @@ module tb_estim;
     int    refined_n [GROUPS];
     for (int s = 0; s < slots; s++) begin
       if (group[s] < GROUPS) begin
-        names[group[s]] = $sformatf("%0d dB P=%0d N=%0d", esn0[s], 32 * (pre[s] + 1), nsym[s]);
+        names[group[s]] = $sformatf("%0d dB P=%0d N=%0d %0d ppm", esn0[s], 32 * (pre[s] + 1),
+                                    nsym[s], $rtoi($floor(real'(true_drift[s]) / 4.194304 + 0.5)));
         refined_n[group[s]] += refined[s];
       end
     end
     $display("unique-word reads: %0d", uw_reads);
+    $display("estimation at most %0d cycles after the last unique-word sample, stream at most %4.2f cycles per symbol on bursts of 1000 symbols or more",
+             estim_max, stream_max);
     for (int g = 0; g < GROUPS; g++) begin
-      real rt, rf, rp, mt, mf, mp;
+      real rt, rf, rp, rd, mt, mf, mp, md;
       if (group_n[g] == 0) continue;
       rt = $sqrt(sq_tim[g] / group_n[g]);
       rf = $sqrt(sq_freq[g] / group_n[g]);
@@ -419,9 +473,12 @@ module tb_estim;
       mt = $sqrt(msq_tim[g] / group_n[g]);
       mf = $sqrt(msq_freq[g] / group_n[g]);
       mp = $sqrt(msq_phase[g] / group_n[g]);
-      $display("%-20s n=%0d (uw %0d)  timing rms %6.2f (model %6.2f) 1/256 sym  freq rms %6.2f (model %6.2f) 2^-16 cyc/sym  phase rms %7.1f (model %7.1f) pi/32768",
-               names[g], group_n[g], refined_n[g], rt, mt, rf, mf, rp, mp);
-      if (rt > 1.25 * mt + 2.0 || rf > 1.25 * mf + 2.0 || rp > 1.25 * mp + 200.0) begin
+      rd = $sqrt(sq_drift[g] / group_n[g]);
+      md = $sqrt(msq_drift[g] / group_n[g]);
+      $display("%-28s n=%0d (refined %0d)  timing rms %6.2f (model %6.2f) 1/256 sym  freq rms %6.2f (model %6.2f) 2^-16 cyc/sym  phase rms %7.1f (model %7.1f) pi/32768  drift rms %6.1f (model %6.1f) 2^-22",
+               names[g], group_n[g], refined_n[g], rt, mt, rf, mf, rp, mp, rd, md);
+      if (rt > 1.25 * mt + 2.0 || rf > 1.25 * mf + 2.0 || rp > 1.25 * mp + 200.0
+          || rd > 1.25 * md + 2.0) begin
         fail($sformatf("group %s outside the model bound", names[g]));
       end
     end
