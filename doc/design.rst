@@ -296,8 +296,8 @@ disturb its correlation at the half-symbol offsets.
 =========================================== ========== ================
 Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
-4,096 symbols, P = 128, 20 dB, 3 bursts     +50 ppm    32.7
-4,096 symbols, P = 128, 20 dB, 3 bursts     -50 ppm    23.8
+4,096 symbols, P = 128, 20 dB, 3 bursts     +50 ppm    21.9
+4,096 symbols, P = 128, 20 dB, 3 bursts     -50 ppm    21.6
 4,096 symbols, P = 128, 20 dB, 3 bursts     0          11.3
 1,000 symbols, P = 128, 15 dB, 6 bursts     0          70.9
 300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    259.5
@@ -305,9 +305,8 @@ Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
-last 64 symbols after a common rotation is within 0.001 of the model's
-(0.10 to 0.12 at 20 dB), where an interpolator at a fixed timing gives 0.31
-to 0.34.
+last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
+``make run-estim_unit``) is within 0.001 of the model's.
 
 3.7 pbd_track
 -------------

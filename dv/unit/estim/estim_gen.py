@@ -24,9 +24,11 @@ DRIFT_MAX = 511
 END_SYMBOLS = 64
 
 # Es/N0 dB, preamble code, symbols, slots, carrier offset in cycles per symbol
-# (None for a uniform draw within 2%, or a list taken in turn), symbol-rate
-# offset in ppm, and start offset in symbols (None for a uniform draw within
-# the 8-symbol window, or a list taken in turn)
+# (None for a uniform draw within 2%), symbol-rate offset in ppm, and start
+# offset in symbols (None for a uniform draw within the 8-symbol window). A
+# list gives the offsets of the slots in turn. Starts of 7.74 symbols leave
+# the preamble half a sample off its lane, so that a 50 ppm drift takes the
+# unique word 0.9 sample from the preamble timing rounded to a sample.
 GROUPS = [
     (20.0, 3, 300, 10, None, 0, None),
     (10.0, 1, 300, 10, None, 0, None),
@@ -37,8 +39,8 @@ GROUPS = [
     (20.0, 3, 4096, 3, None, 0, None),
     (12.0, 1, 1000, 6, -0.01, 0, None),
     (12.0, 1, 1000, 6, 0.01, 0, None),
-    (20.0, 3, 4096, 3, None, 50, None),
-    (20.0, 3, 4096, 3, None, -50, None),
+    (20.0, 3, 4096, 3, [0.02, None, None], 50, [7.74, 8.0, None]),
+    (20.0, 3, 4096, 3, [-0.02, None, None], -50, [-7.74, -8.0, None]),
     (15.0, 1, 300, 6, None, 50, None),
     (15.0, 1, 300, 6, None, -50, None),
     (20.0, 1, 300, 4, [0.02, -0.02, -0.02, 0.02], 0, [-8.0, 8.0, -8.0, 8.0]),

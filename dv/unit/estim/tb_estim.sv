@@ -323,10 +323,10 @@ module tb_estim;
         diff_count++;
         if ($test$plusargs("VERBOSE")) begin
           $display("slot %0d: timing %0d/%0d/%0d freq %0d/%0d/%0d phase %0d/%0d/%0d drift %0d/%0d/%0d",
-                   s, shortint'(ctx_out.est.timing), mod_tim[s], true_tim[s],
-                   shortint'(ctx_out.est.freq), mod_freq[s], true_freq[s],
-                   shortint'(ctx_out.est.phase), mod_phase[s], true_phase[s],
-                   shortint'(ctx_out.est.drift), mod_drift[s], true_drift[s]);
+                   s, int'(shortint'(ctx_out.est.timing)), mod_tim[s], true_tim[s],
+                   int'(shortint'(ctx_out.est.freq)), mod_freq[s], true_freq[s],
+                   int'(shortint'(ctx_out.est.phase)), mod_phase[s], true_phase[s],
+                   int'(shortint'(ctx_out.est.drift)), mod_drift[s], true_drift[s]);
         end
       end
       ctx_seen++;
