@@ -234,18 +234,24 @@ forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
 and the on-time energy. The unique word is read as a 16-symbol preamble of
 its own, derotated by the preamble estimate.
 
-``pbd_estim_solve`` shares one vectoring CORDIC. Frequency comes from the
-segment products at lags of 1, P/32 and P/16 segments, each lag unwrapping
-the next. Timing comes from the vertex p of a parabola through the three
-correlation magnitudes, mapped to the offset of a raised-cosine peak
-(roll-off 0.2) by a 33-entry table over |p| up to 2 with linear interpolation.
-The table is computed at elaboration. The preamble vertex is held to one
-sample, because detection leaves the preamble within half a sample of its
-lane. Frequency and phase are then estimated again from segments interpolated
-at that timing.
+``pbd_estim_solve`` sequences the estimate and shares one vectoring CORDIC
+among its steps. It contains three submodules.
 
-The unique word goes through the same timing steps, with its vertex allowed
-up to two samples, because a symbol-rate offset of 50 ppm moves it by up to
+* ``pbd_estim_lag`` forms the segment lag products. Frequency comes from the
+  lags of 1, P/32 and P/16 segments, each lag unwrapping the next.
+* ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
+  rotation and sums them into the three correlations, or the interpolated
+  segments into one sum for the phase.
+* ``pbd_estim_timing`` takes the vertex p of a parabola through the three
+  correlation magnitudes and maps it to the offset of a raised-cosine peak
+  (roll-off 0.2) by a 33-entry table over |p| up to 2 with linear
+  interpolation. The table is computed at elaboration. It then forms the
+  segments interpolated at that timing, from which frequency and phase are
+  estimated again.
+
+The preamble vertex is held to one sample, because detection leaves the
+preamble within half a sample of its lane. The unique word goes through the
+same timing steps, with its vertex allowed up to two samples, because a symbol-rate offset of 50 ppm moves it by up to
 0.4 sample on the longest burst. The two timings refer to the preamble and
 unique-word centres, which lie D = N - 8 - P/2 symbols apart. Their
 difference t (in samples) gives the drift d = t / 2D, by a restoring division

@@ -1,0 +1,185 @@
+// ============================================================================
+// pbd_estim_lag.sv : segment lag products for the frequency estimate
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_estim_lag
+  import pbd_pkg::*;
+#(
+    localparam int unsigned SEG_W = 21,
+    localparam int unsigned SEGS  = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned CW    = 16,
+    localparam int unsigned LAG_W = 36
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       clear_i,
+    input logic       start_i,
+    input logic       refine_start_i,
+    input logic [3:0] segs_i,
+    input logic [3:0] lag_a_i,
+    input logic [3:0] lag_b_i,
+
+    input logic        [SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic        [SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic        [     4:0]            shift_i,
+    input logic signed [  CW-1:0]            si_re_i [SEGS],
+    input logic signed [  CW-1:0]            si_im_i [SEGS],
+
+    output logic                    busy_o,
+    output logic signed [LAG_W-1:0] lag_re_o[4],
+    output logic signed [LAG_W-1:0] lag_im_o[4]
+);
+
+  typedef logic signed [CW-1:0] word_t;
+  typedef logic signed [LAG_W-1:0] lag_t;
+
+  function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
+    return word_t'($signed(value) >>> shift);
+  endfunction
+
+  // ==========================================================================
+  // Lag walk
+  // ==========================================================================
+
+  // Sets 0 to 2 take lags of 1, P/32 and P/16 over the on-time segments, set
+  // 3 a lag of P/16 over the interpolated ones
+  logic        lag_run_q;
+  logic  [1:0] lag_sel_q;
+  logic  [3:0] lag_m_q;
+  logic  [3:0] lag_len;
+  logic  [3:0] lag_m_back;
+  word_t       lead_re;
+  word_t       lead_im;
+  word_t       back_re;
+  word_t       back_im;
+
+  always_comb begin
+    unique case (lag_sel_q)
+      2'd0:    lag_len = 4'd1;
+      2'd1:    lag_len = lag_a_i;
+      default: lag_len = lag_b_i;
+    endcase
+  end
+
+  assign lag_m_back = lag_m_q - lag_len;
+
+  always_comb begin
+    if (lag_sel_q == 2'd3) begin
+      lead_re = si_re_i[lag_m_q];
+      lead_im = si_im_i[lag_m_q];
+      back_re = si_re_i[lag_m_back];
+      back_im = si_im_i[lag_m_back];
+    end else begin
+      lead_re = seg_word(seg_re_i[lag_m_q], shift_i);
+      lead_im = seg_word(seg_im_i[lag_m_q], shift_i);
+      back_re = seg_word(seg_re_i[lag_m_back], shift_i);
+      back_im = seg_word(seg_im_i[lag_m_back], shift_i);
+    end
+  end
+
+  // ==========================================================================
+  // Product pipeline
+  // ==========================================================================
+
+  logic                   mul_valid_q;
+  logic        [     1:0] mul_sel_q;
+  word_t                  a_re_q;
+  word_t                  a_im_q;
+  word_t                  b_re_q;
+  word_t                  b_im_q;
+  logic                   prod_valid_q;
+  logic        [     1:0] prod_sel_q;
+  logic signed [2*CW-1:0] prod_rr_q;
+  logic signed [2*CW-1:0] prod_ii_q;
+  logic signed [2*CW-1:0] prod_ir_q;
+  logic signed [2*CW-1:0] prod_ri_q;
+  logic                   term_valid_q;
+  logic        [     1:0] term_sel_q;
+  logic signed [  2*CW:0] term_re_q;
+  logic signed [  2*CW:0] term_im_q;
+  lag_t                   lag_re_q     [4];
+  lag_t                   lag_im_q     [4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_run_q    <= 1'b0;
+      lag_sel_q    <= '0;
+      lag_m_q      <= '0;
+      mul_valid_q  <= 1'b0;
+      prod_valid_q <= 1'b0;
+      term_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      lag_run_q    <= 1'b0;
+      lag_sel_q    <= '0;
+      lag_m_q      <= '0;
+      mul_valid_q  <= 1'b0;
+      prod_valid_q <= 1'b0;
+      term_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q  <= lag_run_q;
+      prod_valid_q <= mul_valid_q;
+      term_valid_q <= prod_valid_q;
+      if (start_i) begin
+        lag_run_q <= 1'b1;
+        lag_sel_q <= 2'd0;
+        lag_m_q   <= 4'd1;
+      end else if (refine_start_i) begin
+        lag_run_q <= 1'b1;
+        lag_sel_q <= 2'd3;
+        lag_m_q   <= lag_b_i;
+      end else if (lag_run_q) begin
+        if (lag_m_q != segs_i) begin
+          lag_m_q <= lag_m_q + 4'd1;
+        end else if (lag_sel_q == 2'd0) begin
+          lag_sel_q <= 2'd1;
+          lag_m_q   <= lag_a_i;
+        end else if (lag_sel_q == 2'd1) begin
+          lag_sel_q <= 2'd2;
+          lag_m_q   <= lag_b_i;
+        end else begin
+          lag_run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_sel_q  <= lag_sel_q;
+    a_re_q     <= lead_re;
+    a_im_q     <= lead_im;
+    b_re_q     <= back_re;
+    b_im_q     <= back_im;
+    prod_sel_q <= mul_sel_q;
+    prod_rr_q  <= a_re_q * b_re_q;
+    prod_ii_q  <= a_im_q * b_im_q;
+    prod_ir_q  <= a_im_q * b_re_q;
+    prod_ri_q  <= a_re_q * b_im_q;
+    term_sel_q <= prod_sel_q;
+    term_re_q  <= (2 * CW + 1)'(prod_rr_q) + (2 * CW + 1)'(prod_ii_q);
+    term_im_q  <= (2 * CW + 1)'(prod_ir_q) - (2 * CW + 1)'(prod_ri_q);
+    if (clear_i) begin
+      for (int l = 0; l < 4; l++) begin
+        lag_re_q[l] <= '0;
+        lag_im_q[l] <= '0;
+      end
+    end else if (term_valid_q) begin
+      lag_re_q[term_sel_q] <= lag_re_q[term_sel_q] + LAG_W'(term_re_q);
+      lag_im_q[term_sel_q] <= lag_im_q[term_sel_q] + LAG_W'(term_im_q);
+    end
+  end
+
+  assign busy_o   = lag_run_q || mul_valid_q || prod_valid_q || term_valid_q;
+  assign lag_re_o = lag_re_q;
+  assign lag_im_o = lag_im_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(start_when_idle, (start_i || refine_start_i) |-> !busy_o)
+  `PBD_ASSERT_KNOWN(busy_known, busy_o)
+
+endmodule

@@ -1,0 +1,200 @@
+// ============================================================================
+// pbd_estim_rot.sv : segment rotation into correlations and phase sums
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_estim_rot
+  import pbd_pkg::*;
+#(
+    localparam int unsigned SEG_W  = 21,
+    localparam int unsigned SEGS   = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned CW     = 16,
+    localparam int unsigned CORR_W = 21,
+    localparam int unsigned FREQ_W = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     clear_i,
+    input logic                     start_i,
+    input logic                     second_i,
+    input logic signed [FREQ_W-1:0] freq_i,
+    input logic        [       3:0] segs_i,
+
+    input logic        [   2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic        [   2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic        [   4:0]                      shift_i,
+    input logic signed [CW-1:0]                      si_re_i [SEGS],
+    input logic signed [CW-1:0]                      si_im_i [SEGS],
+
+    output logic                     done_o,
+    output logic signed [CORR_W-1:0] corr_re_o[3],
+    output logic signed [CORR_W-1:0] corr_im_o[3],
+    output logic signed [CORR_W-1:0] sum_re_o,
+    output logic signed [CORR_W-1:0] sum_im_o
+);
+
+  typedef logic signed [CW-1:0] word_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+
+  function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
+    return word_t'($signed(value) >>> shift);
+  endfunction
+
+  // ==========================================================================
+  // Phase steps
+  // ==========================================================================
+
+  // Segment m is turned back by df (8 m + 3.5) symbols of phase
+  logic signed [31:0] phase_step;
+  logic signed [31:0] phase_half_q;
+  logic signed [31:0] phase_first_q;
+
+  assign phase_step = 32'(freq_i) <<< 3;
+
+  // 3.5 df in two registered adds; df is steady for three cycles before use
+  always_ff @(posedge clk_i) begin
+    phase_half_q  <= 32'(freq_i) + (32'(freq_i) >>> 1);
+    phase_first_q <= (32'(freq_i) <<< 1) + phase_half_q;
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  // On-time segments at all three offsets give the three correlations; the
+  // interpolated segments give one sum for the phase
+  logic               rot_run_q;
+  logic               second_q;
+  logic        [ 1:0] rot_d_q;
+  logic        [ 3:0] rot_m_q;
+  logic        [ 1:0] rot_last_d;
+  logic signed [31:0] rot_phase_q;
+  logic               rot_in_valid_q;
+  word_t              rot_x_q;
+  word_t              rot_y_q;
+  logic        [15:0] rot_angle_q;
+
+  assign rot_last_d = second_q ? 2'd0 : 2'd2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_run_q      <= 1'b0;
+      second_q       <= 1'b0;
+      rot_in_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      rot_run_q      <= 1'b0;
+      second_q       <= 1'b0;
+      rot_in_valid_q <= 1'b0;
+    end else begin
+      rot_in_valid_q <= rot_run_q;
+      if (start_i) begin
+        rot_run_q <= 1'b1;
+        second_q  <= second_i;
+      end else if (rot_run_q && rot_m_q == segs_i && rot_d_q == rot_last_d) begin
+        rot_run_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i || start_i) begin
+      rot_d_q     <= '0;
+      rot_m_q     <= '0;
+      rot_phase_q <= phase_first_q;
+    end else if (rot_run_q) begin
+      if (rot_m_q == segs_i) begin
+        rot_m_q     <= '0;
+        rot_d_q     <= rot_d_q + 2'd1;
+        rot_phase_q <= phase_first_q;
+      end else begin
+        rot_m_q     <= rot_m_q + 4'd1;
+        rot_phase_q <= rot_phase_q + phase_step;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (second_q) begin
+      rot_x_q <= si_re_i[rot_m_q];
+      rot_y_q <= si_im_i[rot_m_q];
+    end else begin
+      rot_x_q <= seg_word(seg_re_i[rot_d_q][rot_m_q], shift_i);
+      rot_y_q <= seg_word(seg_im_i[rot_d_q][rot_m_q], shift_i);
+    end
+    rot_angle_q <= -rot_phase_q[23:8];
+  end
+
+  // ==========================================================================
+  // Rotation and sums
+  // ==========================================================================
+
+  logic        rot_valid;
+  word_t       rot_x;
+  word_t       rot_y;
+  logic  [1:0] rot_out_d_q;
+  logic  [3:0] rot_out_m_q;
+  corr_t       corr_re_q   [3];
+  corr_t       corr_im_q   [3];
+  corr_t       sum_re_q;
+  corr_t       sum_im_q;
+
+  pbd_cordic_rot #(
+      .W   (CW),
+      .ITER(14)
+  ) u_rot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rot_in_valid_q),
+      .x_i    (rot_x_q),
+      .y_i    (rot_y_q),
+      .angle_i(rot_angle_q),
+      .valid_o(rot_valid),
+      .x_o    (rot_x),
+      .y_o    (rot_y)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i || start_i) begin
+      rot_out_d_q <= '0;
+      rot_out_m_q <= '0;
+      for (int d = 0; d < 3; d++) begin
+        if (clear_i || !second_i) begin
+          corr_re_q[d] <= '0;
+          corr_im_q[d] <= '0;
+        end
+      end
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+    end else if (rot_valid) begin
+      if (second_q) begin
+        sum_re_q <= sum_re_q + CORR_W'(rot_x);
+        sum_im_q <= sum_im_q + CORR_W'(rot_y);
+      end else begin
+        corr_re_q[rot_out_d_q] <= corr_re_q[rot_out_d_q] + CORR_W'(rot_x);
+        corr_im_q[rot_out_d_q] <= corr_im_q[rot_out_d_q] + CORR_W'(rot_y);
+      end
+      if (rot_out_m_q == segs_i) begin
+        rot_out_m_q <= '0;
+        rot_out_d_q <= rot_out_d_q + 2'd1;
+      end else begin
+        rot_out_m_q <= rot_out_m_q + 4'd1;
+      end
+    end
+  end
+
+  assign done_o    = rot_valid && rot_out_d_q == rot_last_d && rot_out_m_q == segs_i;
+  assign corr_re_o = corr_re_q;
+  assign corr_im_o = corr_im_q;
+  assign sum_re_o  = sum_re_q;
+  assign sum_im_o  = sum_im_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q && !rot_in_valid_q)
+  `PBD_ASSERT_KNOWN(done_known, done_o)
+
+endmodule

@@ -1,0 +1,361 @@
+// ============================================================================
+// pbd_estim_timing.sv : correlation peak timing and interpolated segments
+// ============================================================================
+
+`include "pbd_assert.svh"
+
+module pbd_estim_timing
+  import pbd_pkg::*;
+#(
+    localparam int unsigned SEG_W  = 21,
+    localparam int unsigned SEGS   = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned CW     = 16,
+    localparam int unsigned CORR_W = 21,
+    localparam int unsigned TAU_W  = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          clear_i,
+    input logic          start_i,
+    input logic          uw_i,
+    input logic [   3:0] segs_i,
+    input logic [CW-1:0] mag_i  [3],
+
+    input logic [2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic [2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic [4:0]                      shift_i,
+
+    output logic                     done_o,
+    output logic signed [ TAU_W-1:0] tau_o,
+    output logic signed [    CW-1:0] si_re_o    [SEGS],
+    output logic signed [    CW-1:0] si_im_o    [SEGS],
+    output logic signed [CORR_W-1:0] uw_sum_re_o,
+    output logic signed [CORR_W-1:0] uw_sum_im_o
+);
+
+  localparam int unsigned WEIGHT_W = 17;
+  localparam int unsigned ONE_Q14 = 16384;
+  localparam int unsigned SHAPE_N = 33;
+
+  typedef logic signed [CW-1:0] word_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
+
+  typedef enum logic [2:0] {
+    TM_IDLE,
+    TM_DIVIDE,
+    TM_SHAPE,
+    TM_WEIGHT,
+    TM_INTERP
+  } timing_state_e;
+
+  function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
+    return word_t'($signed(value) >>> shift);
+  endfunction
+
+  function automatic word_t saturate(input logic signed [WEIGHT_W+CW+1:0] value);
+    if (value > 32767) begin
+      return 16'sh7FFF;
+    end else if (value < -32767) begin
+      return -16'sh7FFF;
+    end
+    return word_t'(value);
+  endfunction
+
+  // ==========================================================================
+  // Vertex to timing table
+  // ==========================================================================
+
+  typedef logic [SHAPE_N-1:0][TAU_W-2:0] shape_table_t;
+
+  // Raised cosine of roll-off 0.2, as seen after the matched filter
+  function automatic real pulse(input real t);
+    real x;
+    real value;
+    x = 3.141592653589793 * t;
+    value = 1.0;
+    if (t != 0.0) begin
+      value = $sin(x) / x * $cos(0.2 * x) / (1.0 - 0.16 * t * t);
+    end
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real vertex(input real offset);
+    real a;
+    real b;
+    real c;
+    a = pulse((-1.0 - offset) / 2.0);
+    b = pulse(-offset / 2.0);
+    c = pulse((1.0 - offset) / 2.0);
+    return (c - a) / (2.0 * (2.0 * b - a - c));
+  endfunction
+
+  // Entry i holds the offset in Q14 samples whose vertex is i / 16, by
+  // bisection over one sample
+  function automatic shape_table_t shape_table();
+    shape_table_t table_value;
+    real low;
+    real high;
+    real middle;
+    for (int i = 0; i < SHAPE_N; i++) begin
+      low  = 0.0;
+      high = 1.0;
+      for (int n = 0; n < 40; n++) begin
+        middle = (low + high) / 2.0;
+        if (vertex(middle) < real'(i) / 16.0) begin
+          low = middle;
+        end else begin
+          high = middle;
+        end
+      end
+      table_value[i] = (TAU_W - 1)'($rtoi((low + high) / 2.0 * 16384.0 + 0.5));
+    end
+    return table_value;
+  endfunction
+
+  localparam shape_table_t SHAPE = shape_table();
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  timing_state_e       state_q;
+  logic          [4:0] step_q;
+  logic                uw_q;
+  logic                interp_run_q;
+  logic          [3:0] interp_m_q;
+  logic                interp2_valid_q;
+  logic          [3:0] interp2_m_q;
+  logic                interp_done;
+
+  assign interp_done = interp2_valid_q && interp2_m_q == segs_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= TM_IDLE;
+      step_q       <= '0;
+      uw_q         <= 1'b0;
+      interp_run_q <= 1'b0;
+    end else if (clear_i) begin
+      state_q      <= TM_IDLE;
+      step_q       <= '0;
+      uw_q         <= 1'b0;
+      interp_run_q <= 1'b0;
+    end else begin
+      step_q <= step_q + 5'd1;
+      unique case (state_q)
+        TM_IDLE: begin
+          if (start_i) begin
+            state_q <= TM_DIVIDE;
+            step_q  <= '0;
+            uw_q    <= uw_i;
+          end
+        end
+        TM_DIVIDE: begin
+          if (step_q == 5'd17) begin
+            state_q <= TM_SHAPE;
+            step_q  <= '0;
+          end
+        end
+        TM_SHAPE: begin
+          if (step_q == 5'd4) begin
+            state_q <= TM_WEIGHT;
+            step_q  <= '0;
+          end
+        end
+        TM_WEIGHT: begin
+          if (step_q == 5'd2) begin
+            state_q      <= TM_INTERP;
+            interp_run_q <= 1'b1;
+          end
+        end
+        default: begin
+          if (interp_run_q && interp_m_q == segs_i) begin
+            interp_run_q <= 1'b0;
+          end
+          if (interp_done) begin
+            state_q <= TM_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Parabola vertex
+  // ==========================================================================
+
+  // Vertex p = (c - a) / (2 (2 b - a - c)) of the magnitudes a, b and c at
+  // offsets -1, 0 and +1, in Q2.14. The preamble lies within half a sample of
+  // its lane, so its vertex is held to one sample; the unique word may have
+  // drifted further and is allowed two.
+  logic signed [   CW+2:0] num_q;
+  logic signed [   CW+2:0] den_q;
+  logic signed [   CW+2:0] den_part_q;
+  logic        [   CW-1:0] last_mag_q;
+  logic        [   CW+2:0] rem_q;
+  logic        [   CW+3:0] rem_shift;
+  logic        [     14:0] quot_q;
+  logic                    neg_q;
+  logic                    sat_q;
+  logic                    div_bit;
+  logic signed [TAU_W-1:0] p_q;
+
+  assign rem_shift = {rem_q, 1'b0};
+  assign div_bit   = (rem_shift >= (CW + 4)'(den_q));
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == TM_IDLE && start_i) begin
+      num_q      <= (CW + 3)'(mag_i[2]) - (CW + 3)'(mag_i[0]);
+      den_part_q <= ((CW + 3)'(mag_i[1]) <<< 2) - ((CW + 3)'(mag_i[0]) <<< 1);
+      last_mag_q <= mag_i[2];
+    end
+    if (state_q == TM_DIVIDE) begin
+      if (step_q == 5'd0) begin
+        den_q <= den_part_q - ((CW + 3)'(last_mag_q) <<< 1);
+        neg_q <= num_q[CW+2];
+        rem_q <= num_q[CW+2] ? (CW + 3)'(-num_q) : (CW + 3)'(num_q);
+      end else if (step_q == 5'd1) begin
+        sat_q  <= uw_q ? ((CW + 4)'(rem_q) >= (CW + 4)'(den_q) <<< 1) : (rem_q >= (CW + 3)'(den_q));
+        quot_q <= '0;
+      end else if (step_q == 5'd2) begin
+        if (rem_q >= (CW + 3)'(den_q)) begin
+          rem_q  <= rem_q - (CW + 3)'(den_q);
+          quot_q <= 15'd1;
+        end
+      end else if (step_q <= 5'd16) begin
+        rem_q  <= div_bit ? (CW + 3)'(rem_shift - (CW + 4)'(den_q)) : rem_shift[CW+2:0];
+        quot_q <= {quot_q[13:0], div_bit};
+      end else if (den_q <= 0) begin
+        p_q <= '0;
+      end else if (sat_q) begin
+        p_q <= uw_q ? (neg_q ? -TAU_W'(2 * ONE_Q14 - 1) : TAU_W'(2 * ONE_Q14 - 1))
+                    : (neg_q ? -TAU_W'(ONE_Q14) : TAU_W'(ONE_Q14));
+      end else begin
+        p_q <= neg_q ? -TAU_W'(quot_q) : TAU_W'(quot_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Timing and interpolation weights
+  // ==========================================================================
+
+  logic        [TAU_W-2:0] p_abs_q;
+  logic        [TAU_W-2:0] shape_base_q;
+  logic        [TAU_W-2:0] shape_step_q;
+  logic        [      9:0] shape_frac_q;
+  logic        [     24:0] shape_prod_q;
+  logic        [TAU_W-2:0] tau_abs_q;
+  logic signed [TAU_W-1:0] tau_q;
+  logic signed [     31:0] square_q;
+  logic signed [  TAU_W:0] tau_square_q;
+  weight_t                 weight_q     [3];
+  logic        [      4:0] shape_index;
+
+  assign shape_index = p_abs_q[TAU_W-2:10];
+
+  always_ff @(posedge clk_i) begin
+    // tau from the vertex table, interpolated between entries
+    if (state_q == TM_SHAPE) begin
+      unique case (step_q)
+        5'd0: p_abs_q <= p_q[TAU_W-1] ? (TAU_W - 1)'(-p_q) : (TAU_W - 1)'(p_q);
+        5'd1: begin
+          shape_base_q <= SHAPE[shape_index];
+          shape_step_q <= SHAPE[6'(shape_index)+6'd1] - SHAPE[shape_index];
+          shape_frac_q <= p_abs_q[9:0];
+        end
+        5'd2: shape_prod_q <= 25'(shape_step_q) * 25'(shape_frac_q);
+        5'd3: tau_abs_q <= shape_base_q + (TAU_W - 1)'(shape_prod_q >> 10);
+        default: tau_q <= p_q[TAU_W-1] ? -TAU_W'(tau_abs_q) : TAU_W'(tau_abs_q);
+      endcase
+    end
+
+    // quadratic Lagrange weights at tau for offsets -1, 0 and +1
+    if (state_q == TM_WEIGHT) begin
+      unique case (step_q)
+        5'd0: square_q <= 32'(tau_q) * 32'(tau_q);
+        5'd1: tau_square_q <= (TAU_W + 1)'(square_q >>> 14);
+        default: begin
+          weight_q[0] <= WEIGHT_W'((tau_square_q - (TAU_W + 1)'(tau_q)) >>> 1);
+          weight_q[1] <= WEIGHT_W'(ONE_Q14) - WEIGHT_W'(tau_square_q);
+          weight_q[2] <= WEIGHT_W'((tau_square_q + (TAU_W + 1)'(tau_q)) >>> 1);
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Interpolated segments
+  // ==========================================================================
+
+  logic                          interp1_valid_q;
+  logic        [            3:0] interp1_m_q;
+  logic signed [WEIGHT_W+CW-1:0] interp1_re_q      [   3];
+  logic signed [WEIGHT_W+CW-1:0] interp1_im_q      [   3];
+  logic signed [  WEIGHT_W+CW:0] interp2_re_q;
+  logic signed [  WEIGHT_W+CW:0] interp2_im_q;
+  logic signed [WEIGHT_W+CW-1:0] interp2_re_last_q;
+  logic signed [WEIGHT_W+CW-1:0] interp2_im_last_q;
+  logic signed [WEIGHT_W+CW+1:0] interp_sum_re;
+  logic signed [WEIGHT_W+CW+1:0] interp_sum_im;
+  word_t                         si_re_q           [SEGS];
+  word_t                         si_im_q           [SEGS];
+  logic signed [     CORR_W-1:0] uw_sum_re_q;
+  logic signed [     CORR_W-1:0] uw_sum_im_q;
+
+  assign interp_sum_re = (WEIGHT_W + CW + 2)'(interp2_re_q) + (WEIGHT_W + CW + 2)'(interp2_re_last_q);
+  assign interp_sum_im = (WEIGHT_W + CW + 2)'(interp2_im_q) + (WEIGHT_W + CW + 2)'(interp2_im_last_q);
+
+  // Interpolated segment m: sum over d of weight d times segment d, m; the
+  // unique word also sums its segments
+  always_ff @(posedge clk_i) begin
+    if (state_q == TM_WEIGHT) begin
+      interp_m_q <= '0;
+    end else if (interp_run_q) begin
+      interp_m_q <= interp_m_q + 4'd1;
+    end
+    interp1_valid_q <= interp_run_q && !clear_i;
+    interp1_m_q     <= interp_m_q;
+    for (int d = 0; d < 3; d++) begin
+      interp1_re_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(seg_word(
+          seg_re_i[d][interp_m_q], shift_i
+      ));
+      interp1_im_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(seg_word(
+          seg_im_i[d][interp_m_q], shift_i
+      ));
+    end
+    interp2_valid_q <= interp1_valid_q && !clear_i;
+    interp2_m_q <= interp1_m_q;
+    interp2_re_q <= (WEIGHT_W + CW + 1)'(interp1_re_q[0]) + (WEIGHT_W + CW + 1)'(interp1_re_q[1]);
+    interp2_im_q <= (WEIGHT_W + CW + 1)'(interp1_im_q[0]) + (WEIGHT_W + CW + 1)'(interp1_im_q[1]);
+    interp2_re_last_q <= interp1_re_q[2];
+    interp2_im_last_q <= interp1_im_q[2];
+    if (interp2_valid_q) begin
+      si_re_q[interp2_m_q] <= saturate(interp_sum_re >>> 14);
+      si_im_q[interp2_m_q] <= saturate(interp_sum_im >>> 14);
+    end
+    if (state_q == TM_WEIGHT) begin
+      uw_sum_re_q <= '0;
+      uw_sum_im_q <= '0;
+    end else if (interp2_valid_q && uw_q) begin
+      uw_sum_re_q <= uw_sum_re_q + CORR_W'(saturate(interp_sum_re >>> 14));
+      uw_sum_im_q <= uw_sum_im_q + CORR_W'(saturate(interp_sum_im >>> 14));
+    end
+  end
+
+  assign done_o      = (state_q == TM_INTERP) && interp_done;
+  assign tau_o       = tau_q;
+  assign si_re_o     = si_re_q;
+  assign si_im_o     = si_im_q;
+  assign uw_sum_re_o = uw_sum_re_q;
+  assign uw_sum_im_o = uw_sum_im_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(start_when_idle, start_i |-> state_q == TM_IDLE)
+  `PBD_ASSERT_KNOWN(done_known, done_o)
+
+endmodule
