@@ -81,7 +81,8 @@ detect_unit       pbd_detect     decision, peak, second peak, timing and
 estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  errors per group within 1.25 times the
                                  floating-point model plus one report step
-                                 (200 for phase), symbol-rate offsets of 0
+                                 (phase within 1.1 times the model plus 20),
+                                 symbol-rate offsets of 0
                                  and plus or minus 50 ppm on 4,096-symbol and
                                  300-symbol bursts, the error of the last 64
                                  symbols of every burst within 1.2 times the

@@ -152,7 +152,7 @@ module pbd_estim_solve
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
   assign rot_start  = ((state_q inside {SV_FREQ, SV_FREQ2}) && step_q == 5'd7)
                       || (state_q == SV_UW_SETUP && step_q == 5'd3);
-  assign rot_freq = uw_q ? '0 : ((state_q == SV_ROT2) ? dfreq2_q : dfreq_q);
+  assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ2, SV_ROT2}) ? dfreq2_q : dfreq_q);
 
   pbd_estim_lag u_lag (
       .clk_i         (clk_i),

@@ -450,7 +450,8 @@ module tb_estim;
     end
   end
 
-  // RMS bounds: 1.25 times the float model plus one report LSB step
+  // RMS bounds: 1.25 times the float model plus one report LSB step, and
+  // for phase 1.1 times the model plus 20, about 0.1 degree
   task automatic finish_test();
     string names [GROUPS];
     int    refined_n [GROUPS];
@@ -477,7 +478,7 @@ module tb_estim;
       md = $sqrt(msq_drift[g] / group_n[g]);
       $display("%-28s n=%0d (refined %0d)  timing rms %6.2f (model %6.2f) 1/256 sym  freq rms %6.2f (model %6.2f) 2^-16 cyc/sym  phase rms %7.1f (model %7.1f) pi/32768  drift rms %6.1f (model %6.1f) 2^-22",
                names[g], group_n[g], refined_n[g], rt, mt, rf, mf, rp, mp, rd, md);
-      if (rt > 1.25 * mt + 2.0 || rf > 1.25 * mf + 2.0 || rp > 1.25 * mp + 200.0
+      if (rt > 1.25 * mt + 2.0 || rf > 1.25 * mf + 2.0 || rp > 1.1 * mp + 20.0
           || rd > 1.25 * md + 2.0) begin
         fail($sformatf("group %s outside the model bound", names[g]));
       end
