@@ -270,11 +270,11 @@ is left to pbd_track. The frequency passed on is per symbol index, that is
 f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
 
 ``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator followed by a
-CORDIC rotation (``pbd_cordic_rot``) by the running phase. A 21-bit
-fractional position starts at the timing of symbol 0 and moves by d every
-symbol. Each symbol carries its own fraction through the Farrow pipeline, and
-a wrap of the fraction moves the next symbol's window by one sample (three
-samples after the previous one, or one). The output is four times the
+CORDIC rotation (``pbd_cordic_rot``) by the running phase. The position of
+each symbol is kept in samples with 21 fraction bits. It starts at the timing
+of symbol 0 and advances by 2 (1 + d) samples per symbol, so a wrap of the
+fraction moves the next symbol's window by one sample. Each symbol carries
+its own fraction through the Farrow pipeline. The output is four times the
 filtered sample, saturated, one value per burst symbol from the preamble
 through the postamble, through a twelve-entry output queue.
 
@@ -290,7 +290,7 @@ Quantity       RMS error
 ============== ==================================
 Timing         2.31 / 256 symbol
 Frequency      0.41 / 65,536 cycle per symbol
-Phase          131.2 (pi is 32,768)
+Phase          131.0 (pi is 32,768)
 ============== ==================================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in

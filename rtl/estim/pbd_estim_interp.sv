@@ -38,6 +38,7 @@ module pbd_estim_interp
   localparam int unsigned WW = FSAMP_W + 5;
   localparam int unsigned PW = WW + MU_W + 1;
   localparam int unsigned POS_W = 21;
+  localparam int unsigned SPAN_W = NSYM_W + 2 + POS_W;
   localparam int unsigned FARROW_N = 10;
   localparam int unsigned ROT_LAT = 16;
   localparam int unsigned FIFO_N = 32;
@@ -57,46 +58,40 @@ module pbd_estim_interp
   // Sample window
   // ==========================================================================
 
-  x_t                       win_i_q   [4];
-  x_t                       win_q_q   [4];
-  logic        [NSYM_W+1:0] count_q;
-  logic        [NSYM_W+1:0] due_q;
-  logic        [NSYM_W-1:0] index_q;
-  logic        [ POS_W-1:0] frac_q;
-  logic signed [ POS_W+1:0] frac_next;
-  logic                     take;
-  logic                     emit;
+  x_t                win_i_q [4];
+  x_t                win_q_q [4];
+  logic [NSYM_W+1:0] count_q;
+  logic [NSYM_W-1:0] index_q;
+  logic [SPAN_W-1:0] pos_q;
+  logic [SPAN_W-1:0] step_q;
+  logic              take;
+  logic              emit;
 
-  // Symbol k takes the four samples up to the one at which it is due. The
-  // fraction of a sample at which it sits moves by the drift, 2^-21 sample
-  // per symbol per unit, and every wrap moves the next symbol by one sample.
-  assign take      = sample_valid_i && sample_ready_o;
-  assign emit      = take && (count_q == due_q) && (index_q != nsym_i);
-  assign frac_next = (POS_W + 2)'(signed'({1'b0, frac_q})) + (POS_W + 2)'(drift_i);
+  // Symbol k takes the four samples up to the one at which it is due. Its
+  // position, in samples with POS_W fraction bits, starts three samples in
+  // and moves by two samples and the drift (2^-21 sample per unit) per
+  // symbol. The step is summed while the interpolator is cleared.
+  assign take = sample_valid_i && sample_ready_o;
+  assign emit = take && (count_q == pos_q[SPAN_W-1:POS_W]) && (index_q != nsym_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      due_q   <= '0;
       index_q <= '0;
-      frac_q  <= '0;
+      pos_q   <= '0;
+      step_q  <= '0;
     end else if (clear_i) begin
       count_q <= '0;
-      due_q   <= (NSYM_W + 2)'(3);
       index_q <= '0;
-      frac_q  <= {mu_i, (POS_W - MU_W)'(0)};
+      pos_q   <= {(NSYM_W + 2)'(3), mu_i, (POS_W - MU_W)'(0)};
+      step_q  <= SPAN_W'(2 << POS_W) + SPAN_W'(drift_i);
     end else begin
       if (take) begin
         count_q <= count_q + 1'b1;
       end
       if (emit) begin
         index_q <= index_q + 1'b1;
-        frac_q  <= frac_next[POS_W-1:0];
-        if (frac_next[POS_W]) begin
-          due_q <= due_q + (NSYM_W + 2)'(frac_next[POS_W+1] ? 1 : 3);
-        end else begin
-          due_q <= due_q + (NSYM_W + 2)'(2);
-        end
+        pos_q   <= pos_q + step_q;
       end
     end
   end
@@ -141,7 +136,7 @@ module pbd_estim_interp
     if (emit) begin
       meta_q[0].index <= index_q;
       meta_q[0].last  <= (index_q == nsym_i - NSYM_W'(1));
-      meta_q[0].mu    <= frac_q[POS_W-1:POS_W-MU_W];
+      meta_q[0].mu    <= pos_q[POS_W-1:POS_W-MU_W];
     end
     for (int s = 1; s <= FARROW_N; s++) begin
       meta_q[s] <= meta_q[s-1];

@@ -231,9 +231,7 @@ module pbd_estim_uw
   logic        [23:0] drift_quot_q;
   logic        [22:0] drift_abs_q;
   logic signed [15:0] drift_q;
-  logic        [14:0] uw_span;
-
-  assign uw_span = 15'({nsym_i - NSYM_W'(UW_LEN), 1'b0}) + 15'(signed'(uw_offset_i));
+  logic        [14:0] uw_span_q;
 
   always_comb begin
     delta_abs = 16'hFFFF;
@@ -242,10 +240,15 @@ module pbd_estim_uw
     end
   end
 
+  // Half symbols from the preamble read to the unique-word read
+  always_ff @(posedge clk_i) begin
+    uw_span_q <= 15'({nsym_i - NSYM_W'(UW_LEN), 1'b0}) + 15'(signed'(uw_offset_i));
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == UW_FIX) begin
       if (step_q == 5'd0) begin
-        uw_pred_prod_q <= 39'(freq_i) * 39'(signed'({1'b0, uw_span}));
+        uw_pred_prod_q <= 39'(freq_i) * 39'(signed'({1'b0, uw_span_q}));
       end else if (step_q == 5'd1) begin
         uw_error_q  <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(uw_pred_prod_q >>> 9);
         uw_rem_q    <= '0;
