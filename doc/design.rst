@@ -282,15 +282,15 @@ The context leaves for pbd_track once the unique word has been estimated,
 before the burst read starts. pbd_estim holds its protect pointer from the
 slot's arrival until the burst read has delivered its last sample.
 
-The RMS errors below were measured by ``make run-estim_unit`` on 1,000-symbol
-bursts with P = 128 at 15 dB.
+The RMS errors below were measured by ``make run-estim_unit`` on six
+1,000-symbol bursts with P = 128 at 15 dB.
 
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         2.31 / 256 symbol
+Timing         2.35 / 256 symbol
 Frequency      0.41 / 65,536 cycle per symbol
-Phase          131.0 (pi is 32,768)
+Phase          112.5 (pi is 32,768)
 ============== ==================================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
@@ -302,16 +302,16 @@ disturb its correlation at the half-symbol offsets.
 =========================================== ========== ================
 Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
-4,096 symbols, P = 128, 20 dB, 3 bursts     +50 ppm    21.9
-4,096 symbols, P = 128, 20 dB, 3 bursts     -50 ppm    21.6
-4,096 symbols, P = 128, 20 dB, 3 bursts     0          11.3
-1,000 symbols, P = 128, 15 dB, 6 bursts     0          70.9
-300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    259.5
-300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    452.7
+4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    31.7
+4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    43.7
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          21.2
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          139.0
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    104.5
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    247.2
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
-last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
+last 64 symbols after a common rotation (0.10 to 0.14 at 20 dB, measured by
 ``make run-estim_unit``) is within 0.001 of the model's.
 
 3.7 pbd_track

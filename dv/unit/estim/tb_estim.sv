@@ -5,8 +5,8 @@
 module tb_estim;
   import pbd_pkg::*;
 
-  localparam int unsigned MAX_SLOTS = 100;
-  localparam int unsigned GROUPS    = 15;
+  localparam int unsigned MAX_SLOTS = 128;
+  localparam int unsigned GROUPS    = 16;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
