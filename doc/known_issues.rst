@@ -82,6 +82,16 @@ The limitations below are known in the design as it stands.
   buffer banks will need their read data registered before the SECDED check,
   because the slow-corner clock-to-output of those macros leaves about
   1.7 ns too little for the present read path.
+* The vertex-to-timing table of pbd_estim is computed for roll-off 0.2. At
+  roll-off 0.35 a unique word 0.9 sample off its read centre is timed about
+  2.5/256 symbol late, and a preamble 0.25 sample off about 0.3/256 symbol
+  early. These figures come from the raised-cosine shape alone. No test runs
+  the estimator at another roll-off.
+* On bursts below about 1,000 symbols the drift estimate is dominated by the
+  timing error of the 16-symbol unique word (RMS error 100 to 500 in 2^-22,
+  against 210 for 50 ppm), so the interpolator follows a line through two
+  timings rather than a useful drift. The top-level floating-point receiver
+  does not model the drift estimate.
 * Counters skipped by a forward jump of the sample counter are never written.
   A read span that lies wholly inside the skipped counters reads stale samples
   and is not dropped, because the gap lies at the counter after the jump.

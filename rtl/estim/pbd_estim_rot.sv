@@ -53,7 +53,8 @@ module pbd_estim_rot
 
   assign phase_step = 32'(freq_i) <<< 3;
 
-  // 3.5 df in two registered adds; df is steady for three cycles before use
+  // 3.5 df in two registered adds. The frequency is steady for three cycles
+  // before the start.
   always_ff @(posedge clk_i) begin
     phase_half_q  <= 32'(freq_i) + (32'(freq_i) >>> 1);
     phase_first_q <= (32'(freq_i) <<< 1) + phase_half_q;
@@ -63,8 +64,8 @@ module pbd_estim_rot
   // Issue
   // ==========================================================================
 
-  // On-time segments at all three offsets give the three correlations; the
-  // interpolated segments give one sum for the phase
+  // The on-time segments at the three offsets give three correlations, and
+  // the interpolated segments give one sum for the phase
   logic               rot_run_q;
   logic               second_q;
   logic        [ 1:0] rot_d_q;

@@ -187,7 +187,7 @@ module pbd_estim_timing
 
   // Vertex p = (c - a) / (2 (2 b - a - c)) of the magnitudes a, b and c at
   // offsets -1, 0 and +1, in Q2.14. The preamble lies within half a sample of
-  // its lane, so its vertex is held to one sample; the unique word may have
+  // its lane, so its vertex is held to one sample. The unique word may have
   // drifted further and is allowed two.
   logic signed [   CW+2:0] num_q;
   logic signed [   CW+2:0] den_q;
@@ -307,8 +307,8 @@ module pbd_estim_timing
   assign interp_sum_re = (WEIGHT_W + CW + 2)'(interp2_re_q) + (WEIGHT_W + CW + 2)'(interp2_re_last_q);
   assign interp_sum_im = (WEIGHT_W + CW + 2)'(interp2_im_q) + (WEIGHT_W + CW + 2)'(interp2_im_last_q);
 
-  // Interpolated segment m: sum over d of weight d times segment d, m; the
-  // unique word also sums its segments
+  // Interpolated segment m is the sum over d of weight d times segment d, m.
+  // The unique word also sums its segments.
   always_ff @(posedge clk_i) begin
     if (state_q == TM_WEIGHT) begin
       interp_m_q <= '0;
