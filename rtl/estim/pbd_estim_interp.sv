@@ -346,6 +346,7 @@ module pbd_estim_interp
   // ==========================================================================
 
   `PBD_ASSERT(queue_room, push |-> fifo_ready)
+  `PBD_ASSERT(no_symbol_passed, take && index_q != nsym_i |-> count_q <= pos_q[SPAN_W-1:POS_W])
   `PBD_ASSERT(no_end_clash, !(rot_valid && end_valid_i))
   `PBD_ASSERT_HANDSHAKE(sym_hold, sym_valid_o, sym_ready_i, sym_o)
 
