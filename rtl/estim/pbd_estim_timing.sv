@@ -289,6 +289,10 @@ module pbd_estim_timing
   // Interpolated segments
   // ==========================================================================
 
+  logic                          interp0_valid_q;
+  logic        [            3:0] interp0_m_q;
+  word_t                         interp0_re_q      [   3];
+  word_t                         interp0_im_q      [   3];
   logic                          interp1_valid_q;
   logic        [            3:0] interp1_m_q;
   logic signed [WEIGHT_W+CW-1:0] interp1_re_q      [   3];
@@ -308,22 +312,26 @@ module pbd_estim_timing
   assign interp_sum_im = (WEIGHT_W + CW + 2)'(interp2_im_q) + (WEIGHT_W + CW + 2)'(interp2_im_last_q);
 
   // Interpolated segment m is the sum over d of weight d times segment d, m.
-  // The unique word also sums its segments.
+  // The unique word also sums its segments. The selected and scaled segments
+  // are registered ahead of the multipliers to keep the select, the shift and
+  // the multiply out of one cycle.
   always_ff @(posedge clk_i) begin
     if (state_q == TM_WEIGHT) begin
       interp_m_q <= '0;
     end else if (interp_run_q) begin
       interp_m_q <= interp_m_q + 4'd1;
     end
-    interp1_valid_q <= interp_run_q && !clear_i;
-    interp1_m_q     <= interp_m_q;
+    interp0_valid_q <= interp_run_q && !clear_i;
+    interp0_m_q     <= interp_m_q;
     for (int d = 0; d < 3; d++) begin
-      interp1_re_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(seg_word(
-          seg_re_i[d][interp_m_q], shift_i
-      ));
-      interp1_im_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(seg_word(
-          seg_im_i[d][interp_m_q], shift_i
-      ));
+      interp0_re_q[d] <= seg_word(seg_re_i[d][interp_m_q], shift_i);
+      interp0_im_q[d] <= seg_word(seg_im_i[d][interp_m_q], shift_i);
+    end
+    interp1_valid_q <= interp0_valid_q && !clear_i;
+    interp1_m_q     <= interp0_m_q;
+    for (int d = 0; d < 3; d++) begin
+      interp1_re_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(interp0_re_q[d]);
+      interp1_im_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(interp0_im_q[d]);
     end
     interp2_valid_q <= interp1_valid_q && !clear_i;
     interp2_m_q <= interp1_m_q;
