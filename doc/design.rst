@@ -222,55 +222,97 @@ magnitude of C comes from the CORDIC rather than an exact modulus.
 -------------
 
 pbd_estim handles one slot at a time with a fifteen-state sequencer and makes
-up to three reads, each with its own tag:
+three reads, each with its own tag:
 
 1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
-2. the unique word, 33 outputs, only when the preamble estimate allows it
-3. the whole burst in the second pass, 2N + 2 outputs.
+2. the unique word, 33 outputs centred on the preamble timing rounded to a
+   sample
+3. the whole burst in the second pass, 2N + 3 outputs.
 
 ``pbd_estim_seg`` derotates the preamble samples by the coarse frequency and
 forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
 and the on-time energy. The unique word is read as a 16-symbol preamble of
 its own, derotated by the preamble estimate.
 
-``pbd_estim_solve`` shares one vectoring CORDIC. Frequency comes from the
-segment products at lags of 1, P/32 and P/16 segments, each lag unwrapping
-the next. Timing comes from a parabola through the three correlations,
-corrected for the raised-cosine peak shape (tau = p (1.15 - 0.6 p^2)).
-Frequency and phase are then estimated again from segments interpolated at
-that timing, and the phase refers to symbol 0.
+``pbd_estim_solve`` sequences the estimate and shares one vectoring CORDIC
+among its steps. It contains three submodules.
+
+* ``pbd_estim_lag`` forms the segment lag products. Frequency comes from the
+  lags of 1, P/32 and P/16 segments, each lag unwrapping the next.
+* ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
+  rotation and sums them into the three correlations, or the interpolated
+  segments into one sum for the phase.
+* ``pbd_estim_timing`` takes the vertex p of a parabola through the three
+  correlation magnitudes and maps it to the offset of a raised-cosine peak
+  (roll-off 0.2) by a 33-entry table over |p| up to 2 with linear
+  interpolation. The table is computed at elaboration. It then forms the
+  segments interpolated at that timing, from which frequency and phase are
+  estimated again.
+
+The preamble vertex is held to one sample, because detection leaves the
+preamble within half a sample of its lane. The unique word goes through the
+same timing steps, with its vertex allowed up to two samples, because a symbol-rate offset of 50 ppm moves it by up to
+0.4 sample on the longest burst. The two timings refer to the preamble and
+unique-word centres, which lie D = N - 8 - P/2 symbols apart. Their
+difference t (in samples) gives the drift d = t / 2D, by a restoring division
+by D, rounded to 2^-22 and held to plus or minus 511 (122 ppm), the range of
+the report field. The limit also keeps the interpolator within one sample of
+its start over a 4,096-symbol burst. The timing at symbol 0 is the preamble
+timing less d (P - 1) samples, and the phase refers to that instant.
 
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency.
-It reads the unique word only when the preamble signal-to-noise ratio exceeds
-29.2 D^2 / P^3, D being the distance in symbols, which keeps four standard
-deviations of the phase across D within half a cycle. The phase error at the
-unique word then gives a frequency correction by a restoring division by D.
-Otherwise the residual is left to pbd_track.
+The correction is applied only when the preamble signal-to-noise ratio
+exceeds 29.2 D^2 / P^3, which keeps four standard deviations of the phase
+across D within half a cycle. The phase error at the unique word, sampled at
+its own timing, then gives a frequency correction by a second restoring
+division by D, run in step with the drift division. Otherwise the residual
+is left to pbd_track. The frequency passed on is per symbol index, that is
+f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
 
-``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator at a fixed
-fractional timing per burst, followed by a CORDIC rotation (``pbd_cordic_rot``)
-by the running phase. Its output is four times the filtered sample,
-saturated, one value per burst symbol from the
-preamble through the postamble, through a twelve-entry output queue.
+``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator followed by a
+CORDIC rotation (``pbd_cordic_rot``) by the running phase. The position of
+each symbol is kept in samples with 21 fraction bits. It starts at the timing
+of symbol 0 and advances by 2 (1 + d) samples per symbol, so a wrap of the
+fraction moves the next symbol's window by one sample. Each symbol carries
+its own fraction through the Farrow pipeline. The output is four times the
+filtered sample, saturated, one value per burst symbol from the preamble
+through the postamble, through a twelve-entry output queue.
 
-The context leaves for pbd_track before the burst read starts. pbd_estim
-holds its protect pointer from the slot's arrival until the burst read has
-delivered its last sample.
+The context leaves for pbd_track once the unique word has been estimated,
+before the burst read starts. pbd_estim holds its protect pointer from the
+slot's arrival until the burst read has delivered its last sample.
 
-The estimator does not measure timing drift, so the drift field of the
-context is always zero, and the interpolator phase does not change within a
-burst. The architecture planned both.
-
-The RMS errors below were measured by ``make run-estim_unit`` on 1,000-symbol
-bursts with P = 128 at 15 dB.
+The RMS errors below were measured by ``make run-estim_unit`` on six
+1,000-symbol bursts with P = 128 at 15 dB.
 
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         1.68 / 256 symbol
-Frequency      below 0.5 / 65,536 cycle per symbol
-Phase          156.8 (pi is 32,768)
+Timing         2.35 / 256 symbol
+Frequency      0.41 / 65,536 cycle per symbol
+Phase          112.5 (pi is 32,768)
 ============== ==================================
+
+The RMS drift errors below were measured by ``make run-estim_unit`` in
+2^-22 units (4.19 is 1 ppm). The floating-point model of the unit test gives
+the same figures within one unit. On short bursts the drift is dominated by
+the timing error of the 16-symbol unique word, whose adjacent data symbols
+disturb its correlation at the half-symbol offsets.
+
+=========================================== ========== ================
+Bursts                                      Offset     RMS drift error
+=========================================== ========== ================
+4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    31.7
+4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    43.7
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          21.2
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          139.0
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    104.5
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    247.2
+=========================================== ========== ================
+
+On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
+last 64 symbols after a common rotation (0.10 to 0.14 at 20 dB, measured by
+``make run-estim_unit``) is within 0.001 of the model's.
 
 3.7 pbd_track
 -------------
@@ -458,10 +500,10 @@ pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make
 pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    334 to 335 cycles (preamble     ``make run-estim_unit``
-               cycles of the postamble,   only), 76 to 78 (unique word
-               then one symbol per 4      used), 2,889 to 3,032 cycles
-               cycles                     per 1,000 symbols
+pbd_estim      estimation within 1,500    151 to 153 cycles after the     ``make run-estim_unit``
+               cycles of the postamble,   unique word (at most 154 over
+               then one symbol per 4      all bursts), 2,878 to 3,052
+               cycles                     cycles per 1,000 symbols
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
 pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``

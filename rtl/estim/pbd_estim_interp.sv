@@ -15,6 +15,7 @@ module pbd_estim_interp
 
     input logic                     clear_i,
     input logic        [  MU_W-1:0] mu_i,
+    input logic signed [      15:0] drift_i,
     input logic signed [FREQ_W-1:0] freq_i,
     input logic signed [      15:0] phase_i,
     input logic        [NSYM_W-1:0] nsym_i,
@@ -36,6 +37,8 @@ module pbd_estim_interp
   localparam int unsigned XW = FSAMP_W;
   localparam int unsigned WW = FSAMP_W + 5;
   localparam int unsigned PW = WW + MU_W + 1;
+  localparam int unsigned POS_W = 21;
+  localparam int unsigned SPAN_W = NSYM_W + 2 + POS_W;
   localparam int unsigned FARROW_N = 10;
   localparam int unsigned ROT_LAT = 16;
   localparam int unsigned FIFO_N = 32;
@@ -48,34 +51,53 @@ module pbd_estim_interp
   typedef struct packed {
     logic [NSYM_W-1:0] index;
     logic              last;
+    logic [MU_W-1:0]   mu;
   } meta_t;
 
   // ==========================================================================
   // Sample window
   // ==========================================================================
 
-  x_t                win_i_q    [4];
-  x_t                win_q_q    [4];
+  x_t                win_i_q [4];
+  x_t                win_q_q [4];
   logic [NSYM_W+1:0] count_q;
+  logic [NSYM_W-1:0] index_q;
+  logic [SPAN_W-1:0] pos_q;
+  logic [SPAN_W-1:0] step_q;
+  logic              take;
   logic              emit;
-  logic [NSYM_W-1:0] emit_index;
 
-  // Symbol k takes samples 2k .. 2k + 3 and is due once sample 2k + 3 is in
-  assign emit       = sample_valid_i && sample_ready_o && count_q[0] && (count_q >= 3);
-  assign emit_index = NSYM_W'((count_q - (NSYM_W + 2)'(3)) >> 1);
+  // Symbol k takes the four samples up to the one at which it is due. Its
+  // position, in samples with POS_W fraction bits, starts three samples in
+  // and moves by two samples and the drift (2^-21 sample per unit) per
+  // symbol. The step is summed while the interpolator is cleared.
+  assign take = sample_valid_i && sample_ready_o;
+  assign emit = take && (count_q == pos_q[SPAN_W-1:POS_W]) && (index_q != nsym_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      index_q <= '0;
+      pos_q   <= '0;
+      step_q  <= '0;
     end else if (clear_i) begin
       count_q <= '0;
-    end else if (sample_valid_i && sample_ready_o) begin
-      count_q <= count_q + 1'b1;
+      index_q <= '0;
+      pos_q   <= {(NSYM_W + 2)'(3), mu_i, (POS_W - MU_W)'(0)};
+      step_q  <= SPAN_W'(2 << POS_W) + SPAN_W'(drift_i);
+    end else begin
+      if (take) begin
+        count_q <= count_q + 1'b1;
+      end
+      if (emit) begin
+        index_q <= index_q + 1'b1;
+        pos_q   <= pos_q + step_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sample_valid_i && sample_ready_o) begin
+    if (take) begin
       win_i_q[0] <= win_i_q[1];
       win_i_q[1] <= win_i_q[2];
       win_i_q[2] <= win_i_q[3];
@@ -112,8 +134,9 @@ module pbd_estim_interp
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      meta_q[0].index <= emit_index;
-      meta_q[0].last  <= (emit_index == nsym_i - NSYM_W'(1));
+      meta_q[0].index <= index_q;
+      meta_q[0].last  <= (index_q == nsym_i - NSYM_W'(1));
+      meta_q[0].mu    <= pos_q[POS_W-1:POS_W-MU_W];
     end
     for (int s = 1; s <= FARROW_N; s++) begin
       meta_q[s] <= meta_q[s-1];
@@ -173,7 +196,7 @@ module pbd_estim_interp
       w1_q[1] <= d3_q - w1_q[0];
       x0_q[2] <= x0_q[1];
 
-      m3_q    <= PW'(w3_q) * PW'(signed'({1'b0, mu_i}));
+      m3_q    <= PW'(w3_q) * PW'(signed'({1'b0, meta_q[3].mu}));
       w2_q[1] <= w2_q[0];
       w1_q[2] <= w1_q[1];
       x0_q[3] <= x0_q[2];
@@ -182,14 +205,14 @@ module pbd_estim_interp
       w1_q[3] <= w1_q[2];
       x0_q[4] <= x0_q[3];
 
-      m2_q    <= PW'(t2_q) * PW'(signed'({1'b0, mu_i}));
+      m2_q    <= PW'(t2_q) * PW'(signed'({1'b0, meta_q[5].mu}));
       w1_q[4] <= w1_q[3];
       x0_q[5] <= x0_q[4];
 
       t1_q    <= w_t'(m2_q >>> MU_W) + w1_q[4];
       x0_q[6] <= x0_q[5];
 
-      m1_q    <= PW'(t1_q) * PW'(signed'({1'b0, mu_i}));
+      m1_q    <= PW'(t1_q) * PW'(signed'({1'b0, meta_q[7].mu}));
       x0_q[7] <= x0_q[6];
 
       y6_q    <= (WW + 2)'(m1_q >>> MU_W) + (WW + 2)'(x0_q[7]);
@@ -323,6 +346,7 @@ module pbd_estim_interp
   // ==========================================================================
 
   `PBD_ASSERT(queue_room, push |-> fifo_ready)
+  `PBD_ASSERT(no_symbol_passed, take && index_q != nsym_i |-> count_q <= pos_q[SPAN_W-1:POS_W])
   `PBD_ASSERT(no_end_clash, !(rot_valid && end_valid_i))
   `PBD_ASSERT_HANDSHAKE(sym_hold, sym_valid_o, sym_ready_i, sym_o)
 
