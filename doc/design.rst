@@ -543,7 +543,7 @@ pbd_plan         39,430    608,441 +0.82 ns
 pbd_ctrl         13,467    246,333 +2.34 ns
 pbd_mf           55,063    841,354 +0.85 ns
 pbd_detect      101,956  1,475,570 +1.16 ns
-pbd_estim       124,481  1,806,493 +0.23 ns
+pbd_estim       127,895  1,843,022 +0.85 ns
 pbd_track        74,821  1,162,972 +1.66 ns
 pbd_demap        54,914    771,950 +0.70 ns
 pbd_rrec         58,253  1,030,072 +2.66 ns
@@ -554,7 +554,8 @@ pbd_out          13,615    331,629 +1.24 ns
 
 Cell counts and areas are those of the first run of each unit. pbd_plan,
 pbd_detect, pbd_track, pbd_demap and pbd_ldpc were changed for timing or for
-array size after it, and their slack is that of the changed unit.
+array size after it, and their slack is that of the changed unit. The
+pbd_estim row is that of a later run, cells and area included.
 
 The word widths as built are given below.
 

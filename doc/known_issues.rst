@@ -67,8 +67,8 @@ The targets below are part of the release flow and do not exist yet.
 * ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
   mapping that the layout needs is not done (section 4).
 * ``make synth`` has timed each unit alone at the slow corner, with the RAM
-  arrays as ideal macros. Every unit meets setup, pbd_estim with the least
-  margin (+0.23 ns, inside the noise of about 0.8 ns between mapping scripts).
+  arrays as ideal macros. Every unit meets setup, pbd_demap with the least
+  margin (+0.70 ns, inside the noise of about 0.8 ns between mapping scripts).
   The synthesis of the whole instance did not finish within 20 minutes and has
   no result.
 
