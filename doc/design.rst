@@ -500,10 +500,10 @@ pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make
 pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    151 to 153 cycles after the     ``make run-estim_unit``
-               cycles of the postamble,   unique word (at most 154 over
-               then one symbol per 4      all bursts), 2,878 to 3,052
-               cycles                     cycles per 1,000 symbols
+pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``
+               cycles of the postamble,   unique word, 2,873 to 3,054
+               then one symbol per 4      cycles per 1,000 symbols
+               cycles
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
 pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
@@ -543,7 +543,7 @@ pbd_plan         39,430    608,441 +0.82 ns
 pbd_ctrl         13,467    246,333 +2.34 ns
 pbd_mf           55,063    841,354 +0.85 ns
 pbd_detect      101,956  1,475,570 +1.16 ns
-pbd_estim       124,481  1,806,493 +0.23 ns
+pbd_estim       127,895  1,843,022 +0.85 ns
 pbd_track        74,821  1,162,972 +1.66 ns
 pbd_demap        54,914    771,950 +0.70 ns
 pbd_rrec         58,253  1,030,072 +2.66 ns
@@ -554,7 +554,8 @@ pbd_out          13,615    331,629 +1.24 ns
 
 Cell counts and areas are those of the first run of each unit. pbd_plan,
 pbd_detect, pbd_track, pbd_demap and pbd_ldpc were changed for timing or for
-array size after it, and their slack is that of the changed unit.
+array size after it, and their slack is that of the changed unit. The
+pbd_estim row is that of a later run, cells and area included.
 
 The word widths as built are given below.
 
