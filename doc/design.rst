@@ -275,10 +275,14 @@ Phase          156.8 (pi is 32,768)
 3.7 pbd_track
 -------------
 
-pbd_track handles one slot at a time (idle, run, abort, drain). Input symbols
-enter a 96-entry look-ahead queue, and phase-corrected data symbols leave
-through an eight-entry output queue. It contains four submodules.
+pbd_track handles one slot at a time (idle, run, abort, drain), and
+phase-corrected data symbols leave through an eight-entry output queue. It
+contains five submodules.
 
+* ``pbd_track_input`` counts the burst symbols, marks the known ones
+  (preamble, pilots, unique word) with their block boundaries and anchor
+  centres, and holds every symbol after the preamble in a 96-entry look-ahead
+  queue.
 * ``pbd_track_stats`` removes the known symbols and sums blocks of 16 symbols
   (preamble and unique word) and of 4 (pilots), with the coherent power of
   each block and the totals.

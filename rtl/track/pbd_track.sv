@@ -36,7 +36,6 @@ module pbd_track
     output pbd_stage_stat_t stat_o
 );
 
-  localparam int unsigned SYM_DEPTH = 96;
   localparam int unsigned OUT_DEPTH = 8;
 
   typedef enum logic [2:0] {
@@ -45,16 +44,6 @@ module pbd_track
     ST_ABORT,
     ST_DRAIN
   } state_e;
-
-  // The segment number is counted again behind the lookahead queue, which
-  // keeps the queue within the flop array limit.
-  typedef struct packed {
-    pbd_symbol_t   symbol;
-    pbd_trk_kind_e kind;
-    logic [1:0]    ref_bits;
-    logic          odd;
-    logic          seg_end;
-  } entry_t;
 
   state_e      state_q;
   pbd_ctx_t    slot_q;
@@ -70,152 +59,65 @@ module pbd_track
   assign clear_units = (state_q != ST_RUN);
 
   // ==========================================================================
-  // Slot geometry
-  // ==========================================================================
-
-  logic          [  NSYM_W-1:0] pre_len_q;
-  logic          [  NSYM_W-1:0] uw_start_q;
-  logic          [  NSYM_W-1:0] last_k_q;
-  logic          [  NSYM_W-1:0] data_len_q;
-  logic          [  NSYM_W-1:0] k_q;
-  logic          [  NSYM_W-1:0] j_q;
-  logic          [         3:0] u_q;
-  logic          [   SEG_W-1:0] seg_q;
-  logic                         in_pre;
-  logic                         in_uw;
-  logic                         is_pilot;
-  logic                         known;
-  logic          [         1:0] ref_bits;
-  logic                         blk_first;
-  logic                         blk_end;
-  logic                         blk_long;
-  logic                         blk_full;
-  logic                         blk_anchor;
-  logic          [CENTRE_W-1:0] blk_centre;
-  pbd_trk_kind_e                kind;
-
-  assign in_pre   = (k_q < pre_len_q);
-  assign in_uw    = (k_q >= uw_start_q);
-  assign is_pilot = slot_q.desc.pilots && !in_pre && !in_uw && (j_q[5:2] == 4'hF);
-  assign known    = in_pre || in_uw || is_pilot;
-
-  always_comb begin
-    kind       = KIND_DATA;
-    ref_bits   = '0;
-    blk_first  = 1'b0;
-    blk_end    = 1'b0;
-    blk_long   = 1'b1;
-    blk_full   = 1'b1;
-    blk_anchor = 1'b0;
-    blk_centre = {k_q, 1'b0} - CENTRE_W'(15);
-    if (in_pre) begin
-      ref_bits   = PREAMBLE_BITS[{k_q[6:0], 1'b0}+:2];
-      blk_first  = (k_q[3:0] == 4'd0);
-      blk_end    = (k_q[3:0] == 4'd15);
-      blk_anchor = (k_q == pre_len_q - 1'b1);
-    end else if (in_uw) begin
-      kind       = KIND_UW;
-      ref_bits   = UW_BITS[{u_q, 1'b0}+:2];
-      blk_first  = (u_q == 4'd0);
-      blk_end    = (u_q == 4'd15);
-      blk_anchor = 1'b1;
-    end else if (is_pilot) begin
-      kind       = KIND_PILOT;
-      ref_bits   = PILOT_BITS[{j_q[1:0], 1'b0}+:2];
-      blk_first  = (j_q[1:0] == 2'd0);
-      blk_end    = (j_q[1:0] == 2'd3) || (j_q == data_len_q - 1'b1);
-      blk_long   = 1'b0;
-      blk_full   = (j_q[NSYM_W-1:6] != data_len_q[NSYM_W-1:6]);
-      blk_anchor = 1'b1;
-      blk_centre = {k_q, 1'b0} - CENTRE_W'(j_q[1:0]);
-    end
-  end
-
-  // ==========================================================================
   // Input
   // ==========================================================================
 
-  logic                             sym_take;
-  logic                             sym_drop;
-  logic                             sym_end;
-  logic                             fifo_in_ready;
-  logic                             fifo_push;
-  entry_t                           fifo_in;
-  logic                             fifo_out_valid;
-  logic                             fifo_out_ready;
-  entry_t                           fifo_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Flow control uses the ready output only
-  logic   [$clog2(SYM_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             input_done_q;
+  logic                         ctx_take;
+  logic                         input_done_q;
+  logic                         sym_take;
+  logic                         sym_drop;
+  logic                         sym_end;
+  logic                         known_valid;
+  logic          [         1:0] known_ref;
+  logic                         known_first;
+  logic                         known_end;
+  logic                         known_long;
+  logic                         known_full;
+  logic                         known_anchor;
+  logic          [CENTRE_W-1:0] known_centre;
+  logic                         ent_valid;
+  logic                         ent_ready;
+  pbd_symbol_t                  ent_symbol;
+  pbd_trk_kind_e                ent_kind;
+  logic          [         1:0] ent_ref;
+  logic                         ent_odd;
+  logic          [   SEG_W-1:0] ent_seg;
 
-  always_comb begin
-    sym_ready_o = 1'b0;
-    unique case (state_q)
-      ST_RUN:   sym_ready_o = !input_done_q && (in_pre || fifo_in_ready);
-      ST_DRAIN: sym_ready_o = 1'b1;
-      default:  sym_ready_o = 1'b0;
-    endcase
-  end
-
-  assign sym_take = sym_valid_i && sym_ready_o && (state_q == ST_RUN);
-  assign sym_drop = sym_take && sym_i.fin.drop;
-  assign sym_end = sym_take && (sym_i.last || (k_q == last_k_q));
-  assign fifo_push = sym_take && !sym_i.fin.drop && !in_pre && !flushing;
-  assign fifo_in = '{
-          symbol: sym_i.symbol,
-          kind: kind,
-          ref_bits: ref_bits,
-          odd: k_q[0],
-          seg_end: is_pilot && blk_end
-      };
-
-  pbd_fifo #(
-      .T    (entry_t),
-      .DEPTH(SYM_DEPTH)
-  ) u_lookahead (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_units),
-      .in_valid_i (fifo_push),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (fifo_in),
-      .out_valid_o(fifo_out_valid),
-      .out_ready_i(fifo_out_ready),
-      .out_data_o (fifo_out),
-      .count_o    (fifo_count)
+  pbd_track_input u_input (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_units),
+      .load_i        (ctx_take),
+      .nsym_i        (ctx_i.desc.nsym),
+      .pre_i         (ctx_i.desc.pre),
+      .pilots_i      (slot_q.desc.pilots),
+      .run_i         (state_q == ST_RUN),
+      .drain_i       (state_q == ST_DRAIN),
+      .done_i        (input_done_q),
+      .flushing_i    (flushing),
+      .sym_valid_i   (sym_valid_i),
+      .sym_ready_o   (sym_ready_o),
+      .sym_i         (sym_i),
+      .take_o        (sym_take),
+      .end_o         (sym_end),
+      .known_valid_o (known_valid),
+      .known_ref_o   (known_ref),
+      .known_first_o (known_first),
+      .known_end_o   (known_end),
+      .known_long_o  (known_long),
+      .known_full_o  (known_full),
+      .known_anchor_o(known_anchor),
+      .known_centre_o(known_centre),
+      .ent_valid_o   (ent_valid),
+      .ent_ready_i   (ent_ready),
+      .ent_symbol_o  (ent_symbol),
+      .ent_kind_o    (ent_kind),
+      .ent_ref_o     (ent_ref),
+      .ent_odd_o     (ent_odd),
+      .ent_seg_o     (ent_seg)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      k_q <= '0;
-      j_q <= '0;
-      u_q <= '0;
-    end else if (state_q != ST_RUN) begin
-      k_q <= '0;
-      j_q <= '0;
-      u_q <= '0;
-    end else if (sym_take && !sym_i.fin.drop) begin
-      k_q <= k_q + 1'b1;
-      if (in_uw) begin
-        u_q <= u_q + 1'b1;
-      end else if (!in_pre) begin
-        j_q <= j_q + 1'b1;
-      end
-    end
-  end
-
-  // Segment of the queue head
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_q <= '0;
-    end else if (clear_units) begin
-      seg_q <= '0;
-    end else if (fifo_out_valid && fifo_out_ready && fifo_out.seg_end) begin
-      seg_q <= seg_q + 1'b1;
-    end
-  end
+  assign sym_drop = sym_take && sym_i.fin.drop;
 
   // ==========================================================================
   // Statistics, anchors and estimates
@@ -253,15 +155,15 @@ module pbd_track
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_units),
-      .valid_i        (sym_take && !sym_i.fin.drop && known && !flushing),
+      .valid_i        (known_valid),
       .symbol_i       (sym_i.symbol),
-      .ref_i          (ref_bits),
-      .first_i        (blk_first),
-      .end_i          (blk_end),
-      .long_i         (blk_long),
-      .full_i         (blk_full),
-      .anchor_i       (blk_anchor),
-      .centre_i       (blk_centre),
+      .ref_i          (known_ref),
+      .first_i        (known_first),
+      .end_i          (known_end),
+      .long_i         (known_long),
+      .full_i         (known_full),
+      .anchor_i       (known_anchor),
+      .centre_i       (known_centre),
       .coherent_o     (coherent),
       .noise_long_o   (noise_long),
       .noise_short_o  (noise_short),
@@ -347,13 +249,13 @@ module pbd_track
       .gain_mant_i (gain_mant),
       .gain_shift_i(gain_shift),
       .run_i       (pre_done && ctx_sent_q),
-      .ent_valid_i (fifo_out_valid),
-      .ent_ready_o (fifo_out_ready),
-      .ent_symbol_i(fifo_out.symbol),
-      .ent_kind_i  (fifo_out.kind),
-      .ent_ref_i   (fifo_out.ref_bits),
-      .ent_odd_i   (fifo_out.odd),
-      .ent_seg_i   (seg_q),
+      .ent_valid_i (ent_valid),
+      .ent_ready_o (ent_ready),
+      .ent_symbol_i(ent_symbol),
+      .ent_kind_i  (ent_kind),
+      .ent_ref_i   (ent_ref),
+      .ent_odd_i   (ent_odd),
+      .ent_seg_i   (ent_seg),
       .par_valid_i (par_valid),
       .par_ready_o (par_ready),
       .par_seg_i   (par_seg),
@@ -384,7 +286,6 @@ module pbd_track
   logic          [       4:0] uw_errors_q;
   logic                       out_push;
   pbd_sym_beat_t              out_beat;
-  logic                       ctx_take;
   logic                       ctx_give;
   logic                       finish;
   logic                       abort;
@@ -433,10 +334,6 @@ module pbd_track
       ctx_sent_q      <= 1'b0;
       drain_q         <= 1'b0;
       fin_q           <= '0;
-      pre_len_q       <= '0;
-      uw_start_q      <= '0;
-      last_k_q        <= '0;
-      data_len_q      <= '0;
       input_done_q    <= 1'b0;
       pre_started_q   <= 1'b0;
       end_started_q   <= 1'b0;
@@ -455,11 +352,6 @@ module pbd_track
             input_done_q <= 1'b0;
             pre_started_q <= 1'b0;
             end_started_q <= 1'b0;
-            pre_len_q <= NSYM_W'({ctx_i.desc.pre, 5'd0}) + NSYM_W'(32);
-            uw_start_q <= ctx_i.desc.nsym - NSYM_W'(UW_LEN);
-            last_k_q <= ctx_i.desc.nsym - 1'b1;
-            data_len_q    <= ctx_i.desc.nsym - NSYM_W'(UW_LEN) - NSYM_W'({ctx_i.desc.pre, 5'd0})
-                           - NSYM_W'(32);
             if (ctx_i.reason != RSN_NONE || flushing) begin
               ctx_out_q       <= ctx_i;
               ctx_out_valid_q <= 1'b1;
@@ -608,8 +500,6 @@ module pbd_track
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
   `PBD_ASSERT(one_end_per_slot, (out_push && out_beat.last) |=> (state_q != ST_ABORT))
-  `PBD_ASSERT(scale_after_estimate, (fifo_out_valid && fifo_out_ready) |-> pre_done)
-  `PBD_ASSERT(input_index, (sym_take && !sym_i.fin.drop) |-> (sym_i.index == k_q))
-  `PBD_ASSERT(input_last, (sym_take && !sym_i.fin.drop) |-> (sym_i.last == (k_q == last_k_q)))
+  `PBD_ASSERT(scale_after_estimate, (ent_valid && ent_ready) |-> pre_done)
 
 endmodule

@@ -585,9 +585,9 @@ module tb_track_ctx;
         repeat (50000) @(posedge clk);
         $display(
             "%0d: v %0d r %0d done %0d st %0d k %0d blocks %0d pre_done %0d est %0d ctxv %0d sent %0d fifo %0d par %0d loaded %0d issued %0d",
-            cycle, sym_valid_i, sym_ready_o, dut.input_done_q, dut.state_q, dut.k_q,
+            cycle, sym_valid_i, sym_ready_o, dut.input_done_q, dut.state_q, dut.u_input.k_q,
             dut.blocks_long, dut.pre_done, dut.u_est.state_q, dut.ctx_out_valid_q, dut.ctx_sent_q,
-            dut.fifo_count, dut.par_valid, dut.u_loop.loaded_q, dut.u_loop.issued_q);
+            dut.u_input.fifo_count, dut.par_valid, dut.u_loop.loaded_q, dut.u_loop.issued_q);
       end
     end
   end
