@@ -348,9 +348,11 @@ module pbd_track_loop
     prod_qc_q <= stage_entry_q[1].symbol.q * cos_q;
     prod_is_q <= stage_entry_q[1].symbol.i * sin_q;
 
+    // Truncated rather than rounded, which keeps one two-input add in the
+    // stage. The half-LSB bias lies far below the symbol noise.
     stage_entry_q[3] <= stage_entry_q[2];
-    rot_i_q <= saturate16((34'(prod_ic_q) + 34'(prod_qs_q) + 34'sd8192) >>> 14);
-    rot_q_q <= saturate16((34'(prod_qc_q) - 34'(prod_is_q) + 34'sd8192) >>> 14);
+    rot_i_q <= saturate16((34'(prod_ic_q) + 34'(prod_qs_q)) >>> 14);
+    rot_q_q <= saturate16((34'(prod_qc_q) - 34'(prod_is_q)) >>> 14);
   end
 
   // ==========================================================================
@@ -370,8 +372,8 @@ module pbd_track_loop
 
   logic signed [15:0] dec_i_q     [4:6];
   logic signed [15:0] dec_q_q     [4:6];
-  logic        [15:0] abs_i_q;
-  logic        [15:0] abs_q_q;
+  logic        [15:0] abs_i_q     [4:5];
+  logic        [15:0] abs_q_q     [4:5];
   /* verilator lint_off UNUSEDSIGNAL */
   // Sector tests compare the integer part of the products
   logic        [31:0] i_t22_q;
@@ -387,10 +389,10 @@ module pbd_track_loop
   logic signed [16:0] dif_qi_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [32:0] mag2_q;
-  logic               axis_q;
-  logic               vert_q;
-  logic               near15_q;
-  logic               near75_q;
+  logic               axis;
+  logic               vert;
+  logic               near15;
+  logic               near75;
   logic               bpsk_pos_q;
   logic        [15:0] ring_half_q;
   logic        [31:0] ring_thr_q;
@@ -415,16 +417,18 @@ module pbd_track_loop
     ring_thr_q  <= ring_half_q * ring_half_q;
   end
 
+  // Sector tests
+  assign axis   = abs_q_q[5] < i_t22_q[31:16];
+  assign vert   = abs_i_q[5] < q_t22_q[31:16];
+  assign near15 = abs_q_q[5] < i_t30_q[31:16];
+  assign near75 = abs_i_q[5] < q_t30_q[31:16];
+
   always_ff @(posedge clk_i) begin
     dec_i_q[4]       <= rot_i_q;
     dec_q_q[4]       <= rot_q_q;
     stage_entry_q[4] <= stage_entry_q[3];
-    abs_i_q          <= magnitude(rot_i_q);
-    abs_q_q          <= magnitude(rot_q_q);
-    i_t22_q          <= magnitude(rot_i_q) * TAN_22P5;
-    q_t22_q          <= magnitude(rot_q_q) * TAN_22P5;
-    i_t30_q          <= magnitude(rot_i_q) * TAN_30;
-    q_t30_q          <= magnitude(rot_q_q) * TAN_30;
+    abs_i_q[4]       <= magnitude(rot_i_q);
+    abs_q_q[4]       <= magnitude(rot_q_q);
     sq_i_q           <= rot_i_q * rot_i_q;
     sq_q_q           <= rot_q_q * rot_q_q;
     sum_iq_q         <= 17'(rot_i_q) + 17'(rot_q_q);
@@ -433,11 +437,13 @@ module pbd_track_loop
     dec_i_q[5]       <= dec_i_q[4];
     dec_q_q[5]       <= dec_q_q[4];
     stage_entry_q[5] <= stage_entry_q[4];
+    abs_i_q[5]       <= abs_i_q[4];
+    abs_q_q[5]       <= abs_q_q[4];
+    i_t22_q          <= abs_i_q[4] * TAN_22P5;
+    q_t22_q          <= abs_q_q[4] * TAN_22P5;
+    i_t30_q          <= abs_i_q[4] * TAN_30;
+    q_t30_q          <= abs_q_q[4] * TAN_30;
     mag2_q           <= 33'(sq_i_q) + 33'(sq_q_q);
-    axis_q           <= abs_q_q < i_t22_q[31:16];
-    vert_q           <= abs_i_q < q_t22_q[31:16];
-    near15_q         <= abs_q_q < i_t30_q[31:16];
-    near75_q         <= abs_i_q < q_t30_q[31:16];
     bpsk_pos_q       <= stage_entry_q[4].odd ? !dif_qi_q[16] : !sum_iq_q[16];
 
     dec_i_q[6]       <= dec_i_q[5];
@@ -455,20 +461,20 @@ module pbd_track_loop
           ref_q_q <= signed_ref(!bpsk_pos_q, REF_DIAG);
         end
         MOD_8PSK: begin
-          if (axis_q) begin
+          if (axis) begin
             ref_i_q <= signed_ref(dec_i_q[5][15], REF_MAG);
             ref_q_q <= '0;
-          end else if (vert_q) begin
+          end else if (vert) begin
             ref_i_q <= '0;
             ref_q_q <= signed_ref(dec_q_q[5][15], REF_MAG);
           end
         end
         MOD_16APSK: begin
           if (mag2_q > 33'(ring_thr_q)) begin
-            if (near15_q) begin
+            if (near15) begin
               ref_i_q <= signed_ref(dec_i_q[5][15], REF_C15);
               ref_q_q <= signed_ref(dec_q_q[5][15], REF_S15);
-            end else if (near75_q) begin
+            end else if (near75) begin
               ref_i_q <= signed_ref(dec_i_q[5][15], REF_S15);
               ref_q_q <= signed_ref(dec_q_q[5][15], REF_C15);
             end
@@ -484,7 +490,7 @@ module pbd_track_loop
     err_b_q <= dec_i_q[6] * ref_q_q;
 
     stage_entry_q[8] <= stage_entry_q[7];
-    err_out_q <= saturate16((34'(err_a_q) - 34'(err_b_q) + 34'sd2048) >>> OUT_AMP_LOG2);
+    err_out_q <= saturate16((34'(err_a_q) - 34'(err_b_q)) >>> OUT_AMP_LOG2);
   end
 
   // Phase errors waiting to be folded in
