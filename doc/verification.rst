@@ -100,6 +100,9 @@ track_flush       pbd_track      flushes at every phase of a slot and at each
                                  cycle after the last input symbol
 track_flush_bp    pbd_track      the same with backpressure
 track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
+track_apsk        pbd_track      16APSK tracking at the reset loop gains,
+                                 pilots on, residual frequency of either sign
+track_apsk_dd     pbd_track      the same with pilots off
 track_demap_chain pbd_track and  pbd_track into pbd_demap, LLR signs against
                   pbd_demap      model LLRs for every modulation
 demap_llr         pbd_demap      LLRs of all four constellations against

@@ -30,6 +30,10 @@ import burst_model as bm  # noqa: E402
 
 KP = 1800
 KI = 24
+
+# Reset values of SH_LOOP_GAIN, the gains of the target measurements
+RESET_KP = 0x0100
+RESET_KI = 0x0001
 R1 = 0.3969
 R2 = 2.85 * 0.3969
 
@@ -117,6 +121,13 @@ def scenario(name, rng):
                     yield dict(group=0, nsym=600, pre=1, pilots=pilots, mod=mod,
                                esn0=20.0 if mod < 2 else 26.0,
                                freq=rng.uniform(-fmax, fmax), check=1)
+    elif name in ("apsk", "apsk_dd"):
+        # 16APSK behind a preamble-only frequency estimate, both signs of residual
+        pilots = int(name == "apsk")
+        for n in range(8):
+            sign = 1 if n % 2 else -1
+            yield dict(group=0, nsym=1000, pre=1, pilots=pilots, mod=3, esn0=20.0,
+                       freq=sign * rng.uniform(1e-4, 3e-4 if pilots else 1e-4), check=1)
     elif name == "rate":
         yield dict(group=0, nsym=4096, pre=3, pilots=0, mod=1, esn0=20.0, freq=1e-4, check=1)
     else:
@@ -130,7 +141,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    lines = [f"C {KP} {KI} {q14(R1)} {q14(R2)} 3"]
+    kp, ki = (RESET_KP, RESET_KI) if args.scenario.startswith("apsk") else (KP, KI)
+    lines = [f"C {kp} {ki} {q14(R1)} {q14(R2)} 3"]
     for sc in scenario(args.scenario, rng):
         r1 = q14(R1) / 16384
         r2 = q14(R2) / 16384

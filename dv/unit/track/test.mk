@@ -18,6 +18,8 @@ run-track_uw: $(BUILD)/gen_track/uw.txt
 run-track_drop_bp: $(BUILD)/gen_track/drop.txt
 run-track_mods_bp: $(BUILD)/gen_track/mods.txt
 run-track_rate: $(BUILD)/gen_track/rate.txt
+run-track_apsk: $(BUILD)/gen_track/apsk.txt
+run-track_apsk_dd: $(BUILD)/gen_track/apsk_dd.txt
 run-track_demap_chain: $(BUILD)/gen_track/chain.txt
 run-track_flush: $(BUILD)/gen_track/flush.txt
 run-track_flush_bp: $(BUILD)/gen_track/flush.txt
@@ -31,6 +33,8 @@ $(eval $(call vl_run,track_uw,track_sim,+stim=$(BUILD)/gen_track/uw.txt))
 $(eval $(call vl_run,track_drop_bp,track_sim,+stim=$(BUILD)/gen_track/drop.txt +bp=1))
 $(eval $(call vl_run,track_mods_bp,track_sim,+stim=$(BUILD)/gen_track/mods.txt +bp=1))
 $(eval $(call vl_run,track_rate,track_sim,+stim=$(BUILD)/gen_track/rate.txt))
+$(eval $(call vl_run,track_apsk,track_sim,+stim=$(BUILD)/gen_track/apsk.txt))
+$(eval $(call vl_run,track_apsk_dd,track_sim,+stim=$(BUILD)/gen_track/apsk_dd.txt))
 $(eval $(call vl_run,track_flush,track_sim,+stim=$(BUILD)/gen_track/flush.txt))
 $(eval $(call vl_run,track_flush_bp,track_sim,+stim=$(BUILD)/gen_track/flush.txt +bp=1))
 $(eval $(call vl_test,track_demap_chain,tb_track_demap,$(CHAIN_F),+stim=$(BUILD)/gen_track/chain.txt))
