@@ -12,14 +12,14 @@ module pbd_track_input
     input logic rst_ni,
     input logic clear_i,
 
-    input logic              load_i,
-    input logic [NSYM_W-1:0] nsym_i,
-    input pbd_pre_e          pre_i,
-    input logic              pilots_i,
-    input logic              run_i,
-    input logic              drain_i,
-    input logic              done_i,
-    input logic              flushing_i,
+    input logic                  load_i,
+    input logic     [NSYM_W-1:0] nsym_i,
+    input pbd_pre_e              pre_i,
+    input logic                  pilots_i,
+    input logic                  run_i,
+    input logic                  drain_i,
+    input logic                  done_i,
+    input logic                  flushing_i,
 
     input  logic          sym_valid_i,
     output logic          sym_ready_o,
@@ -163,7 +163,7 @@ module pbd_track_input
       };
 
   assign take_o = sym_take;
-  assign end_o  = sym_end;
+  assign end_o = sym_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
