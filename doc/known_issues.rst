@@ -19,15 +19,25 @@ Test                  Reason
 ===================== =========================================================
 target_loss_apsk      The implementation loss of 16APSK rate 3/4 is 0.70 dB
                       against the limit of 0.4 dB (RTL 11.80 dB, floating-point
-                      receiver 11.10 dB at 10% burst error rate). The RTL
-                      fails 5 to 15% of bursts between 11.6 and 12.0 dB, all
-                      of them with a carrier offset of -1%, so the cause is
-                      suspected in the handling of negative offsets.
+                      receiver 11.10 dB at 10% burst error rate). The loss lies
+                      in pbd_ldpc, whose check messages saturate at 31. The LLR
+                      buffers that pbd_ldpc received in a run of this campaign
+                      were decoded again by the bit-true model of the pbd_ldpc
+                      unit test. With the limit of 31 it fails on exactly the
+                      bursts that the RTL fails. With a limit of 63 it decodes
+                      every burst from 11.6 dB up, and its error rates match
+                      those of the floating-point decoder on the same buffers.
+                      pbd_track, pbd_demap and pbd_rrec add no loss that this
+                      run can measure. 16 of the 23 failing bursts have a
+                      carrier offset of -1%, which no unit explains.
 top_target_throughput The throughput figure passes (no burst dropped), but the
                       scoreboard finds reported frequencies 40 to 90 LSB from
-                      the channel's offset where it allows 33, one Es/N0
-                      1.6 dB off, and one 16APSK burst at 15 dB and -0.3%
-                      offset that fails to decode.
+                      the channel's offset where it allows 33, one Es/N0 1.6 dB
+                      off, and one 16APSK burst at 15 dB and -0.3% offset that
+                      fails to decode. That burst fails in pbd_ldpc for the
+                      reason given above. The bit-true model fails on its LLR
+                      buffer with the check-message limit of 31 and decodes it
+                      in 3 iterations with 63.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
 ===================== =========================================================
@@ -98,6 +108,12 @@ The limitations below are known in the design as it stands.
 * Simultaneous ECC events from several RAMs of one unit are merged into one
   event, so the ECC counters can count low.
 * The 300-cycle budget of pbd_out is not measured by any test.
+* With the reset loop gains and pilots off, a residual frequency of 1e-4
+  cycle per symbol leaves 16APSK with a 64-symbol mean phase error of about
+  8 degrees while the loop pulls in. ``make run-track_apsk_dd`` passes with
+  7.6 degrees at worst against its limit of 8, and another draw of the same
+  scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
+  limit. Every requirement target runs with pilots on.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
