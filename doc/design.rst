@@ -506,7 +506,7 @@ pbd_ctrl         13,467    246,333 +2.34 ns
 pbd_mf           55,063    841,354 +0.85 ns
 pbd_detect      101,956  1,475,570 +1.16 ns
 pbd_estim       124,481  1,806,493 +0.23 ns
-pbd_track        74,821  1,162,972 +1.66 ns
+pbd_track        74,821  1,162,972 +1.71 ns
 pbd_demap        54,914    771,950 +0.70 ns
 pbd_rrec         58,253  1,030,072 +2.66 ns
 pbd_llr_store    44,416    715,370 +3.27 ns

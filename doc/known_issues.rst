@@ -32,12 +32,15 @@ target_loss_apsk      The implementation loss of 16APSK rate 3/4 is 0.70 dB
                       carrier offset of -1%, which no unit explains.
 top_target_throughput The throughput figure passes (no burst dropped), but the
                       scoreboard finds reported frequencies 40 to 90 LSB from
-                      the channel's offset where it allows 33, one Es/N0 1.6 dB
-                      off, and one 16APSK burst at 15 dB and -0.3% offset that
-                      fails to decode. That burst fails in pbd_ldpc for the
-                      reason given above. The bit-true model fails on its LLR
-                      buffer with the check-message limit of 31 and decodes it
-                      in 3 iterations with 63.
+                      the channel's offset where it allows 33, two Es/N0 values
+                      1.6 and 1.9 dB off (reports 5 and 25, pi/2-BPSK with a
+                      32-symbol preamble and pilots off, where the estimate
+                      rests on 48 known symbols, and where the floating-point
+                      receiver is 2.3 and 2.1 dB off), and one 16APSK burst at
+                      15 dB and -0.3% offset that fails to decode. That burst
+                      fails in pbd_ldpc for the reason given above. The bit-
+                      true model fails on its LLR buffer with the check-message
+                      limit of 31 and decodes it in 3 iterations with 63.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
 ===================== =========================================================
