@@ -38,9 +38,10 @@ top_target_throughput The throughput figure passes (no burst dropped), but the
                       rests on 48 known symbols, and where the floating-point
                       receiver is 2.3 and 2.1 dB off), and one 16APSK burst at
                       15 dB and -0.3% offset that fails to decode. That burst
-                      fails in pbd_ldpc for the reason given above. The bit-
-                      true model fails on its LLR buffer with the check-message
-                      limit of 31 and decodes it in 3 iterations with 63.
+                      fails in pbd_ldpc for the reason given above. The
+                      bit-true model fails on its LLR buffer with the
+                      check-message limit of 31 and decodes it in 3 iterations
+                      with 63.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
 ===================== =========================================================
