@@ -317,10 +317,14 @@ last 64 symbols after a common rotation (0.10 to 0.14 at 20 dB, measured by
 3.7 pbd_track
 -------------
 
-pbd_track handles one slot at a time (idle, run, abort, drain). Input symbols
-enter a 96-entry look-ahead queue, and phase-corrected data symbols leave
-through an eight-entry output queue. It contains four submodules.
+pbd_track handles one slot at a time (idle, run, abort, drain), and
+phase-corrected data symbols leave through an eight-entry output queue. It
+contains five submodules.
 
+* ``pbd_track_input`` counts the burst symbols, marks the known ones
+  (preamble, pilots, unique word) with their block boundaries and anchor
+  centres, and holds every symbol after the preamble in a 96-entry look-ahead
+  queue.
 * ``pbd_track_stats`` removes the known symbols and sums blocks of 16 symbols
   (preamble and unique word) and of 4 (pilots), with the coherent power of
   each block and the totals.
@@ -544,7 +548,7 @@ pbd_ctrl         13,467    246,333 +2.34 ns
 pbd_mf           55,063    841,354 +0.85 ns
 pbd_detect      101,956  1,475,570 +1.16 ns
 pbd_estim       127,895  1,843,022 +0.85 ns
-pbd_track        74,821  1,162,972 +1.66 ns
+pbd_track        74,821  1,162,972 +1.71 ns
 pbd_demap        54,914    771,950 +0.70 ns
 pbd_rrec         58,253  1,030,072 +2.66 ns
 pbd_llr_store    44,416    715,370 +3.27 ns

@@ -120,6 +120,12 @@ The limitations below are known in the design as it stands.
 * Simultaneous ECC events from several RAMs of one unit are merged into one
   event, so the ECC counters can count low.
 * The 300-cycle budget of pbd_out is not measured by any test.
+* With the reset loop gains and pilots off, a residual frequency of 1e-4
+  cycle per symbol leaves 16APSK with a 64-symbol mean phase error of about
+  8 degrees while the loop pulls in. ``make run-track_apsk_dd`` passes with
+  7.6 degrees at worst against its limit of 8, and another draw of the same
+  scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
+  limit. Every requirement target runs with pilots on.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
