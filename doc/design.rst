@@ -400,13 +400,18 @@ one circulant per cycle. Its controller steps through setup, decode, a final
 check, collection and output, and passes contexts without a buffer straight
 on. The layer count of a job is held between the four core layers and the
 largest for its base graph. The iteration limit comes from ``SH_DEC_CTRL`` of
-the job's epoch.
+the job's epoch. The top module holds this controller, the read pipeline and
+the final syndrome pass, and the blocks below do the rest.
 
 * ``pbd_ldpc_rom`` holds the base-graph columns and shifts of both graphs and
   all eight lifting sets, generated from Tables 5.3.2-2 and 5.3.2-3 of TS
   38.212, with the column order within each layer chosen to shorten stalls.
 * ``pbd_ldpc_shift`` reduces every shift modulo Zc by conditional subtraction
   during setup and stores it in a SECDED table.
+* ``pbd_ldpc_sched`` walks the layers and iterations over the base-graph
+  table, issues at most one circulant read per cycle, and holds the column
+  scoreboard and the credits of the Q buffer, the record queue and the
+  collected rows.
 * ``pbd_ldpc_rotate`` rotates a row cyclically within Zc lanes.
 * ``pbd_ldpc_check`` holds the check messages in two SECDED RAMs (one sign bit
   per edge and lane, and per layer and lane a record of sign, position and the

@@ -48,9 +48,6 @@ module pbd_ldpc
     ST_PASS
   } state_e;
 
-  localparam int unsigned LAYERS_IN_FLIGHT_W = $clog2(REC_DEPTH + 1);
-  localparam int unsigned ROW_CNT_W = $clog2(ROW_CREDIT + 1);
-
   // ==========================================================================
   // Job state
   // ==========================================================================
@@ -102,46 +99,18 @@ module pbd_ldpc
   end
 
   // ==========================================================================
-  // Base-graph table for the sequencer
-  // ==========================================================================
-
-  logic [     EDGE_W-1:0] seq_edge_q;
-  logic [LAYER_CNT_W-1:0] seq_layer_q;
-  logic [      POS_W-1:0] seq_pos_q;
-  logic [     ITER_W-1:0] seq_iter_q;
-  logic                   seq_done_q;
-  logic [      COL_W-1:0] rom_col;
-  logic                   rom_last;
-  logic [     EDGE_W-1:0] rom_base;
-
-  // The shifts of this table instance are not used, the shift unit reads its own
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SHIFT_RAW_W-1:0] rom_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  pbd_ldpc_rom u_rom (
-      .bg2_i  (bg2_q),
-      .ils_i  (ils_q),
-      .edge_i (seq_edge_q),
-      .col_o  (rom_col),
-      .last_o (rom_last),
-      .shift_o(rom_shift),
-      .layer_i(layers_q),
-      .base_o (rom_base)
-  );
-
-  // ==========================================================================
   // Shift table
   // ==========================================================================
 
-  logic           shift_init_done;
-  logic           shift_done;
-  logic           shift_start;
-  pbd_ldpc_rot_t  shift_rot;
-  pbd_ecc_event_t shift_rd_ecc;
-  pbd_ecc_event_t shift_ecc;
-  logic           s1_valid_q;
-  pbd_ldpc_edge_t s1_edge_q;
+  logic                        shift_init_done;
+  logic                        shift_done;
+  logic                        shift_start;
+  pbd_ldpc_rot_t               shift_rot;
+  pbd_ecc_event_t              shift_rd_ecc;
+  pbd_ecc_event_t              shift_ecc;
+  logic           [EDGE_W-1:0] edges;
+  logic                        s1_valid_q;
+  pbd_ldpc_edge_t              s1_edge_q;
 
   assign shift_start = (state_q == ST_SETUP) && !setup_started_q;
 
@@ -155,7 +124,7 @@ module pbd_ldpc
       .bg2_i       (bg2_q),
       .ils_i       (ils_q),
       .zc_i        (zc_q),
-      .edges_i     (rom_base),
+      .edges_i     (edges),
       .done_o      (shift_done),
       .rd_en_i     (s1_valid_q && (s1_edge_q.mode != MODE_COLLECT)),
       .rd_addr_i   (s1_edge_q.edge_addr),
@@ -165,149 +134,51 @@ module pbd_ldpc
   );
 
   // ==========================================================================
-  // Read issue
+  // Layer scheduler
   // ==========================================================================
 
-  logic           [              COLS-1:0]            pending_q;
-  logic           [              COLS-1:0]            pending_set;
-  logic           [              COLS-1:0]            pending_clear;
-  logic           [        QBUF_CNT_W-1:0]            inflight_q;
-  logic           [LAYERS_IN_FLIGHT_W-1:0]            layers_inflight_q;
-  logic           [         ROW_CNT_W-1:0]            rows_out_q;
-  logic           [             ROW_W-1:0]            row_q;
-  logic           [               K_W-1:0]            row_base_q;
-  logic                                               stop_q;
-  logic                                               issue;
-  logic                                               seq_first;
-  logic                                               seq_iter_last;
-  pbd_ldpc_edge_t                                     issue_edge;
-  logic           [             ROW_W-1:0]            issue_row;
-  logic                                               upd_pop;
-  logic                                               upd_layer_done;
-  logic                                               upd_clear_valid;
-  logic           [             COL_W-1:0]            upd_clear_col;
-  logic                                               row_pop;
-  logic           [             RAW_GAP:0]            clear_valid_q;
-  logic           [             RAW_GAP:0][COL_W-1:0] clear_col_q;
+  logic                       walk;
+  pbd_ldpc_mode_e             mode;
+  logic                       issue;
+  pbd_ldpc_edge_t             issue_edge;
+  logic           [ROW_W-1:0] issue_row;
+  logic                       walk_done;
+  logic                       rows_done;
+  logic                       upd_pop;
+  logic                       upd_layer_done;
+  logic                       upd_clear_valid;
+  logic           [COL_W-1:0] upd_clear_col;
+  logic                       row_pop;
 
-  assign seq_first     = (seq_pos_q == '0);
-  assign seq_iter_last = rom_last && (seq_layer_q == layers_q - 1'b1);
+  assign walk = (state_q == ST_DECODE) || (state_q == ST_CHECK) || (state_q == ST_COLLECT);
+  assign mode = (state_q == ST_CHECK)   ? MODE_CHECK
+              : (state_q == ST_COLLECT) ? MODE_COLLECT : MODE_DECODE;
 
-  always_comb begin
-    issue = 1'b0;
-    unique case (state_q)
-      ST_DECODE: begin
-        issue = !seq_done_q && !stop_q && !pending_q[rom_col]
-              && (inflight_q < QBUF_CNT_W'(QBUF_DEPTH))
-              && (!seq_first || (layers_inflight_q < LAYERS_IN_FLIGHT_W'(REC_DEPTH)));
-      end
-      ST_CHECK: begin
-        issue = !seq_done_q;
-      end
-      ST_COLLECT: begin
-        issue = (row_base_q < kprime_q) && (rows_out_q < ROW_CNT_W'(ROW_CREDIT));
-      end
-      default: issue = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    issue_edge.mode       = (state_q == ST_CHECK)   ? MODE_CHECK
-                          : (state_q == ST_COLLECT) ? MODE_COLLECT : MODE_DECODE;
-    issue_edge.edge_addr = seq_edge_q;
-    issue_edge.layer = seq_layer_q;
-    issue_edge.pos = seq_pos_q;
-    issue_edge.col = rom_col;
-    issue_edge.first = seq_first;
-    issue_edge.last = rom_last;
-    issue_edge.iter_last = seq_iter_last;
-    issue_edge.fresh = (seq_iter_q == ITER_W'(1));
-    issue_row = (state_q == ST_COLLECT) ? row_q : ROW_W'(rom_col);
-  end
-
-  // Sequencer walk over layers and iterations
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_edge_q  <= '0;
-      seq_layer_q <= '0;
-      seq_pos_q   <= '0;
-      seq_iter_q  <= '0;
-      seq_done_q  <= 1'b0;
-      row_q       <= '0;
-      row_base_q  <= '0;
-    end else if (state_q != state_d) begin
-      seq_edge_q  <= '0;
-      seq_layer_q <= '0;
-      seq_pos_q   <= '0;
-      seq_iter_q  <= ITER_W'(1);
-      seq_done_q  <= 1'b0;
-      row_q       <= '0;
-      row_base_q  <= '0;
-    end else if (issue) begin
-      if (state_q == ST_COLLECT) begin
-        row_q      <= row_q + 1'b1;
-        row_base_q <= row_base_q + K_W'(zc_q);
-      end else if (seq_iter_last) begin
-        seq_edge_q  <= '0;
-        seq_layer_q <= '0;
-        seq_pos_q   <= '0;
-        seq_iter_q  <= seq_iter_q + 1'b1;
-        if ((state_q == ST_CHECK) || (seq_iter_q == max_iter_q)) begin
-          seq_done_q <= 1'b1;
-        end
-      end else begin
-        seq_edge_q <= seq_edge_q + 1'b1;
-        if (rom_last) begin
-          seq_layer_q <= seq_layer_q + 1'b1;
-          seq_pos_q   <= '0;
-        end else begin
-          seq_pos_q <= seq_pos_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Column scoreboard and credits. A pending bit clears RAW_GAP cycles after the
-  // update stage of its write, so the next read of the column reaches the store
-  // RAW_GAP + 1 cycles after the write. Reads run on into the next iteration
-  // before the early-stop decision, and the update unit drops their writes.
-  always_comb begin
-    pending_set   = '0;
-    pending_clear = '0;
-    if (issue && (state_q == ST_DECODE)) begin
-      pending_set[rom_col] = 1'b1;
-    end
-    if (clear_valid_q[RAW_GAP]) begin
-      pending_clear[clear_col_q[RAW_GAP]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q         <= '0;
-      inflight_q        <= '0;
-      layers_inflight_q <= '0;
-      rows_out_q        <= '0;
-      clear_valid_q     <= '0;
-      clear_col_q       <= '0;
-    end else if (kill) begin
-      pending_q         <= '0;
-      inflight_q        <= '0;
-      layers_inflight_q <= '0;
-      rows_out_q        <= '0;
-      clear_valid_q     <= '0;
-    end else begin
-      pending_q <= (pending_q & ~pending_clear) | pending_set;
-      clear_valid_q <= $bits(clear_valid_q)'({clear_valid_q, upd_clear_valid});
-      clear_col_q <= $bits(clear_col_q)'({clear_col_q, upd_clear_col});
-      inflight_q    <= inflight_q + QBUF_CNT_W'(issue && (state_q == ST_DECODE))
-                     - QBUF_CNT_W'(upd_pop);
-      layers_inflight_q <= layers_inflight_q
-                         + LAYERS_IN_FLIGHT_W'(issue && (state_q == ST_DECODE) && seq_first)
-                         - LAYERS_IN_FLIGHT_W'(upd_layer_done);
-      rows_out_q <= rows_out_q + ROW_CNT_W'(issue && (state_q == ST_COLLECT)) - ROW_CNT_W'(row_pop);
-    end
-  end
+  pbd_ldpc_sched u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill),
+      .walk_i       (walk),
+      .restart_i    (state_q != state_d),
+      .mode_i       (mode),
+      .ils_i        (ils_q),
+      .bg2_i        (bg2_q),
+      .zc_i         (zc_q),
+      .kprime_i     (kprime_q),
+      .layers_i     (layers_q),
+      .max_iter_i   (max_iter_q),
+      .edges_o      (edges),
+      .pop_i        (upd_pop),
+      .layer_done_i (upd_layer_done),
+      .clear_valid_i(upd_clear_valid),
+      .clear_col_i  (upd_clear_col),
+      .row_pop_i    (row_pop),
+      .issue_o      (issue),
+      .issue_edge_o (issue_edge),
+      .issue_row_o  (issue_row),
+      .walk_done_o  (walk_done),
+      .rows_done_o  (rows_done)
+  );
 
   // ==========================================================================
   // Read pipeline
@@ -515,8 +386,8 @@ module pbd_ldpc
 
   assign read_idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
   assign pack_start = (state_q == ST_COLLECT_WAIT) && !pack_busy;
-  assign collect_done = (state_q == ST_COLLECT) && (row_base_q >= kprime_q) && read_idle
-                      && (rows_out_q == '0) && pack_done && !flush_i.start;
+  assign collect_done = (state_q == ST_COLLECT) && rows_done && read_idle && pack_done
+                      && !flush_i.start;
 
   pbd_ldpc_pack u_pack (
       .clk_i         (clk_i),
@@ -598,7 +469,7 @@ module pbd_ldpc
         end
       end
       ST_CHECK: begin
-        if (seq_done_q && read_idle) begin
+        if (walk_done && read_idle) begin
           state_d = ST_COLLECT_WAIT;
         end
       end
@@ -633,7 +504,6 @@ module pbd_ldpc
     if (!rst_ni) begin
       state_q             <= ST_IDLE;
       setup_started_q     <= 1'b0;
-      stop_q              <= 1'b0;
       iters_done_q        <= '0;
       flush_mark_q        <= 1'b0;
       syndrome_ok_q       <= 1'b0;
@@ -647,7 +517,6 @@ module pbd_ldpc
         iters_done_q        <= '0;
         flush_mark_q        <= flushing;
         syndrome_ok_q       <= 1'b0;
-        stop_q              <= 1'b0;
         ecc_corrected_q     <= 1'b0;
         ecc_uncorrectable_q <= 1'b0;
       end else begin
@@ -707,7 +576,6 @@ module pbd_ldpc
   `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
   `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
-  `PBD_ASSERT(credit_in_range, inflight_q <= QBUF_CNT_W'(QBUF_DEPTH))
   `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
                                     pay_valid_o, job_ready_o})
 
