@@ -10,6 +10,8 @@ module pbd_ecc_ram_1r1w
     parameter  int unsigned WORD_W = 64,
     parameter  int unsigned WORDS  = 1,
     parameter  int unsigned DEPTH  = 256,
+    // 1 registers the array output before the check, one cycle more latency
+    parameter  bit          READ_STAGE = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned DATA_W = WORDS * WORD_W
 ) (
@@ -216,12 +218,47 @@ module pbd_ecc_ram_1r1w
   logic [DATA_W-1:0] dec_data;
   logic [ WORDS-1:0] dec_corrected;
   logic [ WORDS-1:0] dec_uncorrectable;
+  logic              chk_valid;
+  logic              chk_scrub;
+  logic [ RAM_W-1:0] chk_code;
+
+  // The slow-corner clock-to-output of the deeper macros leaves too little of
+  // the cycle for the check, so their read data is registered first.
+  if (READ_STAGE) begin : g_read_stage
+    logic             code_valid_q;
+    logic             code_scrub_q;
+    logic [RAM_W-1:0] code_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        code_valid_q <= 1'b0;
+        code_scrub_q <= 1'b0;
+      end else begin
+        code_valid_q <= s1_valid_q;
+        code_scrub_q <= s1_scrub_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (s1_valid_q) begin
+        code_q <= ram_rcode;
+      end
+    end
+
+    assign chk_valid = code_valid_q;
+    assign chk_scrub = code_scrub_q;
+    assign chk_code  = code_q;
+  end else begin : g_no_read_stage
+    assign chk_valid = s1_valid_q;
+    assign chk_scrub = s1_scrub_q;
+    assign chk_code  = ram_rcode;
+  end
 
   for (genvar w = 0; w < WORDS; w++) begin : g_dec
     pbd_secded_dec #(
         .DATA_W(WORD_W)
     ) u_dec (
-        .code_i         (ram_rcode[w*CODE_W+:CODE_W]),
+        .code_i         (chk_code[w*CODE_W+:CODE_W]),
         .data_o         (dec_data[w*WORD_W+:WORD_W]),
         .corrected_o    (dec_corrected[w]),
         .uncorrectable_o(dec_uncorrectable[w])
@@ -239,9 +276,9 @@ module pbd_ecc_ram_1r1w
     end else begin
       s1_valid_q <= ram_re;
       s1_scrub_q <= !rd_fn;
-      s2_valid_q <= s1_valid_q;
-      s2_scrub_q <= s1_scrub_q;
-      if (s1_valid_q) begin
+      s2_valid_q <= chk_valid;
+      s2_scrub_q <= chk_scrub;
+      if (chk_valid) begin
         s2_corrected_q     <= dec_corrected;
         s2_uncorrectable_q <= dec_uncorrectable;
       end else begin
@@ -253,7 +290,7 @@ module pbd_ecc_ram_1r1w
 
   // An uncorrectable word reads as zero
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
+    if (chk_valid) begin
       for (int unsigned w = 0; w < WORDS; w++) begin
         s2_data_q[w*WORD_W+:WORD_W] <= dec_uncorrectable[w] ? '0 : dec_data[w*WORD_W+:WORD_W];
       end

@@ -2,7 +2,9 @@
 // tb_ecc_ram.sv : SECDED RAM clear, errors, scrub and scrub cancel
 // ============================================================================
 
-module tb_ecc_ram;
+module tb_ecc_ram #(
+    parameter bit READ_STAGE = 1'b0
+);
 
   import pbd_pkg::*;
 
@@ -50,9 +52,10 @@ module tb_ecc_ram;
   pbd_ecc_event_t              tp_ecc;
 
   pbd_ecc_ram_1r1w #(
-      .WORD_W(WORD_W),
-      .WORDS (WORDS),
-      .DEPTH (DEPTH)
+      .WORD_W    (WORD_W),
+      .WORDS     (WORDS),
+      .DEPTH     (DEPTH),
+      .READ_STAGE(READ_STAGE)
   ) u_tp (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -83,9 +86,10 @@ module tb_ecc_ram;
   pbd_ecc_event_t              sp_ecc;
 
   pbd_ecc_ram_sp #(
-      .WORD_W(WORD_W),
-      .WORDS (WORDS),
-      .DEPTH (DEPTH)
+      .WORD_W    (WORD_W),
+      .WORDS     (WORDS),
+      .DEPTH     (DEPTH),
+      .READ_STAGE(READ_STAGE)
   ) u_sp (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -165,7 +169,7 @@ module tb_ecc_ram;
   end
 
   // ==========================================================================
-  // Access tasks (drive after the clock edge, expect two cycles later)
+  // Access tasks (drive after the clock edge, expect two or three cycles later)
   // ==========================================================================
 
   task automatic idle();
@@ -185,7 +189,7 @@ module tb_ecc_ram;
     end
     e.corr = corr;
     e.unc  = unc;
-    e.due  = cycles + 2;
+    e.due  = cycles + 2 + int'(READ_STAGE);
     pending[p].push_back(e);
   endtask
 
