@@ -48,7 +48,8 @@ module pbd_ingest
   localparam int unsigned BANK_DEPTH = SBUF_DEPTH / 2;
   localparam int unsigned REM_W = RD_LEN_W + 1;
   localparam int unsigned AVAIL_W = 15;
-  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned READ_LAT = 3;
+  localparam int unsigned FIFO_DEPTH = 5;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WARMUP = 2 * MF_HALF;
   localparam int unsigned FIRST_LEN = CHUNK_LEN + WARMUP;
@@ -261,8 +262,7 @@ module pbd_ingest
   logic                  bank_clash;
   logic                  read_issue;
   logic [FIFO_CNT_W-1:0] fifo_count;
-  logic                  p1_valid_q;
-  logic                  p2_valid_q;
+  logic [  READ_LAT-1:0] pipe_valid_q;
 
   // Round robin at chunk boundaries, starting after the last grant
   always_comb begin
@@ -280,7 +280,7 @@ module pbd_ingest
   assign cur_left     = chunk_busy_q ? chunk_left_q : chunk_len[pick];
 
   // Room in the output FIFO for every read in flight
-  assign credit_ok    = (32'(fifo_count) + 32'(p1_valid_q) + 32'(p2_valid_q)) < FIFO_DEPTH;
+  assign credit_ok    = (32'(fifo_count) + 32'($countones(pipe_valid_q))) < FIFO_DEPTH;
 
   // Sample writes never wait, so a read of the bank being written steps aside
   assign bank_clash   = wr_valid_q && (wr_index_q[0] == next_cnt_q[cur][0]);
@@ -351,9 +351,10 @@ module pbd_ingest
     assign bank_addr[b] = wr_here ? wr_index_q[SBUF_ADDR_W-1:1] : next_cnt_q[cur][SBUF_ADDR_W-1:1];
 
     pbd_ecc_ram_sp #(
-        .WORD_W(WORD_W),
-        .WORDS (1),
-        .DEPTH (BANK_DEPTH)
+        .WORD_W    (WORD_W),
+        .WORDS     (1),
+        .DEPTH     (BANK_DEPTH),
+        .READ_STAGE(1'b1)
     ) u_bank (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -379,13 +380,14 @@ module pbd_ingest
   // Read pipeline and output FIFO
   // ==========================================================================
 
-  pbd_raw_beat_t              issue_beat;
-  pbd_raw_beat_t              p1_beat_q;
-  pbd_raw_beat_t              p2_beat_q;
-  pbd_raw_beat_t              out_beat;
-  logic          [WORD_W-1:0] read_word;
-  logic                       read_unc;
-  logic                       fifo_in_ready;
+  pbd_raw_beat_t                              issue_beat;
+  pbd_raw_beat_t [READ_LAT-1:0]               pipe_beat_q;
+  pbd_raw_beat_t                              read_beat;
+  pbd_raw_beat_t                              out_beat;
+  logic                                       read_valid;
+  logic          [  WORD_W-1:0]               read_word;
+  logic                                       read_unc;
+  logic                                       fifo_in_ready;
 
   always_comb begin
     issue_beat = '0;
@@ -402,28 +404,29 @@ module pbd_ingest
     end
   end
 
+  // Beats wait out the bank read latency, macro output stage included
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
+      pipe_valid_q <= '0;
     end else begin
-      p1_valid_q <= read_issue || marker_issue;
-      p2_valid_q <= p1_valid_q;
+      pipe_valid_q <= {pipe_valid_q[READ_LAT-2:0], read_issue || marker_issue};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p1_beat_q <= issue_beat;
-    p2_beat_q <= p1_beat_q;
+    pipe_beat_q <= {pipe_beat_q[READ_LAT-2:0], issue_beat};
   end
 
+  assign read_valid = pipe_valid_q[READ_LAT-1];
+  assign read_beat  = pipe_beat_q[READ_LAT-1];
+
   // Markers carry no sample and ignore the banks
-  assign read_word = p2_beat_q.cnt[0] ? bank_rdata[1] : bank_rdata[0];
-  assign read_unc  = p2_beat_q.cnt[0] ? bank_unc[1] : bank_unc[0];
+  assign read_word  = read_beat.cnt[0] ? bank_rdata[1] : bank_rdata[0];
+  assign read_unc   = read_beat.cnt[0] ? bank_unc[1] : bank_unc[0];
 
   always_comb begin
-    out_beat = p2_beat_q;
-    if (!p2_beat_q.cancel) begin
+    out_beat = read_beat;
+    if (!read_beat.cancel) begin
       out_beat.sample            = read_word[2*SAMPLE_W-1:0];
       out_beat.gap               = read_word[WORD_W-1];
       out_beat.ecc_uncorrectable = read_unc;
@@ -437,7 +440,7 @@ module pbd_ingest
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (p2_valid_q),
+      .in_valid_i (read_valid),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (out_beat),
       .out_valid_o(raw_valid_o),
@@ -515,8 +518,8 @@ module pbd_ingest
 
   `PBD_ASSERT(raw_below_wr_cnt, (raw_valid_o && !raw_o.cancel) |-> !beat_ahead[CNT_W-1])
   `PBD_ASSERT(read_data_present,
-              (p2_valid_q && !p2_beat_q.cancel) |-> bank_rd_valid[p2_beat_q.cnt[0]])
-  `PBD_ASSERT(fifo_never_refuses, p2_valid_q |-> fifo_in_ready)
+              (read_valid && !read_beat.cancel) |-> bank_rd_valid[read_beat.cnt[0]])
+  `PBD_ASSERT(fifo_never_refuses, read_valid |-> fifo_in_ready)
   `PBD_ASSERT(one_bank_op, !(read_issue && marker_issue))
   `PBD_ASSERT(request_len_nonzero,
               (rd_req_valid_i[0] && rd_req_ready_o[0]) |-> (rd_req_i[0].len != '0))
