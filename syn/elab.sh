@@ -11,10 +11,21 @@ export TMPDIR=/tmp
 
 command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
 
+# The RAM wrappers instantiate SG13G2 SRAM macros in the synthesis view, so
+# their Liberty views are read as black boxes.
+[[ -n "${PDK_ROOT:-}" ]] || { echo "elab: FAILED (PDK_ROOT not set, SRAM macro views needed)"; exit 1; }
+mapfile -t sram_libs < <(ls "$PDK_ROOT"/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
+((${#sram_libs[@]} > 0)) || { echo "elab: FAILED (no SRAM Liberty files under PDK_ROOT)"; exit 1; }
+
 top=pbd_top
 mapfile -t files < <("$root/syn/flist.sh" "$root/rtl/$top.f")
 
-cat > "$build/elab.ys" <<YOSYS
+{
+  for lib in "${sram_libs[@]}"; do
+    echo "read_liberty -lib $lib"
+  done
+} > "$build/elab.ys"
+cat >> "$build/elab.ys" <<YOSYS
 read_slang -DSYNTHESIS -I $root/rtl/common --top $top ${files[*]}
 hierarchy -check -top $top
 proc

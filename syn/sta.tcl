@@ -55,7 +55,7 @@ if {[catch {
       incr unmapped
       puts "sta: no Liberty cell for [get_full_name $inst] ($cell)"
     }
-    if {[string match pbd_sram_ideal* $cell]} {
+    if {[string match RM_IHPSG13_* $cell]} {
       lappend macros $inst
     }
   }
@@ -118,25 +118,25 @@ if {[catch {
   }
 
   # --------------------------------------------------------------------------
-  # Ideal macro ports
+  # SRAM macro ports
   # --------------------------------------------------------------------------
 
   if {[llength $macros] > 0} {
     set macro_out [get_pins -of_objects $macros -filter "direction == output"]
     set macro_in  [get_pins -of_objects $macros -filter "direction == input"]
-    puts "sta: [llength $macros] SRAM arrays are ideal black boxes (zero clock-to-output, setup and hold)"
+    puts "sta: [llength $macros] SRAM macros timed from their slow-corner Liberty views"
     # Each search frees the paths of the one before, so every result is
     # read before the next search starts.
     set from_paths [find_timing_paths -from $macro_out -path_delay max -group_path_count 1]
     if {[llength $from_paths] > 0} {
       set path [lindex $from_paths 0]
-      puts [format "sta: worst slack from ideal read data %.3f ns to %s (slow-corner macros need 5.2 to 9.4 ns of it)" \
+      puts [format "sta: worst slack from macro read data %.3f ns to %s" \
         [get_property $path slack] [get_full_name [get_property $path endpoint]]]
     }
     set to_paths [find_timing_paths -to $macro_in -path_delay max -group_path_count 1]
     if {[llength $to_paths] > 0} {
       set path [lindex $to_paths 0]
-      puts [format "sta: worst slack into ideal macro inputs %.3f ns from %s" \
+      puts [format "sta: worst slack into macro inputs %.3f ns from %s" \
         [get_property $path slack] [get_full_name [get_property $path startpoint]]]
     }
     report_checks -from $macro_out -path_delay max -group_path_count 5 -digits 3 \

@@ -22,17 +22,19 @@ fail() {
 # Tools and libraries
 # ----------------------------------------------------------------------------
 
-for tool in yosys sta timeout; do
+for tool in yosys sta timeout bc; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [[ -n "${PDK_ROOT:-}" ]] || fail "PDK_ROOT not set"
 
 stdcell_lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-ideal_lib=$root/syn/pbd_sram_ideal.lib
+sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 sdc=$root/syn/pbd.sdc
-for file in "$stdcell_lib" "$ideal_lib" "$sdc"; do
+for file in "$stdcell_lib" "$sdc"; do
   [[ -f "$file" ]] || fail "$file missing"
 done
+mapfile -t sram_libs < <(ls "$sram_dir"/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
+((${#sram_libs[@]} > 0)) || fail "no SRAM Liberty files in $sram_dir"
 
 rm -rf "$build"
 mkdir -p "$build/reports"
@@ -71,11 +73,7 @@ fi
   fi
 } | awk '!seen[$0]++' > "$build/sources.txt" || fail "file list could not be expanded"
 
-# RAM wrappers are swapped for stand-ins that keep arrays up to the flop
-# limit and turn larger ones into ideal macro black boxes.
-grep -vE "/rtl/common/pbd_ram_(1r1w|sp)\.sv$" "$build/sources.txt" > "$build/sources.f"
-ls "$root"/syn/stub/*.sv >> "$build/sources.f"
-mapfile -t files < "$build/sources.f"
+mapfile -t files < "$build/sources.txt"
 for file in "${files[@]}"; do
   [[ -f "$file" ]] || fail "source $file missing"
 done
@@ -103,9 +101,12 @@ set lib $stdcell_lib
 set dont_use {-dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1 -dont_use sg13g2_dfrbp_2}
 
 read_liberty -lib \$lib
+foreach sram_lib {${sram_libs[*]}} {
+  read_liberty -lib \$sram_lib
+}
 read_slang -DSYNTHESIS $includes --top $top ${files[*]}
 hierarchy -check -top $top
-synth -top $top -flatten -booth -noabc -run :fine -extra-map +/choices/kogge-stone.v
+synth -top $top -booth -noabc -run :fine -extra-map +/choices/kogge-stone.v
 
 # Memories left after the stand-ins must fit the flop limit
 set report [open $build/reports/memories.txt w]
@@ -122,30 +123,20 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\\\$mem
 }
 close \$report
 
-synth -top $top -flatten -booth -noabc -run fine: -extra-map +/choices/kogge-stone.v
+synth -top $top -booth -noabc -run fine: -extra-map +/choices/kogge-stone.v
 opt -purge
 yosys rename -wire -suffix _reg {t:\$_*DFF*}
 
-# Macro sizes are logged, then the parameters go because OpenSTA reads none
-set report [open $build/reports/macros.txt w]
-foreach path [split [string trim [tee -q -s result.string select -list t:pbd_sram_ideal_*]] "\n"] {
-  if {\$path eq ""} { continue }
-  set slash [string first "/" \$path]
-  set module [string range \$path 0 [expr {\$slash - 1}]]
-  set cell [string range \$path [expr {\$slash + 1}] end]
-  set depth [rtlil::get_param -uint \$module \$cell DEPTH]
-  set width [rtlil::get_param -uint \$module \$cell DATA_W]
-  puts \$report "\$cell \$depth x \$width"
-}
-close \$report
-setparam -unset DATA_W -unset DEPTH t:pbd_sram_ideal_*
-
+# Mapping runs module by module, which keeps abc fast on the whole
+# instance, and the netlist is flattened once mapped.
 dfflibmap -liberty \$lib {*}\$dont_use
 opt
 setundef -zero
 abc -script "$abc_script" -D $period_ps -liberty \$lib {*}\$dont_use -constr $build/abc.constr
+flatten
 splitnets
 opt_clean -purge
+
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 insbuf -buf sg13g2_buf_1 A X
 
@@ -154,7 +145,6 @@ tee -o $build/reports/stat.txt stat -liberty \$lib
 write_verilog -noattr -noexpr -nohex -nodec $build/$top.v
 YOSYS
 
-echo "synth $top: arrays above $max_mem_bits bits are ideal black boxes, not SRAM macros"
 start=$(date +%s)
 timeout "$syn_timeout" yosys -q -l "$build/synth.log" -c "$build/synth.tcl" > /dev/null 2>&1
 status=$?
@@ -175,9 +165,25 @@ cells=$(awk '/cells$/ && !found {print $1; found=1}' "$build/reports/stat.txt")
 area=$(awk '/Chip area for (top )?module/ {print $NF}' "$build/reports/stat.txt" | tail -1)
 flops=$(grep -E "sg13g2_(s)?df" "$build/reports/stat.txt" | awk '{sum += $1} END {print sum + 0}')
 [[ -n "$cells" && -n "$area" ]] || fail "cell count or area missing from $build/reports/stat.txt"
-macros=$(grep -c . "$build/reports/macros.txt")
-echo "synth $top: $cells cells ($flops flops), $area um2 of standard cells, $macros ideal macro black boxes"
-sed 's/^/  macro /' "$build/reports/macros.txt"
+echo "synth $top: $cells cells ($flops flops), $area um2 of standard cells"
+
+# SRAM macros by type, with their Liberty areas
+grep -oE "^\s*RM_IHPSG13_[A-Za-z0-9_]+ " "$build/$top.v" | tr -d ' ' | sort | uniq -c \
+  > "$build/reports/macro_count.txt"
+: > "$build/reports/macros.txt"
+macros=0
+macro_area=0
+while read -r count type; do
+  type_lib=$sram_dir/${type}_slow_1p08V_125C.lib
+  type_area=$(awk '/^[ \t]*area[ \t]*:/ {gsub(/[;]/, "", $3); print $3; exit}' "$type_lib")
+  [[ -n "$type_area" ]] || fail "no area for $type in $type_lib"
+  printf "%4d x %-36s %12.0f um2\n" "$count" "$type" "$(echo "$count * $type_area" | bc -l)" \
+    >> "$build/reports/macros.txt"
+  macros=$((macros + count))
+  macro_area=$(echo "$macro_area + $count * $type_area" | bc -l)
+done < "$build/reports/macro_count.txt"
+printf "synth %s: %d SRAM macros, %.0f um2\n" "$top" "$macros" "$macro_area"
+sed 's/^/  /' "$build/reports/macros.txt"
 
 problems=$(awk '/^Found and reported/ {print $4}' "$build/reports/check.txt")
 [[ -n "$problems" ]] || fail "check summary missing from $build/reports/check.txt"
@@ -200,7 +206,7 @@ fi
 export PBD_STA_TOP=$top
 export PBD_STA_NETLIST=$build/$top.v
 export PBD_STA_SDC=$sdc
-export PBD_STA_LIBS="$stdcell_lib $ideal_lib"
+export PBD_STA_LIBS="$stdcell_lib ${sram_libs[*]}"
 export PBD_STA_REPORTS=$build/reports
 timeout "$syn_timeout" sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$build/sta.log" 2>&1
 sta_status=$?
