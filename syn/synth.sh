@@ -104,7 +104,7 @@ read_liberty -lib \$lib
 foreach sram_lib {${sram_libs[*]}} {
   read_liberty -lib \$sram_lib
 }
-read_slang -DSYNTHESIS $includes --top $top ${files[*]}
+read_slang -DSYNTHESIS --keep-hierarchy $includes --top $top ${files[*]}
 hierarchy -check -top $top
 synth -top $top -booth -noabc -run :fine -extra-map +/choices/kogge-stone.v
 

@@ -213,10 +213,10 @@ module pbd_ram_sp #(
       end
     end
 
-    // Tail rows in flip-flops, read registered like the macros. Each row is
-    // its own register so that no memory above FLOP_BITS is inferred.
+    // Tail rows in flip-flops, read registered like the macros. The rows are
+    // a packed array so that no memory above FLOP_BITS is inferred.
     if (TAIL > 0) begin : g_tail
-      logic [DATA_W-1:0] row_q[TAIL];
+      logic [TAIL-1:0][DATA_W-1:0] row_q;
 
       for (genvar index = 0; index < TAIL; index++) begin : g_row
         always_ff @(posedge clk_i) begin
