@@ -150,9 +150,10 @@ written in that cycle waits, so writes never stall.
 Each requester has a small state machine (idle, setup, arm, active) with its
 tag, next raw counter, remaining length and a saturated count of samples
 available. A chunk is granted to one requester and issued one raw sample per
-cycle. Reads return after the two-cycle RAM latency into a four-entry output
-FIFO, and a read is issued only with credit for every read in flight. Cancel
-markers take priority over reads.
+cycle. Reads return after the three-cycle RAM latency into a five-entry
+output FIFO, and a read is issued only with credit for every read in flight.
+The third cycle registers the macro output before the SECDED check (section
+4). Cancel markers take priority over reads.
 
 The overflow check takes the distance from the next expected counter to the
 protected start. It fires at two samples short of a full buffer, so the drop
@@ -404,10 +405,16 @@ pbd_secded_enc, _dec       Hamming code plus overall parity. All-zero data
                            encodes to an all-zero code word.
 pbd_ecc_ram_1r1w, _sp      SECDED wrapper with clear after reset, correction,
                            flags and scrub. Read latency two cycles, the second
-                           for the check. An uncorrectable word reads as zero.
-                           The scrub queue holds up to 15 ticks.
-pbd_ram_1r1w, pbd_ram_sp   Behavioural arrays. A read of the address written in
-                           the same cycle returns the old word.
+                           for the check, or three with ``READ_STAGE`` set,
+                           which registers the array output before the check.
+                           An uncorrectable word reads as zero. The scrub queue
+                           holds up to 15 ticks.
+pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
+                           synthesis an array above 4,096 bits is built from
+                           SG13G2 SRAM macros (section 4), and a smaller one
+                           from flip-flops. In simulation both are behavioural,
+                           and a read of the address written in the same cycle
+                           returns the old word.
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
@@ -419,9 +426,7 @@ pbd_rst_sync               Asynchronous assert, synchronous release.
 ==========
 
 Every RAM is a SECDED wrapper around a plain array, with at most 64 data bits
-per code word. Arrays above 4,096 bits are meant to map to IHP SG13G2 SRAM
-macros in synthesis. That mapping is not done, so every build uses the
-behavioural arrays. The slot queue, FIFOs, look-ahead queues, delay lines and
+per code word. The slot queue, FIFOs, look-ahead queues, delay lines and
 payload staging are flip-flops without ECC.
 
 The RAMs are listed below.
@@ -439,6 +444,47 @@ Shift table        pbd_ldpc       197 edges                          1R1W
 Q buffer           pbd_ldpc       32 entries of 128 Q values and     1R1W
                                   hard decisions
 ================== ============== ================================== ==========
+
+In synthesis (``SYNTHESIS`` defined) pbd_ram_sp and pbd_ram_1r1w build every
+array above 4,096 bits from IHP SG13G2 SRAM macros, instantiated by name. A
+single-port array uses 1P macros and a one-read one-write array uses 2P
+macros, with port A writing and port B reading. The wrapper picks, among the
+macro sizes it knows, the one that gives the least total area, tiles it in
+width and depth, and decodes the upper address bits to a bank. Rows past the
+last full bank are kept in flip-flops when they take less area than another
+bank of macros (60 um2 per bit is assumed for a flip-flop and its write mux).
+Bit masks are tied to all ones, the BIST ports are tied off and ``DLY`` is
+tied high, as the macro data sheets require. In simulation the same wrappers
+are behavioural arrays with the macros' read latency of one cycle.
+
+The mapping of the RAMs is given below. Code words include the SECDED check
+bits.
+
+================== =============== ================================ ===== ============
+Memory             Array (words x  Macros                           Count Area (um2)
+                   bits)
+================== =============== ================================ ===== ============
+Sample buffer      2 x 8,192 x 31  RM_IHPSG13_1P_8192x32_c4             2    1,879,830
+LLR buffer 0, 1    2 x 68 x 1,152  RM_IHPSG13_2P_64x32_c2, rows 64     72    3,788,703
+                                   to 67 in flip-flops
+Check signs        197 x 144       RM_IHPSG13_2P_256x32_c2_bm_bist      5      481,333
+Check records      42 x 2,304      RM_IHPSG13_2P_64x32_c2              72    3,788,703
+Shift table        197 x 21        RM_IHPSG13_2P_256x32_c2_bm_bist      1       96,267
+Q buffer           32 x 1,296      RM_IHPSG13_2P_64x32_c2              41    2,157,456
+Total                                                                 193   12,192,293
+================== =============== ================================ ===== ============
+
+The slow-corner clock-to-output of the 8,192-word macro is 9.43 ns of the
+10.417 ns cycle, so the sample buffer sets ``READ_STAGE`` and registers the
+macro output before the SECDED check. Its read latency is three cycles, and
+the extra cycle stays inside pbd_ingest. The 2P macros have a clock-to-output
+of about 5.3 ns, which leaves the check in the same cycle, so the LLR buffers
+and the decoder memories keep a read latency of two cycles.
+
+The 2P macros do not resolve a read and a write of the same row in one cycle.
+The behavioural array returns the old word in that case, so a design that
+relied on it would pass in simulation. No assertion checks for it, because
+the ECC scrub read may meet a write on purpose and then discards its data.
 
 5 Cycle budgets
 ===============

@@ -77,11 +77,17 @@ The targets below are part of the release flow and do not exist yet.
 
 The limitations below are known in the design as it stands.
 
-* Every RAM wrapper uses a behavioural array, in synthesis too. The mapping to
-  IHP SG13G2 SRAM macros is not done. With real macros the 8,192-word sample
-  buffer banks will need their read data registered before the SECDED check,
-  because the slow-corner clock-to-output of those macros leaves about
-  1.7 ns too little for the present read path.
+* The SRAM macros do not resolve a read and a write of the same row in one
+  cycle, while the behavioural arrays of simulation return the old word. No
+  check in simulation catches a design that relies on the old word.
+* The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
+  macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
+  4,608 flip-flops. Base graph 2 has 52 columns and base graph 1 is run with at
+  most 21 layers (43 columns), so the supported codes should need no more than
+  52 rows. The row count has not been reduced, because it changes the buffer
+  organisation that pbd_rrec and pbd_ldpc share.
+* The SRAM macros' BIST ports are tied off, so the macros have no memory
+  test access.
 * pbd_estim does not measure the timing drift between preamble and postamble.
   ``est.drift`` is always zero and the interpolator phase is fixed per burst.
 * Counters skipped by a forward jump of the sample counter are never written.
