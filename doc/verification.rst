@@ -43,6 +43,9 @@ common_ecc_ram    ECC RAMs       clear after reset, read latency, single and
                                  double errors at every bit, scrub repair,
                                  scrub write-back cancelled by a functional
                                  write at each offset
+common_ecc_stage  ECC RAMs       the checks of common_ecc_ram with the macro
+                                 read stage (``READ_STAGE``), read latency
+                                 three cycles
 common_cordic     CORDIC         rotation and vectoring over the full range
                                  against real arithmetic, within error bounds
 ctrl_unit         pbd_ctrl       access in the first cycle after reset, reset
