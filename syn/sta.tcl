@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Inputs come from the environment (PBD_STA_TOP, PBD_STA_NETLIST,
-# PBD_STA_SDC, PBD_STA_LIBS, PBD_STA_REPORTS), as set by synth.sh.
+# PBD_STA_SDC, PBD_STA_LEFS, PBD_STA_LIBS, PBD_STA_REPORTS), as set by
+# synth.sh. Runs in OpenROAD, which buffers the netlist before timing.
 
 proc fail {message} {
   puts "sta: FAILED ($message)"
@@ -16,7 +17,7 @@ proc strip_bits {name} {
   return $name
 }
 
-foreach var {PBD_STA_TOP PBD_STA_NETLIST PBD_STA_SDC PBD_STA_LIBS PBD_STA_REPORTS} {
+foreach var {PBD_STA_TOP PBD_STA_NETLIST PBD_STA_SDC PBD_STA_LEFS PBD_STA_LIBS PBD_STA_REPORTS} {
   if {![info exists ::env($var)]} {
     fail "$var not set"
   }
@@ -31,6 +32,9 @@ if {[catch {
   # Design
   # --------------------------------------------------------------------------
 
+  foreach lef $::env(PBD_STA_LEFS) {
+    read_lef $lef
+  }
   foreach lib $::env(PBD_STA_LIBS) {
     read_liberty $lib
   }
@@ -73,6 +77,17 @@ if {[catch {
   }
 
   # --------------------------------------------------------------------------
+  # Buffering
+  # --------------------------------------------------------------------------
+
+  # abc sees no load on a net into macro pins, so an address bit may drive
+  # 36 macros from one small gate. repair_design buffers such nets against
+  # the Liberty slew, capacitance and fanout limits, as the layout flow does
+  # after floorplanning, here without wire parasitics.
+  puts [format "sta: worst setup slack before buffering %.3f ns" [worst_slack -max]]
+  repair_design
+
+  # --------------------------------------------------------------------------
   # Setup and hold
   # --------------------------------------------------------------------------
 
@@ -102,7 +117,7 @@ if {[catch {
   set listed 0
   puts "sta: ten worst setup paths, one per start and end register group"
   puts [format "  %9s  %6s  %-60s  %s" slack levels startpoint endpoint]
-  foreach path [find_timing_paths -path_delay max -group_path_count 2000 -sort_by_slack] {
+  foreach path [find_timing_paths -path_delay max -group_path_count 10000 -sort_by_slack] {
     set start [get_full_name [get_property $path startpoint]]
     set end   [get_full_name [get_property $path endpoint]]
     set key   "[strip_bits $start] [strip_bits $end]"

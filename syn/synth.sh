@@ -22,7 +22,7 @@ fail() {
 # Tools and libraries
 # ----------------------------------------------------------------------------
 
-for tool in yosys sta timeout bc; do
+for tool in yosys openroad timeout bc; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [[ -n "${PDK_ROOT:-}" ]] || fail "PDK_ROOT not set"
@@ -35,6 +35,13 @@ for file in "$stdcell_lib" "$sdc"; do
 done
 mapfile -t sram_libs < <(ls "$sram_dir"/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
 ((${#sram_libs[@]} > 0)) || fail "no SRAM Liberty files in $sram_dir"
+tech_lef=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef
+stdcell_lef=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+mapfile -t sram_lefs < <(ls "$sram_dir"/../lef/RM_IHPSG13_*.lef 2> /dev/null)
+for file in "$tech_lef" "$stdcell_lef"; do
+  [[ -f "$file" ]] || fail "$file missing"
+done
+((${#sram_lefs[@]} > 0)) || fail "no SRAM LEF files next to $sram_dir"
 
 rm -rf "$build"
 mkdir -p "$build/reports"
@@ -206,11 +213,13 @@ fi
 export PBD_STA_TOP=$top
 export PBD_STA_NETLIST=$build/$top.v
 export PBD_STA_SDC=$sdc
+export PBD_STA_LEFS="$tech_lef $stdcell_lef ${sram_lefs[*]}"
 export PBD_STA_LIBS="$stdcell_lib ${sram_libs[*]}"
 export PBD_STA_REPORTS=$build/reports
-timeout "$syn_timeout" sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$build/sta.log" 2>&1
+timeout "$syn_timeout" openroad -no_init -no_splash -exit "$root/syn/sta.tcl" > "$build/sta.log" 2>&1
 sta_status=$?
-grep -E "^(sta:|  )" "$build/sta.log"
+grep -E "^(sta:|  +-?[0-9.]+  +[0-9]+  )" "$build/sta.log"
+grep -oE "Inserted [0-9]+ buffers in [0-9]+ nets" "$build/sta.log" | sed 's/^/sta: repair_design /'
 if ! grep -qE "^sta: (setup met|FAILED)" "$build/sta.log"; then
   tail -20 "$build/sta.log"
   fail "sta did not finish, see $build/sta.log"
