@@ -11,7 +11,7 @@ top=${1:-pbd_top}
 build=${SYN_BUILD:-${BUILD:-$root/build}/synth}/$top
 period_ps=10417
 max_mem_bits=4096
-syn_timeout=${SYN_TIMEOUT:-3600}
+syn_timeout=${SYN_TIMEOUT:-7200}
 
 fail() {
   echo "synth $top: FAILED ($1)"
