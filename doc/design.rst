@@ -531,34 +531,74 @@ The target is 96 MHz on IHP SG13G2 at the slow corner. Every multiply and
 every add wider than 16 bits has its own stage, and the SECDED check of a RAM
 output has its own stage.
 
-Each unit has been synthesized alone by ``make synth TOP=<unit>`` to the
-slow-corner Liberty and timed by OpenSTA with a 10.417 ns clock and input and
-output delays of 30% of the period. RAM arrays above 4,096 bits are black boxes
-with ideal ports, because the macro mapping is not done, and reset recovery is
-not timed before placement. The results are given below. The slack moves by
-about 0.8 ns either way between abc mapping scripts, so a small margin is not
-yet a met path. The whole instance has not been synthesized to a result.
+``make synth`` reads the whole instance with ``SYNTHESIS`` defined, so the RAM
+wrappers instantiate the SRAM macros of section 4, and maps it with Yosys to
+the slow-corner Liberty views (1.08 V, 125 C) of the standard cells and the
+macros. Mapping runs module by module with the hierarchy kept, and the mapped
+netlist is flattened. OpenROAD then buffers nets past the Liberty slew,
+capacitance and fanout limits with ``repair_design``, without wire parasitics,
+as the layout flow does after floorplanning, and times the netlist with a
+10.417 ns clock and input and output delays of 30% of the period. Reset
+recovery and removal are not timed before placement, because the reset tree
+is not yet buffered. ``make synth TOP=<unit>`` does the same for one unit.
 
-============== ======== ========== ==================
-Unit              Cells Area (um2) Worst setup slack
-============== ======== ========== ==================
-pbd_ingest        6,577    113,132 +1.69 ns
-pbd_plan         39,430    608,441 +0.82 ns
-pbd_ctrl         13,467    246,333 +2.34 ns
-pbd_mf           55,063    841,354 +0.85 ns
-pbd_detect      101,956  1,475,570 +1.16 ns
-pbd_estim       124,481  1,806,493 +0.23 ns
-pbd_track        74,821  1,162,972 +1.66 ns
-pbd_demap        54,914    771,950 +0.70 ns
-pbd_rrec         58,253  1,030,072 +2.66 ns
-pbd_llr_store    44,416    715,370 +3.27 ns
-pbd_ldpc        198,547  3,155,398 +1.42 ns
-pbd_out          13,615    331,629 +1.24 ns
-============== ======== ========== ==================
+Before buffering, an address bit of an LLR buffer drives 36 macro pins from
+one small gate, and the slew of that net raises the macro's setup time to more
+than 5 ns. Such paths fail by up to 2.6 ns before ``repair_design`` and meet
+after it, so both figures are reported.
 
-Cell counts and areas are those of the first run of each unit. pbd_plan,
-pbd_detect, pbd_track, pbd_demap and pbd_ldpc were changed for timing or for
-array size after it, and their slack is that of the changed unit.
+The whole instance has 780,578 standard cells (109,119 of them flip-flops)
+with 12,969,156 um2 of standard-cell area, and the 193 SRAM macros of section
+4 with 12,192,293 um2. Yosys took about one hour. Setup is not met. The worst
+paths, after ``repair_design``, are listed below.
+
+========================================= ========== ===========
+Path                                      Slack      Unit
+========================================= ========== ===========
+reset net to 17,509 data pins of flops    -227.04 ns every unit
+check-record RAM address to 72 macro pins -12.55 ns  pbd_ldpc
+ECC scrub state to 144 macro enable pins  -2.94 ns   ECC wrapper
+interpolator phase to the Farrow sums     -0.64 ns   pbd_estim
+payload staging to ``m_axi_wdata_o``      -0.10 ns   pbd_out
+========================================= ========== ===========
+
+The first three paths each run through one net driven by a single gate. In the
+whole instance ``repair_design`` inserted 2,382 buffers on 46,971 nets with
+fanout violations and left these nets unbuffered, while in the unit runs it
+buffered the same kind of net into the LLR buffer macros. The first
+three paths are therefore buffering left undone before placement, and only the
+last two are logic depth.
+
+The units timed alone are listed below. The figures of pbd_mf, pbd_estim,
+pbd_track and pbd_ldpc are from an earlier run of each unit with the RAM arrays
+as ideal black boxes and without buffering. The others are from ``make synth
+TOP=<unit>`` with the macros and buffering. The slack moves by about 0.8 ns
+either way between abc mapping scripts, so a small margin is not yet a met
+path.
+
+============== ======== ========== ================== ======
+Unit              Cells Area (um2) Worst setup slack  Macros
+============== ======== ========== ================== ======
+pbd_ingest        7,240    127,909 +0.70 ns                2
+pbd_plan         39,209    636,532 +0.41 ns                0
+pbd_ctrl         12,543    253,378 +2.18 ns                0
+pbd_mf           55,063    841,354 +0.85 ns                0
+pbd_detect      102,635  1,474,170 +0.85 ns                0
+pbd_estim       124,481  1,806,493 +0.23 ns                0
+pbd_track        74,821  1,162,972 +1.66 ns                0
+pbd_demap        54,669    780,271 +0.93 ns                0
+pbd_rrec         62,228  1,014,269 +2.76 ns                0
+pbd_llr_store    70,110  1,613,182 +1.66 ns               72
+pbd_ldpc        198,547  3,155,398 +1.42 ns              119
+pbd_out          13,593    335,327 +0.23 ns                0
+============== ======== ========== ================== ======
+
+The worst path of pbd_ingest runs from the sample buffer macro to the register
+in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
+buffer macro through the tail-row multiplexer and the SECDED check, which
+leaves 1.66 ns. The standard-cell area of pbd_llr_store includes the 9,216
+flip-flops of the tail rows. The worst path of pbd_out is the AXI write data,
+driven from the payload staging through a 44-word multiplexer to the port.
 
 The word widths as built are given below.
 

@@ -64,13 +64,17 @@ The targets below are part of the release flow and do not exist yet.
   reference model, but no target reports it.
 * ``make formal``. No SymbiYosys proof exists. The ordering and ownership
   properties are checked only as assertions in simulation.
-* ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
-  mapping that the layout needs is not done (section 4).
-* ``make synth`` has timed each unit alone at the slow corner, with the RAM
-  arrays as ideal macros. Every unit meets setup, pbd_estim with the least
-  margin (+0.23 ns, inside the noise of about 0.8 ns between mapping scripts).
-  The synthesis of the whole instance did not finish within 20 minutes and has
-  no result.
+* ``make pnr`` and the gate-level checks have not been run.
+* ``make synth`` of the whole instance takes about one hour in Yosys on one
+  core, and setup is not met at 96 MHz. The worst slack is -227.0 ns on the
+  reset net, which drives 17,509 data pins of flip-flops without reset
+  unbuffered, and -12.55 ns without it, on the unbuffered nets into the
+  macro pins of the check-record RAM of pbd_ldpc. Logic paths fail in
+  pbd_estim (-0.64 ns, interpolator phase to the Farrow sums) and pbd_out
+  (-0.10 ns, payload staging to ``m_axi_wdata_o``). The Pawcatuck-BDM Design
+  Description lists them. The timing of that run was taken by ``syn/sta.tcl``
+  on the netlist of ``make synth``, started by hand, because the script was
+  edited while the run was in progress.
 
 4 Design limitations
 ====================

@@ -76,6 +76,30 @@ The unit budgets measured by the unit tests are listed below.
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
 | pbd_ldpc   | 20 iterations within 11,000 cycles       | at most 9,452 cycles                       | `make run-ldpc_budget`    |
 
+## Synthesis
+
+`make synth` synthesizes the whole instance (`pbd_top`) with Yosys to the
+slow-corner Liberty views of IHP SG13G2 (1.08 V, 125 C) and times it in
+OpenROAD at 96 MHz. RAM arrays above 4,096 bits become SG13G2 SRAM macros,
+which the RAM wrappers instantiate. The results are listed below. Setup is not
+met, because nets into the macro pins and the reset net stay unbuffered in the
+whole-instance run. The Pawcatuck-BDM Known Issues give the failing paths.
+
+| Result                          | Value                                  | Make target  |
+|---------------------------------|----------------------------------------|--------------|
+| Standard cells                  | 780,578, of which 109,119 flip-flops   | `make synth` |
+| Standard-cell area              | 12,969,156 um2                         | `make synth` |
+| SRAM macros                     | 193 macros, 12,192,293 um2             | `make synth` |
+| Worst setup slack, slow corner  | -227.0 ns, not met (see Known Issues)  | `make synth` |
+
+The SRAM macros used are listed below, with their count and area.
+
+| Macro                             | Count | Area (um2) | Memories                                   |
+|-----------------------------------|------:|-----------:|--------------------------------------------|
+| `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
+| `RM_IHPSG13_2P_64x32_c2`          |   185 |  9,734,863 | LLR buffers, check records, Q buffer       |
+| `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
+
 ## Build and test
 
 | Command     | Action                                                      |
@@ -84,7 +108,7 @@ The unit budgets measured by the unit tests are listed below.
 | `make test` | unit and top-level tests in Verilator                       |
 | `make elab` | Yosys elaboration with latch, loop and driver checks        |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, after `make test` |
-| `make synth TOP=<module>` | synthesis and slow-corner timing of one module   |
+| `make synth` | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make test`, `make elab` and `make mutants`. Build output goes to `build/`.
