@@ -150,9 +150,10 @@ written in that cycle waits, so writes never stall.
 Each requester has a small state machine (idle, setup, arm, active) with its
 tag, next raw counter, remaining length and a saturated count of samples
 available. A chunk is granted to one requester and issued one raw sample per
-cycle. Reads return after the two-cycle RAM latency into a four-entry output
-FIFO, and a read is issued only with credit for every read in flight. Cancel
-markers take priority over reads.
+cycle. Reads return after the three-cycle RAM latency into a five-entry
+output FIFO, and a read is issued only with credit for every read in flight.
+The third cycle registers the macro output before the SECDED check (section
+4). Cancel markers take priority over reads.
 
 The overflow check takes the distance from the next expected counter to the
 protected start. It fires at two samples short of a full buffer, so the drop
@@ -455,10 +456,16 @@ pbd_secded_enc, _dec       Hamming code plus overall parity. All-zero data
                            encodes to an all-zero code word.
 pbd_ecc_ram_1r1w, _sp      SECDED wrapper with clear after reset, correction,
                            flags and scrub. Read latency two cycles, the second
-                           for the check. An uncorrectable word reads as zero.
-                           The scrub queue holds up to 15 ticks.
-pbd_ram_1r1w, pbd_ram_sp   Behavioural arrays. A read of the address written in
-                           the same cycle returns the old word.
+                           for the check, or three with ``READ_STAGE`` set,
+                           which registers the array output before the check.
+                           An uncorrectable word reads as zero. The scrub queue
+                           holds up to 15 ticks.
+pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
+                           synthesis an array above 4,096 bits is built from
+                           SG13G2 SRAM macros (section 4), and a smaller one
+                           from flip-flops. In simulation both are behavioural,
+                           and a read of the address written in the same cycle
+                           returns the old word.
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
@@ -470,9 +477,7 @@ pbd_rst_sync               Asynchronous assert, synchronous release.
 ==========
 
 Every RAM is a SECDED wrapper around a plain array, with at most 64 data bits
-per code word. Arrays above 4,096 bits are meant to map to IHP SG13G2 SRAM
-macros in synthesis. That mapping is not done, so every build uses the
-behavioural arrays. The slot queue, FIFOs, look-ahead queues, delay lines and
+per code word. The slot queue, FIFOs, look-ahead queues, delay lines and
 payload staging are flip-flops without ECC.
 
 The RAMs are listed below.
@@ -490,6 +495,47 @@ Shift table        pbd_ldpc       197 edges                          1R1W
 Q buffer           pbd_ldpc       32 entries of 128 Q values and     1R1W
                                   hard decisions
 ================== ============== ================================== ==========
+
+In synthesis (``SYNTHESIS`` defined) pbd_ram_sp and pbd_ram_1r1w build every
+array above 4,096 bits from IHP SG13G2 SRAM macros, instantiated by name. A
+single-port array uses 1P macros and a one-read one-write array uses 2P
+macros, with port A writing and port B reading. The wrapper picks, among the
+macro sizes it knows, the one that gives the least total area, tiles it in
+width and depth, and decodes the upper address bits to a bank. Rows past the
+last full bank are kept in flip-flops when they take less area than another
+bank of macros (60 um2 per bit is assumed for a flip-flop and its write mux).
+Bit masks are tied to all ones, the BIST ports are tied off and ``DLY`` is
+tied high, as the macro data sheets require. In simulation the same wrappers
+are behavioural arrays with the macros' read latency of one cycle.
+
+The mapping of the RAMs is given below. Code words include the SECDED check
+bits.
+
+================== =============== ================================ ===== ============
+Memory             Array (words x  Macros                           Count Area (um2)
+                   bits)
+================== =============== ================================ ===== ============
+Sample buffer      2 x 8,192 x 31  RM_IHPSG13_1P_8192x32_c4             2    1,879,830
+LLR buffer 0, 1    2 x 68 x 1,152  RM_IHPSG13_2P_64x32_c2, rows 64     72    3,788,703
+                                   to 67 in flip-flops
+Check signs        197 x 144       RM_IHPSG13_2P_256x32_c2_bm_bist      5      481,333
+Check records      42 x 2,304      RM_IHPSG13_2P_64x32_c2              72    3,788,703
+Shift table        197 x 21        RM_IHPSG13_2P_256x32_c2_bm_bist      1       96,267
+Q buffer           32 x 1,296      RM_IHPSG13_2P_64x32_c2              41    2,157,456
+Total                                                                 193   12,192,293
+================== =============== ================================ ===== ============
+
+The slow-corner clock-to-output of the 8,192-word macro is 9.43 ns of the
+10.417 ns cycle, so the sample buffer sets ``READ_STAGE`` and registers the
+macro output before the SECDED check. Its read latency is three cycles, and
+the extra cycle stays inside pbd_ingest. The 2P macros have a clock-to-output
+of about 5.3 ns, which leaves the check in the same cycle, so the LLR buffers
+and the decoder memories keep a read latency of two cycles.
+
+The 2P macros do not resolve a read and a write of the same row in one cycle.
+The behavioural array returns the old word in that case, so a design that
+relied on it would pass in simulation. No assertion checks for it, because
+the ECC scrub read may meet a write on purpose and then discards its data.
 
 5 Cycle budgets
 ===============
@@ -536,15 +582,17 @@ The target is 96 MHz on IHP SG13G2 at the slow corner. Every multiply and
 every add wider than 16 bits has its own stage, and the SECDED check of a RAM
 output has its own stage.
 
-Each unit has been synthesized alone by ``make synth TOP=<unit>`` to the
-slow-corner Liberty and timed by OpenSTA with a 10.417 ns clock and input and
-output delays of 30% of the period. RAM arrays above 4,096 bits are black boxes
-with ideal ports, because the macro mapping is not done, and reset recovery is
-not timed before placement. The results are given below. The slack moves by
-about 0.8 ns either way between abc mapping scripts, so a small margin is not
-yet a met path. The whole instance has not been synthesized to a result.
+``make synth`` reads the whole instance with ``SYNTHESIS`` defined, so the RAM
+wrappers instantiate the SRAM macros of section 4, and maps it with Yosys to
+the slow-corner Liberty views (1.08 V, 125 C) of the standard cells and the
+macros. Mapping runs module by module with the hierarchy kept, and the mapped
+netlist is flattened. OpenROAD then buffers nets past the Liberty slew,
+capacitance and fanout limits with ``repair_design``, without wire parasitics,
+as the layout flow does after floorplanning, and times the netlist with a
+10.417 ns clock and input and output delays of 30% of the period. Reset
+recovery and removal are not timed before placement, because the reset tree
+is not yet buffered. ``make synth TOP=<unit>`` does the same for one unit.
 
-============== ======== ========== ==================
 Unit              Cells Area (um2) Worst setup slack
 ============== ======== ========== ==================
 pbd_ingest        6,577    113,132 +1.69 ns
@@ -565,6 +613,64 @@ Cell counts and areas are those of the first run of each unit. pbd_plan,
 pbd_detect, pbd_track, pbd_demap and pbd_ldpc were changed for timing or for
 array size after it, and their slack is that of the changed unit. The
 pbd_estim row is that of a later run, cells and area included.
+=======
+Before buffering, an address bit of an LLR buffer drives 36 macro pins from
+one small gate, and the slew of that net raises the macro's setup time to more
+than 5 ns. Such paths fail by up to 2.6 ns before ``repair_design`` and meet
+after it, so both figures are reported.
+
+The whole instance has 780,578 standard cells (109,119 of them flip-flops)
+with 12,969,156 um2 of standard-cell area, and the 193 SRAM macros of section
+4 with 12,192,293 um2. Yosys took about one hour. Setup is not met. The worst
+paths, after ``repair_design``, are listed below.
+
+========================================= ========== ===========
+Path                                      Slack      Unit
+========================================= ========== ===========
+reset net to 17,509 data pins of flops    -227.04 ns every unit
+check-record RAM address to 72 macro pins -12.55 ns  pbd_ldpc
+ECC scrub state to 144 macro enable pins  -2.94 ns   ECC wrapper
+interpolator phase to the Farrow sums     -0.64 ns   pbd_estim
+payload staging to ``m_axi_wdata_o``      -0.10 ns   pbd_out
+========================================= ========== ===========
+
+The first three paths each run through one net driven by a single gate. In the
+whole instance ``repair_design`` inserted 2,382 buffers on 46,971 nets with
+fanout violations and left these nets unbuffered, while in the unit runs it
+buffered the same kind of net into the LLR buffer macros. The first
+three paths are therefore buffering left undone before placement, and only the
+last two are logic depth.
+
+The units timed alone are listed below. The figures of pbd_mf, pbd_estim,
+pbd_track and pbd_ldpc are from an earlier run of each unit with the RAM arrays
+as ideal black boxes and without buffering. The others are from ``make synth
+TOP=<unit>`` with the macros and buffering. The slack moves by about 0.8 ns
+either way between abc mapping scripts, so a small margin is not yet a met
+path.
+
+============== ======== ========== ================== ======
+Unit              Cells Area (um2) Worst setup slack  Macros
+============== ======== ========== ================== ======
+pbd_ingest        7,240    127,909 +0.70 ns                2
+pbd_plan         39,209    636,532 +0.41 ns                0
+pbd_ctrl         12,543    253,378 +2.18 ns                0
+pbd_mf           55,063    841,354 +0.85 ns                0
+pbd_detect      102,635  1,474,170 +0.85 ns                0
+pbd_estim       124,481  1,806,493 +0.23 ns                0
+pbd_track        74,821  1,162,972 +1.66 ns                0
+pbd_demap        54,669    780,271 +0.93 ns                0
+pbd_rrec         62,228  1,014,269 +2.76 ns                0
+pbd_llr_store    70,110  1,613,182 +1.66 ns               72
+pbd_ldpc        198,547  3,155,398 +1.42 ns              119
+pbd_out          13,593    335,327 +0.23 ns                0
+============== ======== ========== ================== ======
+
+The worst path of pbd_ingest runs from the sample buffer macro to the register
+in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
+buffer macro through the tail-row multiplexer and the SECDED check, which
+leaves 1.66 ns. The standard-cell area of pbd_llr_store includes the 9,216
+flip-flops of the tail rows. The worst path of pbd_out is the AXI write data,
+driven from the payload staging through a 44-word multiplexer to the port.
 
 The word widths as built are given below.
 

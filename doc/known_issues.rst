@@ -78,24 +78,37 @@ The targets below are part of the release flow and do not exist yet.
   reference model, but no target reports it.
 * ``make formal``. No SymbiYosys proof exists. The ordering and ownership
   properties are checked only as assertions in simulation.
-* ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
-  mapping that the layout needs is not done (section 4).
-* ``make synth`` has timed each unit alone at the slow corner, with the RAM
-  arrays as ideal macros. Every unit meets setup, pbd_demap with the least
-  margin (+0.70 ns, inside the noise of about 0.8 ns between mapping scripts).
-  The synthesis of the whole instance did not finish within 20 minutes and has
-  no result.
+* ``make pnr`` and the gate-level checks have not been run.
+* ``make synth`` of the whole instance takes about one hour in Yosys on one
+  core, and setup is not met at 96 MHz. The worst slack is -227.0 ns on the
+  reset net, which drives 17,509 data pins of flip-flops without reset
+  unbuffered, and -12.55 ns without it, on the unbuffered nets into the
+  macro pins of the check-record RAM of pbd_ldpc. Logic paths fail in
+  pbd_estim (-0.64 ns, interpolator phase to the Farrow sums) and pbd_out
+  (-0.10 ns, payload staging to ``m_axi_wdata_o``). The Pawcatuck-BDM Design
+  Description lists them. The timing of that run was taken by ``syn/sta.tcl``
+  on the netlist of ``make synth``, started by hand, because the script was
+  edited while the run was in progress.
 
 4 Design limitations
 ====================
 
 The limitations below are known in the design as it stands.
 
-* Every RAM wrapper uses a behavioural array, in synthesis too. The mapping to
-  IHP SG13G2 SRAM macros is not done. With real macros the 8,192-word sample
-  buffer banks will need their read data registered before the SECDED check,
-  because the slow-corner clock-to-output of those macros leaves about
-  1.7 ns too little for the present read path.
+* The SRAM macros do not resolve a read and a write of the same row in one
+  cycle, while the behavioural arrays of simulation return the old word. No
+  check in simulation catches a design that relies on the old word.
+  pbd_rrec_rmw reads LLR rows in the cycle they are written (``make
+  run-rrec_offsets``). It forwards the data, but it takes the ECC flags of
+  that read, so on the macros such a read can raise false ECC events.
+* The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
+  macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
+  4,608 flip-flops. Base graph 2 has 52 columns and base graph 1 is run with at
+  most 21 layers (43 columns), so the supported codes should need no more than
+  52 rows. The row count has not been reduced, because it changes the buffer
+  organisation that pbd_rrec and pbd_ldpc share.
+* The SRAM macros' BIST ports are tied off, so the macros have no memory
+  test access.
 * The vertex-to-timing table of pbd_estim is computed for roll-off 0.2. At
   roll-off 0.35 a unique word 0.9 sample off its read centre is timed about
   2.5/256 symbol late, and a preamble 0.25 sample off about 0.3/256 symbol

@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Inputs come from the environment (PBD_STA_TOP, PBD_STA_NETLIST,
-# PBD_STA_SDC, PBD_STA_LIBS, PBD_STA_REPORTS), as set by synth.sh.
+# PBD_STA_SDC, PBD_STA_LEFS, PBD_STA_LIBS, PBD_STA_REPORTS), as set by
+# synth.sh. Runs in OpenROAD, which buffers the netlist before timing.
 
 proc fail {message} {
   puts "sta: FAILED ($message)"
@@ -16,7 +17,7 @@ proc strip_bits {name} {
   return $name
 }
 
-foreach var {PBD_STA_TOP PBD_STA_NETLIST PBD_STA_SDC PBD_STA_LIBS PBD_STA_REPORTS} {
+foreach var {PBD_STA_TOP PBD_STA_NETLIST PBD_STA_SDC PBD_STA_LEFS PBD_STA_LIBS PBD_STA_REPORTS} {
   if {![info exists ::env($var)]} {
     fail "$var not set"
   }
@@ -31,6 +32,9 @@ if {[catch {
   # Design
   # --------------------------------------------------------------------------
 
+  foreach lef $::env(PBD_STA_LEFS) {
+    read_lef $lef
+  }
   foreach lib $::env(PBD_STA_LIBS) {
     read_liberty $lib
   }
@@ -55,7 +59,7 @@ if {[catch {
       incr unmapped
       puts "sta: no Liberty cell for [get_full_name $inst] ($cell)"
     }
-    if {[string match pbd_sram_ideal* $cell]} {
+    if {[string match RM_IHPSG13_* $cell]} {
       lappend macros $inst
     }
   }
@@ -71,6 +75,17 @@ if {[catch {
     puts [join [lrange [split $problems "\n"] 0 19] "\n"]
     fail "check_setup reported unclocked registers or loops, see $reports/check_setup.rpt"
   }
+
+  # --------------------------------------------------------------------------
+  # Buffering
+  # --------------------------------------------------------------------------
+
+  # abc sees no load on a net into macro pins, so an address bit may drive
+  # 36 macros from one small gate. repair_design buffers such nets against
+  # the Liberty slew, capacitance and fanout limits, as the layout flow does
+  # after floorplanning, here without wire parasitics.
+  puts [format "sta: worst setup slack before buffering %.3f ns" [worst_slack -max]]
+  repair_design
 
   # --------------------------------------------------------------------------
   # Setup and hold
@@ -102,7 +117,7 @@ if {[catch {
   set listed 0
   puts "sta: ten worst setup paths, one per start and end register group"
   puts [format "  %9s  %6s  %-60s  %s" slack levels startpoint endpoint]
-  foreach path [find_timing_paths -path_delay max -group_path_count 2000 -sort_by_slack] {
+  foreach path [find_timing_paths -path_delay max -group_path_count 10000 -sort_by_slack] {
     set start [get_full_name [get_property $path startpoint]]
     set end   [get_full_name [get_property $path endpoint]]
     set key   "[strip_bits $start] [strip_bits $end]"
@@ -118,25 +133,25 @@ if {[catch {
   }
 
   # --------------------------------------------------------------------------
-  # Ideal macro ports
+  # SRAM macro ports
   # --------------------------------------------------------------------------
 
   if {[llength $macros] > 0} {
     set macro_out [get_pins -of_objects $macros -filter "direction == output"]
     set macro_in  [get_pins -of_objects $macros -filter "direction == input"]
-    puts "sta: [llength $macros] SRAM arrays are ideal black boxes (zero clock-to-output, setup and hold)"
+    puts "sta: [llength $macros] SRAM macros timed from their slow-corner Liberty views"
     # Each search frees the paths of the one before, so every result is
     # read before the next search starts.
     set from_paths [find_timing_paths -from $macro_out -path_delay max -group_path_count 1]
     if {[llength $from_paths] > 0} {
       set path [lindex $from_paths 0]
-      puts [format "sta: worst slack from ideal read data %.3f ns to %s (slow-corner macros need 5.2 to 9.4 ns of it)" \
+      puts [format "sta: worst slack from macro read data %.3f ns to %s" \
         [get_property $path slack] [get_full_name [get_property $path endpoint]]]
     }
     set to_paths [find_timing_paths -to $macro_in -path_delay max -group_path_count 1]
     if {[llength $to_paths] > 0} {
       set path [lindex $to_paths 0]
-      puts [format "sta: worst slack into ideal macro inputs %.3f ns from %s" \
+      puts [format "sta: worst slack into macro inputs %.3f ns from %s" \
         [get_property $path slack] [get_full_name [get_property $path startpoint]]]
     }
     report_checks -from $macro_out -path_delay max -group_path_count 5 -digits 3 \
