@@ -96,6 +96,18 @@ pnr:
 	  DESIGN_NAME=$(TOP)
 
 # ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+
+FORMAL := $(basename $(notdir $(wildcard $(PBD_ROOT)/dv/formal/*.sby)))
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL))
+
+formal-%:
+	@$(PBD_ROOT)/dv/formal/prove.sh $* $(BUILD)/formal
+
+# ----------------------------------------------------------------------------
 # Equivalence proofs of surviving mutants
 # ----------------------------------------------------------------------------
 

@@ -90,4 +90,32 @@ module pbd_fifo #(
   `PBD_ASSERT(out_holds, (out_valid_o && !out_ready_i && !clear_i) |=> out_valid_o)
   `PBD_ASSERT_KNOWN(valid_known, {in_ready_o, out_valid_o})
 
+  // Order and count against push numbers kept beside each word
+`ifndef SYNTHESIS
+  logic [31:0] push_tag_q[DEPTH];
+  logic [31:0] pushed_q;
+  logic [31:0] popped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+      popped_q <= '0;
+    end else if (clear_i) begin
+      popped_q <= pushed_q;
+    end else begin
+      pushed_q <= pushed_q + 32'(push);
+      popped_q <= popped_q + 32'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push && !clear_i) begin
+      push_tag_q[wr_ptr_q] <= pushed_q;
+    end
+  end
+`endif
+
+  `PBD_ASSERT(a_order, out_valid_o |-> push_tag_q[rd_ptr_q] == popped_q)
+  `PBD_ASSERT(a_count, 32'(count_q) == pushed_q - popped_q)
+
 endmodule

@@ -132,4 +132,26 @@ module pbd_ctrl_wdog
   `PBD_ASSERT(a_start_within_active, flush_o.start |-> flush_o.active)
   `PBD_ASSERT(a_done_after_active, flush_done_o |-> !flush_o.active)
 
+  // Flush bound: twice the longest decode, provided the stages go idle in time
+`ifndef SYNTHESIS
+  localparam int unsigned FLUSH_BOUND = 32000;
+
+  logic [15:0] flush_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_age_q <= '0;
+    end else if (!active_q) begin
+      flush_age_q <= '0;
+    end else if (flush_age_q != '1) begin
+      flush_age_q <= flush_age_q + 16'd1;
+    end
+  end
+`endif
+
+  `PBD_ASSERT(a_flush_bound, active_q |-> flush_age_q < 16'(FLUSH_BOUND))
+  `PBD_ASSERT(a_flush_hold,
+              active_q |-> held_q == ((flush_age_q > 16'(MIN_FLUSH_CYCLES)) ?
+                                      MIN_W'(MIN_FLUSH_CYCLES) : MIN_W'(flush_age_q)))
+
 endmodule

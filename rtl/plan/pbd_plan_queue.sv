@@ -270,4 +270,30 @@ module pbd_plan_queue
                                                                       ctx_o.desc, ctx_o.code}))
   `PBD_ASSERT_KNOWN(a_ctx_valid_known, ctx_valid_o)
 
+  // Exactly once and in order: the check numbers entries as they arrive, and
+  // the output returns those numbers in order
+`ifndef SYNTHESIS
+  logic [SEQ_W-1:0] fetched_q;
+  logic [SEQ_W-1:0] checked_q;
+  logic [SEQ_W-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= '0;
+      checked_q <= '0;
+      issued_q  <= '0;
+    end else begin
+      fetched_q <= fetched_q + SEQ_W'(beat_valid_i && beat_high_i);
+      checked_q <= checked_q + SEQ_W'(check_done_i);
+      issued_q  <= issued_q + SEQ_W'(ctx_valid_o && ctx_ready_i);
+    end
+  end
+`endif
+
+  `PBD_ASSERT(a_check_numbered, check_done_i |-> check_ctx_i.seq == checked_q)
+  `PBD_ASSERT(a_issue_order, ctx_valid_o |-> ctx_o.seq == issued_q)
+  `PBD_ASSERT(a_issue_after_check, ctx_valid_o |-> checked_q != issued_q)
+  `PBD_ASSERT(a_count_matches, SEQ_W'(count_o) == fetched_q - issued_q)
+  `PBD_ASSERT(a_check_pending, check_valid_o == (fetched_q != checked_q))
+
 endmodule

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv fv_ecc_ram_stub.sv rtl/rrec/pbd_llr_store.sv fv_llr_store.sv --top fv_llr_store
+prep -top fv_llr_store
+
+[files]
+rtl/pkg/pbd_pkg.sv ../../rtl/pkg/pbd_pkg.sv
+rtl/rrec/pbd_llr_store.sv ../../rtl/rrec/pbd_llr_store.sv
+rtl/common/pbd_assert.svh ../../rtl/common/pbd_assert.svh
+fv_ecc_ram_stub.sv fv_ecc_ram_stub.sv
+fv_llr_store.sv fv_llr_store.sv
