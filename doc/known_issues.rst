@@ -62,8 +62,6 @@ The targets below are part of the release flow and do not exist yet.
 * ``make coverage`` (90% of lines and branches, the cover points of the
   verification plan). The MODCOD transition cross is collected by the
   reference model, but no target reports it.
-* ``make formal``. No SymbiYosys proof exists. The ordering and ownership
-  properties are checked only as assertions in simulation.
 * ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
   mapping that the layout needs is not done (section 4).
 * ``make synth`` has timed each unit alone at the slow corner, with the RAM
@@ -71,6 +69,18 @@ The targets below are part of the release flow and do not exist yet.
   margin (+0.23 ns, inside the noise of about 0.8 ns between mapping scripts).
   The synthesis of the whole instance did not finish within 20 minutes and has
   no result.
+
+``make formal`` exists, with the limits below.
+
+* The output proof (pbd_out) and the link proof (pbd_demap) are bounded, at a
+  depth of 30 cycles. Unbounded attempts with abc pdr were stopped after two
+  to five minutes without a result. Their properties therefore hold only for
+  the first 30 cycles after reset, which is two to three contexts.
+* The link rule is proved on pbd_demap only, and its concurrent checker is
+  bound into pbd_demap in the demap unit tests only. The other stages rely on
+  the top-level scoreboard for order and exactly-once delivery.
+* The slot queue is proved at a depth of 4 entries, not the 16 of the
+  instance, and pbd_out at a ring of 4 entries with one-word payloads.
 
 4 Design limitations
 ====================

@@ -334,7 +334,7 @@ Sample counter               wrap inside a slot, gap inside a read span
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test``, ``make elab`` and ``make mutants``.
+``make test``, ``make elab``, ``make formal`` and ``make mutants``.
 
 =========== ========================================================================== =========
 Target      Checks                                                                     State
@@ -350,9 +350,9 @@ mutants     one-line RTL faults drawn across the units, half in control logic, e
             it
 coverage    90% of RTL lines and branches, every exclusion with a reason, and the      planned
             cover points of section 5
-formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      planned
+formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      exists
             delivery, LLR buffer ownership, the slot queue and the flush progress
-            bound, each property also run as concurrent SVA in Verilator
+            bound, each property also run as concurrent SVA in Verilator (section 7)
 synth       synthesis and slow-corner timing, per unit (the full-size run has no       per unit
             result)
 pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    planned
@@ -367,5 +367,110 @@ its checks or its watchdog, and a build failure is not a kill. The first 30
 faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
 ``make mutants-equiv`` or waived in ``dv/mutants/waivers.tsv`` with a reason,
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
-results per unit are given in the Pawcatuck-BDM Design Description. A bounded
-formal proof will state its depth.
+results per unit are given in the Pawcatuck-BDM Design Description.
+
+7 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one unit per
+proof, at small sizes. Each harness numbers what enters the unit (contexts,
+words or buffer handovers), constrains the neighbours no further than the
+interface specification does, and states every property as an immediate
+assertion, because the formal flow does not read implications or sequences.
+Every property is also written as a concurrent assertion in the unit, or for
+the link rule in ``dv/formal/pbd_link_check.sv``, which is bound into
+pbd_demap, and these run in every simulation that contains the unit. A proof
+passes only when every one of its tasks reports PASS. A failed, undecided or
+cut proof, a missing tool or an elaboration error fails the target, and each
+proof is cut after 10 minutes.
+
+An unbounded proof holds for every reachable state. A bounded proof (BMC)
+holds for every input sequence up to its depth in cycles from reset, and says
+nothing beyond it.
+
+The proofs are listed below.
+
+============= ========================= ============== ======================================
+Proof         Unit and size             Engine, depth  Properties
+============= ========================= ============== ======================================
+fifo_depth3,  pbd_fifo, depth 3 and 4,  abc pdr,       words leave in push order, each once,
+fifo_depth4   8-bit words               unbounded      also across a clear; count, ready and
+                                                       valid agree with pushes less pops
+plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the order of their
+              (16 in the instance)      unbounded      sequence numbers, each once and only
+                                                       after their check; the count equals
+                                                       descriptors fetched less contexts
+                                                       issued, drops and flushes included
+llr_store     pbd_llr_store, both       abc pdr,       each owner bit matches a holder model
+              buffers and the           unbounded      (rate recovery, decoder queue,
+              two-entry queue                          decoder); a queued job names a queued
+                                                       buffer; a release of a buffer the
+                                                       decoder does not hold has no effect;
+                                                       the cycle after a flush starts both
+                                                       buffers belong to rate recovery and no
+                                                       job carries a buffer; idle only with
+                                                       both buffers in rate recovery
+flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
+              sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
+                                        depth 4,       31,999 cycles after its start; start
+                                        unbounded      and done pulses
+out           pbd_out, ring of 4        abc bmc3,      the producer index equals contexts
+              entries, one-word         bounded,       taken less the one in progress; one
+              payloads                  depth 30       report burst per context, at its ring
+                                                       slot, in order; report word 0 carries
+                                                       the context's tag; the report event
+link          pbd_demap as the          abc bmc3,      contexts leave in arrival order, each
+              representative stage      bounded,       once; an output beat is offered only
+                                        depth 30       after its data context was handed
+                                                       over; a stage that is not busy has
+                                                       sent exactly one last beat for every
+                                                       data context it handed over
+============= ========================= ============== ======================================
+
+The harnesses assume the following of the neighbours:
+
+* plan_queue: the fetch writes only into a free entry, and the check finishes
+  only a waiting entry and numbers entries consecutively (checked in
+  simulation by ``a_check_numbered``).
+* llr_store: rate recovery hands over only a buffer that it owns, under the
+  same index in the job and its context. Decoder releases and all buffer
+  accesses are free. The RAM wrapper is replaced by a stand-in without storage
+  whose read data are free values.
+* flush: stage activity, watchdog limits and flush requests are free. The
+  bound of 31,999 cycles on the stages is the specification's flush bound less
+  the cycle the sequencer needs to see them idle.
+* out: the ring configuration is static, software moves the consumer index
+  forward and never past the producer index, a write response follows the last
+  beat of its burst, and payload words are zero. The tags are taken modulo 8.
+* link: the upstream link obeys the same rule, a drop ends its slot on the
+  last beat, and a flush starts with its active flag. Symbols, bank settings
+  and every other context field are free.
+
+The concurrent twins of the properties are listed below.
+
+============ ============================ ================================================
+Proof        Where                        Assertions
+============ ============================ ================================================
+fifo         pbd_fifo                     ``a_order``, ``a_count``
+plan_queue   pbd_plan_queue               ``a_check_numbered``, ``a_issue_order``,
+                                          ``a_issue_after_check``, ``a_count_matches``,
+                                          ``a_check_pending``
+llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_matches``,
+                                          ``buf0_single_holder``, ``buf1_single_holder``,
+                                          ``release_only_held``, ``flush_returns_both``,
+                                          ``flush_clears_queue``, ``flush_job_unbuffered``,
+                                          ``idle_owned_by_rrec``
+flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
+out          pbd_out                      ``a_index_once``, ``a_report_once``,
+                                          ``a_report_slot``, ``a_report_tag``
+link         pbd_link_check in pbd_demap  ``a_out_order``, ``a_out_beat_owned``,
+                                          ``a_out_one_last``, and ``a_in_beat_owned`` on
+                                          the input link
+============ ============================ ================================================
+
+The link checker is bound into pbd_demap in the demap unit tests only. The
+flush bound in pbd_ctrl_wdog holds in simulation only if the data path goes
+idle in time, so it checks the instance's idle bound in every top-level test
+that flushes. The proofs do not cover the instance as one piece: ordering
+through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
+top-level scoreboard, which checks one report per descriptor in ring order.

@@ -16,8 +16,11 @@ rm -rf "$out/$name" "$out/${name}"_*
 cd "$here" && timeout 600 sby -f --prefix "$out/$name" "$name.sby" > "$out/$name.log" 2>&1
 rc=$?
 
-# One status file per task, and every one must read PASS
-mapfile -t status < <(ls -d "$out/$name" "$out/${name}"_* 2>/dev/null | sed 's|$|/status|')
+# One status file per task folder, and every one must read PASS
+status=()
+for dir in "$out/$name" "$out/${name}"_*; do
+  [ -d "$dir/model" ] && status+=("$dir/status")
+done
 verdict=PASS
 [ "$rc" -eq 0 ] || verdict=FAIL
 [ "${#status[@]}" -gt 0 ] || verdict=FAIL

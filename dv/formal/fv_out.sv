@@ -1,0 +1,182 @@
+// ============================================================================
+// fv_out.sv : formal harness, one report per context in ring order
+// ============================================================================
+
+module fv_out
+  import pbd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          ctx_valid_i,
+    input pbd_ctx_t      ctx_i,
+    input logic          pay_valid_i,
+    input pbd_pay_beat_t pay_i,
+    input logic          cons_step_i,
+    input logic          aw_ready_i,
+    input logic          w_ready_i,
+    input logic          b_valid_i,
+    input pbd_axi_b_t    b_i
+);
+
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned RING = 4;
+  localparam logic [AXI_ADDR_W-1:0] RPT_BASE = 40'h00_0000_1000;
+  localparam logic [AXI_ADDR_W-1:0] PAY_BASE = 40'h00_0010_0000;
+
+  pbd_static_t     cfg;
+  logic            ctx_ready;
+  logic            pay_ready;
+  logic     [15:0] rpt_cons_q;
+  logic     [15:0] rpt_prod;
+  logic            aw_valid;
+  pbd_axi_a_t      aw;
+  logic            w_valid;
+  pbd_axi_w_t      w;
+  logic            b_ready;
+  logic            report_event;
+  logic            error_event;
+  pbd_epoch_evt_t  retire;
+  pbd_counters_t   counters;
+  pbd_stage_stat_t stat;
+
+  always_comb begin
+    cfg           = '0;
+    cfg.enable    = 1'b1;
+    cfg.rpt_base  = RPT_BASE;
+    cfg.pay_base  = PAY_BASE;
+    cfg.ring_size = 16'(RING);
+  end
+
+  pbd_out u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .ctx_valid_i   (ctx_valid_i),
+      .ctx_ready_o   (ctx_ready),
+      .ctx_i         (ctx_i),
+      .pay_valid_i   (pay_valid_i),
+      .pay_ready_o   (pay_ready),
+      .pay_i         (pay_i),
+      .rpt_cons_i    (rpt_cons_q),
+      .rpt_prod_o    (rpt_prod),
+      .aw_valid_o    (aw_valid),
+      .aw_ready_i    (aw_ready_i),
+      .aw_o          (aw),
+      .w_valid_o     (w_valid),
+      .w_ready_i     (w_ready_i),
+      .w_o           (w),
+      .b_valid_i     (b_valid_i),
+      .b_ready_o     (b_ready),
+      .b_i           (b_i),
+      .report_event_o(report_event),
+      .error_event_o (error_event),
+      .retire_o      (retire),
+      .counters_o    (counters),
+      .stat_o        (stat)
+  );
+
+  // ==========================================================================
+  // Traffic counters
+  // ==========================================================================
+
+  // Contexts carry their arrival number, modulo 8, in the user tag. The harness follows
+  // which job the W beats belong to, because a job's beats follow its own
+  // address bursts and the writer takes a new job only when idle.
+  logic [TAG_W-1:0] taken_q;
+  logic [TAG_W-1:0] rpt_aw_q;
+  logic [TAG_W-1:0] rpt_done_q;
+  logic [      1:0] rpt_beat_q;
+  logic             job_report_q;
+  logic [      2:0] w_bursts_q;
+  logic [      2:0] b_seen_q;
+  logic             take;
+  logic             aw_fire;
+  logic             w_fire;
+  logic             aw_report;
+
+  assign take      = ctx_valid_i && ctx_ready;
+  assign aw_fire   = aw_valid && aw_ready_i;
+  assign w_fire    = w_valid && w_ready_i;
+  assign aw_report = (aw.addr < PAY_BASE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q      <= '0;
+      rpt_aw_q     <= '0;
+      rpt_done_q   <= '0;
+      rpt_beat_q   <= '0;
+      job_report_q <= 1'b0;
+      w_bursts_q   <= '0;
+      b_seen_q     <= '0;
+      rpt_cons_q   <= '0;
+    end else begin
+      taken_q <= taken_q + TAG_W'(take);
+      if (aw_fire) begin
+        job_report_q <= aw_report;
+        rpt_aw_q     <= rpt_aw_q + TAG_W'(aw_report);
+      end
+      if (w_fire && job_report_q) begin
+        rpt_beat_q <= rpt_beat_q + 1'b1;
+        if (rpt_beat_q == 2'd3) begin
+          rpt_done_q <= rpt_done_q + 1'b1;
+        end
+      end
+      w_bursts_q <= w_bursts_q + 3'(w_fire && w.last);
+      b_seen_q   <= b_seen_q + 3'(b_valid_i);
+      if (cons_step_i && rpt_cons_q != rpt_prod) begin
+        rpt_cons_q <= rpt_cons_q + 16'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // Payloads of one staging word, one beat each, all zero to keep the CRC
+  // recheck out of the search. A response follows the last beat of its burst.
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      assume (ctx_i.desc.user_tag[TAG_W-1:0] == taken_q);
+      assume (ctx_i.desc.a_bits != '0 && ctx_i.desc.a_bits <= A_W'(PAY_WORD_W - CRC_W));
+      assume (ctx_i.code.kprime == K_W'(ctx_i.desc.a_bits) + K_W'(CRC_W));
+      assume (pay_i.last);
+      assume (pay_i.data == '0);
+      assume (!b_valid_i || b_seen_q != w_bursts_q);
+      assume (b_i.id == AXI_ID_OUT);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic [TAG_W-1:0] busy;
+
+  assign busy = TAG_W'(!ctx_ready);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      p_index     : assert (TAG_W'(rpt_prod) == taken_q - busy);
+      p_reports   : assert (rpt_done_q == TAG_W'(rpt_prod) || rpt_done_q == taken_q);
+      p_report_aw : assert (!(aw_fire && aw_report) ||
+                            aw.addr == RPT_BASE + AXI_ADDR_W'({rpt_aw_q[1:0], 5'd0}));
+      p_report_tag: assert (!(w_fire && job_report_q && rpt_beat_q == 2'd0) ||
+                            w.data[48+:TAG_W] == rpt_done_q);
+      p_one_burst : assert (!(aw_fire && aw_report) || rpt_aw_q == rpt_done_q);
+      p_aw_order  : assert (rpt_aw_q == rpt_done_q || rpt_aw_q == rpt_done_q + 1'b1);
+      p_event     : assert (!report_event || rpt_done_q == taken_q);
+    end
+  end
+
+endmodule

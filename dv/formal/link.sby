@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 30
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/demap/pbd_demap_core.sv rtl/demap/pbd_demap.sv fv_link.sv --top fv_link
+prep -top fv_link
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/pbd_pkg.sv ../../rtl/pkg/pbd_pkg.sv
+rtl/common/pbd_fifo.sv ../../rtl/common/pbd_fifo.sv
+rtl/common/pbd_assert.svh ../../rtl/common/pbd_assert.svh
+rtl/demap/pbd_demap_core.sv ../../rtl/demap/pbd_demap_core.sv
+rtl/demap/pbd_demap.sv ../../rtl/demap/pbd_demap.sv
+fv_link.sv fv_link.sv
