@@ -382,7 +382,11 @@ the link rule in ``dv/formal/pbd_link_check.sv``, which is bound into
 pbd_demap, and these run in every simulation that contains the unit. A proof
 passes only when every one of its tasks reports PASS. A failed, undecided or
 cut proof, a missing tool or an elaboration error fails the target, and each
-proof is cut after 10 minutes.
+proof is cut after 30 minutes.
+
+The proofs take about 260 s of processor time in all, so ``make -j2 formal``
+needs a few minutes on two free cores (measured on a shared machine, where the
+same run took 868 s of wall time).
 
 An unbounded proof holds for every reachable state. A bounded proof (BMC)
 holds for every input sequence up to its depth in cycles from reset, and says

@@ -12,8 +12,8 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 rm -rf "$out/$name" "$out/${name}"_*
 
-# Each proof is cut at ten minutes, and a cut proof is a failure
-cd "$here" && timeout 600 sby -f --prefix "$out/$name" "$name.sby" > "$out/$name.log" 2>&1
+# Each proof is cut at 30 minutes, and a cut proof is a failure
+cd "$here" && timeout 1800 sby -f --prefix "$out/$name" "$name.sby" > "$out/$name.log" 2>&1
 rc=$?
 
 # One status file per task folder, and every one must read PASS
