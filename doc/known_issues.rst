@@ -75,7 +75,7 @@ The targets below are part of the release flow and do not exist yet.
 * The output proof (pbd_out) and the link proof (pbd_demap) are bounded, at a
   depth of 30 cycles. Unbounded attempts with abc pdr were stopped after two
   to five minutes without a result. Their properties therefore hold only for
-  the first 30 cycles after reset, which is two to three contexts.
+  the first 30 cycles after reset, which is enough for two whole contexts.
 * The link rule is proved on pbd_demap only, and its concurrent checker is
   bound into pbd_demap in the demap unit tests only. The other stages rely on
   the top-level scoreboard for order and exactly-once delivery.

@@ -390,7 +390,13 @@ same run took 868 s of wall time).
 
 An unbounded proof holds for every reachable state. A bounded proof (BMC)
 holds for every input sequence up to its depth in cycles from reset, and says
-nothing beyond it.
+nothing beyond it. A depth of 30 cycles holds two whole contexts in both
+bounded proofs: an assertion added on purpose that fewer than two contexts
+finish fails at cycle 27 in the out harness and at cycle 18 in the link
+harness. The negative checks were run once by hand on copies, and mutations
+of the LLR store (a release without a held buffer, a flush that leaves the
+decoder's hold bits) and of the flush sequencer (an end that waits for
+requests to stop) each fail their proof.
 
 The proofs are listed below.
 
