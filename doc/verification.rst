@@ -393,10 +393,11 @@ holds for every input sequence up to its depth in cycles from reset, and says
 nothing beyond it. A depth of 30 cycles holds two whole contexts in both
 bounded proofs: an assertion added on purpose that fewer than two contexts
 finish fails at cycle 27 in the out harness and at cycle 18 in the link
-harness. The negative checks were run once by hand on copies, and mutations
-of the LLR store (a release without a held buffer, a flush that leaves the
-decoder's hold bits) and of the flush sequencer (an end that waits for
-requests to stop) each fail their proof.
+harness. Negative checks were run once by hand on copies of the RTL, and
+each of these faults fails its proof: a FIFO read pointer that does not wrap
+at depth 3, a slot queue head that is offered while empty, an LLR release
+without a held buffer, a flush that leaves the decoder's hold bits, and a
+flush end that waits for requests to stop.
 
 The proofs are listed below.
 
