@@ -11,6 +11,7 @@ read_slang -DSYNTHESIS -I @GOLD@/rtl/common \
   @GOLD@/rtl/common/pbd_fifo.sv \
   @GOLD@/rtl/demap/pbd_demap_core.sv \
   @GOLD@/rtl/demap/pbd_demap.sv \
+  --blackboxed-module pbd_demap_core \
   --top pbd_demap
 prep -flatten -top pbd_demap
 memory_map
@@ -23,11 +24,15 @@ read_slang -DSYNTHESIS -I @GATE@/rtl/common \
   @GATE@/rtl/common/pbd_fifo.sv \
   @GATE@/rtl/demap/pbd_demap_core.sv \
   @GATE@/rtl/demap/pbd_demap.sv \
+  --blackboxed-module pbd_demap_core \
   --top pbd_demap
 prep -flatten -top pbd_demap
 memory_map
 opt_clean
 
+# The mutant is in pbd_demap itself. The core is the same text in both
+# trees, so it is kept as a black box whose inputs must match, which leaves
+# its several thousand register bits out of the run.
 [match *]
 gold-nomatch \$*
 gate-nomatch \$*
