@@ -129,9 +129,9 @@ Its proof keeps pbd_demap_core, whose text is the same in both trees, as a
 black box. This leaves 856 partitions instead of about 4,300, and the proof
 finishes in about 50 minutes on the shared machine.
 
-``make mutants-equiv`` was run for mutant 22 on commit fd18a85 and for mutant
-19 and control 17 on commit 48969ad. The RTL that these setups read is the
-same in both commits. Mutants 22 and 19 were proved equivalent, and control 17
+``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
+with the setup that commit 5186352 adds, and for mutant 19 and control 17 on
+commit 48969ad. The RTL that these setups read is the same in both commits. Mutants 22 and 19 were proved equivalent, and control 17
 was refuted, as it must be. The proofs of mutants 15 and 21 were not run to the
 end on this tree. Each splits pbd_demap_core into about 3,200 partitions and
 needs well over an hour on the shared machine, and a rerun of mutant 15 was
