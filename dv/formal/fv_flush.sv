@@ -7,7 +7,7 @@ module fv_flush
 #(
     parameter int unsigned ACK_BOUND   = 31999,
     parameter int unsigned FLUSH_BOUND = 32000,
-    parameter int unsigned MIN_FLUSH_CYCLES = 4
+    parameter int unsigned MIN_CYCLES  = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,7 +26,9 @@ module fv_flush
   logic              flush_done;
   logic              scrub_tick;
 
-  pbd_ctrl_wdog u_dut (
+  pbd_ctrl_wdog #(
+      .MIN_FLUSH_CYCLES(MIN_CYCLES)
+  ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .limit_i         (limit_i),
@@ -86,7 +88,9 @@ module fv_flush
       p_bound : assert (!flush.active || age_q < AGE_W'(FLUSH_BOUND));
       p_start : assert (!flush.start || (flush.active && age_q == '0));
       p_done  : assert (!flush_done || !flush.active);
-      p_held  : assert (!flush.active || u_dut.held_q == ((age_q > AGE_W'(MIN_FLUSH_CYCLES)) ? MIN_FLUSH_CYCLES : age_q));
+      // Induction lemma: the minimum-hold count follows the age
+      p_held  : assert (!flush.active ||
+                        u_dut.held_q == ((age_q > AGE_W'(MIN_CYCLES)) ? MIN_CYCLES : age_q));
     end
   end
 

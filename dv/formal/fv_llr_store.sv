@@ -130,7 +130,8 @@ module fv_llr_store
     if (rst_ni && init_done) begin
       p_owner0     : assert (owner[0] == (holder_q[0] != HOLD_RREC));
       p_owner1     : assert (owner[1] == (holder_q[1] != HOLD_RREC));
-      p_job_queued : assert (!(job_valid && job.ctx.buf_valid) || holder_q[job.buf_idx] == HOLD_QUEUE);
+      p_job_queued : assert (!(job_valid && job.ctx.buf_valid) ||
+                             holder_q[job.buf_idx] == HOLD_QUEUE);
       p_flush_free : assert (!flushed_q || owner == 2'b00);
       p_flush_jobs : assert (!(flushed_q && job_valid) || !job.ctx.buf_valid);
       p_idle       : assert (!idle || owner == 2'b00);

@@ -373,6 +373,7 @@ module pbd_out
   `PBD_ASSERT(a_payload_fits, (state_q == ST_LOAD) |-> crc_words_q <= WORDS_W'(STAGE_WORDS))
   `PBD_ASSERT(a_ring_not_full, (state_q == ST_ADDR) |-> !ring_full)
   `PBD_ASSERT_KNOWN(a_aw_valid_known, aw_valid_o)
+  `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
 
   // One report per context taken, in order, and one index step each
 `ifndef SYNTHESIS
@@ -393,10 +394,9 @@ module pbd_out
   `PBD_ASSERT(a_index_once, index_q == taken_q - 16'(state_q != ST_IDLE))
   `PBD_ASSERT(a_report_once,
               reports_q == index_q + 16'((state_q == ST_RPT_RUN) || (state_q == ST_FINISH)))
-  `PBD_ASSERT(a_report_slot,
-              (state_q == ST_RPT_START) |-> writer_addr == cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0}))
+  `PBD_ASSERT(a_report_slot, (state_q == ST_RPT_START) |->
+                             writer_addr == cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0}))
   `PBD_ASSERT(a_report_tag, (state_q == ST_RPT_RUN && word_fire && word_index == '0) |->
                             word_data[48+:15] == ctx_q.desc.user_tag)
-  `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
 
 endmodule

@@ -314,7 +314,8 @@ module pbd_llr_store
   `PBD_ASSERT(response_in_step, rrec_tag.valid |-> ram_rd_valid[rrec_tag.buf_idx])
   `PBD_ASSERT(job_out_held, (job_valid_o && !job_ready_i) |=> (job_valid_o && ($stable(job_o)
                             || flushing)))
-  `PBD_ASSERT(release_only_held, ldpc_release_ok |-> (owner_q[ldpc_release_i.buf_idx] == OWNER_LDPC))
+  `PBD_ASSERT(release_only_held,
+              ldpc_release_ok |-> (owner_q[ldpc_release_i.buf_idx] == OWNER_LDPC))
   `PBD_ASSERT(flush_returns_both, flush_i.start |=> (owner_q == '0 && decoder_holds_q == '0))
   `PBD_ASSERT(flush_clears_queue, flush_i.start |=> (queued == '0))
   `PBD_ASSERT(flush_job_unbuffered, (flush_i.start && job_valid_o) |-> !job_o.ctx.buf_valid)
