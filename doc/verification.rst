@@ -379,7 +379,8 @@ interface specification does, and states every property as an immediate
 assertion, because the formal flow does not read implications or sequences.
 Every property is also written as a concurrent assertion in the unit, or for
 the link rule in ``dv/formal/pbd_link_check.sv``, which is bound into
-pbd_demap, and these run in every simulation that contains the unit. A proof
+pbd_demap. The assertions in the units run in every simulation that contains
+the unit, and the link checker runs in the demap unit tests. A proof
 passes only when every one of its tasks reports PASS. A failed, undecided or
 cut proof, a missing tool or an elaboration error fails the target, and each
 proof is cut after 30 minutes.
@@ -479,8 +480,7 @@ link         pbd_link_check in pbd_demap  ``a_out_order``, ``a_out_beat_owned``,
                                           the input link
 ============ ============================ ================================================
 
-The link checker is bound into pbd_demap in the demap unit tests only. The
-flush bound in pbd_ctrl_wdog holds in simulation only if the data path goes
+The flush bound in pbd_ctrl_wdog holds in simulation only if the data path goes
 idle in time, so it checks the instance's idle bound in every top-level test
 that flushes. The proofs do not cover the instance as one piece: ordering
 through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
