@@ -127,7 +127,12 @@ product. That bit is out of range and reads as X, so the added branch is never
 taken in simulation and Yosys removes it, which is why no test can kill it.
 Its proof keeps pbd_demap_core, whose text is the same in both trees, as a
 black box. This leaves 856 partitions instead of about 4,300, and the proof
-finishes in about 50 minutes on the shared machine.
+finishes in about 50 minutes on the shared machine. Control 24 runs the same
+setup on mutant 24, which demap_llr kills, to show that the black box does not
+hide a fault of pbd_demap. In its one run, eqy reported the first partition
+(``amp_nvar_q``) not equivalent within two minutes. That run had not finished
+its remaining partitions when this was written, so ``make mutants-equiv`` has
+not yet reported control 24 as refuted.
 
 ``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
 with the setup that commit 5186352 adds, and for mutant 19 and control 17 on
