@@ -130,14 +130,15 @@ black box. This leaves 856 partitions instead of about 4,300, and the proof
 finishes in about 50 minutes on the shared machine. Control 24 runs the same
 setup on mutant 24, which demap_llr kills, to show that the black box does not
 hide a fault of pbd_demap. In its one run, eqy reported the first partition
-(``amp_nvar_q``) not equivalent within two minutes. That run had not finished
-its remaining partitions when this was written, so ``make mutants-equiv`` has
-not yet reported control 24 as refuted.
+(``amp_nvar_q``) not equivalent within a minute of its start. That run had not
+finished its remaining partitions when this was written, so
+``make mutants-equiv`` has not yet reported control 24 as refuted.
 
 ``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
 with the setup that commit 5186352 adds, and for mutant 19 and control 17 on
-commit 48969ad. The RTL that these setups read is the same in both commits. Mutants 22 and 19 were proved equivalent, and control 17
-was refuted, as it must be. The proofs of mutants 15 and 21 were not run to the
+commit 48969ad. The RTL that these setups read is the same in both commits.
+Mutants 22 and 19 were proved equivalent, and control 17 was refuted, as it
+must be. The proofs of mutants 15 and 21 were not run to the
 end on this tree. Each splits pbd_demap_core into about 3,200 partitions and
 needs well over an hour on the shared machine, and a rerun of mutant 15 was
 stopped after 50 partitions, all of them proved. Their entries in the table
