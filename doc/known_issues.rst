@@ -131,7 +131,7 @@ finishes in about 50 minutes on the shared machine. Control 24 runs the same
 setup on mutant 24, which demap_llr kills, to show that the black box does not
 hide a fault of pbd_demap. In its one run, eqy reported the first partition
 (``amp_nvar_q``) not equivalent within a minute of its start. That run was
-stopped after about 140 of its 856 partitions for lack of time, so
+stopped after 252 of its 856 partitions for lack of time, so
 ``make mutants-equiv`` has not yet reported control 24 as refuted.
 
 ``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
