@@ -76,8 +76,6 @@ The targets below are part of the release flow and do not exist yet.
 * ``make coverage`` (90% of lines and branches, the cover points of the
   verification plan). The MODCOD transition cross is collected by the
   reference model, but no target reports it.
-* ``make formal``. No SymbiYosys proof exists. The ordering and ownership
-  properties are checked only as assertions in simulation.
 * ``make pnr`` and the gate-level checks have not been run.
 * ``make synth`` of the whole instance takes about one hour in Yosys on one
   core, and setup is not met at 96 MHz. The worst slack is -227.0 ns on the
@@ -89,6 +87,18 @@ The targets below are part of the release flow and do not exist yet.
   Description lists them. The timing of that run was taken by ``syn/sta.tcl``
   on the netlist of ``make synth``, started by hand, because the script was
   edited while the run was in progress.
+
+``make formal`` exists, with the limits below.
+
+* The output proof (pbd_out) and the link proof (pbd_demap) are bounded, at a
+  depth of 30 cycles. Unbounded attempts with abc pdr were stopped after two
+  to five minutes without a result. Their properties therefore hold only for
+  the first 30 cycles after reset, which is enough for two whole contexts.
+* The link rule is proved on pbd_demap only, and its concurrent checker is
+  bound into pbd_demap in the demap unit tests only. The other stages rely on
+  the top-level scoreboard for order and exactly-once delivery.
+* The slot queue is proved at a depth of 4 entries, not the 16 of the
+  instance, and pbd_out at a ring of 4 entries with one-word payloads.
 
 4 Design limitations
 ====================
@@ -147,15 +157,35 @@ The limitations below are known in the design as it stands.
 =========
 
 ``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI, and
-24 of them are killed by their tests. Of the six survivors, mutants
-15, 19 and 21 are proved equivalent by ``make mutants-equiv`` (eqy with the
-sby strategy, a bounded proof of depth 5, listed in
+24 of them are killed by their tests. Of the six survivors, mutants 15, 19, 21
+and 22 are proved equivalent by ``make mutants-equiv`` (eqy with the sby
+strategy, k-induction of depth 5 on every partition, listed in
 ``dv/mutants/equivalent.tsv``), and mutants 7 and 18 are waived in
-``dv/mutants/waivers.tsv``, each with its reason. Mutant 22 is still open: its
-proof had not finished, and it is listed in ``dv/mutants/open_survivors.tsv``.
-The equivalence proofs ran while the demapper was still being edited, and they
-have not been run again on the final tree. ``make mutants-equiv`` takes about
-20 minutes per demapper setup and is not part of CI.
+``dv/mutants/waivers.tsv``, each with its reason. No survivor is open.
+
+Mutant 22 moves the leading-one search of pbd_demap up to bit 32 of a 32-bit
+product. That bit is out of range and reads as X, so the added branch is never
+taken in simulation and Yosys removes it, which is why no test can kill it.
+Its proof keeps pbd_demap_core, whose text is the same in both trees, as a
+black box. This leaves 856 partitions instead of about 4,300, and the proof
+finishes in about 50 minutes on the shared machine. Control 24 runs the same
+setup on mutant 24, which demap_llr kills, to show that the black box does not
+hide a fault of pbd_demap. In its one run, eqy reported the first partition
+(``amp_nvar_q``) not equivalent within a minute of its start. That run was
+stopped after 252 of its 856 partitions for lack of time, so
+``make mutants-equiv`` has not yet reported control 24 as refuted.
+
+``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
+with the setup that commit 5186352 adds, and for mutant 19 and control 17 on
+commit 48969ad. The RTL that these setups read is the same in both commits.
+Mutants 22 and 19 were proved equivalent, and control 17 was refuted, as it
+must be. The proofs of mutants 15 and 21 were not run to the
+end on this tree. Each splits pbd_demap_core into about 3,200 partitions and
+needs well over an hour on the shared machine, and a rerun of mutant 15 was
+stopped after 50 partitions, all of them proved. Their entries in the table
+come from the run recorded in commit c75fe57, and rtl/demap has not changed
+since commit 13500bd, which precedes it. ``make mutants-equiv`` is not part of
+CI.
 
 6 Out of scope
 ==============
