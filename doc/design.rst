@@ -365,6 +365,15 @@ the job's epoch.
 * ``pbd_ldpc_check`` holds the check messages in two SECDED RAMs (one sign bit
   per edge and lane, and per layer and lane a record of sign, position and the
   two smallest normalized magnitudes), and forms Q values and layer minima.
+
+Check messages are 7 bits wide (sign and a 6-bit magnitude), and their
+magnitude saturates at 47. The 6-bit messages of the first design saturated
+at 31 and cost about 0.7 dB on 16APSK rate 3/4, where the 6-bit channel LLRs
+are often at their limit. The full 6-bit range is not used, because a
+saturated APP value must keep its check messages saturated after
+normalization (0.75 (127 - 47) = 60). With a limit of 63 a decode that runs
+on after convergence, with early stop off, wears its APP values down and
+fails.
 * ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
   values with saturation, checks the hard decisions and writes the rows back.
 * ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit

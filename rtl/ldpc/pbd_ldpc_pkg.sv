@@ -22,7 +22,11 @@ package pbd_ldpc_pkg;
   localparam int unsigned COLS = LLR_ROWS;
   localparam int unsigned POS_W = 5;
   localparam int unsigned MAG_W = CHK_W - 1;
-  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+  // Check magnitudes saturate well below the APP limit, so that a saturated
+  // APP value keeps saturated check messages after normalization
+  // (0.75 x (127 - 47) = 60). With the full 63 a decode that runs on after
+  // convergence loses its APP values and can fail.
+  localparam logic [MAG_W-1:0] MAG_MAX = MAG_W'(CHK_MAX);
 
   // Q buffer and record queue depths
   localparam int unsigned QBUF_DEPTH = 32;

@@ -23,7 +23,7 @@ from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_bas
 LANES = 128
 ROWS = 68
 APP_MAX = 127
-CHK_MAX = 31
+CHK_MAX = 47
 LLR_MAX = 31
 FILLER = 127
 LLR_SCALE = 6.0
