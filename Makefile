@@ -11,10 +11,13 @@ PYTHON    ?= python3
 SEED      ?= 1
 export PBD_ROOT
 
-# Simulation flags: assertions on, random initial state, no -march=native
+# Simulation flags: assertions on, random initial state, no -march=native.
+# Every test binary carries RTL line coverage and the covergroups, so make
+# coverage only merges the databases of the last make test.
+COVER_FLAGS ?= --coverage-line --coverage-user $(PBD_ROOT)/dv/coverage.vlt
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 -j 4 \
-          -CFLAGS -O1 +define+PBD_SIM
+          -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
@@ -79,6 +82,17 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Coverage of the last make test
+# ----------------------------------------------------------------------------
+
+.PHONY: coverage
+
+coverage:
+	@test -s $(BUILD)/tests.txt || (echo "coverage: run make test first"; exit 1)
+	@$(PYTHON) $(PBD_ROOT)/dv/scripts/coverage.py --root $(PBD_ROOT) --build $(BUILD) \
+	  --known $(PBD_ROOT)/dv/known_failures.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout

@@ -234,6 +234,10 @@ top_gap            counter gaps inside a burst, where two read spans overlap,
                    counters
 top_idle_overlap   a counter jump and a long idle stretch, entries after them
                    accepted
+top_regress_1      random plans on two instances sharing the memory model, each
+top_regress_2      instance reset at random intervals, random flushes and
+                   backpressure, every report checked by the model of its
+                   instance (seeds 1 and 2, section 3.3)
 ================== ===============================================================
 
 The top-level tests below are planned and not yet written.
@@ -250,12 +254,39 @@ top_corner_offset     carrier offset at the 2% edge
 top_corner_collision  two overlapping terminals in a contention slot
 top_corner_ecc        a double-bit error in an LLR buffer mid-decode
 top_corner_wdog_axi   a watchdog flush during an AXI write burst
-top_regression        random plans on two instances with resets and flushes at
-                      random intervals
 ===================== =========================================================
 
 A flipped staging bit and a double-bit error in the check memory are
 exercised at unit level by out_unit and ldpc_basic, not in the instance.
+
+3.3 Random reset regression
+---------------------------
+
+The regression runs two instances on one memory model from the dual-instance
+build, with a plan drawn at a fixed seed per test. The plan is a stream of
+slots of 64 to 899 symbols with random modulation, preamble length, pilots and
+payload length, so that both base graphs occur. Eight in ten slots carry a
+burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
+predicted, and one in ten no burst. Between them the plan holds unsupported and
+parity-bad entries, entries that start inside the slot before them (OVERLAP)
+and entries whose window lies 40,000 samples behind their neighbour (LATE).
+Both channelizer models replay the same stream, each at its own pace.
+
+Each instance runs in episodes. An episode starts with a reset of 1 to 64
+cycles, which also resets the instance's memory port and controller model,
+then brings the instance up with a random iteration limit and early stop
+setting and random backpressure (40 to 100% ready, up to 8 cycles latency).
+During the episode the testbench posts the plan in order, one doorbell per
+batch, with at most 12 descriptors outstanding. A slot is posted once its
+window start is 800 to 8,000 samples ahead of the write counter and passed
+over when it is closer. An overlap entry is posted only directly behind the
+slot it overlaps, and a late entry only once its window is more than 15,836
+samples behind the write counter. About one pause in 33 starts a flush. The
+episode ends after 15,000 to 105,000 cycles with the next reset, wherever the
+traffic stands. After 400,000 cycles the instances stop posting, every
+fetched descriptor must be reported within 150,000 cycles, and the model of
+each instance has checked every report. The choices of each instance come
+from its own generator seeded by the test, independent of ``SEED``.
 
 4 Requirement targets
 =====================
@@ -302,33 +333,49 @@ on a campaign's stimulus.
 ================
 
 The main cross is the MODCOD-to-MODCOD transition crossed with the burst
-outcome. A MODCOD is the pair of modulation (four values) and base graph (two
-values), so there are 64 transitions between consecutive reports of one
-instance, each crossed with the six outcomes, 384 bins in all. The cross is a
-covergroup of the reference model, sampled on every report whose descriptor
-has good parity and a supported code. No make target collects or reports it
-yet. pbd_llr_store also carries RTL cover points for a push on a full decoder
-queue and a flush with a buffer queued or in the decoder.
+outcome, per instance. A MODCOD is the pair of modulation (four values) and
+base graph (two values), so there are 64 transitions between consecutive
+reports of one instance, each crossed with the six outcomes, 384 bins per
+instance. The cross is a covergroup of the reference model, sampled on every
+report whose descriptor has good parity and a supported code. A reset ends the
+chain, so the first such report after a reset starts a new one. Verilator
+shares the bins of a class covergroup among all objects of the class, so the
+instance index is a coverpoint of the cross. ``make coverage`` reads the cross
+from the merged coverage database for each instance, once over all tests and
+once over the random reset regression alone, and prints it as a table of the
+outcomes hit per transition.
 
-The further cover points below are planned.
+The further cover points of the plan are listed below. Those marked as
+collected are covergroups of the reference model, sampled on reports and
+fetches, and ``make coverage`` lists every bin of them that no test hit.
 
-============================ ===================================================
-Cover point                  Bins
-============================ ===================================================
-Reject reason                every reason code
-Preamble length              32, 64, 96, 128, each with pilots on and off
-Lifting size                 every size up to 128, both base graphs
-Pilot layout                 every value of the data-region length modulo 64
-Collision                    empty, single, collision on contention slots
-Flush                        started by register and by each watchdog, while
+============================ ================================================ ==============
+Cover point                  Bins                                             State
+============================ ================================================ ==============
+Reject reason                every reason code of a report                    collected
+Preamble length              32, 64, 96, 128, each with pilots on and off,    collected
+                             on decoded slots
+Lifting size                 every size up to 128, both base graphs, on       collected
+                             decoded slots
+Pilot layout                 every value of the data-region length modulo     collected
+                             64, on decoded slots with pilots
+Collision                    empty, single, collision on contention slots     collected
+Superframe change            pending set applied, bank copied unchanged       collected
+                             (change held for a busy bank is not visible in
+                             the model)
+ECC                          corrected and uncorrectable flag in a report     collected
+                             (per RAM is not visible at the ports)
+Sample counter               wrap inside a slot, gap inside a read span       collected
+Flush                        started by register and by each watchdog, while  not collected
                              each stage holds a slot
-Reset                        at each AXI phase of both directions
-Superframe change            pending set applied, bank copied unchanged,
-                             change held for a busy bank
-ECC                          corrected and uncorrectable in each RAM
-Report ring                  full, and freed in the cycle of a report check
-Sample counter               wrap inside a slot, gap inside a read span
-============================ ===================================================
+Reset                        at each AXI phase of both directions             not collected
+Report ring                  full, and freed in the cycle of a report check   not collected
+============================ ================================================ ==============
+
+pbd_llr_store and pbd_rrec_rmw carry RTL cover properties (a push on a full
+decoder queue, a flush with a buffer queued or in the decoder, forwarding in
+the read-modify-write pipeline). ``make coverage`` lists them with their hit
+counts from the database.
 
 6 Sign-off targets
 ==================

@@ -245,9 +245,93 @@ def idle_overlap(rng):
                 segments=[(0, 6), (span_end(jumped) + 500, 2), (idle[0].rel_start - 1500, 6)])
 
 
+# ----------------------------------------------------------------------------
+# Random reset regression
+# ----------------------------------------------------------------------------
+
+# Roles of the regression entries, held in the group field
+REGRESS_SLOT, REGRESS_REJECT, REGRESS_OVERLAP, REGRESS_LATE = 0, 1, 2, 3
+
+
+def random_code(rng, nsym):
+    from pbd_gen import code_params
+    for _ in range(50):
+        slot = Slot(0, nsym, int(rng.integers(0, 4)), int(rng.integers(0, 4)), int(rng.integers(0, 2)), 20,
+                    superframe=1)
+        e = code_params(slot)["e"]
+        if e < 64:
+            continue
+        rate = rng.uniform(0.68, 0.76) if rng.random() < 0.4 else rng.uniform(0.1, 0.6)
+        slot.a_bits = max(1, min(4000, int(rate * e)))
+        par = code_params(slot)
+        # The generator's encoder fails its own parity check on base graph 1 at Zc 104
+        if par["supported"] and (par["bg2"] or par["zc"] != 104):
+            return slot
+    return Slot(0, nsym, MOD_QPSK, 1, 0, 100, superframe=1)
+
+
+# Unsupported entries break one rule each, parity-bad entries are otherwise good
+def rejected_entry(rng, position):
+    slot = random_code(rng, int(rng.integers(200, 900)))
+    rule = int(rng.integers(0, 7))
+    if rule == 0:
+        slot.parity_flip = 1
+    elif rule == 1:
+        slot.rv = int(rng.integers(1, 4))
+    elif rule == 2:
+        slot.rsvd0 = int(rng.integers(1, 8))
+    elif rule == 3:
+        slot.rsvd1 = int(rng.integers(1, 4096))
+    elif rule == 4:
+        slot.nsym = int(rng.choice((63, 4097, 5000)))
+    elif rule == 5:
+        slot.a_bits = 0
+    else:
+        slot.a_bits = 4000
+    slot.rel_start = position
+    slot.kind = KIND_NONE
+    slot.group = REGRESS_REJECT
+    return slot
+
+
+def regress(rng, length=110000):
+    slots = []
+    position = 1000
+    while position < length:
+        slot = random_code(rng, int(rng.integers(64, 900)))
+        draw = rng.random()
+        if draw < 0.8:
+            channel(rng, slot, esn0_db=float(rng.uniform(15.0, 18.0)))
+        elif draw < 0.9:
+            channel(rng, slot, esn0_db=float(rng.uniform(-2.0, 4.0)))
+        else:
+            slot.kind = KIND_EMPTY
+        slot.rel_start = position
+        slots.append(slot)
+        position += 2 * (slot.nsym + int(rng.integers(8, 200)))
+
+        # Entries that must be rejected follow their slot in ring order. An
+        # overlap entry starts inside the slot before it, a late entry far
+        # behind it, and the testbench posts either only when that holds.
+        draw = rng.random()
+        if draw < 0.12:
+            slots.append(rejected_entry(rng, slot.rel_start))
+        elif draw < 0.18:
+            copy = random_code(rng, int(rng.integers(64, 400)))
+            copy.rel_start = slot.rel_start - int(rng.integers(2, 2 * slot.nsym))
+            copy.kind, copy.group = KIND_NONE, REGRESS_OVERLAP
+            slots.append(copy)
+        elif draw < 0.24 and slot.rel_start > 40000:
+            copy = random_code(rng, int(rng.integers(64, 400)))
+            copy.rel_start = slot.rel_start - 40000
+            copy.kind, copy.group = KIND_NONE, REGRESS_LATE
+            slots.append(copy)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
 SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, reject=reject, muted=muted,
                  b2b_long=b2b_long, wrap=wrap, overflow=overflow, flush=flush, gap=gap,
-                 idle_overlap=idle_overlap)
+                 idle_overlap=idle_overlap, regress=regress)
 
 
 # ----------------------------------------------------------------------------

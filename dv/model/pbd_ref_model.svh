@@ -19,8 +19,9 @@ endclass
 // ----------------------------------------------------------------------------
 
 class pbd_transition_cov;
-  covergroup transitions with function sample(int unsigned prev_mod, bit prev_bg2, int unsigned mod,
-                                              bit bg2, int unsigned outcome);
+  covergroup transitions with function sample(int unsigned index, int unsigned prev_mod, bit prev_bg2,
+                                              int unsigned mod, bit bg2, int unsigned outcome);
+    cp_instance: coverpoint index { bins inst[] = {[0:1]}; }
     cp_prev_mod: coverpoint prev_mod { bins mod[] = {[0:3]}; }
     cp_prev_bg:  coverpoint prev_bg2;
     cp_mod:      coverpoint mod { bins mod[] = {[0:3]}; }
@@ -33,11 +34,91 @@ class pbd_transition_cov;
       bins dropped      = {OUT_DROPPED};
       bins flushed      = {OUT_FLUSHED};
     }
-    modcod_transition: cross cp_prev_mod, cp_prev_bg, cp_mod, cp_bg, cp_outcome;
+    modcod_transition: cross cp_instance, cp_prev_mod, cp_prev_bg, cp_mod, cp_bg, cp_outcome;
   endgroup
 
   function new();
     transitions = new();
+  endfunction
+endclass
+
+// Cover points of the verification plan that the reports and fetches show
+class pbd_plan_cov;
+  covergroup reasons with function sample(int unsigned reason);
+    cp_reason: coverpoint reason { bins reason[] = {[0:9]}; }
+  endgroup
+
+  covergroup decoded with function sample(int unsigned pre, bit pilots, int unsigned zc, bit bg2);
+    cp_pre:    coverpoint pre { bins pre[] = {[0:3]}; }
+    cp_pilots: coverpoint pilots;
+    cp_zc:     coverpoint zc {
+      bins zc[] = {2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32, 36, 40,
+                   44, 48, 52, 56, 60, 64, 72, 80, 88, 96, 104, 112, 120, 128};
+    }
+    cp_bg:     coverpoint bg2;
+    preamble:  cross cp_pre, cp_pilots;
+    lifting:   cross cp_zc, cp_bg;
+  endgroup
+
+  covergroup pilot_layout with function sample(int unsigned region_mod);
+    cp_layout: coverpoint region_mod { bins mod[] = {[0:63]}; }
+  endgroup
+
+  covergroup contention with function sample(int unsigned decision);
+    cp_decision: coverpoint decision {
+      bins empty     = {0};
+      bins single    = {1};
+      bins collision = {2};
+    }
+  endgroup
+
+  covergroup superframe with function sample(int unsigned change);
+    cp_change: coverpoint change {
+      bins applied = {0};
+      bins copied  = {1};
+    }
+  endgroup
+
+  covergroup ecc with function sample(int unsigned flag);
+    cp_flag: coverpoint flag {
+      bins corrected     = {0};
+      bins uncorrectable = {1};
+    }
+  endgroup
+
+  covergroup counter with function sample(int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins wrap_in_slot = {0};
+      bins gap_in_span  = {1};
+    }
+  endgroup
+
+  function new();
+    reasons      = new();
+    decoded      = new();
+    pilot_layout = new();
+    contention   = new();
+    superframe   = new();
+    ecc          = new();
+    counter      = new();
+  endfunction
+
+  function void on_report(pbd_report_t report, pbd_desc_t desc, bit accepted);
+    int region;
+    reasons.sample(report.reason);
+    if (report.ecc_corrected) ecc.sample(0);
+    if (report.ecc_uncorrectable) ecc.sample(1);
+    if (report.reason == RSN_GAP) counter.sample(1);
+    if (!accepted) return;
+    if ((64'(desc.start) + 2 * 64'(desc.nsym)) >> CNT_W != 0) counter.sample(0);
+    if (desc.contention) begin
+      if (report.outcome == OUT_NOT_DETECTED) contention.sample(0);
+      else if (report.outcome inside {OUT_GOOD, OUT_BAD}) contention.sample(report.collision ? 2 : 1);
+    end
+    if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) return;
+    decoded.sample(desc.pre, desc.pilots, report.zc, report.bg2);
+    region = int'(desc.nsym) - 32 * (int'(desc.pre) + 1) - int'(UW_LEN);
+    if (desc.pilots && region > 0) pilot_layout.sample(region % 64);
   endfunction
 endclass
 
@@ -51,6 +132,7 @@ class pbd_ref_model;
   pbd_chan           chan;
   pbd_mem            mem;
   pbd_transition_cov cov;
+  pbd_plan_cov       plan_cov;
 
   // register image and banks
   pbd_settings_t     shadow;
@@ -73,7 +155,9 @@ class pbd_ref_model;
   int unsigned       write_errors;
   bit                in_reset;
 
-  // transition coverage state
+  // Transition coverage state. The covergroups of all objects of a class
+  // share their bins in Verilator, so the instance is a coverpoint.
+  int unsigned       instance_index;
   bit                last_valid;
   int unsigned       last_mod;
   bit                last_bg2;
@@ -91,6 +175,7 @@ class pbd_ref_model;
     this.chan = chan;
     this.mem  = mem;
     cov       = new();
+    plan_cov  = new();
     shadow    = default_settings();
     on_reset();
     in_reset  = 0;
@@ -189,8 +274,10 @@ class pbd_ref_model;
         if (pending && 16'(desc.superframe - 16'(pending_sf)) < 16'h8000) begin
           bank[!epoch] = pending_set;
           pending      = 0;
+          plan_cov.superframe.sample(0);
         end else begin
           bank[!epoch] = bank[epoch];
+          plan_cov.superframe.sample(1);
         end
         epoch      = !epoch;
         sf_valid   = 1;
@@ -252,6 +339,7 @@ class pbd_ref_model;
     end
     exp = expected.pop_front();
     history.push_back(report);
+    plan_cov.on_report(report, exp.desc, exp.accepted);
     tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
                       name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
                       report.esn0, report.timing, report.freq));
@@ -339,13 +427,7 @@ class pbd_ref_model;
     end
     if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
 
-    // MODCOD transition coverage
-    if (exp.par.supported && desc_parity_ok(exp.desc)) begin
-      if (last_valid) cov.transitions.sample(last_mod, last_bg2, exp.desc.modulation, exp.par.bg2, report.outcome);
-      last_valid = 1;
-      last_mod   = exp.desc.modulation;
-      last_bg2   = exp.par.bg2;
-    end
+    sample_transition(exp, report);
   endfunction
 
   // Fields of stages that the slot did not reach read as zero
@@ -402,7 +484,6 @@ class pbd_ref_model;
 
   function void note_flush_start(longint unsigned written);
     flush_start_w.push_back(wrap48(written));
-    prev_end_valid = 0;
   endfunction
 
   function void note_flush_end(longint unsigned written);
@@ -510,7 +591,9 @@ class pbd_ref_model;
 
   function void sample_transition(pbd_expect exp, pbd_report_t report);
     if (!exp.par.supported || !desc_parity_ok(exp.desc)) return;
-    if (last_valid) cov.transitions.sample(last_mod, last_bg2, exp.desc.modulation, exp.par.bg2, report.outcome);
+    if (last_valid) begin
+      cov.transitions.sample(instance_index, last_mod, last_bg2, exp.desc.modulation, exp.par.bg2, report.outcome);
+    end
     last_valid = 1;
     last_mod   = exp.desc.modulation;
     last_bg2   = exp.par.bg2;

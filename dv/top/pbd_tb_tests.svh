@@ -1048,6 +1048,8 @@ class pbd_tests;
     target_run("esn0", target_settings(1), 200000);
   endtask
 
+  `include "pbd_tb_tests_regress.svh"
+
   task run(string name);
     case (name)
       "e2e_qpsk": e2e_qpsk();
@@ -1064,6 +1066,7 @@ class pbd_tests;
       "flush":          flush_test();
       "gap":            gap_test();
       "idle_overlap":   idle_overlap_test();
+      "regress":        regress_test();
       "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full":
         target_loss();
       "target_detect", "target_detect_full": target_detect();

@@ -121,6 +121,7 @@ module pbd_tb_top;
       tests.env[n] = new($sformatf("inst%0d", n), vaxis[n], vaxi[n], vaxil[n], plan, mem,
                          40'h10_0000_0000 + 40'h100_0000 * n);
       tests.env[n].chan.base = cnt_base;
+      tests.env[n].ref_model.instance_index = n;
       tests.env[n].start_threads();
     end
 

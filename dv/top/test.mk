@@ -44,6 +44,20 @@ run-top_e2e_dual: gen-top_e2e_dual
 $(eval $(call vl_build,top_dual,pbd_tb_top,$(PBD_ROOT)/dv/top/pbd_tb_dual.f))
 $(eval $(call vl_run,top_e2e_dual,top_dual,+test=e2e_dual +gen=$(BUILD)/gen/e2e_dual +max_cycles=1500000))
 
+# Random reset regression on two instances, one plan per fixed seed. The
+# seed also drives the testbench's choices, whatever SEED is.
+define regress_test
+.PHONY: gen-top_regress_$(1)
+gen-top_regress_$(1):
+	@mkdir -p $(BUILD)/gen/regress_$(1)
+	@$(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
+run-top_regress_$(1): gen-top_regress_$(1)
+$(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=400000 +max_cycles=800000))
+endef
+
+$(eval $(call regress_test,1))
+$(eval $(call regress_test,2))
+
 # ----------------------------------------------------------------------------
 # Target campaigns
 # ----------------------------------------------------------------------------
