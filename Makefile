@@ -43,7 +43,7 @@ TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1): build-$(2)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 

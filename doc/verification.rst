@@ -381,7 +381,7 @@ counts from the database.
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test``, ``make elab`` and ``make mutants``.
+``make test``, ``make coverage``, ``make elab`` and ``make mutants``.
 
 =========== ========================================================================== =========
 Target      Checks                                                                     State
@@ -395,7 +395,7 @@ elab        Yosys reads the whole design and finds no latch, combinational loop,
 mutants     one-line RTL faults drawn across the units, half in control logic, each    exists
             applied to a copy of the tree and run against the test that must catch
             it
-coverage    90% of RTL lines and branches, every exclusion with a reason, and the      planned
+coverage    90% of RTL lines and branches, every exclusion with a reason, and the      exists
             cover points of section 5
 formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      planned
             delivery, LLR buffer ownership, the slot queue and the flush progress
@@ -416,3 +416,38 @@ faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description. A bounded
 formal proof will state its depth.
+
+6.1 Code coverage
+-----------------
+
+Every simulation binary of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user``, and each run writes its coverage
+database when it finishes. ``dv/coverage.vlt`` turns line coverage off in the
+testbench, so only code under ``rtl/`` is instrumented, while the covergroups
+of the testbench still count. ``make coverage`` merges the databases of the
+last ``make test`` with ``verilator_coverage``, writes annotated sources and a
+list of every uncovered line and branch into ``build/coverage``, and fails if
+either total is below 90%. A run that fails on a ``$fatal`` writes no
+database, so a failing test adds nothing, and ``make coverage`` names it. A
+passing test without a database fails the target.
+
+Line and branch are counted as follows:
+
+* A line is a source line of ``rtl/`` inside a block that Verilator
+  instruments (a process body, an arm of an ``if``, a ``case`` item). It is
+  covered when any of its blocks ran in any instance of any test.
+* A branch is one arm of an ``if``, the implied ``else`` of an ``if`` without
+  one included, or one item of a ``case``, ``default`` included. Verilator
+  reports ``if`` arms as branch points and ``case`` items as line points, and
+  both are counted here. Each is counted once per source position, summed
+  over every instance and test. Conditional operators and expression terms
+  are not counted, because Verilator instruments them only with
+  ``--coverage-expr``.
+
+Exclusions are listed in ``dv/coverage_exclude.tsv`` by file and source text.
+There are none at present.
+
+The cost was measured on the single-instance testbench build. With line
+coverage of the whole testbench the build took 840 CPU seconds against 199
+without, so the testbench is left out.
+

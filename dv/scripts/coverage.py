@@ -75,12 +75,15 @@ def load_exclusions(path):
     return rules
 
 
+SOURCES = {}
+
+
 def excluded(point, rules, root):
     for file_name, text, _ in rules:
-        if point["f"].endswith(file_name):
-            source = root / "rtl" / file_name
-            lines = source.read_text().splitlines()
-            if lines[int(point["l"]) - 1].strip() == text:
+        if point["f"].endswith("/rtl/" + file_name):
+            if file_name not in SOURCES:
+                SOURCES[file_name] = (root / "rtl" / file_name).read_text().splitlines()
+            if SOURCES[file_name][int(point["l"]) - 1].strip() == text:
                 return True
     return False
 
@@ -195,11 +198,13 @@ def gather(build, out):
         raise ParseError("empty test list, run make test first")
     found = []
     for test in tests:
+        if not (build / "results" / test).exists():
+            raise ParseError(f"{test} has no result, so make test did not finish")
+        result = (build / "results" / test).read_text().strip()
         run = build / test
         if not (run / "rc").exists():
             continue
         dat = run / "coverage.dat"
-        result = (build / "results" / test).read_text().strip() if (build / "results" / test).exists() else ""
         if dat.exists():
             found.append((test, dat))
         elif result == "PASS":

@@ -74,7 +74,7 @@ gen-top_$(1):
 	@$(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
 run-top_$(1): gen-top_$(1) build-top_sim
 	@mkdir -p $(BUILD)/top_$(1)
-	@cd $(BUILD)/top_$(1) && $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
+	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
 	  +max_cycles=$(2) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
 endef
