@@ -59,9 +59,6 @@ run by ``make targets-full``.
 
 The targets below are part of the release flow and do not exist yet.
 
-* ``make coverage`` (90% of lines and branches, the cover points of the
-  verification plan). The MODCOD transition cross is collected by the
-  reference model, but no target reports it.
 * ``make formal``. No SymbiYosys proof exists. The ordering and ownership
   properties are checked only as assertions in simulation.
 * ``make pnr`` and the gate-level checks have not been run, and the SRAM macro

@@ -264,8 +264,8 @@ exercised at unit level by out_unit and ldpc_basic, not in the instance.
 
 The regression runs two instances on one memory model from the dual-instance
 build, with a plan drawn at a fixed seed per test. The plan is a stream of
-slots of 64 to 899 symbols with random modulation, preamble length, pilots and
-payload length, so that both base graphs occur. Eight in ten slots carry a
+slots of 64 to 599 symbols, 8 to 63 symbols apart, with random modulation,
+preamble length, pilots and payload length, so that both base graphs occur. Eight in ten slots carry a
 burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
 predicted, and one in ten no burst. Between them the plan holds unsupported and
 parity-bad entries, entries that start inside the slot before them (OVERLAP)
@@ -282,8 +282,10 @@ window start is 800 to 8,000 samples ahead of the write counter and passed
 over when it is closer. An overlap entry is posted only directly behind the
 slot it overlaps, and a late entry only once its window is more than 15,836
 samples behind the write counter. About one pause in 33 starts a flush. The
-episode ends after 15,000 to 105,000 cycles with the next reset, wherever the
-traffic stands. After 400,000 cycles the instances stop posting, every
+episode ends after 30,000 to 150,000 cycles with the next reset, wherever the
+traffic stands. Descriptors fetched before a reset get no report, and the
+entries among them whose windows are still ahead are posted again in the next
+episode. After 400,000 cycles the instances stop posting, every
 fetched descriptor must be reported within 150,000 cycles, and the model of
 each instance has checked every report. The choices of each instance come
 from its own generator seeded by the test, independent of ``SEED``.

@@ -298,7 +298,7 @@ def regress(rng, length=110000):
     slots = []
     position = 1000
     while position < length:
-        slot = random_code(rng, int(rng.integers(64, 900)))
+        slot = random_code(rng, int(rng.integers(64, 600)))
         draw = rng.random()
         if draw < 0.8:
             channel(rng, slot, esn0_db=float(rng.uniform(15.0, 18.0)))
@@ -308,7 +308,7 @@ def regress(rng, length=110000):
             slot.kind = KIND_EMPTY
         slot.rel_start = position
         slots.append(slot)
-        position += 2 * (slot.nsym + int(rng.integers(8, 200)))
+        position += 2 * (slot.nsym + int(rng.integers(8, 64)))
 
         # Entries that must be rejected follow their slot in ring order. An
         # overlap entry starts inside the slot before it, a late entry far

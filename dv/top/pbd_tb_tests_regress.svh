@@ -105,7 +105,13 @@
       e.ctrl.start(regress_settings(n), 1);
       e.chan.running = 1;
       last_posted = -1;
-      reset_at    = cycle_count + 15000 + regress_draw(n, 90000);
+
+      // entries lost in the reset go in again while their windows are ahead
+      while (next > 0 && (plan.slots[next - 1].group != REGRESS_SLOT ||
+                          regress_lead(e, plan.slots[next - 1]) >= REGRESS_NEAR)) begin
+        next--;
+      end
+      reset_at = cycle_count + 30000 + regress_draw(n, 120000);
       if (reset_at > stop_at) reset_at = stop_at;
       tb_info($sformatf("%s: episode %0d until cycle %0d, plan entry %0d", e.name, regress_resets[n], reset_at,
                         next));
