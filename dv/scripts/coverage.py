@@ -28,6 +28,17 @@ PLAN_POINTS = (
     ("Sample counter", "counter.cp_event"),
 )
 PLAN_MISSING = ("Flush", "Reset", "Report ring")
+LIFTING = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32, 36, 40, 44, 48, 52, 56,
+           60, 64, 72, 80, 88, 96, 104, 112, 120, 128)
+AUTO_NAMES = {"decoded.preamble": ("pilots_off", "pilots_on"), "decoded.lifting": ("bg1", "bg2")}
+
+
+# Verilator names array bins by position and bit bins auto_0 and auto_1
+def bin_name(prefix, name):
+    name = re.sub(r"zc\[(\d+)\]", lambda match: f"zc{LIFTING[int(match.group(1))]}", name)
+    if prefix in AUTO_NAMES:
+        name = re.sub(r"auto_([01])", lambda match: AUTO_NAMES[prefix][int(match.group(1))], name)
+    return name
 
 
 class ParseError(Exception):
@@ -144,7 +155,7 @@ def plan_report(bins, out):
         if not names:
             out.append(f"  {title:18s} not collected (no bins in the database)")
             continue
-        holes = [name[len(prefix) + 1:] for name in names if bins[name] == 0]
+        holes = [bin_name(prefix, name[len(prefix) + 1:]) for name in names if bins[name] == 0]
         out.append(f"  {title:18s} {len(names) - len(holes)} of {len(names)} bins hit")
         if holes:
             out.append("    not hit: " + " ".join(holes))
