@@ -128,3 +128,22 @@ The features below are outside this release, each for the reason given.
 * Carrier hopping between slots is not supported. It is later work.
 * Lifting sizes above 128 and redundancy versions other than 0 are rejected as
   unsupported. The code set is a subset of NR by specification.
+
+7 Coverage
+==========
+
+``make coverage`` exists and runs in CI after ``make test``, but it has not
+yet been run on a complete ``make test``, so no line or branch totals are
+recorded. Until they are, it is not known whether the RTL meets the limit of
+90%. The known gaps are listed below.
+
+* The Flush, Reset and Report ring cover points of the verification plan are
+  not collected. The flush stage, the AXI phase at a reset and a full report
+  ring are not visible to the reference model as it stands.
+* The ECC cover point counts the report flags only, not each RAM, and the
+  Superframe change point has no bin for a change held for a busy bank.
+* Some bins of the Lifting size cover point cannot be reached. Base graph 1 is
+  used only with A above 292, so K' is at least 317 and its lifting sizes
+  below 15 cannot occur. With K' of at least 25 and Kb of 6, base graph 2
+  cannot use sizes below 5. These bins are still listed as not hit.
+

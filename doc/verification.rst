@@ -446,10 +446,27 @@ Line and branch are counted as follows:
   are not counted, because Verilator instruments them only with
   ``--coverage-expr``.
 
-Exclusions are listed in ``dv/coverage_exclude.tsv`` by file and source text.
-There are none at present.
+Exclusions are listed in ``dv/coverage_exclude.tsv`` by file and source text,
+each with its reason, and are repeated below. There are none at present, so
+the table is empty.
 
-The cost was measured on the single-instance testbench build. With line
-coverage of the whole testbench the build took 840 CPU seconds against 199
-without, so the testbench is left out.
+============================ ==================================================
+Excluded code                Reason
+============================ ==================================================
+(none)
+============================ ==================================================
+
+``make coverage`` also prints the cover points of section 5 and the RTL cover
+properties, each bin that was not hit by name, and the transition cross of
+each instance. A bin that is not hit is listed and never counted as hit. The
+cover points do not decide the pass of the target, only the two totals do.
+
+``make test`` always builds with coverage, and ``make coverage`` never
+rebuilds. The choice rests on one measurement on the shared build machine,
+running ``top_e2e_qpsk`` on the single-instance binary built with and without
+RTL line coverage at the same time: 33.0 and 33.8 CPU seconds, so line
+coverage of the RTL adds no measurable simulation time. A second pass of
+``make test`` with coverage would have doubled the test time. ``make mutants``
+builds its copies through the same rules and so carries the same coverage
+flags.
 
