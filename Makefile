@@ -74,11 +74,12 @@ lint:
 elab:
 	@$(PBD_ROOT)/syn/elab.sh
 
-# Needs a finished make test: mutants run only against tests that pass
+# Needs a finished make test: mutants run only against tests that pass.
+# Mutant copies are built without line coverage, which triples the build time.
 mutants:
 	@test -d $(BUILD)/results || (echo "mutants: run make test first"; exit 1)
 	@grep -lx PASS $(BUILD)/results/* 2>/dev/null | xargs -r -n1 basename > $(BUILD)/passing.txt || true
-	@$(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
+	@COVER_FLAGS= $(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
 
 clean:
 	rm -rf $(BUILD)
