@@ -462,11 +462,20 @@ each instance. A bin that is not hit is listed and never counted as hit. The
 cover points do not decide the pass of the target, only the two totals do.
 
 ``make test`` always builds with coverage, and ``make coverage`` never
-rebuilds. The choice rests on one measurement on the shared build machine,
-running ``top_e2e_qpsk`` on the single-instance binary built with and without
-RTL line coverage at the same time: 33.0 and 33.8 CPU seconds, so line
-coverage of the RTL adds no measurable simulation time. A second pass of
-``make test`` with coverage would have doubled the test time. ``make mutants``
-builds its copies through the same rules and so carries the same coverage
-flags.
+rebuilds. The choice rests on the measurements below, taken on a shared and
+heavily loaded build machine, so the CPU times are rough.
+
+=================================================== ============ ============
+Single-instance testbench                           No line      RTL line
+                                                    coverage     coverage
+=================================================== ============ ============
+Build (Verilator and C++, CPU seconds)              245          839
+``top_e2e_qpsk`` run, both at once (CPU seconds)    33.8         33.0
+=================================================== ============ ============
+
+Line coverage adds no measurable simulation time but more than triples the
+build time. Rebuilding in ``make coverage`` would still cost a whole second
+pass of every simulation, so the coverage flags stay in ``make test``.
+``make mutants`` builds 30 copies through the same rules, so it clears
+``COVER_FLAGS`` and builds them without coverage.
 
