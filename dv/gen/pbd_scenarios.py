@@ -264,8 +264,9 @@ def random_code(rng, nsym):
         rate = rng.uniform(0.68, 0.76) if rng.random() < 0.4 else rng.uniform(0.1, 0.6)
         slot.a_bits = max(1, min(4000, int(rate * e)))
         par = code_params(slot)
-        # The generator's encoder fails its own parity check on base graph 1 at Zc 104
-        if par["supported"] and (par["bg2"] or par["zc"] != 104):
+        # K' close to E leaves too few parity bits to decode at any Es/N0.
+        # The generator's encoder fails its own parity check on base graph 1 at Zc 104.
+        if par["supported"] and par["kprime"] <= 0.8 * e and (par["bg2"] or par["zc"] != 104):
             return slot
     return Slot(0, nsym, MOD_QPSK, 1, 0, 100, superframe=1)
 

@@ -532,6 +532,13 @@ class pbd_ref_model;
     return 0;
   endfunction
 
+  // Search window written before the last flush started
+  function bit searched_before_flush(pbd_desc_t desc);
+    longint unsigned window_end = wrap48(desc.start + 64 * (longint'(desc.pre) + 1) + SEARCH_HALF + MF_HALF);
+    if (flush_start_w.size() == 0) return 0;
+    return not_before(flush_start_w[flush_start_w.size() - 1], window_end);
+  endfunction
+
   // Returns 1 when a rule of this group decided the report
   function bit special_outcome(pbd_expect exp, pbd_report_t report, bit written);
     longint unsigned behind;
@@ -558,7 +565,9 @@ class pbd_ref_model;
       end
 
       // A slot can only have finished before the flush if its samples had all arrived
-      if (touched == 1 && !arrived) begin
+      // Detection decides once the search window is written, so a slot can
+      // keep NOT_DETECTED while the rest of its span still arrives
+      if (touched == 1 && !arrived && !(report.outcome == OUT_NOT_DETECTED && searched_before_flush(exp.desc))) begin
         mismatch(exp, "outcome (window begun, samples still arriving at the flush)", OUT_FLUSHED, report.outcome);
         return 1;
       end
