@@ -143,6 +143,7 @@
     if (!$value$plusargs("regress_seed=%d", seed)) seed = 1;
     if (!$value$plusargs("regress_cycles=%d", cycles)) cycles = 400000;
     if (env.size() != 2) tb_fail("the regression needs two instances");
+    error_limit = 500;
     regress_state   = new[env.size()];
     regress_resets  = new[env.size()];
     regress_flushes = new[env.size()];
@@ -168,5 +169,11 @@
                         m.outcome_count[OUT_REJECTED], m.outcome_count[OUT_DROPPED],
                         m.outcome_count[OUT_FLUSHED]));
     end
-    pass_or_fail();
+
+    // A failed run ends through $finish, so that its coverage database with
+    // the transition cross is still written
+    foreach (env[n]) env[n].ref_model.final_check(0);
+    if (error_count != 0) $display("TEST FAILED %0d errors", error_count);
+    else $display("TEST PASSED");
+    $finish;
   endtask
