@@ -30,11 +30,11 @@ top_target_throughput The throughput figure passes (no burst dropped), but the
                       offset that fails to decode.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
-top_regress_1         Every slot with the 32-symbol preamble that decodes
-top_regress_2         reports a carrier offset 46 to 58 LSB above the
-                      channel's (seed 1 tags 10, 48 and 66, seed 2 tag 52),
-                      where the scoreboard allows 33. Slots with P = 64 and
-                      128 are within the bound. Some very short P = 32 bursts
+top_regress_1         Decoded slots with the 32-symbol preamble report a
+top_regress_2         carrier offset 46 to 58 LSB above the channel's (seed 1
+                      tags 10, 48 and 66, seed 2 tag 52), where the
+                      scoreboard allows 33. No slot with P = 64 or 128
+                      exceeded the bound in these runs. Some very short P = 32 bursts
                       (66 and 68 symbols, 48 known symbols) also report an
                       Es/N0 1.6 to 2.0 dB off, beyond the 1.5 dB tolerance,
                       which is about what the estimator's noise allows there.
