@@ -30,14 +30,16 @@ top_target_throughput The throughput figure passes (no burst dropped), but the
                       offset that fails to decode.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
-top_regress_1         Decoded slots with the 32-symbol preamble report a
-top_regress_2         carrier offset 46 to 58 LSB above the channel's (seed 1
-                      tags 10, 48 and 66, seed 2 tag 52), where the
-                      scoreboard allows 33. No slot with P = 64 or 128
-                      exceeded the bound in these runs. Some very short P = 32 bursts
-                      (66 and 68 symbols, 48 known symbols) also report an
-                      Es/N0 1.6 to 2.0 dB off, beyond the 1.5 dB tolerance,
-                      which is about what the estimator's noise allows there.
+top_regress_2         Seed 2, tag 52 (8PSK, N = 437, P = 32, 16.2 dB) decodes
+                      but reports a carrier offset 58 LSB above the channel's,
+                      where the scoreboard allows 33. An earlier plan showed
+                      the same error of 46 to 50 LSB on three more P = 32
+                      slots, and none with P = 64 or 128.
+top_regress_1         Seed 1, tag 45 (16APSK, N = 68, P = 32, 15.6 dB)
+                      reports an Es/N0 2.0 dB high against the tolerance of
+                      1.5 dB. With 48 known symbols the estimate has a
+                      standard deviation of about 0.6 dB, so the tolerance
+                      rather than the design is the suspect.
 ===================== =========================================================
 
 2 Requirement targets
