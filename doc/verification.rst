@@ -290,6 +290,13 @@ fetched descriptor must be reported within 150,000 cycles, and the model of
 each instance has checked every report. The choices of each instance come
 from its own generator seeded by the test, independent of ``SEED``.
 
+A run of either seed takes about 460,000 cycles and 170 to 180 CPU seconds on
+the shared build machine. Each instance goes through 4 resets and 7 to 15
+flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
+6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
+was dropped. Both seeds fail at present, as listed in the Pawcatuck-BDM Known
+Issues.
+
 4 Requirement targets
 =====================
 
