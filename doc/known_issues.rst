@@ -30,11 +30,12 @@ top_target_throughput The throughput figure passes (no burst dropped), but the
                       offset that fails to decode.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
-top_regress_2         Seed 2, tag 52 (8PSK, N = 437, P = 32, 16.2 dB) decodes
-                      but reports a carrier offset 58 LSB above the channel's,
-                      where the scoreboard allows 33. An earlier plan showed
-                      the same error of 46 to 50 LSB on three more P = 32
-                      slots, and none with P = 64 or 128.
+top_regress_2         Seed 2, tags 22 (pi/2-BPSK, N = 276, 16.0 dB) and 52
+                      (8PSK, N = 437, 16.2 dB), both with P = 32, decode but
+                      report a carrier offset 39 and 58 LSB above the
+                      channel's, where the scoreboard allows 33. An earlier
+                      plan showed the same error of 46 to 50 LSB on three more
+                      P = 32 slots, and none with P = 64 or 128.
 top_regress_1         Seed 1, tag 45 (16APSK, N = 68, P = 32, 15.6 dB)
                       reports an Es/N0 2.0 dB high against the tolerance of
                       1.5 dB. With 48 known symbols the estimate has a

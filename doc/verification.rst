@@ -290,12 +290,53 @@ fetched descriptor must be reported within 150,000 cycles, and the model of
 each instance has checked every report. The choices of each instance come
 from its own generator seeded by the test, independent of ``SEED``.
 
-A run of either seed takes about 460,000 cycles and 170 to 180 CPU seconds on
+A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
 the shared build machine. Each instance goes through 4 resets and 7 to 15
 flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
 6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
 was dropped. Both seeds fail at present, as listed in the Pawcatuck-BDM Known
 Issues.
+
+The transition cross of the two seeds together, read from their coverage
+databases with the report code of ``make coverage``, is given below. Each cell is a transition
+from the MODCOD of the row to that of the column, and its letters are the
+outcomes hit (G good, B bad, N not detected, R rejected, D dropped, F
+flushed). Every dot is a hole.
+
+::
+
+   instance 0: 91 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
+     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
+     BPSK-BG1     ......   ......   ......   G.....   ......   ......   ......   ......
+     BPSK-BG2     .....F   G..R..   G.....   G.NR..   GB....   G.NR.F   GB....   .BNR.F
+     QPSK-BG1     ......   G.N...   ......   G....F   ......   ......   ......   ......
+     QPSK-BG2     ......   G....F   G....F   G..R.F   G.....   G..R.F   G.N..F   G.N..F
+     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R..   ......   G.N...
+     8PSK-BG2     ......   G..R.F   GB....   GB.R.F   G.N...   G.NR..   GB.R.F   G.N...
+     APSK-BG1     ......   G.N...   ......   G....F   G.....   G....F   G.....   G.N...
+     APSK-BG2     ......   G..R..   G.....   G....F   G.....   G....F   G.NR..   GB....
+   instance 1: 90 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
+     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
+     BPSK-BG1     ......   ......   ......   ......   ......   ......   ......   ......
+     BPSK-BG2     ......   G..R..   G.....   G.N..F   GB...F   G.NR.F   .B...F   .BNR.F
+     QPSK-BG1     ......   ..N...   ......   G....F   ......   ......   ......   ......
+     QPSK-BG2     ......   G....F   G.....   G..R.F   G.....   G..R..   G.N..F   G.N..F
+     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R.F   ......   G.N...
+     8PSK-BG2     ......   G..R.F   GB....   GBNR..   G....F   G.NR.F   GB.R.F   G.N..F
+     APSK-BG1     ......   G.N..F   ......   G.....   .....F   G....F   G.....   G.N...
+     APSK-BG2     ......   G....F   G.....   G....F   G.....   G..R.F   G..R..   GB....
+
+The regression leaves these holes:
+
+* DROPPED is never hit, because no slot overflowed and the regression plays no
+  counter gap.
+* pi/2-BPSK with base graph 1 needs a rate above 0.67 with A above 292, which
+  a slot of at most 599 symbols reaches only rarely, so its row and column are
+  nearly empty.
+* BAD comes only from the low-Es/N0 bursts, one slot in ten, and so is missing
+  from most transitions.
+* QPSK and 8PSK with base graph 1 also need the longer slots, so their
+  transitions are fewer and several are not hit at all.
 
 4 Requirement targets
 =====================
