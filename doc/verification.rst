@@ -265,7 +265,9 @@ exercised at unit level by out_unit and ldpc_basic, not in the instance.
 The regression runs two instances on one memory model from the dual-instance
 build, with a plan drawn at a fixed seed per test. The plan is a stream of
 slots of 64 to 599 symbols, 8 to 63 symbols apart, with random modulation,
-preamble length, pilots and payload length, so that both base graphs occur. Eight in ten slots carry a
+preamble length, pilots and payload length, so that both base graphs occur.
+K' is kept at or below 0.8 E, because codes closer to rate 1 leave too few
+parity bits to decode at any Es/N0. Eight in ten slots carry a
 burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
 predicted, and one in ten no burst. Between them the plan holds unsupported and
 parity-bad entries, entries that start inside the slot before them (OVERLAP)
@@ -478,7 +480,9 @@ of the testbench still count. ``make coverage`` merges the databases of the
 last ``make test`` with ``verilator_coverage``, writes annotated sources and a
 list of every uncovered line and branch into ``build/coverage``, and fails if
 either total is below 90%. A run that fails on a ``$fatal`` writes no
-database, so a failing test adds nothing, and ``make coverage`` names it. A
+database, so a failing test adds nothing, and ``make coverage`` names it.
+The random reset regression ends a failed run through ``$finish`` instead,
+so that its transition cross is kept. A
 passing test without a database fails the target.
 
 Line and branch are counted as follows:
