@@ -143,16 +143,18 @@ The features below are outside this release, each for the reason given.
 7 Coverage
 ==========
 
-``make coverage`` exists and runs in CI after ``make test``, but it has not
-yet been run on a complete ``make test``, so no line or branch totals are
-recorded. Until they are, it is not known whether the RTL meets the limit of
-90%. The known gaps are listed below.
+``make coverage`` meets the limit of 90% on lines and branches (95.8% and
+96.6%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
+cover points are listed below.
 
 * The Flush, Reset and Report ring cover points of the verification plan are
   not collected. The flush stage, the AXI phase at a reset and a full report
   ring are not visible to the reference model as it stands.
 * The ECC cover point counts the report flags only, not each RAM, and the
   Superframe change point has no bin for a change held for a busy bank.
+* No test reaches the Collision or ECC cover points, nor reason FETCH, in
+  the instance. Contention slots, ECC upsets and fetch errors are tested at
+  unit level only.
 * Some bins of the Lifting size cover point cannot be reached. Base graph 1 is
   used only with A above 292, so K' is at least 317 and its lifting sizes
   below 15 cannot occur. With K' of at least 25 and Kb of 6, base graph 2

@@ -508,6 +508,18 @@ Excluded code                Reason
 (none)
 ============================ ==================================================
 
+The totals measured by ``make coverage`` on a complete ``make test`` (60 runs
+merged, the two failing target runs without a database) are given below.
+The two regression runs in it were made with the committed testbench, after
+the ``make test`` pass had run an earlier version of the regression.
+
+======== ================= ======= =======
+Metric   Covered           Share   Limit
+======== ================= ======= =======
+Line     7,952 of 8,298    95.8%   90%
+Branch   5,219 of 5,403    96.6%   90%
+======== ================= ======= =======
+
 ``make coverage`` also prints the cover points of section 5 and the RTL cover
 properties, each bin that was not hit by name, and the transition cross of
 each instance. A bin that is not hit is listed and never counted as hit. The
