@@ -11,10 +11,13 @@ PYTHON    ?= python3
 SEED      ?= 1
 export PBD_ROOT
 
-# Simulation flags: assertions on, random initial state, no -march=native
+# Simulation flags: assertions on, random initial state, no -march=native.
+# Every test binary carries RTL line coverage and the covergroups, so make
+# coverage only merges the databases of the last make test.
+COVER_FLAGS ?= --coverage-line --coverage-user $(PBD_ROOT)/dv/coverage.vlt
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 -j 4 \
-          -CFLAGS -O1 +define+PBD_SIM
+          -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
@@ -40,7 +43,7 @@ TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1): build-$(2)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 
@@ -71,14 +74,26 @@ lint:
 elab:
 	@$(PBD_ROOT)/syn/elab.sh
 
-# Needs a finished make test: mutants run only against tests that pass
+# Needs a finished make test: mutants run only against tests that pass.
+# Mutant copies are built without line coverage, which triples the build time.
 mutants:
 	@test -d $(BUILD)/results || (echo "mutants: run make test first"; exit 1)
 	@grep -lx PASS $(BUILD)/results/* 2>/dev/null | xargs -r -n1 basename > $(BUILD)/passing.txt || true
-	@$(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
+	@COVER_FLAGS= $(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Coverage of the last make test
+# ----------------------------------------------------------------------------
+
+.PHONY: coverage
+
+coverage:
+	@test -s $(BUILD)/tests.txt || (echo "coverage: run make test first"; exit 1)
+	@$(PYTHON) $(PBD_ROOT)/dv/scripts/coverage.py --root $(PBD_ROOT) --build $(BUILD) \
+	  --known $(PBD_ROOT)/dv/known_failures.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout

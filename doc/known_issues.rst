@@ -44,6 +44,24 @@ top_window            A 16APSK burst (tag 10 of seed 1, N = 600, P = 64,
                       passes whole, so the failure looks like the 16APSK one
                       of top_target_throughput rather than a window-edge
                       fault.
+top_target_throughput The throughput figure passes (no burst dropped), but the
+                      scoreboard finds reported frequencies 40 to 90 LSB from
+                      the channel's offset where it allows 33, one Es/N0
+                      1.6 dB off, and one 16APSK burst at 15 dB and -0.3%
+                      offset that fails to decode.
+top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
+                      finds the same frequency errors as above.
+top_regress_2         Seed 2, tags 22 (pi/2-BPSK, N = 276, 16.0 dB) and 52
+                      (8PSK, N = 437, 16.2 dB), both with P = 32, decode but
+                      report a carrier offset 39 and 58 LSB above the
+                      channel's, where the scoreboard allows 33. An earlier
+                      plan showed the same error of 46 to 50 LSB on three more
+                      P = 32 slots, and none with P = 64 or 128.
+top_regress_1         Seed 1, tag 45 (16APSK, N = 68, P = 32, 15.6 dB)
+                      reports an Es/N0 2.0 dB high against the tolerance of
+                      1.5 dB. With 48 known symbols the estimate has a
+                      standard deviation of about 0.6 dB, so the tolerance
+                      rather than the design is the suspect.
 ===================== =========================================================
 
 2 Requirement targets
@@ -99,6 +117,15 @@ The targets below are part of the release flow and do not exist yet.
   the top-level scoreboard for order and exactly-once delivery.
 * The slot queue is proved at a depth of 4 entries, not the 16 of the
   instance, and pbd_out at a ring of 4 entries with one-word payloads.
+* ``make formal``. No SymbiYosys proof exists. The ordering and ownership
+  properties are checked only as assertions in simulation.
+* ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
+  mapping that the layout needs is not done (section 4).
+* ``make synth`` has timed each unit alone at the slow corner, with the RAM
+  arrays as ideal macros. Every unit meets setup, pbd_estim with the least
+  margin (+0.23 ns, inside the noise of about 0.8 ns between mapping scripts).
+  The synthesis of the whole instance did not finish within 20 minutes and has
+  no result.
 
 4 Design limitations
 ====================
@@ -202,3 +229,24 @@ The features below are outside this release, each for the reason given.
 * Carrier hopping between slots is not supported. It is later work.
 * Lifting sizes above 128 and redundancy versions other than 0 are rejected as
   unsupported. The code set is a subset of NR by specification.
+
+7 Coverage
+==========
+
+``make coverage`` meets the limit of 90% on lines and branches (95.8% and
+96.6%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
+cover points are listed below.
+
+* The Flush, Reset and Report ring cover points of the verification plan are
+  not collected. The flush stage, the AXI phase at a reset and a full report
+  ring are not visible to the reference model as it stands.
+* The ECC cover point counts the report flags only, not each RAM, and the
+  Superframe change point has no bin for a change held for a busy bank.
+* No test reaches the Collision or ECC cover points, nor reason FETCH, in
+  the instance. Contention slots, ECC upsets and fetch errors are tested at
+  unit level only.
+* Some bins of the Lifting size cover point cannot be reached. Base graph 1 is
+  used only with A above 292, so K' is at least 317 and its lifting sizes
+  below 15 cannot occur. With K' of at least 25 and Kb of 6, base graph 2
+  cannot use sizes below 5. These bins are still listed as not hit.
+

@@ -265,6 +265,10 @@ top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
                    P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
                    for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
                    pilots off, decoded, ``freq`` within its bound
+top_regress_1      random plans on two instances sharing the memory model, each
+top_regress_2      instance reset at random intervals, random flushes and
+                   backpressure, every report checked by the model of its
+                   instance (seeds 1 and 2, section 3.3)
 ================== ===============================================================
 
 The top-level tests below are planned and not yet written.
@@ -280,12 +284,91 @@ top_corner_graphs     a base-graph and lifting-size change on every slot,
 top_corner_collision  two overlapping terminals in a contention slot
 top_corner_ecc        a double-bit error in an LLR buffer mid-decode
 top_corner_wdog_axi   a watchdog flush during an AXI write burst
-top_regression        random plans on two instances with resets and flushes at
-                      random intervals
 ===================== =========================================================
 
 A flipped staging bit and a double-bit error in the check memory are
 exercised at unit level by out_unit and ldpc_basic, not in the instance.
+
+3.3 Random reset regression
+---------------------------
+
+The regression runs two instances on one memory model from the dual-instance
+build, with a plan drawn at a fixed seed per test. The plan is a stream of
+slots of 64 to 599 symbols, 8 to 63 symbols apart, with random modulation,
+preamble length, pilots and payload length, so that both base graphs occur.
+K' is kept at or below 0.8 E, because codes closer to rate 1 leave too few
+parity bits to decode at any Es/N0. Eight in ten slots carry a
+burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
+predicted, and one in ten no burst. Between them the plan holds unsupported and
+parity-bad entries, entries that start inside the slot before them (OVERLAP)
+and entries whose window lies 40,000 samples behind their neighbour (LATE).
+Both channelizer models replay the same stream, each at its own pace.
+
+Each instance runs in episodes. An episode starts with a reset of 1 to 64
+cycles, which also resets the instance's memory port and controller model,
+then brings the instance up with a random iteration limit and early stop
+setting and random backpressure (40 to 100% ready, up to 8 cycles latency).
+During the episode the testbench posts the plan in order, one doorbell per
+batch, with at most 12 descriptors outstanding. A slot is posted once its
+window start is 800 to 8,000 samples ahead of the write counter and passed
+over when it is closer. An overlap entry is posted only directly behind the
+slot it overlaps, and a late entry only once its window is more than 15,836
+samples behind the write counter. About one pause in 33 starts a flush. The
+episode ends after 30,000 to 150,000 cycles with the next reset, wherever the
+traffic stands. Descriptors fetched before a reset get no report, and the
+entries among them whose windows are still ahead are posted again in the next
+episode. After 400,000 cycles the instances stop posting, every
+fetched descriptor must be reported within 150,000 cycles, and the model of
+each instance has checked every report. The choices of each instance come
+from its own generator seeded by the test, independent of ``SEED``.
+
+A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
+the shared build machine. Each instance goes through 4 resets and 7 to 15
+flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
+6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
+was dropped. Both seeds fail at present, as listed in the Pawcatuck-BDM Known
+Issues.
+
+The transition cross of the two seeds together, read from their coverage
+databases with the report code of ``make coverage``, is given below. Each cell is a transition
+from the MODCOD of the row to that of the column, and its letters are the
+outcomes hit (G good, B bad, N not detected, R rejected, D dropped, F
+flushed). Every dot is a hole.
+
+::
+
+   instance 0: 91 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
+     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
+     BPSK-BG1     ......   ......   ......   G.....   ......   ......   ......   ......
+     BPSK-BG2     .....F   G..R..   G.....   G.NR..   GB....   G.NR.F   GB....   .BNR.F
+     QPSK-BG1     ......   G.N...   ......   G....F   ......   ......   ......   ......
+     QPSK-BG2     ......   G....F   G....F   G..R.F   G.....   G..R.F   G.N..F   G.N..F
+     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R..   ......   G.N...
+     8PSK-BG2     ......   G..R.F   GB....   GB.R.F   G.N...   G.NR..   GB.R.F   G.N...
+     APSK-BG1     ......   G.N...   ......   G....F   G.....   G....F   G.....   G.N...
+     APSK-BG2     ......   G..R..   G.....   G....F   G.....   G....F   G.NR..   GB....
+   instance 1: 90 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
+     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
+     BPSK-BG1     ......   ......   ......   ......   ......   ......   ......   ......
+     BPSK-BG2     ......   G..R..   G.....   G.N..F   GB...F   G.NR.F   .B...F   .BNR.F
+     QPSK-BG1     ......   ..N...   ......   G....F   ......   ......   ......   ......
+     QPSK-BG2     ......   G....F   G.....   G..R.F   G.....   G..R..   G.N..F   G.N..F
+     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R.F   ......   G.N...
+     8PSK-BG2     ......   G..R.F   GB....   GBNR..   G....F   G.NR.F   GB.R.F   G.N..F
+     APSK-BG1     ......   G.N..F   ......   G.....   .....F   G....F   G.....   G.N...
+     APSK-BG2     ......   G....F   G.....   G....F   G.....   G..R.F   G..R..   GB....
+
+The regression leaves these holes:
+
+* DROPPED is never hit, because no slot overflowed and the regression plays no
+  counter gap.
+* pi/2-BPSK with base graph 1 needs a rate above 0.67 with A above 292, which
+  a slot of at most 599 symbols reaches only rarely, so its row and column are
+  nearly empty.
+* BAD comes only from the low-Es/N0 bursts, one slot in ten, and so is missing
+  from most transitions.
+* QPSK and 8PSK with base graph 1 also need the longer slots, so their
+  transitions are fewer and several are not hit at all.
 
 4 Requirement targets
 =====================
@@ -332,39 +415,56 @@ on a campaign's stimulus.
 ================
 
 The main cross is the MODCOD-to-MODCOD transition crossed with the burst
-outcome. A MODCOD is the pair of modulation (four values) and base graph (two
-values), so there are 64 transitions between consecutive reports of one
-instance, each crossed with the six outcomes, 384 bins in all. The cross is a
-covergroup of the reference model, sampled on every report whose descriptor
-has good parity and a supported code. No make target collects or reports it
-yet. pbd_llr_store also carries RTL cover points for a push on a full decoder
-queue and a flush with a buffer queued or in the decoder.
+outcome, per instance. A MODCOD is the pair of modulation (four values) and
+base graph (two values), so there are 64 transitions between consecutive
+reports of one instance, each crossed with the six outcomes, 384 bins per
+instance. The cross is a covergroup of the reference model, sampled on every
+report whose descriptor has good parity and a supported code. A reset ends the
+chain, so the first such report after a reset starts a new one. Verilator
+shares the bins of a class covergroup among all objects of the class, so the
+instance index is a coverpoint of the cross. ``make coverage`` reads the cross
+from the merged coverage database for each instance, once over all tests and
+once over the random reset regression alone, and prints it as a table of the
+outcomes hit per transition.
 
-The further cover points below are planned.
+The further cover points of the plan are listed below. Those marked as
+collected are covergroups of the reference model, sampled on reports and
+fetches, and ``make coverage`` lists every bin of them that no test hit.
 
-============================ ===================================================
-Cover point                  Bins
-============================ ===================================================
-Reject reason                every reason code
-Preamble length              32, 64, 96, 128, each with pilots on and off
-Lifting size                 every size up to 128, both base graphs
-Pilot layout                 every value of the data-region length modulo 64
-Collision                    empty, single, collision on contention slots
-Flush                        started by register and by each watchdog, while
+============================ ================================================ ==============
+Cover point                  Bins                                             State
+============================ ================================================ ==============
+Reject reason                every reason code of a report                    collected
+Preamble length              32, 64, 96, 128, each with pilots on and off,    collected
+                             on decoded slots
+Lifting size                 every size up to 128, both base graphs, on       collected
+                             decoded slots
+Pilot layout                 every value of the data-region length modulo     collected
+                             64, on decoded slots with pilots
+Collision                    empty, single, collision on contention slots     collected
+Superframe change            pending set applied, bank copied unchanged       collected
+                             (change held for a busy bank is not visible in
+                             the model)
+ECC                          corrected and uncorrectable flag in a report     collected
+                             (per RAM is not visible at the ports)
+Sample counter               wrap inside a slot, gap inside a read span       collected
+Flush                        started by register and by each watchdog, while  not collected
                              each stage holds a slot
-Reset                        at each AXI phase of both directions
-Superframe change            pending set applied, bank copied unchanged,
-                             change held for a busy bank
-ECC                          corrected and uncorrectable in each RAM
-Report ring                  full, and freed in the cycle of a report check
-Sample counter               wrap inside a slot, gap inside a read span
-============================ ===================================================
+Reset                        at each AXI phase of both directions             not collected
+Report ring                  full, and freed in the cycle of a report check   not collected
+============================ ================================================ ==============
+
+pbd_llr_store and pbd_rrec_rmw carry RTL cover properties (a push on a full
+decoder queue, a flush with a buffer queued or in the decoder, forwarding in
+the read-modify-write pipeline). ``make coverage`` lists them with their hit
+counts from the database.
 
 6 Sign-off targets
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test``, ``make elab``, ``make formal`` and ``make mutants``.
+``make test``, ``make coverage``, ``make elab``, ``make formal`` and
+``make mutants``.
 
 =========== ========================================================================== =========
 Target      Checks                                                                     State
@@ -378,7 +478,7 @@ elab        Yosys reads the whole design and finds no latch, combinational loop,
 mutants     one-line RTL faults drawn across the units, half in control logic, each    exists
             applied to a copy of the tree and run against the test that must catch
             it
-coverage    90% of RTL lines and branches, every exclusion with a reason, and the      planned
+coverage    90% of RTL lines and branches, every exclusion with a reason, and the      exists
             cover points of section 5
 formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      exists
             delivery, LLR buffer ownership, the slot queue and the flush progress
@@ -399,9 +499,82 @@ faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description.
 
-7 Formal proofs
-===============
+6.1 Code coverage
+-----------------
 
+Every simulation binary of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user``, and each run writes its coverage
+database when it finishes. ``dv/coverage.vlt`` turns line coverage off in the
+testbench, so only code under ``rtl/`` is instrumented, while the covergroups
+of the testbench still count. ``make coverage`` merges the databases of the
+last ``make test`` with ``verilator_coverage``, writes annotated sources and a
+list of every uncovered line and branch into ``build/coverage``, and fails if
+either total is below 90%. A run that fails on a ``$fatal`` writes no
+database, so a failing test adds nothing, and ``make coverage`` names it.
+The random reset regression ends a failed run through ``$finish`` instead,
+so that its transition cross is kept. A
+passing test without a database fails the target.
+
+Line and branch are counted as follows:
+
+* A line is a source line of ``rtl/`` inside a block that Verilator
+  instruments (a process body, an arm of an ``if``, a ``case`` item). It is
+  covered when any of its blocks ran in any instance of any test.
+* A branch is one arm of an ``if``, the implied ``else`` of an ``if`` without
+  one included, or one item of a ``case``, ``default`` included. Verilator
+  reports ``if`` arms as branch points and ``case`` items as line points, and
+  both are counted here. Each is counted once per source position, summed
+  over every instance and test. Conditional operators and expression terms
+  are not counted, because Verilator instruments them only with
+  ``--coverage-expr``.
+
+Exclusions are listed in ``dv/coverage_exclude.tsv`` by file and source text,
+each with its reason, and are repeated below. There are none at present, so
+the table is empty.
+
+============================ ==================================================
+Excluded code                Reason
+============================ ==================================================
+(none)
+============================ ==================================================
+
+The totals measured by ``make coverage`` on a complete ``make test`` (60 runs
+merged, the two failing target runs without a database) are given below.
+The two regression runs in it were made with the committed testbench, after
+the ``make test`` pass had run an earlier version of the regression.
+
+======== ================= ======= =======
+Metric   Covered           Share   Limit
+======== ================= ======= =======
+Line     7,952 of 8,298    95.8%   90%
+Branch   5,219 of 5,403    96.6%   90%
+======== ================= ======= =======
+
+``make coverage`` also prints the cover points of section 5 and the RTL cover
+properties, each bin that was not hit by name, and the transition cross of
+each instance. A bin that is not hit is listed and never counted as hit. The
+cover points do not decide the pass of the target, only the two totals do.
+
+``make test`` always builds with coverage, and ``make coverage`` never
+rebuilds. The choice rests on the measurements below, taken on a shared and
+heavily loaded build machine, so the CPU times are rough.
+
+=================================================== ============ ============
+Single-instance testbench                           No line      RTL line
+                                                    coverage     coverage
+=================================================== ============ ============
+Build (Verilator and C++, CPU seconds)              245          839
+``top_e2e_qpsk`` run, both at once (CPU seconds)    33.8         33.0
+=================================================== ============ ============
+
+Line coverage adds no measurable simulation time but more than triples the
+build time. Rebuilding in ``make coverage`` would still cost a whole second
+pass of every simulation, so the coverage flags stay in ``make test``.
+``make mutants`` builds 30 copies through the same rules, so it clears
+``COVER_FLAGS`` and builds them without coverage.
+
+7 Formal proofs
+========
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one unit per
 proof, at small sizes. Each harness numbers what enters the unit (contexts,
 words or buffer handovers), constrains the neighbours no further than the
@@ -515,3 +688,6 @@ idle in time, so it checks the instance's idle bound in every top-level test
 that flushes. The proofs do not cover the instance as one piece: ordering
 through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
 top-level scoreboard, which checks one report per descriptor in ring order.
+=======
+results per unit are given in the Pawcatuck-BDM Design Description. A bounded
+formal proof will state its depth.

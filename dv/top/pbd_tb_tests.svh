@@ -1049,6 +1049,7 @@ class pbd_tests;
   endtask
 
   `include "pbd_tb_tests_acc.svh"
+  `include "pbd_tb_tests_regress.svh"
 
   task run(string name);
     case (name)
@@ -1069,6 +1070,7 @@ class pbd_tests;
       "drift":          drift_test();
       "window":         window_test();
       "corner_offset":  corner_offset_test();
+      "regress":        regress_test();
       "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full":
         target_loss();
       "target_detect", "target_detect_full": target_detect();
