@@ -602,27 +602,6 @@ as the layout flow does after floorplanning, and times the netlist with a
 recovery and removal are not timed before placement, because the reset tree
 is not yet buffered. ``make synth TOP=<unit>`` does the same for one unit.
 
-Unit              Cells Area (um2) Worst setup slack
-============== ======== ========== ==================
-pbd_ingest        6,577    113,132 +1.69 ns
-pbd_plan         39,430    608,441 +0.82 ns
-pbd_ctrl         13,467    246,333 +2.34 ns
-pbd_mf           55,063    841,354 +0.85 ns
-pbd_detect      101,956  1,475,570 +1.16 ns
-pbd_estim       127,895  1,843,022 +0.85 ns
-pbd_track        74,821  1,162,972 +1.71 ns
-pbd_demap        54,914    771,950 +0.70 ns
-pbd_rrec         58,253  1,030,072 +2.66 ns
-pbd_llr_store    44,416    715,370 +3.27 ns
-pbd_ldpc        198,547  3,155,398 +1.42 ns
-pbd_out          13,615    331,629 +1.24 ns
-============== ======== ========== ==================
-
-Cell counts and areas are those of the first run of each unit. pbd_plan,
-pbd_detect, pbd_track, pbd_demap and pbd_ldpc were changed for timing or for
-array size after it, and their slack is that of the changed unit. The
-pbd_estim row is that of a later run, cells and area included.
-=======
 Before buffering, an address bit of an LLR buffer drives 36 macro pins from
 one small gate, and the slew of that net raises the macro's setup time to more
 than 5 ns. Such paths fail by up to 2.6 ns before ``repair_design`` and meet

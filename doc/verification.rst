@@ -688,6 +688,3 @@ idle in time, so it checks the instance's idle bound in every top-level test
 that flushes. The proofs do not cover the instance as one piece: ordering
 through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
 top-level scoreboard, which checks one report per descriptor in ring order.
-=======
-results per unit are given in the Pawcatuck-BDM Design Description. A bounded
-formal proof will state its depth.
