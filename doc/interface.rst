@@ -923,6 +923,10 @@ second peak is at or above the same threshold and at least ``SH_COLL_RATIO``
 times the peak. The strongest burst of a collision is still demodulated. The
 coarse frequency is taken from the phase of C at the peak.
 
+``collision`` is never set outside a contention slot. A contention slot with
+one burst is decoded like any other slot with ``collision`` clear, and an empty
+one is NOT_DETECTED with ``collision`` clear.
+
 7.3 Demodulation and decoding
 -----------------------------
 
@@ -1099,6 +1103,14 @@ watchdog expires when the stage has held a slot for that many cycles without
 progress. A watchdog on pbd_out can only be reported, because AXI gives no way
 to abandon a transaction.
 
+A stage makes no progress while it waits for samples, for an AXI handshake or
+response, or for its own memories. A stage whose output waits for the next
+stage, and pbd_out while it waits for ring room, is not stalled, because the
+stage that stopped is further down or is software. A watchdog expires at most
+once per stall, and its count restarts with the next progress. The suggested
+limit for every stage is 131,072 cycles, about twice the longest wait for a
+search window at 0.25 Msym/s.
+
 9.5 Memory errors and scrub
 ---------------------------
 
@@ -1121,7 +1133,13 @@ A flagged slot is good only if syndrome and CRC both pass, as for any slot.
 
 While ``SCRUB_INTERVAL`` is not zero, each SECDED RAM scrubs its next word
 every ``SCRUB_INTERVAL`` cycles, in address order. A scrub reads the word and
-writes the corrected word back if it held a single-bit error.
+writes the corrected word back if it held a single-bit error. The suggested
+interval is 256 cycles.
+
+The ECC counters count read accesses that find an error, scrub reads
+included, so a word read twice before it is rewritten counts twice. A read
+access that covers several code words counts once. An error found by a scrub
+read is counted but flags no slot.
 
 9.6 Reset
 ---------

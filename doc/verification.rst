@@ -159,7 +159,15 @@ The top-level testbench contains the following models of the outside devices:
 * a controller model that writes registers and plans, consumes reports and
   services the interrupt
 * an AXI4 memory model with random backpressure on every channel, which
-  checks the 4 KB rule and the write strobes.
+  checks the 4 KB rule, the write strobes, at most four outstanding write
+  bursts, and on every manager channel that a valid stays asserted with a
+  stable payload until its handshake.
+
+Errors are planted by an injection module that flips bits of the simulation
+arrays inside the SECDED RAM wrappers of instance 0 by hierarchical reference.
+It finds the word to flip by comparing snapshots of an array, so the sample
+word just written or the LLR row and check record the decoder has just
+written are chosen without knowledge of the address map.
 
 A passive monitor per instance feeds one transaction-level reference model per
 instance, which maps every descriptor to its expected report and payload. The
@@ -234,7 +242,40 @@ top_gap            counter gaps inside a burst, where two read spans overlap,
                    counters
 top_idle_overlap   a counter jump and a long idle stretch, entries after them
                    accepted
+top_ecc            single- and double-bit errors planted in the sample buffer
+                   (data region, before the second pass), in the LLR buffer
+                   and the check memory while the decoder runs, report flags
+                   and outcome of each slot and the ECC counters
+top_wdog           detection watchdog flush with the sample stream held and a
+                   payload burst held after two beats, the flush bound, the
+                   burst completed, every report in ring order, restart at the
+                   next slot, then pbd_out watchdogs on withheld B responses
+                   and withheld W ready without a flush
+top_contention     two terminals 2 dB apart in one contention slot, 12 and
+                   3 symbols apart, the collision flag and a good payload only
+                   from the stronger, one terminal alone, an empty contention
+                   slot
+top_irq            report coalescing by count and by timeout, the pending count
+                   cleared by a write of one, masks, W1C, then service by the
+                   controller model
+top_mixed          all four constellations and preamble lengths, pilots on and
+                   off, a base-graph and lifting-size change on every slot,
+                   early stop on and off at 6 to 20 iterations committed per
+                   superframe, 8 and 0.25 Msym/s, the counter wrap inside a
+                   burst, random backpressure
+top_rolloff        the four roll-off sets switched by superframe commits,
+                   16APSK bursts at 20 dB
+top_flush_random   five register flushes at random points under traffic, each
+                   ended within 32,000 cycles
+top_scrub          scrub at 256 cycles corrects single-bit errors planted in
+                   words no slot reads in both LLR buffers and both check
+                   memories, then decodes with the scrub on
 ================== ===============================================================
+
+The tests from top_ecc to top_scrub also read every statistics and error
+counter at the end and compare it with the reference model. The ECC counters
+are compared with the number of planted errors, because a word read twice
+counts twice.
 
 The top-level tests below are planned and not yet written.
 
@@ -244,18 +285,15 @@ Test                  Checks
 top_phase             2% offset, pilots off, 15 dB, P = 32, 1,000- and
                       4,096-symbol bursts, payload and Es/N0
 top_staging_crc       a payload staging bit flipped by force in the instance
-top_corner_graphs     a base-graph and lifting-size change on every slot,
-                      every modulation
 top_corner_offset     carrier offset at the 2% edge
-top_corner_collision  two overlapping terminals in a contention slot
-top_corner_ecc        a double-bit error in an LLR buffer mid-decode
-top_corner_wdog_axi   a watchdog flush during an AXI write burst
 top_regression        random plans on two instances with resets and flushes at
                       random intervals
 ===================== =========================================================
 
-A flipped staging bit and a double-bit error in the check memory are
-exercised at unit level by out_unit and ldpc_basic, not in the instance.
+A flipped staging bit is exercised at unit level by out_unit, not in the
+instance. A scrub write-back that meets a functional write to the same word is
+exercised only by common_ecc_ram, because its window of a few cycles cannot be
+aimed at from the ports.
 
 4 Requirement targets
 =====================

@@ -70,6 +70,8 @@ class Slot:
     parity_flip: int = 0
     group: int = 0
     user_tag: int = -1
+    mf_sel: int = -1
+    gain_db: float = 0.0
 
 
 # ----------------------------------------------------------------------------
@@ -385,7 +387,9 @@ def build(name, seed, out_dir, check_py3gpp):
             symbols = burst_symbols(slot, par, f)
             start = origin - 2 * TX_SPAN - 4
             length = 2 * slot.nsym + 4 * TX_SPAN + 8
-            block = shape(symbols, slot.tau + (origin - start) / 2.0, beta, length)
+            slot_beta = beta if slot.mf_sel < 0 else ROLLOFFS[slot.mf_sel]
+            block = shape(symbols, slot.tau + (origin - start) / 2.0, slot_beta, length)
+            block *= 10 ** (slot.gain_db / 20.0)
             n = np.arange(start, start + length)
             phase = 2 * np.pi * slot.foff * (n - origin) / 2.0 + rng.uniform(-np.pi, np.pi)
             if slot.phase_noise > 0:

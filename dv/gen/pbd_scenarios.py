@@ -249,6 +249,11 @@ SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, rejec
                  b2b_long=b2b_long, wrap=wrap, overflow=overflow, flush=flush, gap=gap,
                  idle_overlap=idle_overlap)
 
+# error, interrupt and mixed-traffic cases
+from pbd_scenarios_err import ERR_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(ERR_SCENARIOS)
+
 
 # ----------------------------------------------------------------------------
 # Target campaigns

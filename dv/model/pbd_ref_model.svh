@@ -85,6 +85,14 @@ class pbd_ref_model;
   bit                check_estimates = 1;
   int                good_min_esn0_q8 = 10 * 256;
 
+  // Flags that a test causes on purpose, by user tag. A planted
+  // uncorrectable error or a collision leaves the outcome to the decode.
+  bit                ecc_corr_expected[int unsigned];
+  bit                ecc_uncorr_expected[int unsigned];
+  bit                collision_expected[int unsigned];
+  int unsigned       collisions;
+  int unsigned       ecc_flagged;
+
   function new(string name, pbd_plan_file plan, pbd_chan chan, pbd_mem mem);
     this.name = name;
     this.plan = plan;
@@ -245,6 +253,8 @@ class pbd_ref_model;
 
     reports++;
     outcome_count[report.outcome]++;
+    if (report.collision) collisions++;
+    if (report.ecc_corrected || report.ecc_uncorrectable) ecc_flagged++;
     if (expected.size() == 0) begin
       tb_error($sformatf("%s: report at slot %0d with no descriptor owed (tag %0d)", name, slot,
                          report.user_tag));
@@ -306,9 +316,19 @@ class pbd_ref_model;
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       if (report.bg2 != exp.par.bg2) mismatch(exp, "bg2", exp.par.bg2, report.bg2);
       if (report.zc != exp.par.zc) mismatch(exp, "zc", exp.par.zc, report.zc);
-      if (report.collision) mismatch(exp, "collision", 0, 1);
-      if (report.ecc_corrected || report.ecc_uncorrectable) mismatch(exp, "ecc flags", 0, 1);
-      if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
+      if (report.collision != flag_expected(FLAG_COLLISION, exp)) begin
+        mismatch(exp, "collision", flag_expected(FLAG_COLLISION, exp), report.collision);
+      end
+      if (report.ecc_corrected != flag_expected(FLAG_CORRECTED, exp)) begin
+        mismatch(exp, "ecc_corrected", flag_expected(FLAG_CORRECTED, exp), report.ecc_corrected);
+      end
+      if (report.ecc_uncorrectable != flag_expected(FLAG_UNCORRECTABLE, exp)) begin
+        mismatch(exp, "ecc_uncorrectable", flag_expected(FLAG_UNCORRECTABLE, exp), report.ecc_uncorrectable);
+      end
+      if (burst && (flag_expected(FLAG_COLLISION, exp) || flag_expected(FLAG_UNCORRECTABLE, exp))) begin
+        if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) mismatch(exp, "outcome (decoded)", OUT_BAD, report.outcome);
+        if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
+      end else if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
         if (report.outcome != OUT_GOOD) mismatch(exp, "outcome", OUT_GOOD, report.outcome);
         if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
         if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
@@ -346,6 +366,19 @@ class pbd_ref_model;
       last_mod   = exp.desc.modulation;
       last_bg2   = exp.par.bg2;
     end
+  endfunction
+
+  localparam int FLAG_COLLISION = 0;
+  localparam int FLAG_CORRECTED = 1;
+  localparam int FLAG_UNCORRECTABLE = 2;
+
+  function bit flag_expected(int flag, pbd_expect exp);
+    int unsigned tag = exp.desc.user_tag;
+    case (flag)
+      FLAG_COLLISION: return collision_expected.exists(tag) && collision_expected[tag];
+      FLAG_CORRECTED: return ecc_corr_expected.exists(tag) && ecc_corr_expected[tag];
+      default:        return ecc_uncorr_expected.exists(tag) && ecc_uncorr_expected[tag];
+    endcase
   endfunction
 
   // Fields of stages that the slot did not reach read as zero

@@ -16,6 +16,9 @@ typedef struct {
   int unsigned max_iter;
 } pbd_settings_t;
 
+// Watchdog limit of every stage unless a test sets its own
+localparam int unsigned WDOG_LIMIT_DEFAULT = 0;
+
 // Ring ratio 2.85 at unit average energy: r1 = 0.3971, r2 = 1.1318 (Q2.14)
 function automatic pbd_settings_t default_settings();
   pbd_settings_t set;
@@ -210,6 +213,9 @@ class pbd_ctrl_model;
   bit              service_on = 1;
   int unsigned     poll_cycles = 256;
   int unsigned     consume_delay;
+  int unsigned     wdog_limit[STAGES] = '{default: WDOG_LIMIT_DEFAULT};
+  int unsigned     scrub_interval;
+  logic [31:0]     irq_seen_bits;
 
   function new(string name, pbd_axil_drv drv, pbd_mem mem, pbd_plan_file plan, longint unsigned region);
     this.name = name;
@@ -252,8 +258,8 @@ class pbd_ctrl_model;
         drv.write_ok(REG_MF_COEF_BASE + 12'(128 * s + 4 * t), {16'h0, plan.mf_coef[s][t]});
       end
     end
-    for (int s = 0; s < int'(STAGES); s++) drv.write_ok(REG_WDOG_BASE + 12'(4 * s), 32'h0);
-    drv.write_ok(REG_SCRUB_INTERVAL, 32'h0);
+    for (int s = 0; s < int'(STAGES); s++) drv.write_ok(REG_WDOG_BASE + 12'(4 * s), wdog_limit[s]);
+    drv.write_ok(REG_SCRUB_INTERVAL, scrub_interval);
     drv.write_ok(REG_IRQ_COALESCE, 32'h0);
     drv.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_REPORT);
   endtask
@@ -313,6 +319,7 @@ class pbd_ctrl_model;
       if (drv.aborted) continue;
       if (status != 0) begin
         irq_seen++;
+        irq_seen_bits |= status;
         drv.write_ok(REG_IRQ_STATUS, status);
       end
       drv.read_ok(REG_RPT_PROD, prod);

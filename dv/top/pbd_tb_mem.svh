@@ -79,6 +79,12 @@ class pbd_mem_port;
   logic [7:0]        w_strb;
   logic              w_last;
 
+  // manager side of each channel in the previous cycle
+  bit                aw_waiting, w_waiting, ar_waiting;
+  logic [63:0]       aw_held, ar_held;
+  logic [72:0]       w_held;
+  int unsigned       axi_rule_errors;
+
   function new(string name, virtual pbd_axi_if vif, pbd_mem mem);
     this.name = name;
     this.vif  = vif;
@@ -116,6 +122,41 @@ class pbd_mem_port;
     aw_fire = 0;
     w_fire  = 0;
     b_fire  = 0;
+    aw_waiting = 0;
+    w_waiting  = 0;
+    ar_waiting = 0;
+  endfunction
+
+  function void rule_error(string msg);
+    axi_rule_errors++;
+    tb_error({name, " ", msg});
+  endfunction
+
+  // A valid stays asserted with a stable payload until its handshake, and
+  // no burst of either direction leaves more than four writes outstanding
+  function void check_rules();
+    logic [63:0] aw_now = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, 1'b0};
+    logic [63:0] ar_now = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, 1'b0};
+    logic [72:0] w_now  = {vif.wdata, vif.wstrb, vif.wlast};
+    if ($isunknown({vif.wvalid, vif.bready, vif.rready})) rule_error("wvalid, bready or rready unknown");
+    if (aw_waiting && !vif.awvalid) rule_error("AWVALID dropped before AWREADY");
+    if (aw_waiting && vif.awvalid && aw_now !== aw_held) rule_error("AW payload changed while waiting");
+    if (ar_waiting && !vif.arvalid) rule_error("ARVALID dropped before ARREADY");
+    if (ar_waiting && vif.arvalid && ar_now !== ar_held) rule_error("AR payload changed while waiting");
+    if (w_waiting && !vif.wvalid) rule_error("WVALID dropped before WREADY");
+    if (w_waiting && vif.wvalid && w_now !== w_held) rule_error("W payload changed while waiting");
+    if (vif.awvalid && $isunknown(aw_now)) rule_error("AW payload unknown");
+    if (vif.arvalid && $isunknown(ar_now)) rule_error("AR payload unknown");
+    if (vif.wvalid && $isunknown(w_now)) rule_error("W payload unknown");
+    aw_waiting = vif.awvalid && !vif.awready;
+    ar_waiting = vif.arvalid && !vif.arready;
+    w_waiting  = vif.wvalid && !vif.wready;
+    aw_held    = aw_now;
+    ar_held    = ar_now;
+    w_held     = w_now;
+    if (aw_q.size() + b_q.size() + (aw_fire ? 1 : 0) - (b_fire ? 1 : 0) > 4) begin
+      rule_error($sformatf("%0d write bursts outstanding", aw_q.size() + b_q.size() + 1));
+    end
   endfunction
 
   function void drive_idle();
@@ -152,6 +193,7 @@ class pbd_mem_port;
     aw_fire = vif.awvalid && vif.awready;
     w_fire  = vif.wvalid && vif.wready;
     b_fire  = vif.bvalid && vif.bready;
+    check_rules();
     if (ar_fire) begin
       ar_new      = new();
       ar_new.addr = vif.araddr;

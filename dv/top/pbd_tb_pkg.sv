@@ -7,6 +7,7 @@ package pbd_tb_pkg;
 
   typedef class pbd_ref_model;
   typedef class pbd_chan;
+  typedef class pbd_err_tests;
 
   `include "pbd_tb_util.svh"
   `include "pbd_tb_mem.svh"
@@ -16,4 +17,5 @@ package pbd_tb_pkg;
   `include "pbd_tb_mon.svh"
   `include "pbd_tb_env.svh"
   `include "pbd_tb_tests.svh"
+  `include "pbd_tb_tests_err.svh"
 endpackage

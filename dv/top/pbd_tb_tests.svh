@@ -1069,7 +1069,12 @@ class pbd_tests;
       "target_detect", "target_detect_full": target_detect();
       "target_throughput":                   target_throughput();
       "target_esn0", "target_esn0_full":     target_esn0();
-      default:    tb_fail({"unknown test ", name});
+      default: begin
+        pbd_err_tests err = new(this);
+        bit           found;
+        err.run(name, found);
+        if (!found) tb_fail({"unknown test ", name});
+      end
     endcase
   endtask
 endclass

@@ -6,4 +6,5 @@
 --timescale 1ns/100ps
 ${PBD_ROOT}/dv/top/pbd_tb_if.sv
 ${PBD_ROOT}/dv/top/pbd_tb_pkg.sv
+${PBD_ROOT}/dv/top/pbd_tb_inject.sv
 ${PBD_ROOT}/dv/top/pbd_tb_top.sv

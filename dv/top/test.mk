@@ -35,6 +35,16 @@ $(eval $(call top_test,flush,flush,+max_cycles=500000))
 $(eval $(call top_test,gap,gap,+max_cycles=200000))
 $(eval $(call top_test,idle_overlap,idle_overlap,+max_cycles=200000))
 
+# error paths, watchdogs, interrupts and mixed traffic
+$(eval $(call top_test,ecc,ecc,+max_cycles=450000))
+$(eval $(call top_test,wdog,wdog,+max_cycles=450000))
+$(eval $(call top_test,contention,contention,+max_cycles=200000))
+$(eval $(call top_test,irq,irq,+max_cycles=150000))
+$(eval $(call top_test,mixed,mixed,+max_cycles=600000))
+$(eval $(call top_test,rolloff,rolloff,+max_cycles=300000))
+$(eval $(call top_test,flush_random,flush_random,+max_cycles=300000))
+$(eval $(call top_test,scrub,scrub,+max_cycles=200000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:

@@ -1,0 +1,143 @@
+# ============================================================================
+# pbd_scenarios_err.py : plans of the error and mixed-traffic tests
+# ============================================================================
+
+from pbd_gen import (KIND_BURST, KIND_EMPTY, KIND_NONE, MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, Slot,
+                     code_params)
+from pbd_scenarios import back_to_back, channel, span_end
+
+SLOW_INTERVAL = 192  # 0.25 Msym/s at 96 MHz and two samples per symbol
+
+
+# ----------------------------------------------------------------------------
+# ECC injection: one slot per planted error, decodes far apart
+# ----------------------------------------------------------------------------
+
+def ecc(rng):
+    slots = []
+    for index in range(7):
+        slot = channel(rng, Slot(1000 + 7000 * index, 600, MOD_QPSK, 1, 0, 200, superframe=1, group=index))
+        slots.append(slot)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+# ----------------------------------------------------------------------------
+# Watchdogs: a flush during a payload burst, then stalls on pbd_out
+# ----------------------------------------------------------------------------
+
+def wdog(rng):
+    first = channel(rng, Slot(1000, 1000, MOD_QPSK, 1, 0, 1000, superframe=1, group=0))
+    held = channel(rng, Slot(span_end(first) + 8000, 600, MOD_QPSK, 1, 0, 200, superframe=1, group=1))
+    after = channel(rng, Slot(span_end(held) + 3000, 600, MOD_QPSK, 1, 0, 200, superframe=1, group=2))
+    b_stall = channel(rng, Slot(span_end(after) + 9000, 400, MOD_QPSK, 1, 0, 200, superframe=1, group=3))
+    w_stall = channel(rng, Slot(span_end(b_stall) + 9000, 800, MOD_QPSK, 1, 0, 1000, superframe=1, group=4))
+
+    # the stream stops inside the search window of the held slot
+    hold_at = held.rel_start + 20
+    return dict(slots=[first, held, after, b_stall, w_stall],
+                segments=[(0, 6), (hold_at, 40000), (hold_at + 1, 6)])
+
+
+# ----------------------------------------------------------------------------
+# Contention slots
+# ----------------------------------------------------------------------------
+
+def contention(rng):
+    def terminal(tau, gain_db=0.0, group=0):
+        slot = channel(rng, Slot(0, 600, MOD_QPSK, 1, 0, 200, superframe=1, contention=1, group=group))
+        slot.tau = tau
+        slot.gain_db = gain_db
+        return slot
+
+    # The interferers are never posted: each sits 2 dB below the posted
+    # terminal of its slot with the same descriptor and another payload.
+    far = terminal(-6.2)
+    close = terminal(0.3)
+    alone = terminal(0.1)
+    empty = Slot(0, 600, MOD_QPSK, 1, 0, 200, superframe=1, contention=1, kind=KIND_EMPTY)
+    posted = [far, close, alone, empty]
+    back_to_back(posted, 1000, guard=600)
+    far_other = terminal(5.8, -2.0, group=9)
+    close_other = terminal(3.4, -2.0, group=9)
+    far_other.rel_start = far.rel_start
+    close_other.rel_start = close.rel_start
+    return dict(slots=posted + [far_other, close_other], segments=[(0, 6)])
+
+
+# ----------------------------------------------------------------------------
+# Mixed MODCODs with a base-graph and lifting-size change on every slot
+# ----------------------------------------------------------------------------
+
+# modulation, symbols, preamble code, pilots, payload bits, superframe
+MIXED_FAST = ((MOD_QPSK, 400, 0, 0, 520, 1), (MOD_8PSK, 500, 1, 1, 300, 1), (MOD_16APSK, 600, 2, 1, 1300, 1),
+              (MOD_PI2BPSK, 700, 3, 0, 100, 1), (MOD_QPSK, 1000, 1, 1, 1200, 2), (MOD_8PSK, 300, 0, 0, 200, 2),
+              (MOD_16APSK, 400, 1, 0, 900, 2), (MOD_QPSK, 800, 2, 1, 400, 3), (MOD_PI2BPSK, 1200, 0, 0, 800, 3),
+              (MOD_QPSK, 500, 3, 0, 150, 3))
+MIXED_SLOW = ((MOD_16APSK, 160, 0, 0, 320, 4), (MOD_8PSK, 128, 0, 0, 60, 4))
+
+
+def mixed_slot(rng, entry):
+    modulation, nsym, pre, pilots, a_bits, superframe = entry
+    esn0 = 18.0 if modulation == MOD_16APSK else 15.0
+    return channel(rng, Slot(0, nsym, modulation, pre, pilots, a_bits, superframe=superframe, group=superframe),
+                   esn0_db=esn0)
+
+
+def mixed(rng):
+    fast = [mixed_slot(rng, entry) for entry in MIXED_FAST]
+    end = back_to_back(fast, 1000)
+    slow = [mixed_slot(rng, entry) for entry in MIXED_SLOW]
+    slow_start = end + 600
+    back_to_back(slow, slow_start)
+
+    # every slot changes base graph and lifting size
+    params = [code_params(slot) for slot in fast + slow]
+    for before, now in zip(params, params[1:]):
+        if not now["supported"] or now["bg2"] == before["bg2"] or now["zc"] == before["zc"]:
+            raise RuntimeError("mixed plan: a slot keeps its base graph or lifting size")
+
+    # the sample counter wraps inside the fifth burst
+    return dict(slots=fast + slow, segments=[(0, 6), (slow_start - 256, SLOW_INTERVAL)],
+                wrap_at=fast[4].rel_start + 700)
+
+
+# ----------------------------------------------------------------------------
+# Roll-off sets switched by superframe
+# ----------------------------------------------------------------------------
+
+def rolloff(rng):
+    slots = []
+    position = 1000
+    for mf_sel in range(4):
+        group = [channel(rng, Slot(0, 500, MOD_16APSK, 1, 1, 1000, superframe=mf_sel + 1, group=mf_sel + 1,
+                                   mf_sel=mf_sel), esn0_db=20.0) for _ in range(2)]
+        position = back_to_back(group, position) + 3000
+        slots += group
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+# ----------------------------------------------------------------------------
+# Flushes under traffic, interrupts and scrub
+# ----------------------------------------------------------------------------
+
+def flush_random(rng):
+    slots = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1)) for _ in range(14)]
+    back_to_back(slots, 1000, guard=200)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+def irq(rng):
+    template = Slot(1000, 300, MOD_QPSK, 1, 0, 100, superframe=1, kind=KIND_NONE)
+    return dict(slots=[template], segments=[(0, 6)], tail=64)
+
+
+def scrub(rng):
+    slots = [channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1)) for _ in range(2)]
+    back_to_back(slots, 12000, guard=400)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+ERR_SCENARIOS = dict(ecc=ecc, wdog=wdog, contention=contention, mixed=mixed, rolloff=rolloff,
+                     flush_random=flush_random, irq=irq, scrub=scrub)
+
+__all__ = ["ERR_SCENARIOS", "KIND_BURST"]

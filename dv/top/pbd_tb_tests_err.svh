@@ -1,0 +1,676 @@
+// ============================================================================
+// pbd_tb_tests_err.svh : error, watchdog, interrupt and mixed-traffic tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Requests to the injection module
+// ----------------------------------------------------------------------------
+
+localparam int unsigned INJECT_W = 2304;
+
+localparam int unsigned RAM_SAMPLE0 = 0;
+localparam int unsigned RAM_SAMPLE1 = 1;
+localparam int unsigned RAM_LLR0    = 2;
+localparam int unsigned RAM_LLR1    = 3;
+localparam int unsigned RAM_SIGN    = 4;
+localparam int unsigned RAM_REC     = 5;
+
+localparam int unsigned INJ_SNAP = 0;
+localparam int unsigned INJ_DIFF = 1;
+localparam int unsigned INJ_FLIP = 2;
+localparam int unsigned INJ_PEEK = 3;
+
+class pbd_inject_cmd;
+  int unsigned           op;
+  int unsigned           ram;
+  int unsigned           addr;
+  int unsigned           bit0;
+  int                    bit1 = -1;
+  int unsigned           count;
+  int unsigned           depth;
+  int unsigned           width;
+  logic [INJECT_W-1:0]   word;
+  bit                    done;
+endclass
+
+pbd_inject_cmd inject_q[$];
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+
+class pbd_err_tests;
+  pbd_tests     t;
+  pbd_env       e;
+  pbd_plan_file plan;
+
+  // limits of the watchdog and stall tests, in cycles
+  localparam int unsigned SHORT_WDOG  = 8000;
+  localparam int unsigned STALL_HOLD  = 14000;
+  localparam int unsigned FLUSH_BOUND = 32000;
+  localparam int unsigned SCRUB_STEP  = 256;
+
+  // depth of the check record memory, one record per layer
+  localparam int unsigned LAYER_RECORDS = 42;
+
+  function new(pbd_tests t);
+    this.t    = t;
+    this.e    = t.env[0];
+    this.plan = t.plan;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Injection helpers
+  // --------------------------------------------------------------------------
+
+  task inject(int unsigned op, int unsigned ram, int unsigned addr, int unsigned bit0, int bit1,
+              output pbd_inject_cmd cmd);
+    cmd      = new();
+    cmd.op   = op;
+    cmd.ram  = ram;
+    cmd.addr = addr;
+    cmd.bit0 = bit0;
+    cmd.bit1 = bit1;
+    inject_q.push_back(cmd);
+    while (!cmd.done) @(posedge e.axil.clk);
+  endtask
+
+  // Snapshot, wait and compare, so the word found is one written in between
+  task changed_word(int unsigned ram, int unsigned cycles, output int unsigned count, output int unsigned addr);
+    pbd_inject_cmd cmd;
+    inject(INJ_SNAP, ram, 0, 0, -1, cmd);
+    repeat (cycles) @(posedge e.axil.clk);
+    inject(INJ_DIFF, ram, 0, 0, -1, cmd);
+    count = cmd.count;
+    addr  = cmd.addr;
+  endtask
+
+  task flip(int unsigned ram, int unsigned addr, int unsigned bit0, int bit1, output logic [INJECT_W-1:0] original);
+    pbd_inject_cmd cmd;
+    inject(INJ_FLIP, ram, addr, bit0, bit1, cmd);
+    original = cmd.word;
+    tb_info($sformatf("flipped bit %0d%s of memory %0d word %0d", bit0, bit1 >= 0 ? $sformatf(" and %0d", bit1) : "",
+                      ram, addr));
+  endtask
+
+  // A sample word written just after the channelizer reaches position
+  task plant_sample(int unsigned position, bit double_bit);
+    int unsigned         count;
+    int unsigned         addr;
+    logic [INJECT_W-1:0] original;
+    wait (e.chan.sent >= position);
+    for (int unsigned ram = RAM_SAMPLE0; ram <= RAM_SAMPLE1; ram++) begin
+      changed_word(ram, 40, count, addr);
+      if (count != 0) begin
+        flip(ram, addr, 4, double_bit ? 17 : -1, original);
+        return;
+      end
+    end
+    tb_error($sformatf("no sample word written near stream position %0d", position));
+  endtask
+
+  // Decoding is under way while the check records change. Returns the LLR
+  // buffer and row the decoder writes, or fails once the slot has reported.
+  task wait_decoding(pbd_slot_info slot, output int unsigned llr_ram, output int unsigned row,
+                     output int unsigned rec_addr);
+    int unsigned count;
+    int unsigned addr;
+    int unsigned reports;
+    wait (e.chan.sent >= span_end_of(slot));
+    reports = e.ref_model.reports;
+    forever begin
+      changed_word(RAM_REC, 150, count, addr);
+      if (e.ref_model.reports != reports) begin
+        tb_error($sformatf("tag %0d reported before its decode was seen", slot.user_tag));
+        llr_ram = RAM_LLR0;
+        return;
+      end
+      if (count != 0) begin
+        rec_addr = addr;
+        for (llr_ram = RAM_LLR0; llr_ram <= RAM_LLR1; llr_ram++) begin
+          changed_word(llr_ram, 150, count, row);
+          if (count != 0) return;
+        end
+      end
+    end
+  endtask
+
+  function longint unsigned span_end_of(pbd_slot_info slot);
+    return slot.rel_start + 2 * slot.nsym + SEARCH_HALF + MF_HALF;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Counter and interrupt checks
+  // --------------------------------------------------------------------------
+
+  task read_counter(int unsigned index, output int unsigned value);
+    logic [31:0] data;
+    e.drv.read_ok(REG_CNT_BASE + 12'(4 * index), data);
+    value = data;
+  endtask
+
+  // Every counter against the model. The ECC counters count reads that found
+  // an error, so they are checked against the number of planted errors.
+  task check_counters(int unsigned watchdogs, int unsigned corrected_min, int unsigned uncorrectable_min);
+    int unsigned   value;
+    int unsigned   expected[ALL_COUNTERS];
+    pbd_ref_model  m = e.ref_model;
+    expected[CNT_REPORTS]      = m.reports;
+    expected[CNT_GOOD]         = m.outcome_count[OUT_GOOD];
+    expected[CNT_BAD]          = m.outcome_count[OUT_BAD];
+    expected[CNT_NOT_DETECTED] = m.outcome_count[OUT_NOT_DETECTED];
+    expected[CNT_COLLISION]    = m.collisions;
+    expected[CNT_REJECTED]     = m.outcome_count[OUT_REJECTED];
+    expected[CNT_DROPPED]      = m.outcome_count[OUT_DROPPED];
+    expected[CNT_FLUSHED]      = m.outcome_count[OUT_FLUSHED];
+    expected[CNT_AXI_ERROR]    = m.write_errors;
+    expected[CNT_ECC_FLAGGED]  = m.ecc_flagged;
+    expected[CNT_WATCHDOG]     = watchdogs;
+    expected[CNT_GAP]          = m.gap_first.size();
+
+    // counters follow RPT_PROD, a few cycles after the response the model saw
+    repeat (200) @(posedge e.axil.clk);
+    for (int unsigned n = 0; n < ALL_COUNTERS; n++) begin
+      read_counter(n, value);
+      if (n == CNT_ECC_CORRECTED || n == CNT_ECC_UNCORRECTABLE) begin
+        int unsigned floor = n == CNT_ECC_CORRECTED ? corrected_min : uncorrectable_min;
+        if ((floor == 0 && value != 0) || value < floor) begin
+          tb_error($sformatf("counter %0d reads %0d, expected %s%0d", n, value, floor == 0 ? "" : "at least ", floor));
+        end
+        tb_info($sformatf("counter %0d reads %0d for %0d planted errors", n, value, floor));
+      end else if (value != expected[n]) begin
+        tb_error($sformatf("counter %0d reads %0d, model expects %0d", n, value, expected[n]));
+      end
+    end
+  endtask
+
+  task read_status(output logic [31:0] status);
+    e.drv.read_ok(REG_STATUS, status);
+  endtask
+
+  task wait_not_pending(int unsigned limit);
+    logic [31:0] status;
+    for (int unsigned waited = 0; waited < limit; waited += 64) begin
+      read_status(status);
+      if (!status[3]) return;
+      repeat (64) @(posedge e.axil.clk);
+    end
+    tb_fail("committed set still pending");
+  endtask
+
+  task wait_hold(int unsigned limit, string what);
+    fork
+      begin
+        fork
+          @(e.port.hold_event);
+          begin
+            repeat (limit) @(posedge e.axil.clk);
+            tb_fail($sformatf("%s never reached", what));
+          end
+        join_any
+        disable fork;
+      end
+    join
+  endtask
+
+  function pbd_slot_info slot_of(int unsigned group);
+    return t.group_slot(group, 0);
+  endfunction
+
+  // Posts each superframe's group after committing its set
+  task post_superframes(pbd_settings_t sets[int unsigned]);
+    int unsigned first = 1;
+    foreach (sets[sf]) begin
+      if (sf != first) begin
+        wait_not_pending(400000);
+        e.ctrl.write_settings(sets[sf]);
+        e.ctrl.commit(sf);
+      end
+      t.post_group(e, sf);
+      e.ctrl.doorbell();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // ECC errors planted in the sample buffer, LLR buffers and check memory
+  // --------------------------------------------------------------------------
+
+  task ecc_test();
+    int unsigned         llr_ram;
+    int unsigned         row;
+    int unsigned         rec_addr;
+    int unsigned         reports;
+    longint unsigned     planted;
+    logic [INJECT_W-1:0] original;
+    pbd_slot_info        slot[7];
+
+    foreach (slot[n]) slot[n] = slot_of(n);
+    e.ref_model.ecc_corr_expected[slot[0].user_tag]   = 1;
+    e.ref_model.ecc_uncorr_expected[slot[1].user_tag] = 1;
+    e.ref_model.ecc_uncorr_expected[slot[2].user_tag] = 1;
+    e.ref_model.ecc_corr_expected[slot[3].user_tag]   = 1;
+    e.ref_model.ecc_corr_expected[slot[4].user_tag]   = 1;
+    e.ref_model.ecc_uncorr_expected[slot[5].user_tag] = 1;
+
+    // long decodes: 32 iterations, no early stop
+    e.port.set_backpressure(80, 4);
+    t.bring_up(e, t.iter_set(32), 1);
+    e.chan.running = 1;
+    t.post_group(e, 0);
+    for (int n = 1; n < 7; n++) t.post_group(e, n);
+    e.ctrl.doorbell();
+
+    for (int n = 0; n < 7; n++) begin
+      int unsigned corrected[2];
+      int unsigned uncorrectable[2];
+      read_counter(CNT_ECC_CORRECTED, corrected[0]);
+      read_counter(CNT_ECC_UNCORRECTABLE, uncorrectable[0]);
+
+      // sample buffer inside the data region, the others while the decoder runs
+      if (n < 2) plant_sample(slot[n].rel_start + 600, n == 1);
+      else if (n < 6) begin
+        wait_decoding(slot[n], llr_ram, row, rec_addr);
+        reports = e.ref_model.reports;
+        planted = cycle_count;
+        case (n)
+          2: flip(llr_ram, row, 3, 40, original);
+          3: flip(llr_ram, row, 11, -1, original);
+          // every layer record, so the next layer read meets one
+          4: for (int unsigned a = 0; a < LAYER_RECORDS; a++) flip(RAM_REC, a, 5 + 72 * (a % 4), -1, original);
+          default: flip(RAM_SIGN, 0, 2, 30, original);
+        endcase
+        e.wait_reports(reports + 1, 200000, $sformatf("report of tag %0d", slot[n].user_tag));
+        tb_info($sformatf("tag %0d reported %0d cycles after the planted error", slot[n].user_tag,
+                          cycle_count - planted));
+      end
+      e.wait_reports(n + 1, 200000, $sformatf("report of tag %0d", slot[n].user_tag));
+      read_counter(CNT_ECC_CORRECTED, corrected[1]);
+      read_counter(CNT_ECC_UNCORRECTABLE, uncorrectable[1]);
+      tb_info($sformatf("tag %0d: %0d corrected and %0d uncorrectable reads counted", slot[n].user_tag,
+                        corrected[1] - corrected[0], uncorrectable[1] - uncorrectable[0]));
+    end
+    repeat (500) @(posedge e.axil.clk);
+    if (!e.ctrl.irq_seen_bits[IRQ_ERROR]) tb_error("IRQ_STATUS.error never set after uncorrectable errors");
+    check_counters(0, 3, 3);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Watchdog flush during a payload burst, then stalls on pbd_out
+  // --------------------------------------------------------------------------
+
+  task expect_watchdogs(int unsigned count, string what);
+    int unsigned value;
+    read_counter(CNT_WATCHDOG, value);
+    if (value != count) tb_error($sformatf("%s: %0d watchdog expiries counted, expected %0d", what, value, count));
+  endtask
+
+  // pbd_out stalled on one AXI channel: counted and signalled, never flushed
+  task out_stall(pbd_slot_info slot, pbd_hold_e hold, int unsigned watchdogs, string what);
+    logic [31:0] status;
+    int unsigned reports = e.ref_model.reports;
+    e.ctrl.irq_seen_bits = 0;
+    e.port.hold         = hold;
+    e.port.hold_reached = 0;
+    e.post_slot(slot);
+    e.ctrl.doorbell();
+    wait_hold(200000, what);
+    for (int unsigned waited = 0; waited < STALL_HOLD; waited += 256) begin
+      repeat (256) @(posedge e.axil.clk);
+      read_status(status);
+      if (status[1]) tb_error($sformatf("%s: flush started by a pbd_out watchdog", what));
+    end
+    if (e.ref_model.reports != reports) tb_error($sformatf("%s: report written during the stall", what));
+    expect_watchdogs(watchdogs, what);
+    e.port.hold = HOLD_NONE;
+    e.wait_reports(reports + 1, 100000, what);
+    repeat (600) @(posedge e.axil.clk);
+    if (!e.ctrl.irq_seen_bits[IRQ_WATCHDOG]) tb_error($sformatf("%s: IRQ_STATUS.watchdog not set", what));
+    if (e.ctrl.irq_seen_bits[IRQ_FLUSH]) tb_error($sformatf("%s: IRQ_STATUS.flush_done set", what));
+    t.expect_outcome(e, slot, OUT_GOOD, what);
+  endtask
+
+  task wdog_test();
+    pbd_strobe_check strobes;
+    pbd_slot_info    written = slot_of(0);
+    pbd_slot_info    held    = slot_of(1);
+    pbd_slot_info    after   = slot_of(2);
+    longint unsigned stopped;
+    longint unsigned active_seen = 0;
+    longint unsigned ended = 0;
+    longint unsigned pay_end;
+    logic [31:0]     status;
+    pbd_report_t     report;
+
+    strobes = new({e.name, ".strobes"}, e.axi, e.ctrl, plan);
+    fork
+      strobes.run();
+    join_none
+    foreach (e.ctrl.wdog_limit[s]) e.ctrl.wdog_limit[s] = SHORT_WDOG;
+    e.port.set_backpressure(80, 4);
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+
+    // the payload burst of the first slot is held after two beats
+    e.port.hold         = HOLD_W_HALF;
+    e.port.hold_reached = 0;
+    e.post_slot(written);
+    e.post_slot(held);
+    e.ctrl.doorbell();
+    wait_hold(200000, "payload burst of the first slot");
+    pay_end = e.ctrl.pay_base + 512 * e.ctrl.ring_size;
+    if (e.port.aw_q.size() == 0 || e.port.aw_q[0].addr < e.ctrl.pay_base || e.port.aw_q[0].addr >= pay_end) begin
+      tb_error("held write burst is not a payload burst");
+    end
+
+    // The stream stops inside the search window of the next slot. The
+    // controller service pauses so that the flush events stay readable.
+    e.ctrl.service_on = 0;
+    e.drv.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    wait (e.chan.sent >= held.rel_start + 20);
+    stopped = cycle_count;
+    e.ref_model.note_flush_start(e.chan.next_cnt());
+    while (cycle_count - stopped < SHORT_WDOG + FLUSH_BOUND + 2000) begin
+      repeat (16) @(posedge e.axil.clk);
+      e.drv.read_ok(REG_IRQ_STATUS, status);
+      if (status[IRQ_WATCHDOG] && active_seen == 0) active_seen = cycle_count;
+      if (status[IRQ_FLUSH]) begin
+        ended = cycle_count;
+        break;
+      end
+    end
+    if (active_seen == 0) tb_error("no watchdog event while the sample stream was held");
+    if (ended == 0) tb_error("no flush_done event within the bound after the stream stopped");
+    else begin
+      tb_info($sformatf("watchdog seen %0d cycles after the stream stopped, flush ended %0d cycles after that",
+                        active_seen - stopped, ended - active_seen));
+      if (ended - stopped > SHORT_WDOG + FLUSH_BOUND) begin
+        tb_error($sformatf("flush ended %0d cycles after the stream stopped, bound %0d", ended - stopped,
+                           SHORT_WDOG + FLUSH_BOUND));
+      end
+    end
+    if (e.chan.sent != held.rel_start + 20) tb_error("sample stream resumed before the flush ended");
+    e.ref_model.note_flush_end(e.chan.next_cnt());
+    read_status(status);
+    if (status[1]) tb_error($sformatf("STATUS %h: flush active after flush_done", status));
+    e.ctrl.service_on = 1;
+
+    // the burst completes once released, and every slot reports in order
+    e.port.hold = HOLD_NONE;
+    e.wait_reports(2, 100000, "slots around the watchdog flush");
+    if (t.report_of(e, written, report)) begin
+      tb_info($sformatf("slot written during the flush: outcome %0d, %0d blank beats", report.outcome,
+                        strobes.blank_beats));
+    end
+    t.expect_outcome(e, held, OUT_FLUSHED, "slot in detection at the watchdog flush");
+    expect_watchdogs(2, "detection stall with pbd_out held");
+
+    // processing restarts with the next slot
+    e.post_slot(after);
+    e.ctrl.doorbell();
+    e.wait_reports(3, 400000, "slot after the watchdog flush");
+    t.expect_outcome(e, after, OUT_GOOD, "slot after the watchdog flush");
+
+    // pbd_out stalls on withheld responses and on withheld write ready
+    out_stall(slot_of(3), HOLD_B, 3, "withheld B responses");
+    out_stall(slot_of(4), HOLD_W_HALF, 4, "withheld W ready");
+    if (e.port.aw_q.size() != 0 || e.port.b_q.size() != 0 || e.port.w_data_q.size() != 0) begin
+      tb_error("write bursts left unfinished");
+    end
+    check_counters(4, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Contention slots
+  // --------------------------------------------------------------------------
+
+  task contention_test();
+    pbd_settings_t set = default_settings();
+    pbd_slot_info  far   = t.group_slot(0, 0);
+    pbd_slot_info  close = t.group_slot(0, 1);
+    pbd_report_t   report;
+
+    // second terminal 2 dB down: ratio about 0.63 and second metric about 0.33
+    set.det_thr    = '{16'h3333, 16'h3333, 16'h3333, 16'h3333};
+    set.coll_ratio = 16'h8000;
+    e.ref_model.collision_expected[far.user_tag]   = 1;
+    e.ref_model.collision_expected[close.user_tag] = 1;
+    e.port.set_backpressure(80, 4);
+    t.bring_up(e, set, 1);
+    e.chan.running = 1;
+    t.post_group(e, 0);
+    e.ctrl.doorbell();
+    e.wait_reports(t.group_size(0), 200000, "contention slots");
+    foreach (plan.slots[n]) if (plan.slots[n].group == 0 && t.report_of(e, plan.slots[n], report)) begin
+      tb_info($sformatf("contention tag %0d: outcome %0d collision %0d peak %0d second %0d timing %0d",
+                        report.user_tag, report.outcome, report.collision, report.peak, report.second,
+                        int'(report.timing)));
+    end
+    t.expect_outcome(e, t.group_slot(0, 2), OUT_GOOD, "one terminal in a contention slot");
+    t.expect_outcome(e, t.group_slot(0, 3), OUT_NOT_DETECTED, "empty contention slot");
+    check_counters(0, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt coalescing, masks and write-one-to-clear
+  // --------------------------------------------------------------------------
+
+  int unsigned reject_tag = 16'h7400;
+
+  task post_rejects(int unsigned count);
+    for (int unsigned k = 0; k < count; k++) e.post_slot(t.reject_copy(plan.slots[0], reject_tag++));
+    e.ctrl.doorbell();
+  endtask
+
+  task expect_irq(bit status_bit, bit line, string what);
+    logic [31:0] status;
+    e.drv.read_ok(REG_IRQ_STATUS, status);
+    if (status[IRQ_REPORT] !== status_bit) tb_error($sformatf("%s: IRQ_STATUS.report %0d", what, status[IRQ_REPORT]));
+    @(posedge e.axil.clk);
+    if (e.axil.irq !== line) tb_error($sformatf("%s: irq_o %b", what, e.axil.irq));
+  endtask
+
+  task irq_test();
+    int unsigned     reports;
+    longint unsigned began;
+    logic [31:0]     status;
+
+    t.bring_up(e, default_settings(), 1);
+    e.ctrl.service_on = 0;
+    e.chan.running    = 1;
+
+    // threshold of four reports
+    e.drv.write_ok(REG_IRQ_COALESCE, 32'h0000_0004);
+    post_rejects(3);
+    e.wait_reports(3, 20000, "three reports");
+    repeat (300) @(posedge e.axil.clk);
+    expect_irq(0, 0, "three of four coalesced reports");
+    post_rejects(1);
+    e.wait_reports(4, 20000, "fourth report");
+    repeat (50) @(posedge e.axil.clk);
+    expect_irq(1, 1, "fourth coalesced report");
+
+    // write one to clear, write zero leaves the bit
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h0);
+    expect_irq(1, 1, "write of zero to IRQ_STATUS");
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+    expect_irq(0, 0, "write of one to IRQ_STATUS.report");
+
+    // the clear empties the pending count, also while the bit is clear
+    post_rejects(3);
+    e.wait_reports(7, 20000, "three more reports");
+    repeat (300) @(posedge e.axil.clk);
+    expect_irq(0, 0, "three reports after the clear");
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+    post_rejects(1);
+    e.wait_reports(8, 20000, "one report after a clear of the clear bit");
+    repeat (300) @(posedge e.axil.clk);
+    expect_irq(0, 0, "one report after a write of one to the clear bit with three pending");
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+
+    // timeout of two units of 256 cycles from the first pending report
+    e.drv.write_ok(REG_IRQ_COALESCE, 32'h0002_0010);
+    post_rejects(1);
+    e.wait_reports(9, 20000, "report for the timeout");
+    began = cycle_count;
+    while (!e.axil.irq && cycle_count - began < 2000) @(posedge e.axil.clk);
+    tb_info($sformatf("coalescing timeout raised irq_o %0d cycles after the report", cycle_count - began));
+    if (cycle_count - began < 256 || cycle_count - began > 2 * 256 + 300) begin
+      tb_error($sformatf("coalescing timeout expired %0d cycles after the report, expected 256 to 512",
+                         cycle_count - began));
+    end
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+
+    // masked: the status bit sets, the line stays low until enabled
+    e.drv.write_ok(REG_IRQ_COALESCE, 32'h0);
+    e.drv.write_ok(REG_IRQ_ENABLE, 32'h0);
+    post_rejects(1);
+    e.wait_reports(10, 20000, "masked report");
+    repeat (50) @(posedge e.axil.clk);
+    expect_irq(1, 0, "masked report event");
+    e.drv.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_REPORT);
+    expect_irq(1, 1, "report event once enabled");
+    e.drv.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
+    expect_irq(1, 0, "report event with only error enabled");
+    e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_REPORT);
+    e.drv.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_REPORT);
+    e.drv.read_ok(REG_IRQ_STATUS, status);
+    if (status != 0) tb_error($sformatf("IRQ_STATUS %h after every clear", status));
+
+    // the controller model services the rest
+    e.ctrl.service_on = 1;
+    reports = e.ref_model.reports;
+    post_rejects(5);
+    e.wait_reports(reports + 5, 20000, "serviced reports");
+    repeat (1000) @(posedge e.axil.clk);
+    if (e.ctrl.rpt_cons != e.ref_model.reports) tb_error("controller model did not take every report");
+    check_counters(0, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Mixed MODCODs and roll-offs, committed per superframe
+  // --------------------------------------------------------------------------
+
+  function pbd_settings_t decoder_set(bit early_stop, int unsigned iterations);
+    pbd_settings_t set = default_settings();
+    set.early_stop = early_stop;
+    set.max_iter   = iterations;
+    return set;
+  endfunction
+
+  task mixed_test();
+    pbd_settings_t sets[int unsigned];
+    sets[1] = decoder_set(1, 20);
+    sets[2] = decoder_set(0, 10);
+    sets[3] = decoder_set(1, 6);
+    sets[4] = decoder_set(0, 12);
+    e.chan.base = ((64'd1 << CNT_W) - plan.wrap_at) & ((64'd1 << CNT_W) - 1);
+    e.port.set_backpressure(60, 8);
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, sets[1], 1);
+    e.chan.running = 1;
+    post_superframes(sets);
+    e.wait_reports(plan.slots.size(), 500000, "mixed traffic");
+    check_counters(0, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  task rolloff_test();
+    pbd_settings_t sets[int unsigned];
+    for (int unsigned sf = 1; sf <= 4; sf++) begin
+      sets[sf]        = default_settings();
+      sets[sf].mf_sel = sf - 1;
+    end
+    e.port.set_backpressure(70, 6);
+    t.bring_up(e, sets[1], 1);
+    e.chan.running = 1;
+    post_superframes(sets);
+    e.wait_reports(plan.slots.size(), 400000, "roll-off sets");
+    foreach (plan.slots[n]) t.expect_outcome(e, plan.slots[n], OUT_GOOD, "16APSK at each roll-off");
+    check_counters(0, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Register flushes at random points under traffic
+  // --------------------------------------------------------------------------
+
+  task flush_random_test();
+    e.port.set_backpressure(70, 6);
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+    foreach (plan.slots[n]) e.post_slot(plan.slots[n]);
+    e.ctrl.doorbell();
+    for (int k = 0; k < 5; k++) begin
+      repeat (4000 + $urandom % 12000) @(posedge e.axil.clk);
+      t.flush_and_wait(e, 0, $sformatf("random flush %0d", k));
+    end
+    e.wait_reports(plan.slots.size(), 300000, "slots around random flushes");
+    tb_info($sformatf("%0d of %0d slots flushed", e.ref_model.outcome_count[OUT_FLUSHED], plan.slots.size()));
+    check_counters(0, 0, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scrub
+  // --------------------------------------------------------------------------
+
+  task scrub_test();
+    pbd_inject_cmd       cmd;
+    int unsigned         ram[4]  = '{RAM_LLR0, RAM_LLR1, RAM_REC, RAM_SIGN};
+    int unsigned         addr[4] = '{60, 61, 40, 190};
+    int unsigned         depth_max = 0;
+    logic [INJECT_W-1:0] original[4];
+
+    e.ctrl.scrub_interval = SCRUB_STEP;
+    e.port.set_backpressure(80, 4);
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+    repeat (2000) @(posedge e.axil.clk);
+
+    // words no slot reads while the scrub passes
+    foreach (ram[n]) begin
+      flip(ram[n], addr[n], 7 + n, -1, original[n]);
+      inject(INJ_PEEK, ram[n], 0, 0, -1, cmd);
+      if (cmd.depth > depth_max) depth_max = cmd.depth;
+    end
+    repeat ((depth_max + 8) * SCRUB_STEP) @(posedge e.axil.clk);
+    foreach (ram[n]) begin
+      inject(INJ_PEEK, ram[n], addr[n], 0, -1, cmd);
+      if (cmd.word !== original[n]) tb_error($sformatf("memory %0d word %0d not restored by the scrub", ram[n], addr[n]));
+    end
+    check_counters(0, 4, 0);
+
+    // decodes with the scrub running
+    foreach (plan.slots[n]) e.post_slot(plan.slots[n]);
+    e.ctrl.doorbell();
+    e.wait_reports(plan.slots.size(), 200000, "slots with the scrub on");
+    check_counters(0, 4, 0);
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+
+  task run(string name, output bit found);
+    found = 1;
+    case (name)
+      "ecc":          ecc_test();
+      "wdog":         wdog_test();
+      "contention":   contention_test();
+      "irq":          irq_test();
+      "mixed":        mixed_test();
+      "rolloff":      rolloff_test();
+      "flush_random": flush_random_test();
+      "scrub":        scrub_test();
+      default:        found = 0;
+    endcase
+  endtask
+endclass
