@@ -56,7 +56,7 @@ The faults are listed below.
        with a foreign tag, and drops travel in-band on the context and the
        last beat.
      - top_overflow, top_overflow_early, top_overflow_mid, top_flush,
-       ingest_random
+       top_flush_random, top_wdog, ingest_random
    * - 3
      - With the report ring full, the decoder queue holds a flushed slot on
        LLR buffer A. The flush returns A to rate recovery, which refills it
@@ -67,8 +67,9 @@ The faults are listed below.
        clears the buffer reference of every context in the same cycle. Idle
        after a flush means no stage processing and both buffers with rate
        recovery.
-     - top_flush, rrec_flush, ldpc_flush, and the ownership assertions of
-       pbd_llr_store. The formal proof is planned.
+     - top_flush, top_flush_random, top_wdog, rrec_flush, ldpc_flush, and
+       the ownership assertions of pbd_llr_store. The formal proof is
+       planned.
    * - 4
      - The instance is reset while pbd_out has sent 6 of 16 write beats and
        pbd_plan has half a read burst. The memory still owes read beats and
@@ -90,7 +91,7 @@ The faults are listed below.
        shadow set for a named superframe, the copy happens at the first
        parity-good descriptor with a new number, and shadow writes are
        refused while a set is pending.
-     - top_commit, ctrl_unit
+     - top_commit, top_mixed, top_rolloff, ctrl_unit
    * - 6
      - A parity-good descriptor whose slot lies before the previous accepted
        one was accepted, so reports left slot order and the slot escaped the

@@ -30,6 +30,12 @@ top_target_throughput The throughput figure passes (no burst dropped), but the
                       offset that fails to decode.
 top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
+top_irq               A write of 1 to ``IRQ_STATUS.report`` while the bit is
+                      clear leaves the pending report count unchanged, where
+                      it must clear it. With three reports pending and a
+                      threshold of four, the next report raises the
+                      interrupt. A coalescing timeout set after such a write
+                      expires at once.
 ===================== =========================================================
 
 2 Requirement targets
