@@ -272,10 +272,12 @@ top_scrub          scrub at 256 cycles corrects single-bit errors planted in
                    memories, then decodes with the scrub on
 ================== ===============================================================
 
-The tests from top_ecc to top_scrub also read every statistics and error
-counter at the end and compare it with the reference model. The ECC counters
-are compared with the number of planted errors, because a word read twice
-counts twice.
+Every top-level test ends by reading every statistics and error counter and
+comparing it with the reference model, which counts the reports since the last
+reset by outcome and flag, the AXI write errors and the counter gaps. A test
+that causes watchdog expiries sets their number. The ECC counters must be
+zero unless a test plants errors, and then at least the number planted,
+because a word read twice counts twice.
 
 The top-level tests below are planned and not yet written.
 

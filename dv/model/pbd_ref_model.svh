@@ -90,8 +90,11 @@ class pbd_ref_model;
   bit                ecc_corr_expected[int unsigned];
   bit                ecc_uncorr_expected[int unsigned];
   bit                collision_expected[int unsigned];
-  int unsigned       collisions;
-  int unsigned       ecc_flagged;
+
+  // Statistics counters since the last reset. A test that causes watchdog
+  // expiries or plants ECC errors sets their entries, and the ECC entries
+  // are minimums because a word read twice counts twice.
+  int unsigned       tally[ALL_COUNTERS];
 
   function new(string name, pbd_plan_file plan, pbd_chan chan, pbd_mem mem);
     this.name = name;
@@ -109,6 +112,7 @@ class pbd_ref_model;
     if (in_reset) return;
     in_reset       = 1;
     expected.delete();
+    tally          = '{default: 0};
     pending        = 0;
     epoch          = 0;
     sf_valid       = 0;
@@ -121,6 +125,7 @@ class pbd_ref_model;
 
   function void note_write_error(longint unsigned addr);
     write_errors++;
+    tally[CNT_AXI_ERROR]++;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -253,8 +258,18 @@ class pbd_ref_model;
 
     reports++;
     outcome_count[report.outcome]++;
-    if (report.collision) collisions++;
-    if (report.ecc_corrected || report.ecc_uncorrectable) ecc_flagged++;
+    tally[CNT_REPORTS]++;
+    case (report.outcome)
+      OUT_GOOD:         tally[CNT_GOOD]++;
+      OUT_BAD:          tally[CNT_BAD]++;
+      OUT_NOT_DETECTED: tally[CNT_NOT_DETECTED]++;
+      OUT_REJECTED:     tally[CNT_REJECTED]++;
+      OUT_DROPPED:      tally[CNT_DROPPED]++;
+      OUT_FLUSHED:      tally[CNT_FLUSHED]++;
+      default: ;
+    endcase
+    if (report.collision) tally[CNT_COLLISION]++;
+    if (report.ecc_corrected || report.ecc_uncorrectable) tally[CNT_ECC_FLAGGED]++;
     if (expected.size() == 0) begin
       tb_error($sformatf("%s: report at slot %0d with no descriptor owed (tag %0d)", name, slot,
                          report.user_tag));
@@ -431,6 +446,7 @@ class pbd_ref_model;
   function void note_gap(longint unsigned first, longint unsigned count);
     gap_first.push_back(wrap48(first));
     gap_count.push_back(count);
+    tally[CNT_GAP]++;
   endfunction
 
   function void note_flush_start(longint unsigned written);

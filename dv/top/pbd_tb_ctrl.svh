@@ -16,8 +16,8 @@ typedef struct {
   int unsigned max_iter;
 } pbd_settings_t;
 
-// Watchdog limit of every stage unless a test sets its own
-localparam int unsigned WDOG_LIMIT_DEFAULT = 0;
+// Suggested watchdog limit, used by every stage unless a test sets its own
+localparam int unsigned WDOG_LIMIT_DEFAULT = 131072;
 
 // Ring ratio 2.85 at unit average energy: r1 = 0.3971, r2 = 1.1318 (Q2.14)
 function automatic pbd_settings_t default_settings();

@@ -82,6 +82,25 @@ class pbd_env;
     end
   endtask
 
+  // Every statistics and error counter against the model, once the
+  // counters have followed the last report the model saw
+  task check_counters();
+    logic [31:0] value;
+    int unsigned expected;
+    repeat (200) @(posedge axil.clk);
+    for (int unsigned n = 0; n < ALL_COUNTERS; n++) begin
+      drv.read_ok(REG_CNT_BASE + 12'(4 * n), value);
+      expected = ref_model.tally[n];
+      if (n == CNT_ECC_CORRECTED || n == CNT_ECC_UNCORRECTABLE) begin
+        if (value < expected || (expected == 0 && value != 0)) begin
+          tb_error($sformatf("%s: counter %0d reads %0d for %0d planted errors", name, n, value, expected));
+        end
+      end else if (value != expected) begin
+        tb_error($sformatf("%s: counter %0d reads %0d, model expects %0d", name, n, value, expected));
+      end
+    end
+  endtask
+
   task wait_counter(longint unsigned counter);
     while (((chan.next_cnt() - counter) & ((64'd1 << CNT_W) - 1)) >= (64'd1 << 47)) @(posedge axil.clk);
   endtask

@@ -9,10 +9,12 @@ module pbd_tb_inject (
 
   localparam int unsigned WIDE = INJECT_W;
 
-  logic [WIDE-1:0] snap_sample0[8192];
-  logic [WIDE-1:0] snap_sample1[8192];
+  logic [63:0]     snap_sample0[8192];
+  logic [63:0]     snap_sample1[8192];
   logic [WIDE-1:0] snap_llr0[68];
   logic [WIDE-1:0] snap_llr1[68];
+  logic [WIDE-1:0] snap_sign[197];
+  logic [WIDE-1:0] snap_rec[42];
 
   // ==========================================================================
   // Array access by memory
@@ -78,6 +80,8 @@ module pbd_tb_inject (
       RAM_SAMPLE1: return snap_sample1[addr];
       RAM_LLR0:    return snap_llr0[addr];
       RAM_LLR1:    return snap_llr1[addr];
+      RAM_SIGN:    return snap_sign[addr];
+      RAM_REC:     return snap_rec[addr];
       default:     return '0;
     endcase
   endfunction
@@ -97,6 +101,8 @@ module pbd_tb_inject (
             RAM_SAMPLE1: snap_sample1[a] = peek(cmd.ram, a);
             RAM_LLR0:    snap_llr0[a] = peek(cmd.ram, a);
             RAM_LLR1:    snap_llr1[a] = peek(cmd.ram, a);
+            RAM_SIGN:    snap_sign[a] = peek(cmd.ram, a);
+            RAM_REC:     snap_rec[a] = peek(cmd.ram, a);
             default: ;
           endcase
         end

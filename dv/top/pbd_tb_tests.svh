@@ -131,11 +131,12 @@ class pbd_tests;
     this.mem  = mem;
   endfunction
 
-  function void pass_or_fail();
+  task pass_or_fail();
     foreach (env[n]) env[n].ref_model.final_check(0);
+    foreach (env[n]) env[n].check_counters();
     if (error_count != 0) tb_fail($sformatf("%0d errors", error_count));
     $display("TEST PASSED");
-  endfunction
+  endtask
 
   function pbd_slot_info reject_copy(pbd_slot_info slot, int unsigned tag);
     pbd_slot_info copy = new();

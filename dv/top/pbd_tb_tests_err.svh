@@ -109,30 +109,40 @@ class pbd_err_tests;
     tb_error($sformatf("no sample word written near stream position %0d", position));
   endtask
 
-  // Decoding is under way while the check records change. Returns the LLR
-  // buffer and row the decoder writes, or fails once the slot has reported.
-  task wait_decoding(pbd_slot_info slot, output int unsigned llr_ram, output int unsigned row,
-                     output int unsigned rec_addr);
+  // The slot's LLR buffer is the one rate recovery fills after the burst
+  // ends. Once it has been quiet for a while the decoder owns it, and at
+  // high Es/N0 the decoder rewrites its rows with values that no longer
+  // change, so the plant waits a few iterations more and relies on the long
+  // decode (32 iterations) to be still running.
+  task wait_decoding(pbd_slot_info slot, output int unsigned llr_ram, output int unsigned row);
     int unsigned count;
     int unsigned addr;
+    int unsigned quiet = 0;
     int unsigned reports;
+    bit          filled = 0;
+    llr_ram = RAM_LLR0;
+    row     = 0;
     wait (e.chan.sent >= span_end_of(slot));
     reports = e.ref_model.reports;
-    forever begin
-      changed_word(RAM_REC, 150, count, addr);
-      if (e.ref_model.reports != reports) begin
-        tb_error($sformatf("tag %0d reported before its decode was seen", slot.user_tag));
-        llr_ram = RAM_LLR0;
-        return;
-      end
-      if (count != 0) begin
-        rec_addr = addr;
-        for (llr_ram = RAM_LLR0; llr_ram <= RAM_LLR1; llr_ram++) begin
-          changed_word(llr_ram, 150, count, row);
-          if (count != 0) return;
+    while (!(filled && quiet >= 600)) begin
+      bit changed = 0;
+      for (int unsigned ram = RAM_LLR0; ram <= RAM_LLR1; ram++) begin
+        changed_word(ram, 100, count, addr);
+        if (count != 0) begin
+          filled  = 1;
+          changed = 1;
+          llr_ram = ram;
+          row     = addr;
         end
       end
+      quiet = changed ? 0 : quiet + 200;
+      if (e.ref_model.reports != reports) begin
+        tb_error($sformatf("tag %0d reported before its LLR buffer was seen filled", slot.user_tag));
+        return;
+      end
     end
+    repeat (1500) @(posedge e.axil.clk);
+    tb_info($sformatf("tag %0d decoding from LLR buffer %0d", slot.user_tag, llr_ram - RAM_LLR0));
   endtask
 
   function longint unsigned span_end_of(pbd_slot_info slot);
@@ -147,41 +157,6 @@ class pbd_err_tests;
     logic [31:0] data;
     e.drv.read_ok(REG_CNT_BASE + 12'(4 * index), data);
     value = data;
-  endtask
-
-  // Every counter against the model. The ECC counters count reads that found
-  // an error, so they are checked against the number of planted errors.
-  task check_counters(int unsigned watchdogs, int unsigned corrected_min, int unsigned uncorrectable_min);
-    int unsigned   value;
-    int unsigned   expected[ALL_COUNTERS];
-    pbd_ref_model  m = e.ref_model;
-    expected[CNT_REPORTS]      = m.reports;
-    expected[CNT_GOOD]         = m.outcome_count[OUT_GOOD];
-    expected[CNT_BAD]          = m.outcome_count[OUT_BAD];
-    expected[CNT_NOT_DETECTED] = m.outcome_count[OUT_NOT_DETECTED];
-    expected[CNT_COLLISION]    = m.collisions;
-    expected[CNT_REJECTED]     = m.outcome_count[OUT_REJECTED];
-    expected[CNT_DROPPED]      = m.outcome_count[OUT_DROPPED];
-    expected[CNT_FLUSHED]      = m.outcome_count[OUT_FLUSHED];
-    expected[CNT_AXI_ERROR]    = m.write_errors;
-    expected[CNT_ECC_FLAGGED]  = m.ecc_flagged;
-    expected[CNT_WATCHDOG]     = watchdogs;
-    expected[CNT_GAP]          = m.gap_first.size();
-
-    // counters follow RPT_PROD, a few cycles after the response the model saw
-    repeat (200) @(posedge e.axil.clk);
-    for (int unsigned n = 0; n < ALL_COUNTERS; n++) begin
-      read_counter(n, value);
-      if (n == CNT_ECC_CORRECTED || n == CNT_ECC_UNCORRECTABLE) begin
-        int unsigned floor = n == CNT_ECC_CORRECTED ? corrected_min : uncorrectable_min;
-        if ((floor == 0 && value != 0) || value < floor) begin
-          tb_error($sformatf("counter %0d reads %0d, expected %s%0d", n, value, floor == 0 ? "" : "at least ", floor));
-        end
-        tb_info($sformatf("counter %0d reads %0d for %0d planted errors", n, value, floor));
-      end else if (value != expected[n]) begin
-        tb_error($sformatf("counter %0d reads %0d, model expects %0d", n, value, expected[n]));
-      end
-    end
   endtask
 
   task read_status(output logic [31:0] status);
@@ -238,7 +213,6 @@ class pbd_err_tests;
   task ecc_test();
     int unsigned         llr_ram;
     int unsigned         row;
-    int unsigned         rec_addr;
     int unsigned         reports;
     longint unsigned     planted;
     logic [INJECT_W-1:0] original;
@@ -269,7 +243,7 @@ class pbd_err_tests;
       // sample buffer inside the data region, the others while the decoder runs
       if (n < 2) plant_sample(slot[n].rel_start + 600, n == 1);
       else if (n < 6) begin
-        wait_decoding(slot[n], llr_ram, row, rec_addr);
+        wait_decoding(slot[n], llr_ram, row);
         reports = e.ref_model.reports;
         planted = cycle_count;
         case (n)
@@ -291,7 +265,8 @@ class pbd_err_tests;
     end
     repeat (500) @(posedge e.axil.clk);
     if (!e.ctrl.irq_seen_bits[IRQ_ERROR]) tb_error("IRQ_STATUS.error never set after uncorrectable errors");
-    check_counters(0, 3, 3);
+    e.ref_model.tally[CNT_ECC_CORRECTED]     = 3;
+    e.ref_model.tally[CNT_ECC_UNCORRECTABLE] = 3;
     t.pass_or_fail();
   endtask
 
@@ -418,7 +393,7 @@ class pbd_err_tests;
     if (e.port.aw_q.size() != 0 || e.port.b_q.size() != 0 || e.port.w_data_q.size() != 0) begin
       tb_error("write bursts left unfinished");
     end
-    check_counters(4, 0, 0);
+    e.ref_model.tally[CNT_WATCHDOG] = 4;
     t.pass_or_fail();
   endtask
 
@@ -450,7 +425,6 @@ class pbd_err_tests;
     end
     t.expect_outcome(e, t.group_slot(0, 2), OUT_GOOD, "one terminal in a contention slot");
     t.expect_outcome(e, t.group_slot(0, 3), OUT_NOT_DETECTED, "empty contention slot");
-    check_counters(0, 0, 0);
     t.pass_or_fail();
   endtask
 
@@ -548,7 +522,6 @@ class pbd_err_tests;
     e.wait_reports(reports + 5, 20000, "serviced reports");
     repeat (1000) @(posedge e.axil.clk);
     if (e.ctrl.rpt_cons != e.ref_model.reports) tb_error("controller model did not take every report");
-    check_counters(0, 0, 0);
     t.pass_or_fail();
   endtask
 
@@ -576,7 +549,6 @@ class pbd_err_tests;
     e.chan.running = 1;
     post_superframes(sets);
     e.wait_reports(plan.slots.size(), 500000, "mixed traffic");
-    check_counters(0, 0, 0);
     t.pass_or_fail();
   endtask
 
@@ -592,7 +564,6 @@ class pbd_err_tests;
     post_superframes(sets);
     e.wait_reports(plan.slots.size(), 400000, "roll-off sets");
     foreach (plan.slots[n]) t.expect_outcome(e, plan.slots[n], OUT_GOOD, "16APSK at each roll-off");
-    check_counters(0, 0, 0);
     t.pass_or_fail();
   endtask
 
@@ -613,7 +584,6 @@ class pbd_err_tests;
     end
     e.wait_reports(plan.slots.size(), 300000, "slots around random flushes");
     tb_info($sformatf("%0d of %0d slots flushed", e.ref_model.outcome_count[OUT_FLUSHED], plan.slots.size()));
-    check_counters(0, 0, 0);
     t.pass_or_fail();
   endtask
 
@@ -645,13 +615,13 @@ class pbd_err_tests;
       inject(INJ_PEEK, ram[n], addr[n], 0, -1, cmd);
       if (cmd.word !== original[n]) tb_error($sformatf("memory %0d word %0d not restored by the scrub", ram[n], addr[n]));
     end
-    check_counters(0, 4, 0);
+    e.ref_model.tally[CNT_ECC_CORRECTED] = 4;
+    e.check_counters();
 
     // decodes with the scrub running
     foreach (plan.slots[n]) e.post_slot(plan.slots[n]);
     e.ctrl.doorbell();
     e.wait_reports(plan.slots.size(), 200000, "slots with the scrub on");
-    check_counters(0, 4, 0);
     t.pass_or_fail();
   endtask
 
