@@ -32,9 +32,7 @@ top_target_esn0       The Es/N0 accuracy figure passes, but the scoreboard
                       finds the same frequency errors as above.
 top_ecc               A single-bit error in the sample buffer is corrected and
                       counted, but the report of its slot has
-                      ``ecc_corrected`` clear. Single-bit errors planted in
-                      every word of the check record memory while the decoder
-                      runs are neither counted nor flagged.
+                      ``ecc_corrected`` clear.
 top_irq               A write of 1 to ``IRQ_STATUS.report`` while the bit is
                       clear leaves the pending report count unchanged, where
                       it must clear it. With three reports pending and a

@@ -248,7 +248,8 @@ class pbd_err_tests;
         planted = cycle_count;
         case (n)
           2: flip(llr_ram, row, 3, 40, original);
-          3: flip(llr_ram, row, 11, -1, original);
+          // every row, because a row written before its next read loses the error unseen
+          3: for (int unsigned r = 0; r < LLR_ROWS; r++) flip(llr_ram, r, 11, -1, original);
           // every layer record, so the next layer read meets one
           4: for (int unsigned a = 0; a < LAYER_RECORDS; a++) flip(RAM_REC, a, 5 + 72 * (a % 4), -1, original);
           default: flip(RAM_SIGN, 0, 2, 30, original);
