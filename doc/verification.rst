@@ -157,7 +157,9 @@ The top-level testbench contains the following models of the outside devices:
   timing offset and phase noise, quantized to 12 bits, and that can skip
   samples or jump the counter at set points
 * a controller model that writes registers and plans, consumes reports and
-  services the interrupt
+  services the interrupt, and that sets every watchdog limit to the suggested
+  131,072 cycles unless a test sets its own (the scrub is on only in
+  top_scrub)
 * an AXI4 memory model with random backpressure on every channel, which
   checks the 4 KB rule, the write strobes, at most four outstanding write
   bursts, and on every manager channel that a valid stays asserted with a
