@@ -312,7 +312,7 @@ class pbd_err_tests;
     pbd_slot_info    held    = slot_of(1);
     pbd_slot_info    after   = slot_of(2);
     longint unsigned stopped;
-    longint unsigned active_seen = 0;
+    longint unsigned watchdog_seen = 0;
     longint unsigned ended = 0;
     longint unsigned pay_end;
     logic [31:0]     status;
@@ -350,17 +350,17 @@ class pbd_err_tests;
     while (cycle_count - stopped < SHORT_WDOG + FLUSH_BOUND + 2000) begin
       repeat (16) @(posedge e.axil.clk);
       e.drv.read_ok(REG_IRQ_STATUS, status);
-      if (status[IRQ_WATCHDOG] && active_seen == 0) active_seen = cycle_count;
+      if (status[IRQ_WATCHDOG] && watchdog_seen == 0) watchdog_seen = cycle_count;
       if (status[IRQ_FLUSH]) begin
         ended = cycle_count;
         break;
       end
     end
-    if (active_seen == 0) tb_error("no watchdog event while the sample stream was held");
+    if (watchdog_seen == 0) tb_error("no watchdog event while the sample stream was held");
     if (ended == 0) tb_error("no flush_done event within the bound after the stream stopped");
     else begin
       tb_info($sformatf("watchdog seen %0d cycles after the stream stopped, flush ended %0d cycles after that",
-                        active_seen - stopped, ended - active_seen));
+                        watchdog_seen - stopped, ended - watchdog_seen));
       if (ended - stopped > SHORT_WDOG + FLUSH_BOUND) begin
         tb_error($sformatf("flush ended %0d cycles after the stream stopped, bound %0d", ended - stopped,
                            SHORT_WDOG + FLUSH_BOUND));
