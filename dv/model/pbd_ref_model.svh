@@ -166,6 +166,17 @@ class pbd_ref_model;
   bit                check_estimates = 1;
   int                good_min_esn0_q8 = 10 * 256;
 
+  // Flags that a test causes on purpose, by user tag. A planted
+  // uncorrectable error or a collision leaves the outcome to the decode.
+  bit                ecc_corr_expected[int unsigned];
+  bit                ecc_uncorr_expected[int unsigned];
+  bit                collision_expected[int unsigned];
+
+  // Statistics counters since the last reset. A test that causes watchdog
+  // expiries or plants ECC errors sets their entries, and the ECC entries
+  // are minimums because a word read twice counts twice.
+  int unsigned       tally[ALL_COUNTERS];
+
   function new(string name, pbd_plan_file plan, pbd_chan chan, pbd_mem mem);
     this.name = name;
     this.plan = plan;
@@ -183,6 +194,7 @@ class pbd_ref_model;
     if (in_reset) return;
     in_reset       = 1;
     expected.delete();
+    tally          = '{default: 0};
     pending        = 0;
     epoch          = 0;
     sf_valid       = 0;
@@ -195,6 +207,7 @@ class pbd_ref_model;
 
   function void note_write_error(longint unsigned addr);
     write_errors++;
+    tally[CNT_AXI_ERROR]++;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -328,6 +341,18 @@ class pbd_ref_model;
 
     reports++;
     outcome_count[report.outcome]++;
+    tally[CNT_REPORTS]++;
+    case (report.outcome)
+      OUT_GOOD:         tally[CNT_GOOD]++;
+      OUT_BAD:          tally[CNT_BAD]++;
+      OUT_NOT_DETECTED: tally[CNT_NOT_DETECTED]++;
+      OUT_REJECTED:     tally[CNT_REJECTED]++;
+      OUT_DROPPED:      tally[CNT_DROPPED]++;
+      OUT_FLUSHED:      tally[CNT_FLUSHED]++;
+      default: ;
+    endcase
+    if (report.collision) tally[CNT_COLLISION]++;
+    if (report.ecc_corrected || report.ecc_uncorrectable) tally[CNT_ECC_FLAGGED]++;
     if (expected.size() == 0) begin
       tb_error($sformatf("%s: report at slot %0d with no descriptor owed (tag %0d)", name, slot,
                          report.user_tag));
@@ -390,9 +415,19 @@ class pbd_ref_model;
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       if (report.bg2 != exp.par.bg2) mismatch(exp, "bg2", exp.par.bg2, report.bg2);
       if (report.zc != exp.par.zc) mismatch(exp, "zc", exp.par.zc, report.zc);
-      if (report.collision) mismatch(exp, "collision", 0, 1);
-      if (report.ecc_corrected || report.ecc_uncorrectable) mismatch(exp, "ecc flags", 0, 1);
-      if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
+      if (report.collision != flag_expected(FLAG_COLLISION, exp)) begin
+        mismatch(exp, "collision", flag_expected(FLAG_COLLISION, exp), report.collision);
+      end
+      if (report.ecc_corrected != flag_expected(FLAG_CORRECTED, exp)) begin
+        mismatch(exp, "ecc_corrected", flag_expected(FLAG_CORRECTED, exp), report.ecc_corrected);
+      end
+      if (report.ecc_uncorrectable != flag_expected(FLAG_UNCORRECTABLE, exp)) begin
+        mismatch(exp, "ecc_uncorrectable", flag_expected(FLAG_UNCORRECTABLE, exp), report.ecc_uncorrectable);
+      end
+      if (burst && (flag_expected(FLAG_COLLISION, exp) || flag_expected(FLAG_UNCORRECTABLE, exp))) begin
+        if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) mismatch(exp, "outcome (decoded)", OUT_BAD, report.outcome);
+        if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
+      end else if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
         if (report.outcome != OUT_GOOD) mismatch(exp, "outcome", OUT_GOOD, report.outcome);
         if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
         if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
@@ -417,6 +452,19 @@ class pbd_ref_model;
     if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
 
     sample_transition(exp, report);
+  endfunction
+
+  localparam int FLAG_COLLISION = 0;
+  localparam int FLAG_CORRECTED = 1;
+  localparam int FLAG_UNCORRECTABLE = 2;
+
+  function bit flag_expected(int flag, pbd_expect exp);
+    int unsigned tag = exp.desc.user_tag;
+    case (flag)
+      FLAG_COLLISION: return collision_expected.exists(tag) && collision_expected[tag];
+      FLAG_CORRECTED: return ecc_corr_expected.exists(tag) && ecc_corr_expected[tag];
+      default:        return ecc_uncorr_expected.exists(tag) && ecc_uncorr_expected[tag];
+    endcase
   endfunction
 
   // Fields of stages that the slot did not reach read as zero
@@ -469,6 +517,7 @@ class pbd_ref_model;
   function void note_gap(longint unsigned first, longint unsigned count);
     gap_first.push_back(wrap48(first));
     gap_count.push_back(count);
+    tally[CNT_GAP]++;
   endfunction
 
   function void note_flush_start(longint unsigned written);

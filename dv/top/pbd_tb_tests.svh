@@ -131,11 +131,12 @@ class pbd_tests;
     this.mem  = mem;
   endfunction
 
-  function void pass_or_fail();
+  task pass_or_fail();
     foreach (env[n]) env[n].ref_model.final_check(0);
+    foreach (env[n]) env[n].check_counters();
     if (error_count != 0) tb_fail($sformatf("%0d errors", error_count));
     $display("TEST PASSED");
-  endfunction
+  endtask
 
   function pbd_slot_info reject_copy(pbd_slot_info slot, int unsigned tag);
     pbd_slot_info copy = new();
@@ -1076,7 +1077,12 @@ class pbd_tests;
       "target_detect", "target_detect_full": target_detect();
       "target_throughput":                   target_throughput();
       "target_esn0", "target_esn0_full":     target_esn0();
-      default:    tb_fail({"unknown test ", name});
+      default: begin
+        pbd_err_tests err = new(this);
+        bit           found;
+        err.run(name, found);
+        if (!found) tb_fail({"unknown test ", name});
+      end
     endcase
   endtask
 endclass
