@@ -86,14 +86,27 @@ clean:
 
 TOP ?= pbd_top
 
+# The instance is laid out unit by unit, each in its own work folder
+PNR_UNITS ?= pbd_out pbd_ctrl pbd_plan pbd_detect pbd_demap pbd_estim \
+             pbd_track pbd_mf
+
 .PHONY: synth pnr
 
 synth:
 	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
 
-pnr:
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk \
-	  DESIGN_NAME=$(TOP)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# A failed flow leaves its reports short, which the check reports
+pnr-%:
+	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr $*: flow log in $(BUILD)/pnr/$*/flow.log"
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
+	    WORK_HOME=$(BUILD)/pnr/$* > $(BUILD)/pnr/$*/flow.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*/flow.status
 
 # ----------------------------------------------------------------------------
 # Equivalence proofs of surviving mutants

@@ -30,8 +30,13 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 # Corners and timing repair
 # ----------------------------------------------------------------------------
 
-export CORNERS           = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+export CORNERS                = slow fast
+export HOLD_SLACK_MARGIN      = 0.2
+export TNS_END_PERCENT        = 100
+
+# A far-missed clock makes the router stop at DRT-9419 after the incremental
+# repair, so repair stays before global route.
+export SKIP_INCREMENTAL_REPAIR = 1
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
@@ -44,6 +49,21 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 20
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 40 40
+
+export GPL_TIMING_DRIVEN = 0
+
+# Decap cells break rule M1.b in the kit's DRC deck, so rows are filled with
+# plain fill cells only.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+export NUM_CORES ?= 2
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+
+# Per-corner slack, cell count and unrouted nets for pnr_check.sh
+export POST_FINAL_REPORT_TCL = $(PBD_ROOT)/syn/pnr_report.tcl
 
 # ----------------------------------------------------------------------------
 # SRAM macros

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# ============================================================================
+# gate.sh : Icarus test of one laid-out netlist
+# ============================================================================
+# Usage: gate.sh <unit> <pnr build folder> <output folder>
+set -uo pipefail
+unit=$1
+pnr=$2
+out=$3
+root=${PBD_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
+name=${unit#pbd_}
+bench=$root/dv/gate/tb_gate_$name.sv
+results=$pnr/$unit/results/ihp-sg13g2/$unit/base
+cells=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+fail() {
+  echo "gate $unit: FAILED ($1)"
+  exit 1
+}
+
+command -v iverilog > /dev/null || fail "iverilog not found"
+[[ -n "${PDK_ROOT:-}" && -d $cells ]] || fail "standard cell models not found"
+[[ -f $bench ]] || fail "no testbench $bench"
+
+# The routed netlist where the layout finished, else the synthesized one
+netlist=$results/6_final.v
+[[ -f $netlist ]] || netlist=$results/1_2_yosys.v
+[[ -f $netlist ]] || fail "no netlist under $results"
+
+mkdir -p "$out"
+iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
+  -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
+  "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" > "$out/build.log" 2>&1 || {
+  tail -20 "$out/build.log"
+  fail "iverilog, see $out/build.log"
+}
+timeout 600 vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
+status=$?
+grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
+if ((status != 0)) || ! grep -q "^TEST PASSED" "$out/run.log"; then
+  fail "vvp exit $status on $(basename "$netlist"), see $out/run.log"
+fi
+echo "gate $unit: PASS on $netlist"

@@ -1,0 +1,145 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr_check.sh : read the layout reports of each block
+# ============================================================================
+# Usage: pnr_check.sh <pnr build folder> <block>...
+set -uo pipefail
+pnr=$1
+shift
+clock_port=clk_i
+status=0
+
+check_block() {
+  local block=$1
+  local home=$pnr/$block
+  local reports=$home/reports/ihp-sg13g2/$block/base
+  local results=$home/results/ihp-sg13g2/$block/base
+  local signoff=$reports/pbd_signoff.rpt
+  local drc_report=$reports/5_route_drc.rpt
+  local problems=()
+
+  # Flow status
+  if [[ ! -f $home/flow.status ]]; then
+    echo "pnr $block: FAILED (no flow.status, flow not run or still running)"
+    return 1
+  fi
+  local flow_rc wall
+  read -r flow_rc wall < "$home/flow.status"
+  ((flow_rc == 0)) || problems+=("flow exit $flow_rc")
+
+  for file in "$signoff" "$drc_report" "$results/6_final.sdc" "$results/6_final.v"; do
+    if [[ ! -f $file ]]; then
+      echo "pnr $block: FAILED (missing $file, flow exit $flow_rc after $wall s)"
+      return 1
+    fi
+  done
+
+  # Slack, cells and routing
+  local -A value=()
+  local corner
+  for corner in slow fast; do
+    local line
+    line=$(grep -E "^slack $corner +setup" "$signoff")
+    if [[ ! $line =~ setup\ +(-?[0-9.]+)\ +hold\ +(-?[0-9.]+)$ ]]; then
+      echo "pnr $block: FAILED (no $corner corner line in $signoff)"
+      return 1
+    fi
+    value[$corner.setup]=${BASH_REMATCH[1]}
+    value[$corner.hold]=${BASH_REMATCH[2]}
+    for check in setup hold; do
+      if awk -v slack="${value[$corner.$check]}" 'BEGIN {exit !(slack < 0)}'; then
+        problems+=("$check slack ${value[$corner.$check]} ns at $corner")
+      fi
+    done
+  done
+
+  local cells_line nets_line
+  cells_line=$(grep -E '^cells ' "$signoff")
+  nets_line=$(grep -E '^nets ' "$signoff")
+  if [[ ! $cells_line =~ ^cells\ ([0-9]+)\ macros\ ([0-9]+)\ area\ ([0-9]+)\ die\ ([0-9]+)$ ]]; then
+    echo "pnr $block: FAILED (no cells line in $signoff)"
+    return 1
+  fi
+  local cells=${BASH_REMATCH[1]} macros=${BASH_REMATCH[2]} area=${BASH_REMATCH[3]} die=${BASH_REMATCH[4]}
+  if [[ ! $nets_line =~ ^nets\ ([0-9]+)\ unrouted\ ([0-9]+)$ ]]; then
+    echo "pnr $block: FAILED (no nets line in $signoff)"
+    return 1
+  fi
+  local unrouted=${BASH_REMATCH[2]}
+  ((unrouted == 0)) || problems+=("$unrouted unrouted nets")
+
+  local drc
+  drc=$(grep -c '^ *violation type' "$drc_report")
+  ((drc == 0)) || problems+=("$drc router DRC violations")
+
+  # Minimum and maximum delay on every port but the clock
+  local ports_missing
+  ports_missing=$(awk -v clock="$clock_port" '
+    FNR == 1 { file++ }
+    file == 1 && /^ *(input|output)/ {
+      direction = $1
+      if ($2 ~ /^\[/) {
+        split(substr($2, 2, length($2) - 2), range, ":")
+        name = $3
+        sub(/;$/, "", name)
+        low = range[1] < range[2] ? range[1] : range[2]
+        high = range[1] < range[2] ? range[2] : range[1]
+        for (bit = low; bit <= high; bit++) {
+          port[name "[" bit "]"] = direction
+        }
+      } else {
+        name = $2
+        sub(/;$/, "", name)
+        port[name] = direction
+      }
+    }
+    file == 2 && /^set_(input|output)_delay/ {
+      kind = ($1 == "set_input_delay") ? "input" : "output"
+      bound = ($0 ~ / -min /) ? "min" : (($0 ~ / -max /) ? "max" : "")
+      if (bound == "") { bound_missing++ }
+      line = $0
+      sub(/.*\[get_ports \{/, "", line)
+      sub(/\}\].*/, "", line)
+      count = split(line, names, " ")
+      for (i = 1; i <= count; i++) {
+        seen[kind, bound, names[i]] = 1
+      }
+    }
+    END {
+      missing = bound_missing + 0
+      for (name in port) {
+        if (name == clock) { continue }
+        if (!seen[port[name], "min", name] || !seen[port[name], "max", name]) { missing++ }
+      }
+      if (length(port) == 0) { missing = -1 }
+      print missing
+    }' "$results/6_final.v" "$results/6_final.sdc")
+  if ((ports_missing < 0)); then
+    echo "pnr $block: FAILED (no ports read from $results/6_final.v)"
+    return 1
+  fi
+  ((ports_missing == 0)) || problems+=("$ports_missing ports without both a minimum and a maximum delay")
+
+  local verdict=PASS
+  ((${#problems[@]} == 0)) || verdict=FAILED
+  printf 'pnr %-14s %-6s cells %6d macros %d area %8d um2 die %8d um2 slow setup %7.3f hold %6.3f fast setup %7.3f hold %6.3f drc %d unrouted %d wall %d s\n' \
+    "$block" "$verdict" "$cells" "$macros" "$area" "$die" \
+    "${value[slow.setup]}" "${value[slow.hold]}" "${value[fast.setup]}" "${value[fast.hold]}" \
+    "$drc" "$unrouted" "$wall"
+  if [[ $verdict != PASS ]]; then
+    local problem
+    for problem in "${problems[@]}"; do
+      echo "  $problem"
+    done
+    return 1
+  fi
+}
+
+(($# > 0)) || {
+  echo "pnr: FAILED (no block named)"
+  exit 1
+}
+for block in "$@"; do
+  check_block "$block" || status=1
+done
+exit $status
