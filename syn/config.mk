@@ -38,6 +38,11 @@ export TNS_END_PERCENT        = 100
 # repair, so repair stays before global route.
 export SKIP_INCREMENTAL_REPAIR = 1
 
+# Timing repair at floorplan sees the high-fanout nets still unbuffered and
+# took over 10 minutes on pbd_plan for no gain, so the synthesis buffers are
+# removed instead and repair starts after placement.
+export REMOVE_ABC_BUFFERS = 1
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
@@ -69,16 +74,38 @@ export POST_FINAL_REPORT_TCL = $(PBD_ROOT)/syn/pnr_report.tcl
 # SRAM macros
 # ----------------------------------------------------------------------------
 
-# The RAM wrappers do not yet instantiate SG13G2 macros, so the arrays above
-# SYNTH_MEMORY_MAX_BITS (sample buffer banks, LLR buffers, check memory) stop
-# the flow at synthesis. Once the wrappers map them, the macro views are added
-# as below for every macro size used, and the macro power grid joins VDD!,
-# VDDARRAY! and VSS! from Metal4 by Metal5 stripes.
-#
-# SRAM_DIR              = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-# SRAM_MACROS           = RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_2P_1024x32_c2_bm_bist
-# export ADDITIONAL_LEFS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
-# export ADDITIONAL_GDS        += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
-# export ADDITIONAL_SLOW_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
-# export ADDITIONAL_TYP_LIBS   += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
-# export ADDITIONAL_FAST_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+# Every macro the RAM wrappers can pick, with its views at the three corners.
+# Only the units holding RAMs above the flop limit read them.
+SRAM_UNITS  = pbd_ingest pbd_llr_store pbd_rrec pbd_ldpc
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 \
+              RM_IHPSG13_1P_4096x16_c3_bm_bist \
+              RM_IHPSG13_1P_2048x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x32_c2_bm_bist \
+              RM_IHPSG13_2P_64x32_c2 \
+              RM_IHPSG13_2P_256x32_c2_bm_bist \
+              RM_IHPSG13_2P_512x32_c2_bm_bist \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+ifneq ($(filter $(DESIGN_NAME),$(SRAM_UNITS)),)
+export ADDITIONAL_LEFS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+endif
+
+# The macro grid joins VDD!, VDDARRAY! and VSS! to the core grid
+export PDN_TCL = $(PBD_ROOT)/syn/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Die sizes of the macro units
+# ----------------------------------------------------------------------------
+
+# Utilization counts the macros, so these units get a fixed die instead. The
+# two 8,192-word banks of pbd_ingest (1,520 by 618 um each) are stacked.
+ifeq ($(DESIGN_NAME),pbd_ingest)
+export DIE_AREA  = 0 0 1900 1900
+export CORE_AREA = 20 20 1880 1880
+endif
