@@ -90,13 +90,21 @@ TOP ?= pbd_top
 PNR_UNITS ?= pbd_out pbd_ctrl pbd_plan pbd_detect pbd_demap pbd_estim \
              pbd_track pbd_mf
 
-.PHONY: synth pnr
+# Gate-level tests of the laid-out netlists, in Icarus
+GATE_UNITS ?= pbd_ctrl pbd_out
+
+.PHONY: synth pnr gate
 
 synth:
 	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+
+gate:
+	@status=0; for unit in $(GATE_UNITS); do \
+	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
+	done; exit $$status
 
 # A failed flow leaves its reports short, which the check reports
 pnr-%:
