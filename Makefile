@@ -91,7 +91,7 @@ PNR_UNITS ?= pbd_out pbd_ctrl pbd_plan pbd_detect pbd_demap pbd_estim \
              pbd_track pbd_mf
 
 # Gate-level tests of the laid-out netlists, in Icarus
-GATE_UNITS ?= pbd_ctrl pbd_out
+GATE_UNITS ?= pbd_ctrl pbd_plan pbd_out pbd_ingest
 
 .PHONY: synth pnr gate
 
@@ -106,15 +106,16 @@ gate:
 	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
 	done; exit $$status
 
-# A failed flow leaves its reports short, which the check reports
+# A failed flow leaves its reports short, which the check reports. With
+# PNR_RESUME=1 the flow goes on from the last stage it finished.
 pnr-%:
-	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*
+	@$(if $(PNR_RESUME),rm -f $(BUILD)/pnr/$*/flow.status,rm -rf $(BUILD)/pnr/$*)
+	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: flow log in $(BUILD)/pnr/$*/flow.log"
-	@start=$$(date +%s); \
-	  TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
-	    WORK_HOME=$(BUILD)/pnr/$* > $(BUILD)/pnr/$*/flow.log 2>&1; \
-	  echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*/flow.status
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
+	  WORK_HOME=$(BUILD)/pnr/$* >> $(BUILD)/pnr/$*/flow.log 2>&1; \
+	  echo $$? > $(BUILD)/pnr/$*/flow.status
 
 # ----------------------------------------------------------------------------
 # Equivalence proofs of surviving mutants

@@ -49,9 +49,16 @@ export REMOVE_ABC_BUFFERS = 1
 
 # The power ring needs a core of at least 100 um and 20 um between core and
 # die edge.
+ifeq ($(DESIGN_NAME),pbd_ingest)
+# Utilization counts the macros, so the macro units get a fixed die. The two
+# 8,192-word banks of pbd_ingest (1,520 by 618 um each) are stacked.
+export DIE_AREA          = 0 0 1900 1900
+export CORE_AREA         = 20 20 1880 1880
+else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 20
+endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 40 40
 
@@ -98,14 +105,3 @@ endif
 
 # The macro grid joins VDD!, VDDARRAY! and VSS! to the core grid
 export PDN_TCL = $(PBD_ROOT)/syn/pdn.tcl
-
-# ----------------------------------------------------------------------------
-# Die sizes of the macro units
-# ----------------------------------------------------------------------------
-
-# Utilization counts the macros, so these units get a fixed die instead. The
-# two 8,192-word banks of pbd_ingest (1,520 by 618 um each) are stacked.
-ifeq ($(DESIGN_NAME),pbd_ingest)
-export DIE_AREA  = 0 0 1900 1900
-export CORE_AREA = 20 20 1880 1880
-endif

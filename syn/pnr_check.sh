@@ -24,8 +24,20 @@ check_block() {
     return 1
   fi
   local flow_rc wall
-  read -r flow_rc wall < "$home/flow.status"
+  read -r flow_rc < "$home/flow.status"
   ((flow_rc == 0)) || problems+=("flow exit $flow_rc")
+
+  # Wall time is the sum over the stage logs, so a resumed flow counts whole
+  wall=$(cat "$home"/logs/ihp-sg13g2/"$block"/base/[1-6]_*.log 2> /dev/null | awk '
+    /^Elapsed time:/ {
+      time = $3
+      sub(/\[.*/, "", time)
+      count = split(time, part, ":")
+      seconds = 0
+      for (i = 1; i <= count; i++) { seconds = seconds * 60 + part[i] }
+      total += seconds
+    }
+    END { printf "%d", total }')
 
   for file in "$signoff" "$drc_report" "$results/6_final.sdc" "$results/6_final.v"; do
     if [[ ! -f $file ]]; then

@@ -27,10 +27,23 @@ netlist=$results/6_final.v
 [[ -f $netlist ]] || netlist=$results/1_2_yosys.v
 [[ -f $netlist ]] || fail "no netlist under $results"
 
+# SRAM macros use the kit's behavioural models
+macros=()
+for macro in $(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u); do
+  model=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/$macro.v
+  [[ -f $model ]] || fail "no model for $macro"
+  macros+=("$model")
+  core=${macro:0:13}_core_behavioral
+  [[ $macro == *_bm_bist ]] && core+=_bm_bist
+  [[ $macro == RM_IHPSG13_2P_* ]] && core+=_ideal
+  macros+=("$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/$core.v")
+done
+mapfile -t macros < <(printf '%s\n' "${macros[@]}" | awk 'NF && !seen[$0]++')
+
 mkdir -p "$out"
 iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
   -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
-  "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" > "$out/build.log" 2>&1 || {
+  "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" ${macros[@]+"${macros[@]}"} > "$out/build.log" 2>&1 || {
   tail -20 "$out/build.log"
   fail "iverilog, see $out/build.log"
 }
