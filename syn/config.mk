@@ -52,8 +52,9 @@ export REMOVE_ABC_BUFFERS = 1
 ifeq ($(DESIGN_NAME),pbd_ingest)
 # Utilization counts the macros, so the macro units get a fixed die. The two
 # 8,192-word banks of pbd_ingest (1,520 by 618 um each) are stacked.
-export DIE_AREA          = 0 0 1900 1900
-export CORE_AREA         = 20 20 1880 1880
+export DIE_AREA            = 0 0 1900 1900
+export CORE_AREA           = 20 20 1880 1880
+export MACRO_PLACEMENT_TCL = $(PBD_ROOT)/syn/ingest_macros.tcl
 else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
