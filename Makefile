@@ -86,14 +86,15 @@ clean:
 
 TOP ?= pbd_top
 
-# The instance is laid out unit by unit, each in its own work folder
-PNR_UNITS ?= pbd_out pbd_ctrl pbd_plan pbd_detect pbd_demap pbd_estim \
-             pbd_track pbd_mf
+# The instance is laid out unit by unit, each in its own work folder. Run
+# with -j2 for two flows at a time.
+PNR_UNITS ?= pbd_ctrl pbd_plan pbd_ingest pbd_out pbd_detect pbd_demap \
+             pbd_estim pbd_track pbd_mf pbd_rrec pbd_llr_store pbd_ldpc
 
 # Gate-level tests of the laid-out netlists, in Icarus
 GATE_UNITS ?= pbd_ctrl pbd_plan pbd_out pbd_ingest
 
-.PHONY: synth pnr gate
+.PHONY: synth pnr gate gate-top
 
 synth:
 	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
@@ -105,6 +106,11 @@ gate:
 	@status=0; for unit in $(GATE_UNITS); do \
 	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
 	done; exit $$status
+
+# The whole instance from the netlist of make synth
+gate-top:
+	@GATE_TIMEOUT=3600 $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr $(BUILD)/gate/pbd_top \
+	  $(BUILD)/synth/pbd_top/pbd_top.v
 
 # A failed flow leaves its reports short, which the check reports. With
 # PNR_RESUME=1 the flow goes on from the last stage it finished.

@@ -2,7 +2,7 @@
 # ============================================================================
 # gate.sh : Icarus test of one laid-out netlist
 # ============================================================================
-# Usage: gate.sh <unit> <pnr build folder> <output folder>
+# Usage: gate.sh <unit> <pnr build folder> <output folder> [netlist]
 set -uo pipefail
 unit=$1
 pnr=$2
@@ -23,9 +23,9 @@ command -v iverilog > /dev/null || fail "iverilog not found"
 [[ -f $bench ]] || fail "no testbench $bench"
 
 # The routed netlist where the layout finished, else the synthesized one
-netlist=$results/6_final.v
-[[ -f $netlist ]] || netlist=$results/1_2_yosys.v
-[[ -f $netlist ]] || fail "no netlist under $results"
+netlist=${4:-$results/6_final.v}
+[[ -f $netlist || -n ${4:-} ]] || netlist=$results/1_2_yosys.v
+[[ -f $netlist ]] || fail "no netlist $netlist"
 
 # SRAM macros use the kit's behavioural models
 macros=()
@@ -47,7 +47,7 @@ iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
   tail -20 "$out/build.log"
   fail "iverilog, see $out/build.log"
 }
-timeout 600 vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
+timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
 status=$?
 grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
 if ((status != 0)) || ! grep -q "^TEST PASSED" "$out/run.log"; then

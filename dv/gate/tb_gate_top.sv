@@ -1,0 +1,228 @@
+// ============================================================================
+// tb_gate_top.sv : reset and register test of the pbd_top netlist
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_gate_top;
+  import pbd_pkg::*;
+
+  localparam int unsigned CYCLE_LIMIT   = 40_000;
+  localparam int unsigned STATUS_INIT   = 2;
+  localparam logic [31:0] DESC_PROD     = 32'h0000_0003;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = !clk;
+
+  // ==========================================================================
+  // Netlist
+  // ==========================================================================
+
+  logic                     s_axis_tready;
+  logic                     awvalid;
+  logic [AXI_ID_W-1:0]      awid;
+  logic [AXI_ADDR_W-1:0]    awaddr;
+  logic [7:0]               awlen;
+  logic [2:0]               awsize;
+  logic [1:0]               awburst;
+  logic                     wvalid;
+  logic [AXI_DATA_W-1:0]    wdata;
+  logic [AXI_STRB_W-1:0]    wstrb;
+  logic                     wlast;
+  logic                     bready;
+  logic                     arvalid;
+  logic [AXI_ID_W-1:0]      arid;
+  logic [AXI_ADDR_W-1:0]    araddr;
+  logic [7:0]               arlen;
+  logic [2:0]               arsize;
+  logic [1:0]               arburst;
+  logic                     rready;
+  logic                     l_awvalid;
+  logic                     l_awready;
+  logic [AXIL_ADDR_W-1:0]   l_awaddr;
+  logic                     l_wvalid;
+  logic                     l_wready;
+  logic [31:0]              l_wdata;
+  logic                     l_bvalid;
+  logic                     l_bready;
+  logic [1:0]               l_bresp;
+  logic                     l_arvalid;
+  logic                     l_arready;
+  logic [AXIL_ADDR_W-1:0]   l_araddr;
+  logic                     l_rvalid;
+  logic                     l_rready;
+  logic [31:0]              l_rdata;
+  logic [1:0]               l_rresp;
+  logic                     irq;
+
+  pbd_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axis_tvalid_i (1'b0),
+      .s_axis_tready_o (s_axis_tready),
+      .s_axis_tdata_i  ('0),
+      .s_axis_tuser_i  ('0),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (1'b0),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (1'b0),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_bvalid_i  (1'b0),
+      .m_axi_bready_o  (bready),
+      .m_axi_bid_i     ('0),
+      .m_axi_bresp_i   ('0),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (1'b0),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_rvalid_i  (1'b0),
+      .m_axi_rready_o  (rready),
+      .m_axi_rid_i     ('0),
+      .m_axi_rdata_i   ('0),
+      .m_axi_rresp_i   ('0),
+      .m_axi_rlast_i   (1'b0),
+      .s_axil_awvalid_i(l_awvalid),
+      .s_axil_awready_o(l_awready),
+      .s_axil_awaddr_i (l_awaddr),
+      .s_axil_wvalid_i (l_wvalid),
+      .s_axil_wready_o (l_wready),
+      .s_axil_wdata_i  (l_wdata),
+      .s_axil_wstrb_i  (4'hF),
+      .s_axil_bvalid_o (l_bvalid),
+      .s_axil_bready_i (l_bready),
+      .s_axil_bresp_o  (l_bresp),
+      .s_axil_arvalid_i(l_arvalid),
+      .s_axil_arready_o(l_arready),
+      .s_axil_araddr_i (l_araddr),
+      .s_axil_rvalid_o (l_rvalid),
+      .s_axil_rready_i (l_rready),
+      .s_axil_rdata_o  (l_rdata),
+      .s_axil_rresp_o  (l_rresp),
+      .irq_o           (irq)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  int unsigned cycle = 0;
+
+  task automatic fail(input string message);
+    $fatal(1, "TEST FAILED %s (cycle %0d)", message, cycle);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) fail("cycle watchdog");
+  end
+
+  // Addresses and data are qualified by their valid
+  wire [0:0] control_x = ^{s_axis_tready, awvalid, wvalid, bready, arvalid, rready,
+                           l_awready, l_wready, l_bvalid, l_bresp, l_arready, l_rvalid,
+                           l_rresp, irq};
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && control_x === 1'bx) fail("control output unknown out of reset");
+    if (l_rvalid === 1'b1 && ^l_rdata === 1'bx) fail("register read data unknown while valid");
+  end
+
+  // ==========================================================================
+  // AXI4-Lite manager
+  // ==========================================================================
+
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+    bit aw_fire;
+    bit w_fire;
+    l_awvalid = 1'b1;
+    l_awaddr  = addr;
+    l_wvalid  = 1'b1;
+    l_wdata   = data;
+    while (l_awvalid || l_wvalid) begin
+      aw_fire = l_awvalid && l_awready === 1'b1;
+      w_fire  = l_wvalid && l_wready === 1'b1;
+      @(negedge clk);
+      if (aw_fire) l_awvalid = 1'b0;
+      if (w_fire) l_wvalid = 1'b0;
+    end
+    l_bready = 1'b1;
+    while (l_bvalid !== 1'b1) @(negedge clk);
+    if (l_bresp !== AXI_RESP_OKAY) fail($sformatf("write %h: response %b", addr, l_bresp));
+    @(negedge clk);
+    l_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
+    l_arvalid = 1'b1;
+    l_araddr  = addr;
+    while (l_arready !== 1'b1) @(negedge clk);
+    @(negedge clk);
+    l_arvalid = 1'b0;
+    l_rready  = 1'b1;
+    while (l_rvalid !== 1'b1) @(negedge clk);
+    if (l_rresp !== AXI_RESP_OKAY) fail($sformatf("read %h: response %b", addr, l_rresp));
+    data = l_rdata;
+    @(negedge clk);
+    l_rready = 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    axil_read(addr, data);
+    if (data !== value) fail($sformatf("read %h: %h, expected %h", addr, data, value));
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  logic [31:0] status;
+
+  initial begin
+    rst_n     = 1'bx;
+    l_awvalid = 1'b0;
+    l_awaddr  = '0;
+    l_wvalid  = 1'b0;
+    l_wdata   = '0;
+    l_bready  = 1'b0;
+    l_arvalid = 1'b0;
+    l_araddr  = '0;
+    l_rready  = 1'b0;
+
+    // Reset from unknown state
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    if (control_x === 1'bx) fail("control output unknown after reset");
+
+    expect_read(REG_ID, PBD_ID_VALUE);
+    expect_read(REG_VERSION, PBD_VERSION_VALUE);
+
+    // Every RAM clear finishes, then the sample input opens
+    status = '0;
+    while (status[STATUS_INIT] !== 1'b1) begin
+      repeat (500) @(negedge clk);
+      axil_read(REG_STATUS, status);
+    end
+    if (s_axis_tready !== 1'b1) fail("sample input closed after init_done");
+
+    axil_write(REG_DESC_PROD, DESC_PROD);
+    expect_read(REG_DESC_PROD, DESC_PROD);
+
+    $display("TEST PASSED pbd_top netlist, %0d cycles", cycle);
+    $finish(0);
+  end
+
+endmodule

@@ -85,9 +85,12 @@ The unit budgets measured by the unit tests are listed below.
 | `make elab` | Yosys elaboration with latch, loop and driver checks        |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, after `make test` |
 | `make synth TOP=<module>` | synthesis and slow-corner timing of one module   |
+| `make pnr`  | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
+| `make gate` | Icarus tests of the laid-out netlists, started from unknown state |
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make test`, `make elab` and `make mutants`. Build output goes to `build/`.
+`make pnr` and `make gate` are release targets outside CI.
 
 The tools are Verilator, slang, Yosys and Python 3. The test generator uses
 py3gpp 0.6.0 and NumPy for bursts, LDPC encodings, rate matching and CRCs.
@@ -99,7 +102,7 @@ py3gpp 0.6.0 and NumPy for bursts, LDPC encodings, rate matching and CRCs.
 | `rtl/` | RTL, one folder per unit, common blocks and package, `.f` lists    |
 | `dv/`  | testbenches, models, test generator and test scripts               |
 | `doc/` | interface specification, design, verification plan, design review, known issues |
-| `syn/` | lint, elaboration and synthesis scripts                            |
+| `syn/` | lint, elaboration, synthesis and layout scripts and settings       |
 | `sw/`  | register header `pbd_regs.h`                                       |
 
 The interface seen by software and by the testbench is specified in the
