@@ -355,9 +355,23 @@ formal      SymbiYosys proofs at small sizes of context ordering and exactly-onc
             bound, each property also run as concurrent SVA in Verilator
 synth       synthesis and slow-corner timing, per unit (the full-size run has no       per unit
             result)
-pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    planned
+pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    per unit
             test of the synthesized netlist
 =========== ========================================================================== =========
+
+``make pnr`` lays the instance out unit by unit, because the whole instance is
+far above the size the flow routes in a session. Every unit has its own work
+folder under ``build/pnr``. ``syn/pnr_check.sh`` reads the reports of each
+unit and fails on a missing report or line, a flow error, an unrouted net, a
+router DRC violation, negative setup or hold slack at the slow or fast corner,
+or a port without both a minimum and a maximum delay. ``make gate`` runs a
+short Icarus test on the netlist of each laid-out unit with the kit's cell
+models and ``-gno-specify``. Every test starts from unknown state, applies
+reset, checks that every control output is known from then on, and drives one
+transfer whose expected result comes from the Pawcatuck-BDM Interface
+Specification. ``make gate-top`` runs the same kind of test on the
+synthesized netlist of the whole instance. The units laid out and the results
+are listed in the README and the Pawcatuck-BDM Known Issues.
 
 The mutation script draws faults at a fixed seed from a fixed operator list
 and keeps them in one table with the file, line, old text, new text and the

@@ -3,17 +3,25 @@
 # ============================================================================
 
 # Runs as the flow's POST_FINAL_REPORT_TCL hook, or alone through the flow's
-# run target, in which case it loads the final database itself.
+# run target on the stage named by PBD_STAGE (4_cts or 5_1_grt of a flow
+# that has not finished), with parasitics estimated from that stage.
+set report pbd_signoff.rpt
 if { [ord::get_db_block] eq "NULL" } {
   source $::env(SCRIPTS_DIR)/load.tcl
-  load_design 6_final.odb 6_final.sdc
-  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set stage $::env(PBD_STAGE)
+  load_design $stage.odb $stage.sdc
   set_propagated_clock [all_clocks]
+  if { $stage eq "5_1_grt" } {
+    estimate_parasitics -global_routing
+  } else {
+    estimate_parasitics -placement
+  }
+  set report pbd_signoff_$stage.rpt
 }
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
-set out   [open $::env(REPORTS_DIR)/pbd_signoff.rpt w]
+set out   [open $::env(REPORTS_DIR)/$report w]
 
 # ----------------------------------------------------------------------------
 # Slack per corner
