@@ -64,8 +64,35 @@ The targets below are part of the release flow and do not exist yet.
   reference model, but no target reports it.
 * ``make formal``. No SymbiYosys proof exists. The ordering and ownership
   properties are checked only as assertions in simulation.
-* ``make pnr`` and the gate-level checks have not been run, and the SRAM macro
-  mapping that the layout needs is not done (section 4).
+* ``make pnr`` has not finished on any unit. It was started on pbd_ctrl,
+  pbd_plan and pbd_ingest (with its two 8,192-word SRAM macros and the macro
+  power grid), with two flows at a time on a shared machine, where pin access
+  alone took about 30 minutes per routing stage for 13,000 cells. No unit has
+  routed results, so no DRC count, routed slack or final area exists yet. The
+  figures at the last stage each flow reached are in the README. pbd_out,
+  pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
+  pbd_llr_store and pbd_ldpc have not been laid out.
+* pbd_plan misses setup at the slow corner after clock tree synthesis by
+  0.10 ns (placement parasitics), on the path from ``cfg_i`` (the descriptor
+  ring base) through the 40-bit address sum into ``u_fetch.addr_q``. The
+  port carries 30% of the period as input delay, and hold repair at the fast
+  corner adds a 0.6 ns delay cell on the same path. Registering the ring base
+  inside pbd_plan before the sum would remove it.
+* pbd_ingest misses setup at the slow corner after clock tree synthesis by
+  1.02 ns (placement parasitics), on the path from ``protect_i`` through the
+  selection of the oldest protect pointer and the 48-bit distance subtract
+  into ``dist_q``. Hold repair at the fast corner put eight delay cells of
+  about 0.6 ns each into that cone. The same mechanism adds the delay cell on
+  the pbd_plan path above: every input port has a minimum delay of 0 against a
+  propagated clock that reaches the registers 1.3 to 1.6 ns late, so each
+  input path is padded to about 1.7 ns. Registering the port before the
+  arithmetic keeps the padding off the setup path.
+* ``make gate`` has run on the synthesized netlists of pbd_ctrl, pbd_plan and
+  pbd_ingest, not on routed ones, and pbd_out has no netlist yet, so its test
+  fails.
+* ``make gate-top`` could not run. Icarus had taken 5.3 GB while elaborating
+  the 780,000-cell netlist of the whole instance when it was stopped, with
+  1 GB left on the machine. The whole instance has no gate-level test.
 * ``make synth`` has timed each unit alone at the slow corner, with the RAM
   arrays as ideal macros. Every unit meets setup, pbd_estim with the least
   margin (+0.23 ns, inside the noise of about 0.8 ns between mapping scripts).

@@ -76,6 +76,40 @@ The unit budgets measured by the unit tests are listed below.
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
 | pbd_ldpc   | 20 iterations within 11,000 cycles       | at most 9,452 cycles                       | `make run-ldpc_budget`    |
 
+## Layout
+
+`make pnr` runs the OpenROAD flow on IHP SG13G2 from `syn/config.mk` and
+`syn/pbd.sdc` at 96 MHz, with a slow (1.08 V, 125 C) and a fast (1.32 V,
+-40 C) corner. The whole instance is far above the size the flow routes in one
+run, so it is laid out unit by unit, each unit at full size in its own work
+folder under `build/pnr`. Units with RAMs above 4,096 bits carry their SG13G2
+SRAM macros, and the macro grid joins VDD!, VDDARRAY! and VSS! to the core
+grid through Metal5 straps over the Metal4 macro pins. `syn/pnr_check.sh`
+prints one line per unit and fails on a missing report, an unrouted net, a
+router DRC violation, negative slack or a port without both delay bounds.
+
+No unit has finished the flow yet, so no unit passes `make pnr`. The units
+started and the slack at the last stage each one finished are listed below.
+Slack is the worst of each corner with the parasitics of that stage, cells
+exclude fill, and wall time is the sum of the stage times.
+
+| Unit       | Stage reached       | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
+|------------|---------------------|--------|------------|------------|-----------|------------|-----------|------------|-----------|
+| pbd_ctrl   | global route        | 17,660 | 316,308    | +0.412 ns  | +0.499 ns | +4.614 ns  | +0.205 ns | not routed | 58 min    |
+| pbd_plan   | clock tree          | 42,683 | 745,517    | -0.097 ns  | +0.464 ns | +2.520 ns  | +0.061 ns | not routed | 38 min    |
+| pbd_ingest | clock tree          | 11,115 | 2,061,096  | -1.022 ns  | +0.326 ns | +4.171 ns  | +0.199 ns | not routed | 22 min    |
+
+The area of pbd_ingest includes its two 8,192 by 32 SRAM macros. pbd_out,
+pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store
+and pbd_ldpc have not been laid out. The two misses are described in the
+Pawcatuck-BDM Known Issues.
+
+`make gate` tests the netlists of pbd_ctrl, pbd_plan and pbd_ingest in Icarus
+from unknown state, with one register or data transfer each. They pass on the
+synthesized netlists (the routed ones do not exist yet). `make gate-top` is
+the same kind of test on the synthesized netlist of the whole instance, and it
+has not run to an end.
+
 ## Build and test
 
 | Command     | Action                                                      |
