@@ -48,10 +48,9 @@ export REMOVE_ABC_BUFFERS = 1
 # ----------------------------------------------------------------------------
 
 # The power ring needs a core of at least 100 um and 20 um between core and
-# die edge.
+# die edge. Utilization counts the macros, so pbd_ingest gets a fixed die in
+# which its two 8,192-word banks (1,520 by 618 um each) are stacked.
 ifeq ($(DESIGN_NAME),pbd_ingest)
-# Utilization counts the macros, so the macro units get a fixed die. The two
-# 8,192-word banks of pbd_ingest (1,520 by 618 um each) are stacked.
 export DIE_AREA            = 0 0 1900 1900
 export CORE_AREA           = 20 20 1880 1880
 export MACRO_PLACEMENT_TCL = $(PBD_ROOT)/syn/ingest_macros.tcl
@@ -63,6 +62,8 @@ endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 40 40
 
+# Placement is not timing driven, to keep its run time down. Timing repair
+# after placement and after clock tree synthesis does the work.
 export GPL_TIMING_DRIVEN = 0
 
 # Decap cells break rule M1.b in the kit's DRC deck, so rows are filled with
