@@ -91,7 +91,10 @@ router DRC violation, negative slack or a port without both delay bounds.
 No unit has finished the flow yet, so no unit passes `make pnr`. The units
 started and the slack at the last stage each one finished are listed below.
 Slack is the worst of each corner with the parasitics of that stage, cells
-exclude fill, and wall time is the sum of the stage times.
+exclude fill, and wall time is the sum of the stage times. Stages that were
+stopped and run again with changed settings (the first floorplan of pbd_plan
+and the first macro placement of pbd_ingest) are not counted, and pbd_plan
+was stopped during global route to free its slot for pbd_ingest.
 
 | Unit       | Stage reached       | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
 |------------|---------------------|--------|------------|------------|-----------|------------|-----------|------------|-----------|
