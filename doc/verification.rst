@@ -355,7 +355,7 @@ formal      SymbiYosys proofs at small sizes of context ordering and exactly-onc
             bound, each property also run as concurrent SVA in Verilator
 synth       synthesis and slow-corner timing, per unit (the full-size run has no       per unit
             result)
-pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    per unit
+pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    started
             test of the synthesized netlist
 =========== ========================================================================== =========
 

@@ -96,7 +96,7 @@ stopped and run again with changed settings (the first floorplan of pbd_plan
 and the first macro placement of pbd_ingest) are not counted, and pbd_plan
 was stopped during global route to free its slot for pbd_ingest.
 
-| Unit       | Stage reached       | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
+| Unit       | Last stage finished | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
 |------------|---------------------|--------|------------|------------|-----------|------------|-----------|------------|-----------|
 | pbd_ctrl   | global route        | 17,660 | 316,308    | +0.412 ns  | +0.499 ns | +4.614 ns  | +0.205 ns | not routed | 58 min    |
 | pbd_plan   | clock tree          | 42,683 | 745,517    | -0.097 ns  | +0.464 ns | +2.520 ns  | +0.061 ns | not routed | 38 min    |
