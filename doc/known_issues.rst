@@ -67,7 +67,8 @@ The targets below are part of the release flow and do not exist yet.
 * ``make pnr`` has not finished on any unit. It was started on pbd_ctrl,
   pbd_plan and pbd_ingest (with its two 8,192-word SRAM macros and the macro
   power grid), with two flows at a time on a shared machine, where pin access
-  alone took about 30 minutes per routing stage for 13,000 cells. No unit has
+  alone took about 30 minutes per routing stage for the 17,660 cells of
+  pbd_ctrl. No unit has
   routed results, so no DRC count, routed slack or final area exists yet. The
   figures at the last stage each flow reached are in the README. pbd_out,
   pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
