@@ -101,14 +101,42 @@ coverage:
 
 TOP ?= pbd_top
 
-.PHONY: synth pnr
+# The instance is laid out unit by unit, each in its own work folder. Run
+# with -j2 for two flows at a time.
+PNR_UNITS ?= pbd_ctrl pbd_plan pbd_ingest pbd_out pbd_detect pbd_demap \
+             pbd_estim pbd_track pbd_mf pbd_rrec pbd_llr_store pbd_ldpc
+
+# Gate-level tests of the laid-out netlists, in Icarus
+GATE_UNITS ?= pbd_ctrl pbd_plan pbd_out pbd_ingest
+
+.PHONY: synth pnr gate gate-top
 
 synth:
 	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
 
-pnr:
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk \
-	  DESIGN_NAME=$(TOP)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+
+gate:
+	@status=0; for unit in $(GATE_UNITS); do \
+	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
+	done; exit $$status
+
+# The whole instance from the netlist of make synth
+gate-top:
+	@GATE_TIMEOUT=3600 $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr $(BUILD)/gate/pbd_top \
+	  $(BUILD)/synth/pbd_top/pbd_top.v
+
+# A failed flow leaves its reports short, which the check reports. With
+# PNR_RESUME=1 the flow goes on from the last stage it finished.
+pnr-%:
+	@$(if $(PNR_RESUME),rm -f $(BUILD)/pnr/$*/flow.status,rm -rf $(BUILD)/pnr/$*)
+	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr $*: flow log in $(BUILD)/pnr/$*/flow.log"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
+	  WORK_HOME=$(BUILD)/pnr/$* >> $(BUILD)/pnr/$*/flow.log 2>&1; \
+	  echo $$? > $(BUILD)/pnr/$*/flow.status
 
 # ----------------------------------------------------------------------------
 # Formal proofs

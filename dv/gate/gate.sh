@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# ============================================================================
+# gate.sh : Icarus test of one laid-out netlist
+# ============================================================================
+# Usage: gate.sh <unit> <pnr build folder> <output folder> [netlist]
+set -uo pipefail
+unit=$1
+pnr=$2
+out=$3
+root=${PBD_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
+name=${unit#pbd_}
+bench=$root/dv/gate/tb_gate_$name.sv
+results=$pnr/$unit/results/ihp-sg13g2/$unit/base
+cells=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+fail() {
+  echo "gate $unit: FAILED ($1)"
+  exit 1
+}
+
+command -v iverilog > /dev/null || fail "iverilog not found"
+[[ -n "${PDK_ROOT:-}" && -d $cells ]] || fail "standard cell models not found"
+[[ -f $bench ]] || fail "no testbench $bench"
+
+# The routed netlist where the layout finished, else the synthesized one
+netlist=${4:-$results/6_final.v}
+[[ -f $netlist || -n ${4:-} ]] || netlist=$results/1_2_yosys.v
+[[ -f $netlist ]] || fail "no netlist $netlist"
+
+# SRAM macros use the kit's behavioural models
+macros=()
+for macro in $(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u); do
+  model=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/$macro.v
+  [[ -f $model ]] || fail "no model for $macro"
+  macros+=("$model")
+  core=${macro:0:13}_core_behavioral
+  [[ $macro == *_bm_bist ]] && core+=_bm_bist
+  [[ $macro == RM_IHPSG13_2P_* ]] && core+=_ideal
+  macros+=("$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/$core.v")
+done
+mapfile -t macros < <(printf '%s\n' "${macros[@]}" | awk 'NF && !seen[$0]++')
+
+mkdir -p "$out"
+iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
+  -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
+  "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" ${macros[@]+"${macros[@]}"} > "$out/build.log" 2>&1 || {
+  tail -20 "$out/build.log"
+  fail "iverilog, see $out/build.log"
+}
+timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
+status=$?
+grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
+if ((status != 0)) || ! grep -q "^TEST PASSED" "$out/run.log"; then
+  fail "vvp exit $status on $(basename "$netlist"), see $out/run.log"
+fi
+echo "gate $unit: PASS on $netlist"

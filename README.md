@@ -99,6 +99,42 @@ The SRAM macros used are listed below, with their count and area.
 | `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
 | `RM_IHPSG13_2P_64x32_c2`          |   185 |  9,734,863 | LLR buffers, check records, Q buffer       |
 | `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
+## Layout
+
+`make pnr` runs the OpenROAD flow on IHP SG13G2 from `syn/config.mk` and
+`syn/pbd.sdc` at 96 MHz, with a slow (1.08 V, 125 C) and a fast (1.32 V,
+-40 C) corner. The whole instance is far above the size the flow routes in one
+run, so it is laid out unit by unit, each unit at full size in its own work
+folder under `build/pnr`. Units with RAMs above 4,096 bits carry their SG13G2
+SRAM macros, and the macro grid joins VDD!, VDDARRAY! and VSS! to the core
+grid through Metal5 straps over the Metal4 macro pins. `syn/pnr_check.sh`
+prints one line per unit and fails on a missing report, an unrouted net, a
+router DRC violation, negative slack or a port without both delay bounds.
+
+No unit has finished the flow yet, so no unit passes `make pnr`. The units
+started and the slack at the last stage each one finished are listed below.
+Slack is the worst of each corner with the parasitics of that stage, cells
+exclude fill, and wall time is the sum of the stage times. Stages that were
+stopped and run again with changed settings (the first floorplan of pbd_plan
+and the first macro placement of pbd_ingest) are not counted, and pbd_plan
+was stopped during global route to free its slot for pbd_ingest.
+
+| Unit       | Last stage finished | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
+|------------|---------------------|--------|------------|------------|-----------|------------|-----------|------------|-----------|
+| pbd_ctrl   | global route        | 17,660 | 316,308    | +0.412 ns  | +0.499 ns | +4.614 ns  | +0.205 ns | not routed | 58 min    |
+| pbd_plan   | clock tree          | 42,683 | 745,517    | -0.097 ns  | +0.464 ns | +2.520 ns  | +0.061 ns | not routed | 38 min    |
+| pbd_ingest | clock tree          | 11,115 | 2,061,096  | -1.022 ns  | +0.326 ns | +4.171 ns  | +0.199 ns | not routed | 22 min    |
+
+The area of pbd_ingest includes its two 8,192 by 32 SRAM macros. pbd_out,
+pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store
+and pbd_ldpc have not been laid out. The two misses are described in the
+Pawcatuck-BDM Known Issues.
+
+`make gate` tests the netlists of pbd_ctrl, pbd_plan and pbd_ingest in Icarus
+from unknown state, with one register or data transfer each. They pass on the
+synthesized netlists (the routed ones do not exist yet). `make gate-top` is
+the same kind of test on the synthesized netlist of the whole instance, and it
+has not run to an end.
 
 ## Build and test
 
@@ -108,10 +144,12 @@ The SRAM macros used are listed below, with their count and area.
 | `make test` | unit and top-level tests in Verilator                       |
 | `make elab` | Yosys elaboration with latch, loop and driver checks        |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, after `make test` |
-| `make synth` | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
+| `make synth` | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module || `make pnr`  | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
+| `make gate` | Icarus tests of the laid-out netlists, started from unknown state |
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make test`, `make elab` and `make mutants`. Build output goes to `build/`.
+`make pnr` and `make gate` are release targets outside CI.
 
 The tools are Verilator, slang, Yosys and Python 3. The test generator uses
 py3gpp 0.6.0 and NumPy for bursts, LDPC encodings, rate matching and CRCs.
@@ -123,7 +161,7 @@ py3gpp 0.6.0 and NumPy for bursts, LDPC encodings, rate matching and CRCs.
 | `rtl/` | RTL, one folder per unit, common blocks and package, `.f` lists    |
 | `dv/`  | testbenches, models, test generator and test scripts               |
 | `doc/` | interface specification, design, verification plan, design review, known issues |
-| `syn/` | lint, elaboration and synthesis scripts                            |
+| `syn/` | lint, elaboration, synthesis and layout scripts and settings       |
 | `sw/`  | register header `pbd_regs.h`                                       |
 
 The interface seen by software and by the testbench is specified in the
