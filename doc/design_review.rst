@@ -68,8 +68,8 @@ The faults are listed below.
        after a flush means no stage processing and both buffers with rate
        recovery.
      - top_flush, top_flush_random, top_wdog, rrec_flush, ldpc_flush, and
-       the ownership assertions of pbd_llr_store. The formal proof is
-       planned.
+       the ownership assertions of pbd_llr_store, and the llr_store proof
+       of ``make formal``.
    * - 4
      - The instance is reset while pbd_out has sent 6 of 16 write beats and
        pbd_plan has half a read burst. The memory still owes read beats and
@@ -118,16 +118,16 @@ The faults are listed below.
      - Coherent 8-symbol segments with differential products of consecutive
        segments, at about 0.4 dB of segment loss at 2% offset. One threshold
        register per preamble length.
-     - detect_unit on the model thresholds. The detection target run is
-       planned and has not been measured.
+     - detect_unit, target_detect (reduced, in ``make test``) and
+       target_detect_full, with burst starts over the whole window.
    * - 9
      - At 0 dB, 1,000-symbol bursts with P = 32 were missed most of the time,
        so no Es/N0 was reported and the reported values were biased.
      - medium
      - Bursts of 1,000 symbols or more that must report Es/N0 down to 0 dB use
        P of 64 or more, where the segment detector misses about 0.3%.
-     - track_esn0 and track_esn0_pilots at P = 64 and 128, with P = 32
-       measured. The top-level accuracy run is planned.
+     - track_esn0 and track_esn0_pilots at P = 64 and 128, and target_esn0
+       at the top level, with the P = 32 figure listed beside it.
    * - 10
      - The preamble-to-postamble phase difference is ambiguous, and the
        preamble estimate picks the wrong branch on 5% to 64% of long bursts.
@@ -139,8 +139,10 @@ The faults are listed below.
        chained pilot phases when pilots are on, and otherwise by the loop,
        whose pull-in covers the residual. Signal power for Es/N0 is estimated
        block by block.
-     - estim_unit. The top-level case at 2% offset with pilots off is
-       planned.
+     - estim_unit, and top_corner_offset (2% offset, pilots off, on
+       1,000-symbol bursts with P = 64 and 128, 300-symbol bursts with
+       P = 32 and a 4,096-symbol 16APSK burst). The planned top_phase test
+       (P = 32 on 1,000- and 4,096-symbol bursts) is not written.
    * - 11
      - With pilots on, data regions whose length modulo 64 was 0 or 61 to 63
        had no pilot layout.
