@@ -420,7 +420,8 @@ The report interrupt follows ``IRQ_COALESCE``. Each report written adds one to
 a pending count. ``IRQ_STATUS.report`` is set when the pending count reaches
 the threshold, or when the timeout expires with at least one report pending.
 The timeout runs from the first pending report. Writing 1 to
-``IRQ_STATUS.report`` clears the bit and the pending count.
+``IRQ_STATUS.report`` clears the bit and the pending count, whether or not the
+bit is set, and a report written in the same cycle is counted after the clear.
 
 3.4 Superframe commit
 ---------------------

@@ -39,17 +39,24 @@ module pbd_ctrl_irq
   logic [          15:0] units_q;
   logic [          15:0] threshold;
   logic [          15:0] timeout;
+  logic                  report_clear;
+  logic [          15:0] pending;
   logic                  report_fire;
 
   assign threshold = coalesce_i[15:0];
   assign timeout   = coalesce_i[31:16];
 
+  // A write of 1 to the report bit empties the count whether or not the bit is
+  // set. A report in the same cycle counts after the clear.
+  assign report_clear = clear_i && clear_mask_i[IRQ_REPORT];
+  assign pending      = report_clear ? '0 : pending_q;
+
   always_comb begin
     report_fire = 1'b0;
-    if (report_event_i && (threshold <= 16'd1 || pending_q + 16'd1 >= threshold)) begin
+    if (report_event_i && (threshold <= 16'd1 || pending + 16'd1 >= threshold)) begin
       report_fire = 1'b1;
     end
-    if (timeout != '0 && pending_q != '0 && units_q == timeout) begin
+    if (timeout != '0 && pending != '0 && units_q == timeout) begin
       report_fire = 1'b1;
     end
   end
@@ -60,8 +67,8 @@ module pbd_ctrl_irq
       prescale_q <= '0;
       units_q    <= '0;
     end else begin
-      if (report_fire) begin
-        pending_q  <= '0;
+      if (report_fire || report_clear) begin
+        pending_q  <= report_fire ? '0 : 16'(report_event_i);
         prescale_q <= '0;
         units_q    <= '0;
       end else begin

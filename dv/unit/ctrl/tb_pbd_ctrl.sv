@@ -443,6 +443,58 @@ module tb_pbd_ctrl;
     repeat (200) @(negedge clk);
     expect_read(REG_IRQ_STATUS, 32'h1);
     axil_write(REG_IRQ_STATUS, 32'h1);
+
+    // Writing 1 to a clear report bit still clears the pending count
+    axil_write(REG_IRQ_COALESCE, 32'h0000_0004);
+    for (int i = 0; i < 3; i++) begin
+      report_event = 1;
+      @(negedge clk);
+      report_event = 0;
+      @(negedge clk);
+    end
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    axil_write(REG_IRQ_STATUS, 32'h1);
+    report_event = 1;
+    @(negedge clk);
+    report_event = 0;
+    repeat (3) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    if (irq) fail("irq high one report after the pending count was cleared");
+    for (int i = 0; i < 2; i++) begin
+      report_event = 1;
+      @(negedge clk);
+      report_event = 0;
+      @(negedge clk);
+    end
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    report_event = 1;
+    @(negedge clk);
+    report_event = 0;
+    @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h1);
+    axil_write(REG_IRQ_STATUS, 32'h1);
+
+    // A timeout armed after such a clear runs its full length
+    axil_write(REG_IRQ_COALESCE, 32'h0000_0010);
+    for (int i = 0; i < 3; i++) begin
+      report_event = 1;
+      @(negedge clk);
+      report_event = 0;
+      @(negedge clk);
+    end
+    repeat (600) @(negedge clk);
+    axil_write(REG_IRQ_STATUS, 32'h1);
+    axil_write(REG_IRQ_COALESCE, 32'h0002_0010);
+    repeat (100) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    report_event = 1;
+    @(negedge clk);
+    report_event = 0;
+    repeat (400) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    repeat (200) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h1);
+    axil_write(REG_IRQ_STATUS, 32'h1);
     axil_write(REG_IRQ_COALESCE, 32'h0);
     report_event = 1;
     @(negedge clk);
