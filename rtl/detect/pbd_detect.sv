@@ -211,6 +211,9 @@ module pbd_detect
             if (fs_i.ecc_uncorrectable) begin
               ctx_q.ecc_uncorrectable <= 1'b1;
             end
+            if (fs_i.ecc_corrected) begin
+              ctx_q.ecc_corrected <= 1'b1;
+            end
             if (fs_i.cancel) begin
               ctx_q.reason <= RSN_FLUSH;
               state_q      <= DT_OUTPUT;

@@ -68,6 +68,7 @@ module pbd_estim
   logic                      abort_q;
   pbd_reason_e               abort_reason_q;
   logic                      burst_ecc_q;
+  logic                      burst_corr_q;
   logic signed  [FREQ_W-1:0] freq_q;
   logic signed  [      15:0] phase_q;
   logic         [      13:0] mu_q;
@@ -213,6 +214,7 @@ module pbd_estim
       .phase_i       (phase_q),
       .nsym_i        (ctx_q.desc.nsym),
       .ecc_i         (burst_ecc_q),
+      .corrected_i   (burst_corr_q),
       .sample_valid_i(burst_valid),
       .sample_ready_o(burst_ready),
       .sample_i      (fs_i.sample),
@@ -290,6 +292,7 @@ module pbd_estim
       abort_q        <= 1'b0;
       abort_reason_q <= RSN_NONE;
       burst_ecc_q    <= 1'b0;
+      burst_corr_q   <= 1'b0;
       freq_q         <= '0;
       phase_q        <= '0;
       mu_q           <= '0;
@@ -304,6 +307,7 @@ module pbd_estim
           abort_q     <= 1'b0;
           stream_q    <= 1'b0;
           burst_ecc_q <= 1'b0;
+          burst_corr_q <= 1'b0;
           if (ctx_valid_i) begin
             ctx_q        <= ctx_i;
             pre_start_q  <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
@@ -349,6 +353,13 @@ module pbd_estim
                 ctx_q.ecc_uncorrectable <= 1'b1;
               end else begin
                 burst_ecc_q <= 1'b1;
+              end
+            end
+            if (fs_i.ecc_corrected) begin
+              if (state_q != ES_BURST_RECEIVE) begin
+                ctx_q.ecc_corrected <= 1'b1;
+              end else begin
+                burst_corr_q <= 1'b1;
               end
             end
             if (fs_i.cancel || fs_i.gap) begin

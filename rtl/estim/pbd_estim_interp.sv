@@ -19,6 +19,7 @@ module pbd_estim_interp
     input logic signed [      15:0] phase_i,
     input logic        [NSYM_W-1:0] nsym_i,
     input logic                     ecc_i,
+    input logic                     corrected_i,
 
     input  logic         sample_valid_i,
     output logic         sample_ready_o,
@@ -286,6 +287,7 @@ module pbd_estim_interp
       push_beat.fin.reason = end_reason_i;
     end
     push_beat.fin.ecc_uncorrectable = push_beat.last && ecc_i;
+    push_beat.fin.ecc_corrected     = push_beat.last && corrected_i;
   end
 
   pbd_fifo #(

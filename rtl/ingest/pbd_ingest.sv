@@ -330,10 +330,7 @@ module pbd_ingest
   logic           [       1:0]                  bank_rd_valid;
   logic           [       1:0][     WORD_W-1:0] bank_rdata;
   logic           [       1:0]                  bank_unc;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Corrected reads are reported through the ECC event only
   logic           [       1:0]                  bank_corr;
-  /* verilator lint_on UNUSEDSIGNAL */
   pbd_ecc_event_t [       1:0]                  bank_ecc;
   logic           [WORD_W-1:0]                  wr_word;
 
@@ -386,6 +383,7 @@ module pbd_ingest
   pbd_raw_beat_t                              out_beat;
   logic                                       read_valid;
   logic          [  WORD_W-1:0]               read_word;
+  logic                                       read_corr;
   logic                                       read_unc;
   logic                                       fifo_in_ready;
 
@@ -422,6 +420,7 @@ module pbd_ingest
 
   // Markers carry no sample and ignore the banks
   assign read_word  = read_beat.cnt[0] ? bank_rdata[1] : bank_rdata[0];
+  assign read_corr  = read_beat.cnt[0] ? bank_corr[1] : bank_corr[0];
   assign read_unc   = read_beat.cnt[0] ? bank_unc[1] : bank_unc[0];
 
   always_comb begin
@@ -429,6 +428,7 @@ module pbd_ingest
     if (!read_beat.cancel) begin
       out_beat.sample            = read_word[2*SAMPLE_W-1:0];
       out_beat.gap               = read_word[WORD_W-1];
+      out_beat.ecc_corrected     = read_corr;
       out_beat.ecc_uncorrectable = read_unc;
     end
   end

@@ -45,6 +45,7 @@ module pbd_mf
     logic      gap;
     logic      last;
     logic      cancel;
+    logic      ecc_corrected;
     logic      ecc_uncorrectable;
   } meta_t;
 
@@ -69,10 +70,12 @@ module pbd_mf
   logic [REQUESTERS-1:0][MF_TAPS-1:0][SAMPLE_W-1:0] line_i_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0][SAMPLE_W-1:0] line_q_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0]               gap_line_q;
+  logic [REQUESTERS-1:0][MF_TAPS-1:0]               corr_line_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0]               unc_line_q;
   logic [REQUESTERS-1:0][ WARM_W-1:0]               warm_q;
   logic [    WARM_W-1:0]                            warm_now;
   logic [   MF_TAPS-1:0]                            gap_window;
+  logic [   MF_TAPS-1:0]                            corr_window;
   logic [   MF_TAPS-1:0]                            unc_window;
   logic                                             emit;
 
@@ -82,6 +85,7 @@ module pbd_mf
   assign warm_now   = raw_i.first ? WARM_W'(1) : warm_q[raw_i.requester] + 1'b1;
   assign emit       = !raw_i.cancel && (warm_now >= WARM_W'(MF_TAPS));
   assign gap_window = {gap_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.gap};
+  assign corr_window = {corr_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_corrected};
   assign unc_window = {unc_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_uncorrectable};
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_line
@@ -104,6 +108,7 @@ module pbd_mf
         line_i_q[r]   <= {line_i_q[r][MF_TAPS-2:0], raw_i.sample.i};
         line_q_q[r]   <= {line_q_q[r][MF_TAPS-2:0], raw_i.sample.q};
         gap_line_q[r] <= gap_window;
+        corr_line_q[r] <= corr_window;
         unc_line_q[r] <= unc_window;
       end
     end
@@ -132,6 +137,7 @@ module pbd_mf
     meta_q[1].gap               <= |gap_window;
     meta_q[1].last              <= raw_i.last;
     meta_q[1].cancel            <= raw_i.cancel;
+    meta_q[1].ecc_corrected     <= |corr_window;
     meta_q[1].ecc_uncorrectable <= |unc_window;
     set_q                       <= bank_i[raw_i.tag.epoch].mf_sel;
     for (int s = 2; s <= PIPE_STAGES; s++) begin
@@ -265,6 +271,7 @@ module pbd_mf
     if (!meta_q[PIPE_STAGES].cancel) begin
       beat.cnt               = meta_q[PIPE_STAGES].cnt;
       beat.gap               = meta_q[PIPE_STAGES].gap;
+      beat.ecc_corrected     = meta_q[PIPE_STAGES].ecc_corrected;
       beat.ecc_uncorrectable = meta_q[PIPE_STAGES].ecc_uncorrectable;
       beat.sample.i          = saturate(scaled_i);
       beat.sample.q          = saturate(scaled_q);

@@ -348,6 +348,7 @@ package pbd_pkg;
     logic      first;
     logic      last;
     logic      cancel;
+    logic      ecc_corrected;
     logic      ecc_uncorrectable;
   } pbd_raw_beat_t;
 
@@ -358,6 +359,7 @@ package pbd_pkg;
     logic         gap;
     logic         last;
     logic         cancel;
+    logic         ecc_corrected;
     logic         ecc_uncorrectable;
   } pbd_fs_beat_t;
 

@@ -95,6 +95,7 @@ module tb_ingest;
     logic [23:0] sample;
     logic                gap;
     logic                corrupt;
+    logic                corrected;
   } word_t;
 
   word_t  written    [longint];
@@ -126,6 +127,7 @@ module tb_ingest;
       w.sample = s_data;
       w.gap    = have_prev && (longint'(s_user) != next_cnt);
       w.corrupt = 1'b0;
+      w.corrected = 1'b0;
       if (w.gap) gaps_made++;
       written[longint'(s_user)] = w;
       written.delete(wrap(longint'(s_user) - SBUF_DEPTH));
@@ -170,6 +172,7 @@ module tb_ingest;
   int       switches;
   int       last_requester;
   int       unc_beats;
+  int       corr_beats;
   int       gap_beats;
   logic     requester_done [2];
 
@@ -293,6 +296,15 @@ module tb_ingest;
                    ));
             end
             if (raw.gap) gap_beats++;
+            if (written[c].corrected) corr_beats++;
+            if (raw.ecc_corrected !== written[c].corrected) begin
+              fail($sformatf(
+                   "counter %h: corrected flag %b, expected %b",
+                   c,
+                   raw.ecc_corrected,
+                   written[c].corrected
+                   ));
+            end
           end
           open_req[r][0].emitted++;
           if (raw.last) begin
@@ -377,6 +389,19 @@ module tb_ingest;
     end
   end
 
+  // A word read before its flip may still be in the read pipeline or the
+  // output FIFO, so words just above a requester's position are left alone.
+  function automatic logic in_flight(longint c);
+    for (int r = 0; r < 2; r++) begin
+      if (open_req[r].size() > 0) begin
+        longint position;
+        position = wrap(open_req[r][0].start - MF_HALF + open_req[r][0].emitted);
+        if (distance(c, position) >= 0 && distance(c, position) < 16) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic flip_double(longint c);
     // Flip two bits of the stored word of counter c
     if (c[0]) begin
@@ -387,6 +412,16 @@ module tb_ingest;
       u_dut.g_bank[0].u_bank.u_ram.mem_q[c[13:1]][9] = ~u_dut.g_bank[0].u_bank.u_ram.mem_q[c[13:1]][9];
     end
     written[c].corrupt = 1'b1;
+  endtask
+
+  task automatic flip_single(longint c);
+    // Flip one bit of the stored word of counter c
+    if (c[0]) begin
+      u_dut.g_bank[1].u_bank.u_ram.mem_q[c[13:1]][5] = ~u_dut.g_bank[1].u_bank.u_ram.mem_q[c[13:1]][5];
+    end else begin
+      u_dut.g_bank[0].u_bank.u_ram.mem_q[c[13:1]][5] = ~u_dut.g_bank[0].u_bank.u_ram.mem_q[c[13:1]][5];
+    end
+    written[c].corrected = 1'b1;
   endtask
 
   task automatic run_traffic();
@@ -407,7 +442,19 @@ module tb_ingest;
           repeat ($urandom_range(200, 800)) @(posedge clk);
           #1;
           c = wrap(next_cnt - $urandom_range(100, 400));
-          if (written.exists(c) && !written[c].corrupt) flip_double(c);
+          if (written.exists(c) && !written[c].corrupt && !written[c].corrected && !in_flight(c))
+            flip_double(c);
+        end
+      end
+      begin
+        // Single errors are corrected and flagged on every read
+        for (int k = 0; k < 40; k++) begin
+          longint c;
+          repeat ($urandom_range(200, 800)) @(posedge clk);
+          #1;
+          c = wrap(next_cnt - $urandom_range(100, 400));
+          if (written.exists(c) && !written[c].corrupt && !written[c].corrected && !in_flight(c))
+            flip_single(c);
         end
       end
     join_any
@@ -449,6 +496,7 @@ module tb_ingest;
     beats          = 0;
     switches       = 0;
     unc_beats      = 0;
+    corr_beats     = 0;
     gap_beats      = 0;
     last_requester = -1;
     issued         = '{0, 0};
@@ -626,12 +674,13 @@ module tb_ingest;
     $display("cancels %0d/%0d, end markers %0d/%0d, gap beats %0d, double-error beats %0d",
              cancels_sent[0], cancels_sent[1], cancel_markers[0], cancel_markers[1], gap_beats,
              unc_beats);
+    $display("single-error beats %0d", corr_beats);
     $display("drop margins: detect slot %0d, plan slot %0d samples short of the buffer depth",
              drop_margin[0], drop_margin[1]);
     $display("gaps written %0d, gap events %0d, samples %0d", gaps_made, gap_events, sent_total);
     if (gaps_made != gap_events) fail("gap events differ from gaps written");
     if (longint'(wr_cnt) != next_cnt) fail("wr_cnt is not the last counter + 1");
-    if (gap_beats == 0 || unc_beats == 0 || cancel_markers[0] == 0 || cancel_markers[1] == 0
+    if (gap_beats == 0 || unc_beats == 0 || corr_beats == 0 || cancel_markers[0] == 0 || cancel_markers[1] == 0
         || switches == 0) begin
       fail("a case was not reached");
     end

@@ -72,11 +72,13 @@ module tb_mf;
     pbd_sample_t raw[$];
     logic        gap[$];
     logic        unc[$];
+    logic        corr[$];
   } request_t;
 
   pbd_fs_beat_t expected[2]  [$];
   pbd_fs_beat_t recorded[int][$];
   int           outputs;
+  int           corr_outputs;
 
   function automatic int round_shift(longint acc);
     // round(acc / 2^15), half up
@@ -108,6 +110,7 @@ module tb_mf;
         acc_q += longint'($signed(cfg.mf_coef[set][tap])) * longint'(rq.raw[k+n].q);
         b.gap |= rq.gap[k+n];
         b.ecc_uncorrectable |= rq.unc[k+n];
+        b.ecc_corrected |= rq.corr[k+n];
       end
       b.tag      = rq.tag;
       b.cnt      = 48'(rq.start + k);
@@ -168,6 +171,7 @@ module tb_mf;
       b.sample            = rq.raw[n];
       b.gap               = rq.gap[n];
       b.ecc_uncorrectable = rq.unc[n];
+      b.ecc_corrected     = rq.corr[n];
       b.first             = (n == 0);
       b.last              = (n == rq.len + WARMUP - 1);
       send_q.push_back(b);
@@ -200,6 +204,7 @@ module tb_mf;
       rq.raw.push_back(s);
       rq.gap.push_back($urandom_range(299) == 0);
       rq.unc.push_back($urandom_range(399) == 0);
+      rq.corr.push_back($urandom_range(299) == 0);
     end
     return rq;
   endfunction
@@ -257,6 +262,7 @@ module tb_mf;
           out_count[r]++;
           last_out_cycle = cycles;
           recorded[int'(fs.tag)].push_back(fs);
+          if (fs.ecc_corrected) corr_outputs++;
           if (expected[r].size() == 0) begin
             fail($sformatf("requester %0d: unexpected output tag %h", r, fs.tag));
           end else begin
@@ -273,7 +279,7 @@ module tb_mf;
               end
             end else if (fs !== e) begin
               fail($sformatf(
-                   "requester %0d: got tag %h cnt %h (%0d, %0d) gap %b unc %b last %b cancel %b",
+                   "requester %0d: got tag %h cnt %h (%0d, %0d) gap %b unc %b corr %b last %b cancel %b",
                    r,
                    fs.tag,
                    fs.cnt,
@@ -285,12 +291,13 @@ module tb_mf;
                    ),
                    fs.gap,
                    fs.ecc_uncorrectable,
+                   fs.ecc_corrected,
                    fs.last,
                    fs.cancel
                    ));
-              $display("      expected tag %h cnt %h (%0d, %0d) gap %b unc %b last %b", e.tag,
-                       e.cnt, $signed(e.sample.i), $signed(e.sample.q), e.gap, e.ecc_uncorrectable,
-                       e.last);
+              $display("      expected tag %h cnt %h (%0d, %0d) gap %b unc %b corr %b last %b",
+                       e.tag, e.cnt, $signed(e.sample.i), $signed(e.sample.q), e.gap,
+                       e.ecc_uncorrectable, e.ecc_corrected, e.last);
             end
           end
         end
@@ -319,6 +326,7 @@ module tb_mf;
     errors          = 0;
     cycles          = 0;
     outputs         = 0;
+    corr_outputs    = 0;
     tag_next        = 0;
     out_count       = '{0, 0};
     raw_valid       = 1'b0;
@@ -420,6 +428,8 @@ module tb_mf;
 
     $display("outputs checked %0d (requester 0: %0d, requester 1: %0d), same-data pairs %0d",
              outputs, out_count[0], out_count[1], pairs.size() / 2);
+    $display("outputs with a corrected error in the window %0d", corr_outputs);
+    if (corr_outputs == 0) fail("no corrected error reached an output");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
