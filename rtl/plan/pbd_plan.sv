@@ -64,15 +64,34 @@ module pbd_plan
   // Descriptor fetch
   // ==========================================================================
 
+  // The ring settings are registered before the 40-bit address add because the
+  // port carries most of a cycle of input delay. They only change while the
+  // instance is disabled, so the extra cycle is not seen.
+  logic                  enable_q;
+  logic [AXI_ADDR_W-1:0] desc_base_q;
+  logic [          15:0] desc_size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q    <= 1'b0;
+      desc_base_q <= '0;
+      desc_size_q <= '0;
+    end else begin
+      enable_q    <= cfg_i.enable;
+      desc_base_q <= cfg_i.desc_base;
+      desc_size_q <= cfg_i.desc_size;
+    end
+  end
+
   pbd_plan_fetch #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .BURST_DESCS(BURST_DESCS)
   ) u_fetch (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (cfg_i.enable),
-      .desc_base_i  (cfg_i.desc_base),
-      .desc_size_i  (cfg_i.desc_size),
+      .enable_i     (enable_q),
+      .desc_base_i  (desc_base_q),
+      .desc_size_i  (desc_size_q),
       .desc_prod_i  (desc_prod_i),
       .desc_cons_o  (desc_cons_o),
       .queue_count_i(queue_count),
