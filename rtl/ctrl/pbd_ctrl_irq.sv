@@ -56,7 +56,7 @@ module pbd_ctrl_irq
     if (report_event_i && (threshold <= 16'd1 || pending + 16'd1 >= threshold)) begin
       report_fire = 1'b1;
     end
-    if (timeout != '0 && pending != '0 && units_q == timeout) begin
+    if (timeout != '0 && pending != '0 && units_q >= timeout) begin
       report_fire = 1'b1;
     end
   end
@@ -77,7 +77,7 @@ module pbd_ctrl_irq
         end
         if (pending_q != '0) begin
           prescale_q <= prescale_q + 1'b1;
-          if (prescale_q == '1) begin
+          if (prescale_q == '1 && units_q != '1) begin
             units_q <= units_q + 16'd1;
           end
         end

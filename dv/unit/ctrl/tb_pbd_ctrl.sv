@@ -495,6 +495,18 @@ module tb_pbd_ctrl;
     repeat (200) @(negedge clk);
     expect_read(REG_IRQ_STATUS, 32'h1);
     axil_write(REG_IRQ_STATUS, 32'h1);
+
+    // A timeout set below the time already waited expires at once
+    axil_write(REG_IRQ_COALESCE, 32'h0000_0010);
+    report_event = 1;
+    @(negedge clk);
+    report_event = 0;
+    repeat (1000) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    axil_write(REG_IRQ_COALESCE, 32'h0002_0010);
+    repeat (3) @(negedge clk);
+    expect_read(REG_IRQ_STATUS, 32'h1);
+    axil_write(REG_IRQ_STATUS, 32'h1);
     axil_write(REG_IRQ_COALESCE, 32'h0);
     report_event = 1;
     @(negedge clk);
