@@ -78,11 +78,10 @@ The targets below are part of the release flow and do not exist yet.
 The limitations below are known in the design as it stands.
 
 * The SRAM macros do not resolve a read and a write of the same row in one
-  cycle, while the behavioural arrays of simulation return the old word. No
-  check in simulation catches a design that relies on the old word.
-  pbd_rrec_rmw reads LLR rows in the cycle they are written (``make
-  run-rrec_offsets``). It forwards the data, but it takes the ECC flags of
-  that read, so on the macros such a read can raise false ECC events.
+  cycle, while the behavioural arrays of simulation return the old word. Only
+  pbd_rrec_rmw checks this by an assertion. It holds a read of an LLR row for
+  one cycle while that row is written, and ``make run-rrec_collide`` corrupts
+  the stored word at every such meeting to show that no ECC event follows.
 * The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
   macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
   4,608 flip-flops. Base graph 2 has 52 columns and base graph 1 is run with at

@@ -48,6 +48,7 @@ module pbd_rrec_rmw
   // ==========================================================================
 
   logic                          issue;
+  logic                          row_written;
   logic [CURSORS-1:0]            take;
   logic [  ROW_W-1:0]            pick_row;
   logic [  LANES-1:0][LLR_W-1:0] pick_seg;
@@ -59,7 +60,10 @@ module pbd_rrec_rmw
   logic [  ROW_W-1:0]            stage2_row_q;
   logic [  LANES-1:0][LLR_W-1:0] stage2_seg_q;
 
-  assign issue = (seg_valid_i != '0) && !clear_valid_i;
+  // The two-port macro leaves a read of the row written in the same cycle
+  // undefined, ECC flags included, so such a read waits one cycle.
+  assign row_written = wr_o.valid && (wr_o.row == pick_row);
+  assign issue = (seg_valid_i != '0) && !clear_valid_i && !row_written;
 
   // Lowest cursor first
   always_comb begin
@@ -114,14 +118,17 @@ module pbd_rrec_rmw
   logic         [HISTORY-1:0][ROW_W-1:0] row_q;
   pbd_llr_row_t [HISTORY-1:0]            data_q;
   pbd_llr_row_t                          base;
+  logic                                  forwarded;
   pbd_llr_row_t                          sum;
 
   // Entry 0 is the write stage, older writes follow
   always_comb begin
-    base = rsp_i.data;
+    base      = rsp_i.data;
+    forwarded = 1'b0;
     for (int age = HISTORY - 1; age >= 0; age--) begin
       if (valid_q[age] && (row_q[age] == stage2_row_q)) begin
-        base = data_q[age];
+        base      = data_q[age];
+        forwarded = 1'b1;
       end
     end
   end
@@ -175,14 +182,17 @@ module pbd_rrec_rmw
 
   assign busy_o              = stage1_valid_q || stage2_valid_q || valid_q[0];
 
-  assign ecc_o.corrected     = stage2_valid_q && rsp_i.valid && rsp_i.ecc_corrected;
-  assign ecc_o.uncorrectable = stage2_valid_q && rsp_i.valid && rsp_i.ecc_uncorrectable;
+  // A forwarded read's word is overwritten unused, so its ECC flags are dropped
+  assign ecc_o.corrected     = stage2_valid_q && rsp_i.valid && !forwarded && rsp_i.ecc_corrected;
+  assign ecc_o.uncorrectable = stage2_valid_q && rsp_i.valid && !forwarded
+                               && rsp_i.ecc_uncorrectable;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `PBD_ASSERT(read_answered, stage2_valid_q |-> rsp_i.valid)
+  `PBD_ASSERT(no_read_of_written_row, rd_o.valid |-> !(wr_o.valid && (wr_o.row == rd_o.row)))
   `PBD_ASSERT(clear_alone, clear_valid_i |-> !stage2_valid_q)
   `PBD_ASSERT(one_take, $onehot0(seg_take_o))
   `PBD_ASSERT_KNOWN(write_valid_known, wr_o.valid)

@@ -51,6 +51,7 @@ module tb_rrec;
   bit     owner_test;
   bit     rate_check;
   int     ecc_slot;
+  bit     collide;
   int     reset_slot;
   int     reset_beat;
   longint max_cycles;
@@ -67,6 +68,7 @@ module tb_rrec;
     owner_test = $test$plusargs("owner_test");
     rate_check = $test$plusargs("rate_check");
     if (!$value$plusargs("ecc_slot=%d", ecc_slot)) ecc_slot = -1;
+    collide = $test$plusargs("collide");
     if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = 0;
   end
@@ -716,6 +718,24 @@ module tb_rrec;
     end
   end
 
+  // A read of a row written in the same edge is undefined in the two-port
+  // macro. The array word is made uncorrectable just before such an edge, and
+  // the write in that edge restores it, so any ECC event is a false one.
+  int collisions = 0;
+
+  always @(negedge clk) begin
+    if (collide && rst_n && init_done) begin
+      for (int b = 0; b < 2; b++) begin
+        if (u_store.ram_rd_en[b] && u_store.ram_wr_en[b]
+            && (u_store.ram_rd_row[b] == u_store.ram_wr_row[b])) begin
+          collisions++;
+          flip(b[0], int'(u_store.ram_rd_row[b]), 0);
+          flip(b[0], int'(u_store.ram_rd_row[b]), 1);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Sequence and results
   // ==========================================================================
@@ -781,6 +801,7 @@ module tb_rrec;
     if (rate_check && ((rated == 0) || (worst_rate > real'(RATE_BUDGET)))) begin
       error($sformatf("rate budget of %0d cycles per symbol not met", RATE_BUDGET));
     end
+    if (collide) $display("same-edge reads of a written row: %0d", collisions);
     if (ecc_slot >= 0) begin
       $display("store ecc events: %0d corrected, %0d uncorrectable", corrected_events,
                uncorrectable_events);

@@ -23,8 +23,9 @@ $(eval $(call vl_run,rrec_mix,rrec_sim,+data=$(RREC_DATA)/mix +src_gap=25 +pop_d
 $(eval $(call vl_run,rrec_flush,rrec_sim,+data=$(RREC_DATA)/flush +flush_busy +flush_slot=9 +flush_beat=200 +pop_delay=200 +release_delay=4000))
 $(eval $(call vl_run,rrec_rate,rrec_sim,+data=$(RREC_DATA)/rate +rate_check))
 $(eval $(call vl_run,rrec_reset,rrec_sim,+data=$(RREC_DATA)/offsets +pop_delay=300 +release_delay=800 +reset_slot=6 +reset_beat=100))
+$(eval $(call vl_run,rrec_collide,rrec_sim,+data=$(RREC_DATA)/offsets +collide))
 
-run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset: $(RREC_DATA)/offsets/slots.txt
+run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide: $(RREC_DATA)/offsets/slots.txt
 run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
 run-rrec_rate: $(RREC_DATA)/rate/slots.txt
