@@ -162,6 +162,14 @@ therefore come up to two samples earlier than section 9.2 of the
 Pawcatuck-BDM Interface Specification states. One slot is dropped once, even
 while its holder takes several cycles to move on.
 
+The oldest of the three protect pointers is registered before the 48-bit
+subtract, because the pointers arrive late in the cycle from other units. The
+extra cycle does not delay a drop. A slot's start does not change while it is
+held, and a slot that becomes held has passed the late check, so it lies
+about 2,000 samples inside the limit. The drop is still taken only for a slot
+that is held in the cycle of the decision, so the stale pointer cannot drop a
+slot that has just been released.
+
 3.4 pbd_mf
 ----------
 

@@ -457,10 +457,17 @@ module pbd_ingest
   // from the next expected counter, and the threshold sits LOOKAHEAD samples
   // early, so the drop is out no later than the write that reaches the
   // protected start.
+  //
+  // The selected pointer is registered ahead of the 48-bit subtract for input
+  // timing. A slot's start never changes while it is held, and a newly held
+  // slot has passed the late check, so the extra cycle cannot delay a drop.
+  // The drop is still taken only for a slot that is held in its own cycle.
   localparam int unsigned LOOKAHEAD = 2;
   localparam pbd_cnt_t LIMIT = CNT_W'(SBUF_DEPTH - LOOKAHEAD);
 
   pbd_protect_t             oldest;
+  pbd_protect_t             oldest_q;
+  logic                     held;
   pbd_cnt_t                 dist_q;
   logic                     dist_valid_q;
   logic         [SEQ_W-1:0] dist_seq_q;
@@ -479,10 +486,18 @@ module pbd_ingest
     end
   end
 
-  assign over = dist_valid_q && !dist_q[CNT_W-1] && (dist_q >= LIMIT);
+  always_comb begin
+    held = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      held = held || (protect_i[k].valid && (protect_i[k].seq == dist_seq_q));
+    end
+  end
+
+  assign over = dist_valid_q && held && !dist_q[CNT_W-1] && (dist_q >= LIMIT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      oldest_q        <= '0;
       dist_valid_q    <= 1'b0;
       dist_q          <= '0;
       dist_seq_q      <= '0;
@@ -490,9 +505,10 @@ module pbd_ingest
       dropped_seq_q   <= '0;
       drop_q          <= '0;
     end else begin
-      dist_valid_q <= oldest.valid && expect_valid_q;
-      dist_q       <= expect_cnt_q - oldest.start;
-      dist_seq_q   <= oldest.seq;
+      oldest_q     <= oldest;
+      dist_valid_q <= oldest_q.valid && expect_valid_q;
+      dist_q       <= expect_cnt_q - oldest_q.start;
+      dist_seq_q   <= oldest_q.seq;
 
       drop_q       <= '0;
       if (over && !(dropped_valid_q && (dropped_seq_q == dist_seq_q))) begin
