@@ -43,8 +43,8 @@ module pbd_ctrl_irq
   logic [          15:0] pending;
   logic                  report_fire;
 
-  assign threshold = coalesce_i[15:0];
-  assign timeout   = coalesce_i[31:16];
+  assign threshold    = coalesce_i[15:0];
+  assign timeout      = coalesce_i[31:16];
 
   // A write of 1 to the report bit empties the count whether or not the bit is
   // set. A report in the same cycle counts after the clear.

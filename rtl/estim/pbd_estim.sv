@@ -303,10 +303,10 @@ module pbd_estim
     end else begin
       unique case (state_q)
         ES_IDLE: begin
-          uw_mode_q   <= 1'b0;
-          abort_q     <= 1'b0;
-          stream_q    <= 1'b0;
-          burst_ecc_q <= 1'b0;
+          uw_mode_q    <= 1'b0;
+          abort_q      <= 1'b0;
+          stream_q     <= 1'b0;
+          burst_ecc_q  <= 1'b0;
           burst_corr_q <= 1'b0;
           if (ctx_valid_i) begin
             ctx_q        <= ctx_i;

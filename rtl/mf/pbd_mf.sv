@@ -79,14 +79,14 @@ module pbd_mf
   logic [   MF_TAPS-1:0]                            unc_window;
   logic                                             emit;
 
-  assign take       = raw_valid_i && raw_ready_o;
+  assign take        = raw_valid_i && raw_ready_o;
 
   // Beats held in the line after this one, counting it
-  assign warm_now   = raw_i.first ? WARM_W'(1) : warm_q[raw_i.requester] + 1'b1;
-  assign emit       = !raw_i.cancel && (warm_now >= WARM_W'(MF_TAPS));
-  assign gap_window = {gap_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.gap};
+  assign warm_now    = raw_i.first ? WARM_W'(1) : warm_q[raw_i.requester] + 1'b1;
+  assign emit        = !raw_i.cancel && (warm_now >= WARM_W'(MF_TAPS));
+  assign gap_window  = {gap_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.gap};
   assign corr_window = {corr_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_corrected};
-  assign unc_window = {unc_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_uncorrectable};
+  assign unc_window  = {unc_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_uncorrectable};
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_line
     logic shift;
@@ -105,8 +105,8 @@ module pbd_mf
     // has filled every tap.
     always_ff @(posedge clk_i) begin
       if (shift) begin
-        line_i_q[r]   <= {line_i_q[r][MF_TAPS-2:0], raw_i.sample.i};
-        line_q_q[r]   <= {line_q_q[r][MF_TAPS-2:0], raw_i.sample.q};
+        line_i_q[r] <= {line_i_q[r][MF_TAPS-2:0], raw_i.sample.i};
+        line_q_q[r] <= {line_q_q[r][MF_TAPS-2:0], raw_i.sample.q};
         gap_line_q[r] <= gap_window;
         corr_line_q[r] <= corr_window;
         unc_line_q[r] <= unc_window;

@@ -67,9 +67,9 @@ module pbd_plan
   // The ring settings are registered before the 40-bit address add because the
   // port carries most of a cycle of input delay. They only change while the
   // instance is disabled, so the extra cycle is not seen.
-  logic                  enable_q;
-  logic [AXI_ADDR_W-1:0] desc_base_q;
-  logic [          15:0] desc_size_q;
+  logic                       enable_q;
+  logic      [AXI_ADDR_W-1:0] desc_base_q;
+  logic      [          15:0] desc_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -119,6 +119,7 @@ module pbd_rrec_rmw
   pbd_llr_row_t [HISTORY-1:0]            data_q;
   pbd_llr_row_t                          base;
   logic                                  forwarded;
+  logic                                  ecc_taken;
   pbd_llr_row_t                          sum;
 
   // Entry 0 is the write stage, older writes follow
@@ -183,9 +184,9 @@ module pbd_rrec_rmw
   assign busy_o              = stage1_valid_q || stage2_valid_q || valid_q[0];
 
   // A forwarded read's word is overwritten unused, so its ECC flags are dropped
-  assign ecc_o.corrected     = stage2_valid_q && rsp_i.valid && !forwarded && rsp_i.ecc_corrected;
-  assign ecc_o.uncorrectable = stage2_valid_q && rsp_i.valid && !forwarded
-                               && rsp_i.ecc_uncorrectable;
+  assign ecc_taken           = stage2_valid_q && rsp_i.valid && !forwarded;
+  assign ecc_o.corrected     = ecc_taken && rsp_i.ecc_corrected;
+  assign ecc_o.uncorrectable = ecc_taken && rsp_i.ecc_uncorrectable;
 
   // ==========================================================================
   // Assertions
