@@ -75,8 +75,8 @@ module tb_mf;
     logic        corr[$];
   } request_t;
 
-  pbd_fs_beat_t expected[2]  [$];
-  pbd_fs_beat_t recorded[int][$];
+  pbd_fs_beat_t expected     [2]  [$];
+  pbd_fs_beat_t recorded     [int][$];
   int           outputs;
   int           corr_outputs;
 
