@@ -336,7 +336,10 @@ Zc and Ncb and skipping the filler run, and collects a row segment.
 ``pbd_rrec_rmw`` takes completed segments, lowest cursor first, and adds each
 into its buffer row with a saturating read-modify-write. The sums written in
 the current and the two previous cycles are forwarded to an update of the
-same row. When the last beat has drained, pbd_rrec sets ``llr_zero`` if every
+same row, and the ECC flags of a forwarded read are dropped. A segment whose
+row is being written waits one cycle before its read, because the two-port
+macro leaves a read of the row written in the same cycle undefined. When the
+last beat has drained, pbd_rrec sets ``llr_zero`` if every
 channel LLR was zero and pushes the context with its buffer into the decoder
 queue. A slot that ends with a drop releases the buffer it holds. A flush
 abandons the slot and swallows its remaining beats up to the last.
