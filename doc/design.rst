@@ -162,6 +162,14 @@ therefore come up to two samples earlier than section 9.2 of the
 Pawcatuck-BDM Interface Specification states. One slot is dropped once, even
 while its holder takes several cycles to move on.
 
+The oldest of the three protect pointers is registered before the 48-bit
+subtract, because the pointers arrive late in the cycle from other units. The
+extra cycle does not delay a drop. A slot's start does not change while it is
+held, and a slot that becomes held has passed the late check, so it lies
+about 2,000 samples inside the limit. The drop is still taken only for a slot
+that is held in the cycle of the decision, so the stale pointer cannot drop a
+slot that has just been released.
+
 3.4 pbd_mf
 ----------
 
@@ -374,7 +382,10 @@ Zc and Ncb and skipping the filler run, and collects a row segment.
 ``pbd_rrec_rmw`` takes completed segments, lowest cursor first, and adds each
 into its buffer row with a saturating read-modify-write. The sums written in
 the current and the two previous cycles are forwarded to an update of the
-same row. When the last beat has drained, pbd_rrec sets ``llr_zero`` if every
+same row, and the ECC flags of a forwarded read are dropped. A segment whose
+row is being written waits one cycle before its read, because the two-port
+macro leaves a read of the row written in the same cycle undefined. When the
+last beat has drained, pbd_rrec sets ``llr_zero`` if every
 channel LLR was zero and pushes the context with its buffer into the decoder
 queue. A slot that ends with a drop releases the buffer it holds. A flush
 abandons the slot and swallows its remaining beats up to the last.

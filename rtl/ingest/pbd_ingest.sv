@@ -330,10 +330,7 @@ module pbd_ingest
   logic           [       1:0]                  bank_rd_valid;
   logic           [       1:0][     WORD_W-1:0] bank_rdata;
   logic           [       1:0]                  bank_unc;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Corrected reads are reported through the ECC event only
   logic           [       1:0]                  bank_corr;
-  /* verilator lint_on UNUSEDSIGNAL */
   pbd_ecc_event_t [       1:0]                  bank_ecc;
   logic           [WORD_W-1:0]                  wr_word;
 
@@ -386,6 +383,7 @@ module pbd_ingest
   pbd_raw_beat_t                              out_beat;
   logic                                       read_valid;
   logic          [  WORD_W-1:0]               read_word;
+  logic                                       read_corr;
   logic                                       read_unc;
   logic                                       fifo_in_ready;
 
@@ -422,6 +420,7 @@ module pbd_ingest
 
   // Markers carry no sample and ignore the banks
   assign read_word  = read_beat.cnt[0] ? bank_rdata[1] : bank_rdata[0];
+  assign read_corr  = read_beat.cnt[0] ? bank_corr[1] : bank_corr[0];
   assign read_unc   = read_beat.cnt[0] ? bank_unc[1] : bank_unc[0];
 
   always_comb begin
@@ -429,6 +428,7 @@ module pbd_ingest
     if (!read_beat.cancel) begin
       out_beat.sample            = read_word[2*SAMPLE_W-1:0];
       out_beat.gap               = read_word[WORD_W-1];
+      out_beat.ecc_corrected     = read_corr;
       out_beat.ecc_uncorrectable = read_unc;
     end
   end
@@ -457,10 +457,17 @@ module pbd_ingest
   // from the next expected counter, and the threshold sits LOOKAHEAD samples
   // early, so the drop is out no later than the write that reaches the
   // protected start.
+  //
+  // The selected pointer is registered ahead of the 48-bit subtract for input
+  // timing. A slot's start never changes while it is held, and a newly held
+  // slot has passed the late check, so the extra cycle cannot delay a drop.
+  // The drop is still taken only for a slot that is held in its own cycle.
   localparam int unsigned LOOKAHEAD = 2;
   localparam pbd_cnt_t LIMIT = CNT_W'(SBUF_DEPTH - LOOKAHEAD);
 
   pbd_protect_t             oldest;
+  pbd_protect_t             oldest_q;
+  logic                     held;
   pbd_cnt_t                 dist_q;
   logic                     dist_valid_q;
   logic         [SEQ_W-1:0] dist_seq_q;
@@ -479,10 +486,18 @@ module pbd_ingest
     end
   end
 
-  assign over = dist_valid_q && !dist_q[CNT_W-1] && (dist_q >= LIMIT);
+  always_comb begin
+    held = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      held = held || (protect_i[k].valid && (protect_i[k].seq == dist_seq_q));
+    end
+  end
+
+  assign over = dist_valid_q && held && !dist_q[CNT_W-1] && (dist_q >= LIMIT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      oldest_q        <= '0;
       dist_valid_q    <= 1'b0;
       dist_q          <= '0;
       dist_seq_q      <= '0;
@@ -490,9 +505,10 @@ module pbd_ingest
       dropped_seq_q   <= '0;
       drop_q          <= '0;
     end else begin
-      dist_valid_q <= oldest.valid && expect_valid_q;
-      dist_q       <= expect_cnt_q - oldest.start;
-      dist_seq_q   <= oldest.seq;
+      oldest_q     <= oldest;
+      dist_valid_q <= oldest_q.valid && expect_valid_q;
+      dist_q       <= expect_cnt_q - oldest_q.start;
+      dist_seq_q   <= oldest_q.seq;
 
       drop_q       <= '0;
       if (over && !(dropped_valid_q && (dropped_seq_q == dist_seq_q))) begin

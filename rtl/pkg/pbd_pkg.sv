@@ -349,6 +349,7 @@ package pbd_pkg;
     logic      first;
     logic      last;
     logic      cancel;
+    logic      ecc_corrected;
     logic      ecc_uncorrectable;
   } pbd_raw_beat_t;
 
@@ -359,6 +360,7 @@ package pbd_pkg;
     logic         gap;
     logic         last;
     logic         cancel;
+    logic         ecc_corrected;
     logic         ecc_uncorrectable;
   } pbd_fs_beat_t;
 
