@@ -525,8 +525,8 @@ coverage    90% of RTL lines and branches, every exclusion with a reason, and th
 formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      exists
             delivery, LLR buffer ownership, the slot queue and the flush progress
             bound, each property also run as concurrent SVA in Verilator (section 7)
-synth       synthesis and slow-corner timing, per unit (the full-size run has no       per unit
-            result)
+synth       synthesis and slow-corner timing of the whole instance with SRAM macros,   not met
+            or of one unit
 pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    started
             test of the synthesized netlist
 =========== ========================================================================== =========
