@@ -594,16 +594,15 @@ Excluded code                Reason
 (none)
 ============================ ==================================================
 
-The totals measured by ``make coverage`` on a complete ``make test`` (60 runs
-merged, the two failing target runs without a database) are given below.
-The two regression runs in it were made with the committed testbench, after
-the ``make test`` pass had run an earlier version of the regression.
+The totals measured by ``make coverage`` on a complete ``make test`` of the
+merged design (74 runs merged, the three runs that failed without a database
+left out) are given below.
 
 ======== ================= ======= =======
 Metric   Covered           Share   Limit
 ======== ================= ======= =======
-Line     7,952 of 8,298    95.8%   90%
-Branch   5,219 of 5,403    96.6%   90%
+Line     8,113 of 8,490    95.6%   90%
+Branch   5,280 of 5,475    96.4%   90%
 ======== ================= ======= =======
 
 ``make coverage`` also prints the cover points of section 5 and the RTL cover
