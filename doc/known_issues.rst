@@ -14,7 +14,37 @@ The tests below fail on the current design. They stay in ``make test`` and are
 named in ``dv/known_failures.txt``, so that they are reported without failing
 the run. Each is listed with its reason.
 
-@@FAILING@@
+===================== =========================================================
+Test                  Reason
+===================== =========================================================
+top_ecc               Seed 1, tag 2: a double-bit error planted in one LLR
+                      buffer row while the decoder owns the buffer is not
+                      flagged (``ecc_uncorrectable`` expected 1, got 0), and
+                      CNT[11] counts 2 of 3 planted errors. The plant flips one
+                      row only, so it can land between the decoder's read and
+                      write of that row, and the write then removes it unseen.
+                      The test passed before the branches were merged, and
+                      the change that moved the timing has not been isolated.
+top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
+                      where the reference model expects GOOD after the random
+                      flush at cycle 350,105, and later overflow drops of the
+                      same instance come 70 to 1,080 samples before the write
+                      counter reaches the protected start (the specification
+                      allows two). Not analysed. Seed 2 also shows the P = 32
+                      frequency offset of section 4.
+top_contention        Seed 1, tags 0 and 1: the Es/N0 of a contention slot
+                      with two terminals is checked against the bound of
+                      section 4.5 of the interface specification, which holds
+                      in white Gaussian noise only, so the check itself does
+                      not apply. Every other check of the test passes.
+top_wdog              Seed 1: the watchdog expiry counter reads one more than
+                      the test expects in each of the three stall cases, and
+                      the write burst held by the test is not a payload burst.
+                      The test passed before the branches were merged, and
+                      its expectation has not been checked against section
+                      9.4 of the interface specification on the merged
+                      design.
+===================== =========================================================
 
 2 Requirement targets
 =====================
@@ -25,7 +55,18 @@ forms use fewer bursts per point than the requirements ask for, so their
 figures carry more statistical noise. The full campaigns are run by
 ``make targets-full``.
 
-@@CAMPAIGNS@@
+* The full detection campaign (``make run-target_detect_full``, 500 bursts
+  over the whole timing window and 2,000 noise-only slots) gives 1 missed
+  burst and no false alarm, and the full Es/N0 campaign
+  (``make run-target_esn0_full``, 40 bursts per point) a worst bias of
+  -0.20 dB at P = 64 and 128 and +0.45 dB at P = 32. Both ran on the merged
+  design before the fixes of the ECC flag path, interrupt coalescing, the
+  registered ring settings and protect pointer, and the LLR read hold, none of
+  which is on the demodulation path.
+* The full implementation-loss campaigns (``make run-target_loss_qpsk_full``
+  and ``make run-target_loss_apsk_full``, 300 bursts per point) were started
+  on the same tree and had not finished when this list was written, so the
+  loss figures are those of the reduced campaigns.
 
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
