@@ -645,9 +645,11 @@ step covers the rounding of the report and of the value sent.
 The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
 is 0 dB or more, in white Gaussian noise, with a carrier offset of up to 2% of
 the symbol rate, a symbol-rate offset of up to 50 ppm and a timing offset
-inside the search window. The known symbols used by each measurement are listed
-below. D = N - P/2 - 8 is the distance in symbols between the centres of the
-preamble and the postamble.
+inside the search window. A second burst in a contention slot is not white
+Gaussian noise, so the bounds do not apply to a slot that carries two bursts.
+The known symbols used by each measurement are listed below. D = N - P/2 - 8
+is the distance in symbols between the centres of the preamble and the
+postamble.
 
 =========== ===================================================================
 Field       Known symbols used

@@ -215,7 +215,9 @@ preamble, pilots and Es/N0, the roll-off of the coefficient set in use and the
 phase noise of the channel. The channelizer model records for every slot the
 timing, carrier and symbol-rate offsets and the phase noise as sent. The
 floating-point receiver checks its own estimates against the same bounds
-(``float_rx.py --accuracy``).
+(``float_rx.py --accuracy``). A slot that another burst of the plan overlaps
+(the second terminal of a contention slot) is not checked against the bounds,
+and the model logs each slot it leaves out.
 
 The checks of every top-level test include three invariants. Every accepted
 plan entry yields exactly one report in slot order, which the scoreboard

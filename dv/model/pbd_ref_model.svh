@@ -447,7 +447,10 @@ class pbd_ref_model;
       end
     end
     if (burst && exp.accepted && check_estimates && report.esn0_valid && exp.slot.esn0_q8 >= 0) begin
-      accuracy_check(exp, report);
+      if (second_terminal(exp.slot)) begin
+        tb_info($sformatf("%s report %0d (tag %0d): measurement bounds not checked, a second burst shares the slot",
+                          name, exp.index, exp.desc.user_tag));
+      end else accuracy_check(exp, report);
     end
     if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
 
@@ -680,6 +683,19 @@ class pbd_ref_model;
       result += tail * tail;
     end
     return walk_var * result;
+  endfunction
+
+  // The bounds assume white Gaussian noise, which a second burst in the
+  // slot's span (an unposted terminal of a contention slot) is not
+  function bit second_terminal(pbd_slot_info slot);
+    foreach (plan.slots[n]) begin
+      pbd_slot_info other = plan.slots[n];
+      if (other == slot || other.kind != KIND_BURST) continue;
+      if (other.rel_start < slot.rel_start + 2 * slot.nsym && slot.rel_start < other.rel_start + 2 * other.nsym) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function void accuracy_field(pbd_expect exp, string field, int expected_value, int got, real sigma, real step);
