@@ -62,9 +62,6 @@ top_regress_1         Seed 1, tag 45 (16APSK, N = 68, P = 32, 15.6 dB)
                       1.5 dB. With 48 known symbols the estimate has a
                       standard deviation of about 0.6 dB, so the tolerance
                       rather than the design is the suspect.
-top_ecc               A single-bit error in the sample buffer is corrected and
-                      counted, but the report of its slot has
-                      ``ecc_corrected`` clear.
 top_irq               A write of 1 to ``IRQ_STATUS.report`` while the bit is
                       clear leaves the pending report count unchanged, where
                       it must clear it. With three reports pending and a

@@ -130,7 +130,85 @@ module pbd_tb_inject (
     cmd.done = 1;
   endfunction
 
+  // ==========================================================================
+  // Plant after a write of an LLR row
+  // ==========================================================================
+
+  // Requests presented now are carried out at the next rising edge, so a
+  // row flipped at this falling edge is seen by a read requested now.
+  function automatic void llr_requests(int unsigned ram, output bit rd_en, output int unsigned rd_addr,
+                                       output bit wr_en, output int unsigned wr_addr);
+    if (ram == RAM_LLR0) begin
+      rd_en   = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.rd_en_i;
+      rd_addr = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.rd_addr_i;
+      wr_en   = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.wr_en_i;
+      wr_addr = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.wr_addr_i;
+    end else begin
+      rd_en   = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.rd_en_i;
+      rd_addr = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.rd_addr_i;
+      wr_en   = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.wr_en_i;
+      wr_addr = pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.wr_addr_i;
+    end
+  endfunction
+
+  typedef enum int {
+    WATCH_WRITE,
+    WATCH_PLANT,
+    WATCH_READ
+  } watch_e;
+
+  pbd_inject_cmd watch_cmd;
+  watch_e        watch_state;
+
+  // The row is flipped in the cycle after a write of it, and again after
+  // every later write that comes before a read, so that the error is read
+  // rather than overwritten unseen. count holds the number of flips.
+  function automatic void watch_step();
+    bit              rd_en;
+    bit              wr_en;
+    int unsigned     rd_addr;
+    int unsigned     wr_addr;
+    logic [WIDE-1:0] word;
+    llr_requests(watch_cmd.ram, rd_en, rd_addr, wr_en, wr_addr);
+    if (watch_state == WATCH_WRITE) begin
+      if (wr_en) begin
+        watch_cmd.addr = wr_addr;
+        watch_state    = WATCH_PLANT;
+      end
+      return;
+    end
+    if (watch_state == WATCH_PLANT) begin
+      word           = peek(watch_cmd.ram, watch_cmd.addr);
+      watch_cmd.word = word;
+      word[watch_cmd.bit0] = ~word[watch_cmd.bit0];
+      if (watch_cmd.bit1 >= 0) word[watch_cmd.bit1] = ~word[watch_cmd.bit1];
+      poke(watch_cmd.ram, watch_cmd.addr, word);
+      watch_cmd.count++;
+      watch_state = WATCH_READ;
+    end
+    if (rd_en && rd_addr == watch_cmd.addr) begin
+      watch_cmd.done = 1;
+      watch_cmd      = null;
+    end else if (wr_en && wr_addr == watch_cmd.addr) begin
+      watch_state = WATCH_PLANT;
+    end
+  endfunction
+
   always @(negedge clk) begin
-    while (inject_q.size() > 0) serve(inject_q.pop_front());
+    if (watch_cmd != null) begin
+      if (watch_cmd.cancel) watch_cmd = null;
+      else watch_step();
+    end
+    while (inject_q.size() > 0) begin
+      pbd_inject_cmd cmd;
+      cmd = inject_q.pop_front();
+      if (cmd.op == INJ_FLIP_WRITTEN) begin
+        cmd.depth   = depth_of(cmd.ram);
+        cmd.width   = width_of(cmd.ram);
+        cmd.count   = 0;
+        watch_cmd   = cmd;
+        watch_state = WATCH_WRITE;
+      end else serve(cmd);
+    end
   end
 endmodule

@@ -19,6 +19,7 @@ localparam int unsigned INJ_SNAP = 0;
 localparam int unsigned INJ_DIFF = 1;
 localparam int unsigned INJ_FLIP = 2;
 localparam int unsigned INJ_PEEK = 3;
+localparam int unsigned INJ_FLIP_WRITTEN = 4;
 
 class pbd_inject_cmd;
   int unsigned           op;
@@ -31,6 +32,7 @@ class pbd_inject_cmd;
   int unsigned           width;
   logic [INJECT_W-1:0]   word;
   bit                    done;
+  bit                    cancel;
 endclass
 
 pbd_inject_cmd inject_q[$];
@@ -91,6 +93,27 @@ class pbd_err_tests;
     original = cmd.word;
     tb_info($sformatf("flipped bit %0d%s of memory %0d word %0d", bit0, bit1 >= 0 ? $sformatf(" and %0d", bit1) : "",
                       ram, addr));
+  endtask
+
+  // The double-bit error goes into the next LLR row the decoder writes, and
+  // again after each write of that row until the decoder reads it, because a
+  // row flipped between the decoder's read and write of it loses the error
+  // unseen.
+  task flip_after_write(int unsigned ram, int unsigned bit0, int bit1, int unsigned reports);
+    pbd_inject_cmd cmd = new();
+    cmd.op   = INJ_FLIP_WRITTEN;
+    cmd.ram  = ram;
+    cmd.bit0 = bit0;
+    cmd.bit1 = bit1;
+    inject_q.push_back(cmd);
+    while (!cmd.done && e.ref_model.reports == reports) @(posedge e.axil.clk);
+    if (!cmd.done) begin
+      cmd.cancel = 1;
+      tb_error($sformatf("LLR buffer %0d: no row written and then read before the report", ram - RAM_LLR0));
+      return;
+    end
+    tb_info($sformatf("flipped bit %0d and %0d of memory %0d word %0d after a decoder write, %0d plants until read",
+                      bit0, bit1, ram, cmd.addr, cmd.count));
   endtask
 
   // A sample word written just after the channelizer reaches position
@@ -247,7 +270,7 @@ class pbd_err_tests;
         reports = e.ref_model.reports;
         planted = cycle_count;
         case (n)
-          2: flip(llr_ram, row, 3, 40, original);
+          2: flip_after_write(llr_ram, 3, 40, reports);
           // every row, because a row written before its next read loses the error unseen
           3: for (int unsigned r = 0; r < LLR_ROWS; r++) flip(llr_ram, r, 11, -1, original);
           // every layer record, so the next layer read meets one
