@@ -189,6 +189,16 @@ The limitations below are known in the design as it stands.
   against 210 for 50 ppm), so the interpolator follows a line through two
   timings rather than a useful drift. The top-level floating-point receiver
   does not model the drift estimate.
+* pbd_estim holds each slot until the unique word at the end of the burst has
+  been written, and a stage that waits for samples makes no progress (section
+  9.4 of the Pawcatuck-BDM Interface Specification). Its watchdog therefore
+  runs for about 2 (N - P) sample intervals, which is 384 (N - P) cycles at
+  0.25 Msym/s, so with the suggested limit of 131,072 cycles a burst at that
+  rate with N - P above about 340 symbols is flushed by the pbd_estim
+  watchdog. top_wdog showed the effect at 6 cycles a sample, where a limit of
+  8,000 cycles flushed a 1,000-symbol slot, and it now gives pbd_estim a limit
+  of twice its longest burst. No test runs the suggested limit at
+  0.25 Msym/s.
 * Counters skipped by a forward jump of the sample counter are never written.
   A read span that lies wholly inside the skipped counters reads stale samples
   and is not dropped, because the gap lies at the counter after the jump.

@@ -48,6 +48,7 @@ class pbd_err_tests;
 
   // limits of the watchdog and stall tests, in cycles
   localparam int unsigned SHORT_WDOG  = 8000;
+  localparam int unsigned ESTIM_WDOG  = 24000;
   localparam int unsigned STALL_HOLD  = 14000;
   localparam int unsigned FLUSH_BOUND = 32000;
   localparam int unsigned SCRUB_STEP  = 256;
@@ -345,7 +346,11 @@ class pbd_err_tests;
     fork
       strobes.run();
     join_none
+    // pbd_estim waits for the unique word at the end of each burst, 12
+    // cycles a symbol on this stream, so its limit is twice the longest
+    // burst (1,000 symbols) to keep it out of the counts
     foreach (e.ctrl.wdog_limit[s]) e.ctrl.wdog_limit[s] = SHORT_WDOG;
+    e.ctrl.wdog_limit[STG_ESTIM] = ESTIM_WDOG;
     e.port.set_backpressure(80, 4);
     e.ref_model.check_arrival = 1;
     t.bring_up(e, default_settings(), 1);
@@ -358,6 +363,9 @@ class pbd_err_tests;
     e.post_slot(held);
     e.ctrl.doorbell();
     wait_hold(200000, "payload burst of the first slot");
+
+    // W beats may lead their address, so the AW of the held burst can come later
+    for (int unsigned waited = 0; e.port.aw_q.size() == 0 && waited < 2000; waited++) @(posedge e.axil.clk);
     pay_end = e.ctrl.pay_base + 512 * e.ctrl.ring_size;
     if (e.port.aw_q.size() == 0 || e.port.aw_q[0].addr < e.ctrl.pay_base || e.port.aw_q[0].addr >= pay_end) begin
       tb_error("held write burst is not a payload burst");
