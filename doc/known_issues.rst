@@ -17,14 +17,6 @@ the run. Each is listed with its reason.
 ===================== =========================================================
 Test                  Reason
 ===================== =========================================================
-top_ecc               Seed 1, tag 2: a double-bit error planted in one LLR
-                      buffer row while the decoder owns the buffer is not
-                      flagged (``ecc_uncorrectable`` expected 1, got 0), and
-                      CNT[11] counts 2 of 3 planted errors. The plant flips one
-                      row only, so it can land between the decoder's read and
-                      write of that row, and the write then removes it unseen.
-                      The test passed before the branches were merged, and
-                      the change that moved the timing has not been isolated.
 top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
                       where the reference model expects GOOD after the random
                       flush at cycle 350,105, and later overflow drops of the
@@ -32,18 +24,6 @@ top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
                       counter reaches the protected start (the specification
                       allows two). Not analysed. Seed 2 also shows the P = 32
                       frequency offset of section 4.
-top_contention        Seed 1, tags 0 and 1: the Es/N0 of a contention slot
-                      with two terminals is checked against the bound of
-                      section 4.5 of the interface specification, which holds
-                      in white Gaussian noise only, so the check itself does
-                      not apply. Every other check of the test passes.
-top_wdog              Seed 1: the watchdog expiry counter reads one more than
-                      the test expects in each of the three stall cases, and
-                      the write burst held by the test is not a payload burst.
-                      The test passed before the branches were merged, and
-                      its expectation has not been checked against section
-                      9.4 of the interface specification on the merged
-                      design.
 ===================== =========================================================
 
 2 Requirement targets
@@ -181,6 +161,19 @@ The limitations below are known in the design as it stands.
   7.6 degrees at worst against its limit of 8, and another draw of the same
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
+* pbd_estim holds each slot until the unique word at the end of the burst has
+  been written, and a stage that waits for samples makes no progress (section
+  9.4 of the Pawcatuck-BDM Interface Specification). Its watchdog therefore
+  runs for about 2 (N - P) sample intervals, which is 384 (N - P) cycles at
+  0.25 Msym/s, so with the suggested limit of 131,072 cycles a burst at that
+  rate with N - P above about 340 symbols would be flushed by the pbd_estim
+  watchdog. This follows from the rule and the rate and has not been run.
+  top_wdog gives pbd_estim a limit of 24,000 cycles at 6 cycles a sample for
+  the same reason. The suggested limit or the progress rule of pbd_estim
+  must change, and neither has been changed.
+* In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
+  row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
+  specification allows this, and it has not been investigated.
 * Counters skipped by a forward jump of the sample counter are never written.
   A read span that lies wholly inside the skipped counters reads stale samples
   and is not dropped, because the gap lies at the counter after the jump.

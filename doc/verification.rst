@@ -215,7 +215,9 @@ preamble, pilots and Es/N0, the roll-off of the coefficient set in use and the
 phase noise of the channel. The channelizer model records for every slot the
 timing, carrier and symbol-rate offsets and the phase noise as sent. The
 floating-point receiver checks its own estimates against the same bounds
-(``float_rx.py --accuracy``).
+(``float_rx.py --accuracy``). A slot that another burst of the plan overlaps
+(the second terminal of a contention slot) is not checked against the bounds,
+and the model logs each slot it leaves out.
 
 The checks of every top-level test include three invariants. Every accepted
 plan entry yields exactly one report in slot order, which the scoreboard
@@ -281,8 +283,10 @@ top_regress_2      instance reset at random intervals, random flushes and
                    instance (seeds 1 and 2, section 3.3)
 top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
-                   and the check memory while the decoder runs, report flags
-                   and outcome of each slot and the ECC counters
+                   and the check memory while the decoder runs, the
+                   double-bit LLR error just after a decoder write of its
+                   row, report flags and outcome of each slot and the ECC
+                   counters
 top_wdog           detection watchdog flush with the sample stream held and a
                    payload burst held after two beats, the flush bound, the
                    burst completed, every report in ring order, restart at the
