@@ -536,7 +536,7 @@ pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-le
 =========== ========================================================================== =========
 
 ``make pnr`` lays the instance out unit by unit, because the whole instance is
-far above the size the flow routes in a session. Every unit has its own work
+far above the size the flow routes in one run. Every unit has its own work
 folder under ``build/pnr``. ``syn/pnr_check.sh`` reads the reports of each
 unit and fails on a missing report or line, a flow error, an unrouted net, a
 router DRC violation, negative setup or hold slack at the slow or fast corner,
