@@ -35,19 +35,15 @@ forms use fewer bursts per point than the requirements ask for, so their
 figures carry more statistical noise. The full campaigns are run by
 ``make targets-full``.
 
-* The full detection campaign (``make run-target_detect_full``, 500 bursts
-  over the whole timing window and 2,000 noise-only slots) gives 1 missed
-  burst and no false alarm, and the full Es/N0 campaign
-  (``make run-target_esn0_full``, 40 bursts per point) a worst bias of
-  -0.20 dB at P = 64 and 128 and +0.45 dB at P = 32. Both ran on the merged
-  design before the fixes of the ECC flag path, interrupt coalescing, the
-  registered ring settings and protect pointer, and the LLR read hold, none of
-  which is on the demodulation path.
-* The full implementation-loss campaigns (``make run-target_loss_qpsk_full``
-  and ``make run-target_loss_apsk_full``, 300 bursts per point) were started
-  on the same tree and had not finished when this list was written, so the
-  loss figures are those of the reduced campaigns.
-
+* The full campaigns ran once, at seed 1, on the merged design before the
+  fixes of the ECC flag path, interrupt coalescing, the registered ring
+  settings and protect pointer, and the LLR read hold, none of which is on the
+  demodulation path. Each met its target: detection over the whole timing
+  window 1 of 500 missed and no false alarm in 2,000 noise-only slots
+  (``make run-target_detect_full``), Es/N0 worst bias -0.20 dB at P = 64 and
+  128 and +0.45 dB at P = 32 (``make run-target_esn0_full``), and
+  implementation loss -0.04 dB for QPSK rate 1/3 and 0.01 dB for 16APSK rate
+  3/4 (``make run-target_loss_qpsk_full``, ``make run-target_loss_apsk_full``).
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.

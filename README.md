@@ -62,16 +62,18 @@ failing or not yet run.
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.20 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.03 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.04 dB (full, 300 bursts per point)         | `make run-target_loss_qpsk_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point)        | `make run-target_loss_apsk_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.32 dB at P = 64 and 128 (reduced); P = 32: +0.80 dB, not met | `make run-target_esn0` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.20 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.45 dB | `make run-target_esn0_full` |
 
-The full campaigns of detection and Es/N0 ran on the merged design before the
-last fixes of the ECC flag path, interrupt coalescing, registered ring settings
-and protect pointer, and the LLR read hold, none of which is on the
-demodulation path. The full implementation-loss campaigns had not finished.
+The full campaigns ran once, at seed 1, on the merged design before the last
+fixes of the ECC flag path, interrupt coalescing, registered ring settings and
+protect pointer, and the LLR read hold, none of which is on the demodulation
+path.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
