@@ -1213,7 +1213,9 @@ A flagged slot is good only if syndrome and CRC both pass, as for any slot.
 While ``SCRUB_INTERVAL`` is not zero, each SECDED RAM scrubs its next word
 every ``SCRUB_INTERVAL`` cycles, in address order. A scrub reads the word and
 writes the corrected word back if it held a single-bit error. The suggested
-interval is 256 cycles.
+interval is 256 cycles. A scrub read or write-back never takes the cycle of a
+functional access to the same word, and a write-back is cancelled when a
+functional write reaches the word after the scrub read.
 
 The ECC counters count read accesses that find an error, scrub reads
 included, so a word read twice before it is rewritten counts twice. A read

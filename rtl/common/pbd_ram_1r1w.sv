@@ -316,6 +316,10 @@ module pbd_ram_1r1w #(
   // Assertions
   // ==========================================================================
 
+  // The macros return undefined data for a read of the row written in the
+  // same cycle, while the behavioural array returns the old word.
+  `PBD_ASSERT(no_macro_collision,
+              (DATA_W * DEPTH > 4096) |-> !(rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i)))
   `PBD_ASSERT(rd_addr_in_range, rd_en_i |-> (32'(rd_addr_i) < DEPTH))
   `PBD_ASSERT(wr_addr_in_range, wr_en_i |-> (32'(wr_addr_i) < DEPTH))
   `PBD_ASSERT_KNOWN(enables_known, {rd_en_i, wr_en_i})
