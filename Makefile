@@ -154,7 +154,10 @@ formal-%:
 # Equivalence proofs of surviving mutants
 # ----------------------------------------------------------------------------
 
+EQUIV_JOBS ?= 2
+
 .PHONY: mutants-equiv
 
 mutants-equiv:
-	@$(PYTHON) $(PBD_ROOT)/dv/mutants/equiv/equiv.py --build $(BUILD)/mutants_equiv
+	@$(PYTHON) $(PBD_ROOT)/dv/mutants/equiv/equiv.py --build $(BUILD)/mutants_equiv \
+	  --jobs $(EQUIV_JOBS)

@@ -181,19 +181,25 @@ def run(jobs, passing_file):
         results = list(pool.map(lambda row: run_one(row, build, passing), rows))
     # Waived survivors (at most two, each with a reason), survivors proved
     # equivalent, and open survivors that wait for a new test or a proof, as
-    # listed in the known issues
+    # listed in the known issues. A listing excuses a survivor only: a mutant
+    # that did not run, build or leave a result fails the target.
     waived = {}
+    bad = 0
     for name in ("waivers.tsv", "open_survivors.tsv", "equivalent.tsv"):
         listing = ROOT / "dv" / "mutants" / name
+        entries = 0
         if listing.exists():
             for line in listing.read_text().splitlines():
                 if line.strip() and not line.startswith("#"):
                     mutant_id, reason = line.split("\t", 1)
                     waived[mutant_id] = reason
-    bad = 0
+                    entries += 1
+        if name == "waivers.tsv" and entries > 2:
+            print(f"mutants: {entries} waivers, at most 2 are allowed")
+            bad += 1
     for mutant_id, status, detail in results:
         note = ""
-        if status in ("survived", "error") and mutant_id not in waived:
+        if status != "killed" and not (status == "survived" and mutant_id in waived):
             bad += 1
         if mutant_id in waived:
             note = f" (listed: {waived[mutant_id]})"
