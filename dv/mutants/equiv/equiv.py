@@ -11,9 +11,10 @@ occurrence nearest the recorded line is taken, because edits above a line
 move it by a few lines only. A proof passes only when eqy exits
 with status 0 and reports PASS; anything else, a missing tool included, fails.
 
-A control_<id>.eqy setup names a mutant that a test kills. Its proof must
-fail on a non-equivalent partition, which shows that the setup can tell a
-real fault from an equivalent one.
+A control_<id>.eqy setup names a mutant that a test kills, or a deliberate
+test bug of controls.tsv. Its proof must fail on a non-equivalent partition,
+which shows that the setup can tell a real fault from an equivalent one. The
+first such partition ends the run.
 """
 
 import argparse
@@ -21,18 +22,23 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TABLES = [ROOT / "dv" / "mutants" / "mutants.tsv", HERE / "controls.tsv"]
 
 
 def read_rows():
-    with open(TABLE) as handle:
-        return {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    rows = {}
+    for table in TABLES:
+        with open(table) as handle:
+            lines = [line for line in handle if not line.startswith("#")]
+        rows.update({row["id"]: row for row in csv.DictReader(lines, delimiter="\t")})
+    return rows
 
 
 def candidate_lines(row, lines):
@@ -43,7 +49,7 @@ def candidate_lines(row, lines):
     return sorted(matches, key=lambda n: abs(n - index))[:1]
 
 
-def prove(row, index, work, setup, jobs):
+def prove(row, index, work, setup, jobs, stop_at_difference):
     gold = work / "gold"
     gate = work / "gate"
     for tree in (gold, gate):
@@ -62,13 +68,28 @@ def prove(row, index, work, setup, jobs):
     template = setup.read_text()
     config = work / "proof.eqy"
     config.write_text(template.replace("@GOLD@", str(gold)).replace("@GATE@", str(gate)))
-    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)],
-                            capture_output=True, text=True)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
-        return "pass"
-    if re.search(r"partitions not equivalent", result.stdout):
+    # Run
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)]
+    refuted = False
+    with open(work / "eqy.log", "w") as log:
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        output = []
+        for line in process.stdout:
+            log.write(line)
+            log.flush()
+            output.append(line)
+            # One non-equivalent partition refutes a control, so the rest are not run
+            if stop_at_difference and "partitions not equivalent" in line:
+                refuted = True
+                os.killpg(process.pid, signal.SIGTERM)
+                break
+        process.wait()
+    text = "".join(output)
+    if refuted or re.search(r"partitions not equivalent", text):
         return "different"
+    if process.returncode == 0 and re.search(r"DONE \(PASS", text):
+        return "pass"
     return "error"
 
 
@@ -103,7 +124,7 @@ def main():
         for index in targets:
             work = Path(args.build) / f"{kind}_{mutant_id}_line{index + 1}"
             work.mkdir(parents=True, exist_ok=True)
-            outcome = prove(row, index, work, setup, args.jobs)
+            outcome = prove(row, index, work, setup, args.jobs, kind == "control")
             if kind == "control":
                 verdict = "control ok" if outcome == "different" else "CONTROL NOT REFUTED"
             else:
