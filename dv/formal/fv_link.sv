@@ -53,12 +53,16 @@ module fv_link
   // Contexts are numbered on arrival. Per link, the harness counts contexts
   // that carry data and last beats, so every beat can be charged to a context
   // handed over before it.
-  logic [SEQ_W-1:0] in_seq_q;
-  logic [SEQ_W-1:0] out_seq_q;
-  logic [      3:0] in_data_q;
-  logic [      3:0] in_last_q;
-  logic [      3:0] out_data_q;
-  logic [      3:0] out_last_q;
+  // Sixteen output FIFO words and one core stage can each hold the last beat
+  // of a different context, so the open count needs five bits.
+  localparam int unsigned OPEN_W = 5;
+
+  logic [ SEQ_W-1:0] in_seq_q;
+  logic [ SEQ_W-1:0] out_seq_q;
+  logic [OPEN_W-1:0] in_data_q;
+  logic [OPEN_W-1:0] in_last_q;
+  logic [OPEN_W-1:0] out_data_q;
+  logic [OPEN_W-1:0] out_last_q;
   logic             in_take;
   logic             sym_take;
   logic             out_give;
@@ -80,10 +84,10 @@ module fv_link
     end else begin
       in_seq_q   <= in_seq_q + SEQ_W'(in_take);
       out_seq_q  <= out_seq_q + SEQ_W'(out_give);
-      in_data_q  <= in_data_q + 4'(in_take && ctx_i.reason == RSN_NONE);
-      in_last_q  <= in_last_q + 4'(sym_take && sym_i.last);
-      out_data_q <= out_data_q + 4'(out_give && ctx.reason == RSN_NONE);
-      out_last_q <= out_last_q + 4'(llr_give && llr.last);
+      in_data_q  <= in_data_q + OPEN_W'(in_take && ctx_i.reason == RSN_NONE);
+      in_last_q  <= in_last_q + OPEN_W'(sym_take && sym_i.last);
+      out_data_q <= out_data_q + OPEN_W'(out_give && ctx.reason == RSN_NONE);
+      out_last_q <= out_last_q + OPEN_W'(llr_give && llr.last);
     end
   end
 
@@ -116,7 +120,7 @@ module fv_link
   // Properties
   // ==========================================================================
 
-  logic [3:0] out_open;
+  logic [OPEN_W-1:0] out_open;
 
   assign out_open = out_data_q - out_last_q;
 
@@ -126,6 +130,108 @@ module fv_link
       p_no_extra   : assert (out_seq_q == in_seq_q || out_seq_q + 1'b1 == in_seq_q);
       p_beat_owned : assert (!llr_valid || out_open != '0);
       p_one_last   : assert (stat.busy || out_open == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Induction lemmas
+  // ==========================================================================
+
+  // State codes of pbd_demap and the stage count of pbd_demap_core, which
+  // must follow the RTL by hand because they are local to those modules
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_SETUP = 3'd1;
+  localparam logic [2:0] ST_CTX = 3'd2;
+  localparam logic [2:0] ST_RUN = 3'd3;
+  localparam logic [2:0] ST_WAIT = 3'd4;
+  localparam logic [2:0] ST_ABORT = 3'd5;
+  localparam logic [2:0] ST_DRAIN = 3'd6;
+  localparam int unsigned CORE_STAGES = 11;
+  localparam int unsigned FIFO_DEPTH = 16;
+
+  logic     [            2:0] state;
+  logic                       held;
+  pbd_ctx_t                   held_ctx;
+  logic     [CORE_STAGES-1:0] core_valid;
+  logic     [            4:0] fifo_count;
+  logic     [            3:0] fifo_read;
+  logic     [            3:0] fifo_write;
+  logic     [            3:0] fifo_offset;
+  logic     [     OPEN_W-1:0] fifo_lasts;
+  logic                       fifo_tail_last;
+  logic     [     OPEN_W-1:0] core_lasts;
+  logic                       core_youngest_last;
+  logic                       core_seen;
+  logic                       run_open;
+  logic                       tail_closed;
+
+  assign state      = u_dut.state_q;
+  assign held       = u_dut.ctx_out_valid_q;
+  assign held_ctx   = u_dut.ctx_out_q;
+  assign core_valid = u_dut.u_core.valid_q;
+  assign fifo_count = u_dut.u_out.count_q;
+  assign fifo_read  = u_dut.u_out.rd_ptr_q;
+  assign fifo_write = u_dut.u_out.wr_ptr_q;
+
+  // Last beats held in the output FIFO and in the core
+  always_comb begin
+    fifo_lasts     = '0;
+    fifo_tail_last = 1'b0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      fifo_offset = 4'(entry) - fifo_read;
+      if (5'(fifo_offset) < fifo_count && u_dut.u_out.mem_q[entry].last) begin
+        fifo_lasts = fifo_lasts + 1'b1;
+      end
+      if (4'(entry) == fifo_write - 4'd1) begin
+        fifo_tail_last = u_dut.u_out.mem_q[entry].last;
+      end
+    end
+    core_lasts         = '0;
+    core_youngest_last = 1'b0;
+    core_seen          = 1'b0;
+    for (int stage = 0; stage < CORE_STAGES; stage++) begin
+      if (core_valid[stage] && u_dut.u_core.tag_q[stage].last) begin
+        core_lasts = core_lasts + 1'b1;
+      end
+      if (core_valid[stage] && !core_seen) begin
+        core_youngest_last = u_dut.u_core.tag_q[stage].last;
+        core_seen          = 1'b1;
+      end
+    end
+  end
+
+  // A data context handed over whose last beat has not yet entered the core
+  // or the FIFO, and the states in which every FIFO word belongs to a context
+  // whose last beat is already in the FIFO
+  assign run_open = (state == ST_RUN) || (state == ST_ABORT && !held);
+  assign tail_closed = (state == ST_IDLE) || (state == ST_SETUP) || (state == ST_CTX) ||
+                       (state == ST_DRAIN) || (state == ST_ABORT && held) ||
+                       (state == ST_WAIT && core_valid == '0);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      l_state     : assert (state != 3'd7);
+      l_pending   : assert (in_seq_q - out_seq_q == SEQ_W'(held || state == ST_SETUP));
+      l_held_seq  : assert (!held || held_ctx.seq == out_seq_q);
+      l_slot      : assert (state != ST_SETUP ||
+                            (u_dut.slot_q.seq == out_seq_q && u_dut.slot_q.reason == RSN_NONE));
+      l_not_held  : assert (!(state == ST_SETUP || state == ST_RUN || state == ST_WAIT) || !held);
+      l_ctx_held  : assert (state != ST_CTX || (held && held_ctx.reason == RSN_NONE));
+      l_abort_held: assert (state != ST_ABORT || !held || held_ctx.reason == RSN_NONE);
+      l_data_held : assert (!(held && held_ctx.reason == RSN_NONE) ||
+                            state == ST_CTX || state == ST_ABORT);
+      l_fifo_ptr  : assert (fifo_write == fifo_read + 4'(fifo_count) &&
+                            fifo_count <= 5'(FIFO_DEPTH));
+      l_core_idle : assert (state == ST_RUN || state == ST_WAIT || state == ST_ABORT ||
+                            core_valid == '0);
+      l_core_room : assert (u_dut.core_inflight == '0 ||
+                            32'(fifo_count) + 32'(u_dut.core_inflight) < FIFO_DEPTH);
+      l_core_last : assert (!(state == ST_RUN || state == ST_ABORT) || core_lasts == '0);
+      l_wait_last : assert (state != ST_WAIT ||
+                            (core_lasts == OPEN_W'(core_valid != '0) &&
+                             (core_valid == '0 || core_youngest_last)));
+      l_open      : assert (out_open == fifo_lasts + core_lasts + OPEN_W'(run_open));
+      l_tail      : assert (fifo_count == '0 || !tail_closed || fifo_tail_last);
     end
   end
 

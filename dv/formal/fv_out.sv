@@ -179,4 +179,89 @@ module fv_out
     end
   end
 
+  // ==========================================================================
+  // Induction lemmas
+  // ==========================================================================
+
+  // State codes of pbd_out and of its writer's address channel, which must
+  // follow the RTL by hand because they are local to those modules
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_PAY_START = 4'd4;
+  localparam logic [3:0] ST_PAY_RUN = 4'd5;
+  localparam logic [3:0] ST_CRC_TAIL = 4'd6;
+  localparam logic [3:0] ST_RPT_START = 4'd8;
+  localparam logic [3:0] ST_RPT_RUN = 4'd9;
+  localparam logic [3:0] ST_FINISH = 4'd10;
+  localparam logic [1:0] AW_IDLE = 2'd0;
+  localparam logic [1:0] AW_ISSUE = 2'd2;
+
+  logic [      3:0] state;
+  logic [     15:0] index;
+  logic [      1:0] slot;
+  logic [      1:0] aw_state;
+  logic [      2:0] outstanding;
+  logic [      2:0] lengths;
+  logic [      4:0] length_head;
+  logic [      4:0] beat;
+  logic [      6:0] word;
+  logic             placed;
+  logic             report_job;
+  logic             report_sent;
+  logic             report_done;
+  logic [TAG_W-1:0] index_tag;
+
+  assign state       = u_dut.state_q;
+  assign index       = u_dut.index_q;
+  assign slot        = index[1:0];
+  assign aw_state    = u_dut.u_writer.aw_state_q;
+  assign outstanding = u_dut.u_writer.outstanding_q;
+  assign lengths     = u_dut.u_writer.u_lengths.count_q;
+  assign length_head = u_dut.u_writer.u_lengths.mem_q[u_dut.u_writer.u_lengths.rd_ptr_q];
+  assign beat        = u_dut.u_writer.w_beat_q;
+  assign word        = u_dut.u_writer.word_index_q;
+  assign index_tag   = index[TAG_W-1:0];
+
+  // Ring addresses are set in ST_ADDR. The report burst counts as sent once
+  // its address has gone and as done once its four beats have gone.
+  assign placed      = (state >= ST_PAY_START) && (state <= ST_FINISH);
+  assign report_job  = (state == ST_RPT_RUN);
+  assign report_sent = (report_job && aw_state == AW_IDLE) || (state == ST_FINISH);
+  assign report_done = (report_job && aw_state == AW_IDLE && lengths == '0) ||
+                       (state == ST_FINISH);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      l_state      : assert (state <= ST_FINISH && state != ST_CRC_TAIL && aw_state != 2'd3);
+      l_taken      : assert (taken_q == index_tag + TAG_W'(state != ST_IDLE));
+      l_ctx_tag    : assert (state == ST_IDLE || u_dut.ctx_q.desc.user_tag[TAG_W-1:0] == index_tag);
+      l_ctx_words  : assert (state == ST_IDLE ||
+                             (u_dut.pay_words_q == 7'd1 && u_dut.crc_words_q == 7'd1));
+      l_report_tag : assert (!(state >= ST_RPT_START && state <= ST_FINISH) ||
+                             u_dut.report_q[48+:TAG_W] == index_tag);
+      l_addresses  : assert (!placed ||
+                             (u_dut.rpt_addr_q == RPT_BASE + AXI_ADDR_W'({slot, 5'd0}) &&
+                              u_dut.pay_addr_q == PAY_BASE + AXI_ADDR_W'({slot, 9'd0})));
+      l_rpt_aw     : assert (rpt_aw_q == index_tag + TAG_W'(report_sent));
+      l_rpt_done   : assert (rpt_done_q == index_tag + TAG_W'(report_done));
+      l_writer_idle: assert (state == ST_PAY_RUN || report_job ||
+                             (aw_state == AW_IDLE && outstanding == '0 && lengths == '0));
+      l_one_burst  : assert (lengths <= outstanding && outstanding <= 3'd1);
+      l_responses  : assert (w_bursts_q - b_seen_q == outstanding - lengths);
+      l_lengths_ptr: assert (u_dut.u_writer.u_lengths.wr_ptr_q ==
+                             u_dut.u_writer.u_lengths.rd_ptr_q + 2'(lengths));
+      l_address    : assert (aw_state == AW_IDLE || (outstanding == '0 &&
+                             u_dut.u_writer.aw_addr_q ==
+                             (report_job ? u_dut.rpt_addr_q : u_dut.pay_addr_q) &&
+                             u_dut.u_writer.aw_left_q == (report_job ? 7'd4 : 7'd1)));
+      l_issue      : assert (aw_state != AW_ISSUE ||
+                             7'(u_dut.u_writer.aw_beats_q) == u_dut.u_writer.aw_left_q);
+      l_head       : assert (lengths == '0 || length_head == (report_job ? 5'd4 : 5'd1));
+      l_job_kind   : assert (lengths == '0 || job_report_q == report_job);
+      l_beats      : assert ((report_job && lengths != '0) ?
+                             (beat == 5'(rpt_beat_q) && word == 7'(rpt_beat_q)) :
+                             (beat == '0 && rpt_beat_q == '0));
+      l_first_word : assert (!report_job || aw_state == AW_IDLE || word == '0);
+    end
+  end
+
 endmodule

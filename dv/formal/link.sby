@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/demap/pbd_demap_core.sv rtl/demap/pbd_demap.sv fv_link.sv --top fv_link

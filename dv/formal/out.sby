@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/out/pbd_out_stage.sv rtl/out/pbd_out_writer.sv rtl/out/pbd_out.sv fv_out.sv --top fv_out
