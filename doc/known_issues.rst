@@ -88,11 +88,6 @@ The sign-off targets below exist but are not met, or run with limits.
   fails. ``make gate-top`` could not run: Icarus had taken 5.3 GB while
   elaborating the 780,000-cell netlist of the whole instance when it was
   stopped. The whole instance has no gate-level test.
-* The output proof (pbd_out) and the link proof (pbd_demap) of
-  ``make formal`` are bounded, at a depth of 30 cycles. Unbounded attempts
-  with abc pdr were stopped after two to five minutes without a result. Their
-  properties therefore hold only for the first 30 cycles after reset, which is
-  enough for two whole contexts.
 * The link rule is proved on pbd_demap only, and its concurrent checker is
   bound into pbd_demap in the demap unit tests only. The other stages rely on
   the top-level scoreboard for order and exactly-once delivery.
@@ -191,34 +186,51 @@ The limitations below are known in the design as it stands.
 
 ``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI, and
 24 of them are killed by their tests. Of the six survivors, mutants 15, 19, 21
-and 22 are proved equivalent by ``make mutants-equiv`` (eqy with the sby
-strategy, k-induction of depth 5 on every partition, listed in
+and 22 are proved equivalent by ``make mutants-equiv`` (listed in
 ``dv/mutants/equivalent.tsv``), and mutants 7 and 18 are waived in
 ``dv/mutants/waivers.tsv``, each with its reason. No survivor is open.
+
+The last run of each setup is given below. Each ran on a copy of ``rtl/``
+at the commit named, and the RTL that the setups read is the same in all of
+these commits.
+
+=========== ============================= =========== ============================
+Setup       Proof                         Commit      Result
+=========== ============================= =========== ============================
+mutant 15   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
+                                                      7 minutes
+mutant 21   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
+                                                      6 minutes
+control c1  pbd_demap_core, merged tree   a5fbc67     refuted at ``tree_q``
+mutant 22   pbd_demap, core black box     fd18a85     equivalent, 856 partitions,
+                                                      about 50 minutes
+control 24  pbd_demap, core black box     9046222     refuted at ``amp_nvar_q``,
+                                                      the first partition
+mutant 19   pbd_track_loop                48969ad     equivalent
+control 17  pbd_track_est                 48969ad     refuted
+=========== ============================= =========== ============================
 
 Mutant 22 moves the leading-one search of pbd_demap up to bit 32 of a 32-bit
 product. That bit is out of range and reads as X, so the added branch is never
 taken in simulation and Yosys removes it, which is why no test can kill it.
 Its proof keeps pbd_demap_core, whose text is the same in both trees, as a
-black box. This leaves 856 partitions instead of about 4,300, and the proof
-finishes in about 50 minutes on the shared machine. Control 24 runs the same
-setup on mutant 24, which demap_llr kills, to show that the black box does not
-hide a fault of pbd_demap. In its one run, eqy reported the first partition
-(``amp_nvar_q``) not equivalent within a minute of its start. That run was
-stopped after 252 of its 856 partitions for lack of time, so
-``make mutants-equiv`` has not yet reported control 24 as refuted.
+black box. This leaves 856 partitions instead of about 4,300. Control 24 runs
+the same setup on mutant 24, which demap_llr kills, to show that the black box
+does not hide a fault of pbd_demap.
 
-``make mutants-equiv`` was run for mutant 22 on the RTL of commit fd18a85,
-with the setup that commit 5186352 adds, and for mutant 19 and control 17 on
-commit 48969ad. The RTL that these setups read is the same in both commits.
-Mutants 22 and 19 were proved equivalent, and control 17 was refuted, as it
-must be. The proofs of mutants 15 and 21 were not run to the
-end on this tree. Each splits pbd_demap_core into about 3,200 partitions and
-needs well over an hour on the shared machine, and a rerun of mutant 15 was
-stopped after 50 partitions, all of them proved. Their entries in the table
-come from the run recorded in commit c75fe57, and rtl/demap has not changed
-since commit 13500bd, which precedes it. ``make mutants-equiv`` is not part of
-CI.
+Mutant 15 runs the last loop of pbd_demap_core to a fifth LLR lane that does
+not exist, and mutant 21 saturates an LLR that equals the limit to the limit.
+Both change the last pipeline stage only. eqy splits the packed max-log tree
+register of pbd_demap_core into about 3,100 of the 3,200 partitions, and at
+about 1.5 s a partition each proof needs over an hour. Their setups merge those partitions into
+one and prove it by k-induction of depth 2, which suffices because every tree
+register is an output of the merged partition. Control c1 is a deliberate
+test bug inside the merged partition (the tree keeps the smaller metric), and
+it must be refuted there. The sat strategy of eqy was tried first on the
+merged partition and reported neither a proof nor a counterexample for
+control c1 within five steps, where smtbmc refutes it in the first. The sat
+strategy is therefore not used, and the proofs of mutants 15 and 21 that it
+gave in that trial are not counted.
 
 6 Out of scope
 ==============

@@ -559,6 +559,16 @@ faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description.
 
+``make mutants-equiv`` runs eqy on each survivor that has a setup in
+``dv/mutants/equiv``. The gold tree is a copy of ``rtl/`` and the gate tree
+the same copy with the mutant applied. A proof passes only when eqy reports
+every partition equivalent. Every kind of setup has a control, which runs the
+same setup on a fault that a test kills, or on a deliberate test bug of
+``dv/mutants/equiv/controls.tsv`` where no drawn fault fits. A control passes
+only when eqy reports a partition that is not equivalent, and its run stops
+there. ``make mutants-equiv`` is not part of CI, because one setup runs for
+up to an hour.
+
 6.1 Code coverage
 -----------------
 
@@ -633,7 +643,7 @@ pass of every simulation, so the coverage flags stay in ``make test``.
 ``COVER_FLAGS`` and builds them without coverage.
 
 7 Formal proofs
-========
+===============
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one unit per
 proof, at small sizes. Each harness numbers what enters the unit (contexts,
 words or buffer handovers), constrains the neighbours no further than the
@@ -647,20 +657,29 @@ passes only when every one of its tasks reports PASS. A failed, undecided or
 cut proof, a missing tool or an elaboration error fails the target, and each
 proof is cut after 30 minutes.
 
-The proofs take about 260 s of processor time in all, so ``make -j2 formal``
-needs a few minutes on two free cores (measured on a shared machine, where the
-same run took 868 s of wall time).
+The proofs take about 120 s of processor time in all, and ``make -j2 formal``
+took 169 s of wall time on a shared machine.
 
-An unbounded proof holds for every reachable state. A bounded proof (BMC)
-holds for every input sequence up to its depth in cycles from reset, and says
-nothing beyond it. A depth of 30 cycles holds two whole contexts in both
-bounded proofs: an assertion added on purpose that fewer than two contexts
-finish fails at cycle 27 in the out harness and at cycle 18 in the link
-harness. Negative checks were run once by hand on copies of the RTL, and
-each of these faults fails its proof: a FIFO read pointer that does not wrap
-at depth 3, a slot queue head that is offered while empty, an LLR release
-without a held buffer, a flush that leaves the decoder's hold bits, and a
-flush end that waits for requests to stop.
+Every proof is unbounded and holds for every reachable state. The out and
+link proofs close by k-induction because their harnesses add induction
+lemmas, assertions named ``l_*`` that tie each harness counter to the state of
+the unit (the producer index, the writer's burst and the length FIFO for
+pbd_out, and the state, the held context, the core stages and the output FIFO
+for pbd_demap). The lemmas read the state codes and the core stage count of
+the RTL through local parameters of the harness, which must be kept in step
+with the RTL by hand. They are proof aids and have no concurrent twin. The
+link harness counts open contexts in five bits. Sixteen FIFO words and one
+core stage can each hold the last beat of a different context, so the four
+bits of the earlier bounded harness could wrap after about 15 contexts, which
+a depth of 30 cycles never reached.
+
+Negative checks were run once by hand on copies of the RTL, and each of these
+faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
+slot queue head that is offered while empty, an LLR release without a held
+buffer, a flush that leaves the decoder's hold bits, a flush end that waits
+for requests to stop, a producer index of pbd_out that steps by two, and an
+abort end beat of pbd_demap without its last flag. The last two fail in the
+induction step, on the lemmas and on ``p_index`` for pbd_out.
 
 The proofs are listed below.
 
@@ -688,15 +707,15 @@ flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at 
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
                                         unbounded      and done pulses
-out           pbd_out, ring of 4        abc bmc3,      the producer index equals contexts
-              entries, one-word         bounded,       taken less the one in progress; one
-              payloads                  depth 30       report burst per context, at its ring
-                                                       slot, in order; report word 0 carries
+out           pbd_out, ring of 4        smtbmc         the producer index equals contexts
+              entries, one-word         k-induction,   taken less the one in progress; one
+              payloads                  depth 3,       report burst per context, at its ring
+                                        unbounded      slot, in order; report word 0 carries
                                                        the context's tag; the report event
-link          pbd_demap as the          abc bmc3,      contexts leave in arrival order, each
-              representative stage      bounded,       once; an output beat is offered only
-                                        depth 30       after its data context was handed
-                                                       over; a stage that is not busy has
+link          pbd_demap as the          smtbmc         contexts leave in arrival order, each
+              representative stage      k-induction,   once; an output beat is offered only
+                                        depth 3,       after its data context was handed
+                                        unbounded      over; a stage that is not busy has
                                                        sent exactly one last beat for every
                                                        data context it handed over
 ============= ========================= ============== ======================================
