@@ -190,9 +190,9 @@ and 22 are proved equivalent by ``make mutants-equiv`` (listed in
 ``dv/mutants/equivalent.tsv``), and mutants 7 and 18 are waived in
 ``dv/mutants/waivers.tsv``, each with its reason. No survivor is open.
 
-The last run of each setup is given below. Each ran on a copy of ``rtl/``
-at the commit named, and the RTL that the setups read is the same in all of
-these commits.
+The last run of each setup is given below, with the wall time on one core of
+a shared machine. Each ran on a copy of ``rtl/`` at the commit named, and the
+RTL is the same in both commits.
 
 =========== ============================= =========== ============================
 Setup       Proof                         Commit      Result
@@ -202,12 +202,13 @@ mutant 15   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
 mutant 21   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
                                                       6 minutes
 control c1  pbd_demap_core, merged tree   a5fbc67     refuted at ``tree_q``
-mutant 22   pbd_demap, core black box     fd18a85     equivalent, 856 partitions,
-                                                      about 50 minutes
+mutant 22   pbd_demap, core black box     9046222     equivalent, 856 partitions,
+                                                      21 minutes
 control 24  pbd_demap, core black box     9046222     refuted at ``amp_nvar_q``,
                                                       the first partition
-mutant 19   pbd_track_loop                48969ad     equivalent
-control 17  pbd_track_est                 48969ad     refuted
+mutant 19   pbd_track_loop                9046222     equivalent, 262 partitions,
+                                                      7 minutes
+control 17  pbd_track_est                 9046222     refuted at ``valid_q``
 =========== ============================= =========== ============================
 
 Mutant 22 moves the leading-one search of pbd_demap up to bit 32 of a 32-bit

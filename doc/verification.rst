@@ -677,9 +677,10 @@ Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
 slot queue head that is offered while empty, an LLR release without a held
 buffer, a flush that leaves the decoder's hold bits, a flush end that waits
-for requests to stop, a producer index of pbd_out that steps by two, and an
-abort end beat of pbd_demap without its last flag. The last two fail in the
-induction step, on the lemmas and on ``p_index`` for pbd_out.
+for requests to stop, a producer index of pbd_out that steps by two, a report
+address of pbd_out off its ring slot, and an abort end beat of pbd_demap
+without its last flag. The last three fail in the induction step, on the
+lemmas and on ``p_index`` for the producer index.
 
 The proofs are listed below.
 
