@@ -223,9 +223,9 @@ Mutant 15 runs the last loop of pbd_demap_core to a fifth LLR lane that does
 not exist, and mutant 21 saturates an LLR that equals the limit to the limit.
 Both change the last pipeline stage only. eqy splits the packed max-log tree
 register of pbd_demap_core into about 3,100 of the 3,200 partitions, and at
-about 1.5 s a partition each proof needs over an hour. Their setups merge those partitions into
-one and prove it by k-induction of depth 2, which suffices because every tree
-register is an output of the merged partition. Control c1 is a deliberate
+about 1.5 s a partition each proof needs over an hour. Their setups merge
+those partitions into one and prove it by k-induction of depth 2, which
+suffices because every tree register is an output of the merged partition. Control c1 is a deliberate
 test bug inside the merged partition (the tree keeps the smaller metric), and
 it must be refuted there. The sat strategy of eqy was tried first on the
 merged partition and reported neither a proof nor a counterexample for
