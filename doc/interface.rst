@@ -1193,10 +1193,13 @@ search window at 0.25 Msym/s.
 9.5 Memory errors and scrub
 ---------------------------
 
-The sample buffer, the two LLR buffers and the decoder check memory carry
-SECDED with at most 64 data bits per code word. A single-bit error is corrected
-on read and counted. A double-bit error has the effect below, and in every
-case the slot is flagged ``ecc_uncorrectable`` and counted.
+The sample buffer, the two LLR buffers and the three decoder memories (check
+memory, shift table and Q buffer) carry SECDED with at most 64 data bits per
+code word. A single-bit error is corrected on read and counted, and the slot
+that the read serves is flagged ``ecc_corrected``. A double-bit error has the
+effect below, and in every case the slot is flagged ``ecc_uncorrectable`` and
+counted, and ``IRQ_STATUS.error`` is set. An error in a decoder memory belongs
+to the slot whose decode reads the word.
 
 ====================== ======================================================
 Memory                 Effect of a double-bit error
@@ -1206,9 +1209,19 @@ LLR buffer             The lanes of that code word read as zero, and the
                        owner's next write of the row stores them with valid
                        check bits
 Check memory           The affected check messages read as zero
+Shift table            The shift of that edge reads as zero at every read
+                       until the table is written again at the setup of the
+                       next decode, which clears the error
+Q buffer               The Q values and hard decisions of the lanes in that
+                       code word read as zero in the layer update that reads
+                       them
 ====================== ======================================================
 
-A flagged slot is good only if syndrome and CRC both pass, as for any slot.
+The decode runs on to its normal end. A flagged slot is good only if syndrome
+and CRC both pass, as for any slot, so a slot with an uncorrectable error in
+a decoder memory is reported GOOD or BAD unless a flush abandons it. A single-bit error in the
+shift table, like one in the check memory, stays in the word until the word
+is written again or scrubbed, so every read of it until then is counted.
 
 While ``SCRUB_INTERVAL`` is not zero, each SECDED RAM scrubs its next word
 every ``SCRUB_INTERVAL`` cycles, in address order. A scrub reads the word and
