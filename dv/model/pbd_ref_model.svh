@@ -172,6 +172,10 @@ class pbd_ref_model;
   bit                ecc_uncorr_expected[int unsigned];
   bit                collision_expected[int unsigned];
 
+  // ecc_corrected is left open where functional reads may or may not meet
+  // a planted error
+  bit                ecc_corr_free[int unsigned];
+
   // Statistics counters since the last reset. A test that causes watchdog
   // expiries or plants ECC errors sets their entries, and the ECC entries
   // are minimums because a word read twice counts twice.
@@ -418,7 +422,7 @@ class pbd_ref_model;
       if (report.collision != flag_expected(FLAG_COLLISION, exp)) begin
         mismatch(exp, "collision", flag_expected(FLAG_COLLISION, exp), report.collision);
       end
-      if (report.ecc_corrected != flag_expected(FLAG_CORRECTED, exp)) begin
+      if (report.ecc_corrected != flag_expected(FLAG_CORRECTED, exp) && !ecc_corr_free.exists(exp.desc.user_tag)) begin
         mismatch(exp, "ecc_corrected", flag_expected(FLAG_CORRECTED, exp), report.ecc_corrected);
       end
       if (report.ecc_uncorrectable != flag_expected(FLAG_UNCORRECTABLE, exp)) begin

@@ -14,6 +14,9 @@ localparam int unsigned RAM_LLR0    = 2;
 localparam int unsigned RAM_LLR1    = 3;
 localparam int unsigned RAM_SIGN    = 4;
 localparam int unsigned RAM_REC     = 5;
+localparam int unsigned RAM_SHIFT   = 6;
+localparam int unsigned RAM_QBUF    = 7;
+localparam int unsigned RAM_COUNT   = 8;
 
 localparam int unsigned INJ_SNAP = 0;
 localparam int unsigned INJ_DIFF = 1;
@@ -36,6 +39,42 @@ class pbd_inject_cmd;
 endclass
 
 pbd_inject_cmd inject_q[$];
+
+// Scrub reads, write-backs and meetings of the two-port RAMs, by memory
+class pbd_scrub_watch;
+  bit                  on;
+  bit                  plant;
+  int unsigned         plant_gap   = 128;
+  int unsigned         open_window = 4096;
+  int unsigned         met_window  = 1024;
+
+  int unsigned         ticks[RAM_COUNT];
+  int unsigned         reads[RAM_COUNT];
+  int unsigned         writes[RAM_COUNT];
+  int unsigned         plants[RAM_COUNT];
+  int unsigned         meetings[RAM_COUNT];
+  int unsigned         repaired[RAM_COUNT];
+  int unsigned         unresolved[RAM_COUNT];
+  int unsigned         stale[RAM_COUNT];
+  longint unsigned     offset_max;
+
+  // open plant per memory, last plant per unit
+  bit                  active[RAM_COUNT];
+  bit                  met[RAM_COUNT];
+  int unsigned         addr[RAM_COUNT];
+  logic [INJECT_W-1:0] original[RAM_COUNT];
+  longint unsigned     read_at[RAM_COUNT];
+  longint unsigned     last_plant[2];
+  int unsigned         dirty[$];
+
+  function int unsigned total(int unsigned counts[RAM_COUNT]);
+    int unsigned sum = 0;
+    foreach (counts[n]) sum += counts[n];
+    return sum;
+  endfunction
+endclass
+
+pbd_scrub_watch scrub_watch;
 
 // ----------------------------------------------------------------------------
 // Tests
@@ -110,11 +149,11 @@ class pbd_err_tests;
     while (!cmd.done && e.ref_model.reports == reports) @(posedge e.axil.clk);
     if (!cmd.done) begin
       cmd.cancel = 1;
-      tb_error($sformatf("LLR buffer %0d: no row written and then read before the report", ram - RAM_LLR0));
+      tb_error($sformatf("memory %0d: no word written and then read before the report", ram));
       return;
     end
-    tb_info($sformatf("flipped bit %0d and %0d of memory %0d word %0d after a decoder write, %0d plants until read",
-                      bit0, bit1, ram, cmd.addr, cmd.count));
+    tb_info($sformatf("flipped bit %0d%s of memory %0d word %0d after a write, %0d plants until read", bit0,
+                      bit1 >= 0 ? $sformatf(" and %0d", bit1) : "", ram, cmd.addr, cmd.count));
   endtask
 
   // A sample word written just after the channelizer reaches position
@@ -292,6 +331,123 @@ class pbd_err_tests;
     if (!e.ctrl.irq_seen_bits[IRQ_ERROR]) tb_error("IRQ_STATUS.error never set after uncorrectable errors");
     e.ref_model.tally[CNT_ECC_CORRECTED]     = 3;
     e.ref_model.tally[CNT_ECC_UNCORRECTABLE] = 3;
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // ECC errors planted in the shift table and the Q buffer
+  // --------------------------------------------------------------------------
+
+  // The shift table is written at the setup of each decode and the Q buffer
+  // during it, so each plant goes in after the first write of the slot's
+  // decode and stays until that word is read.
+  task ecc_ldpc_test();
+    int unsigned  ram[4]  = '{RAM_SHIFT, RAM_SHIFT, RAM_QBUF, RAM_QBUF};
+    int unsigned  bit0[4] = '{5, 2, 11, 3};
+    int           bit1[4] = '{-1, 9, -1, 40};
+    pbd_slot_info slot[7];
+    pbd_report_t  report;
+
+    foreach (slot[n]) slot[n] = slot_of(n);
+    foreach (ram[n]) begin
+      if (bit1[n] < 0) e.ref_model.ecc_corr_expected[slot[n].user_tag] = 1;
+      else e.ref_model.ecc_uncorr_expected[slot[n].user_tag] = 1;
+    end
+
+    // long decodes, and the scrub watch only counts, so it must see no scrub
+    scrub_watch = new();
+    e.port.set_backpressure(80, 4);
+    t.bring_up(e, t.iter_set(32), 1);
+    scrub_watch.on = 1;
+    e.chan.running = 1;
+    for (int n = 0; n < 7; n++) t.post_group(e, n);
+    e.ctrl.doorbell();
+
+    foreach (ram[n]) begin
+      int unsigned corrected[2];
+      int unsigned uncorrectable[2];
+      e.wait_reports(n, 200000, $sformatf("slots before tag %0d", slot[n].user_tag));
+      read_counter(CNT_ECC_CORRECTED, corrected[0]);
+      read_counter(CNT_ECC_UNCORRECTABLE, uncorrectable[0]);
+      if (ram[n] == RAM_SHIFT) wait (e.chan.sent >= slot[n].rel_start);
+      else wait (e.chan.sent >= span_end_of(slot[n]));
+      flip_after_write(ram[n], bit0[n], bit1[n], n);
+      e.wait_reports(n + 1, 200000, $sformatf("report of tag %0d", slot[n].user_tag));
+      read_counter(CNT_ECC_CORRECTED, corrected[1]);
+      read_counter(CNT_ECC_UNCORRECTABLE, uncorrectable[1]);
+      void'(t.report_of(e, slot[n], report));
+      tb_info($sformatf("tag %0d: outcome %0d after %0d iterations, %0d corrected and %0d uncorrectable reads counted",
+                        slot[n].user_tag, report.outcome, report.iterations, corrected[1] - corrected[0],
+                        uncorrectable[1] - uncorrectable[0]));
+    end
+    e.wait_reports(plan.slots.size(), 200000, "clean slots after the plants");
+    repeat (500) @(posedge e.axil.clk);
+    scrub_watch.on = 0;
+    if (!e.ctrl.irq_seen_bits[IRQ_ERROR]) tb_error("IRQ_STATUS.error never set after uncorrectable errors");
+    if (scrub_watch.total(scrub_watch.reads) != 0 || scrub_watch.total(scrub_watch.writes) != 0) begin
+      tb_error($sformatf("%0d scrub reads and %0d write-backs seen with the scrub off",
+                         scrub_watch.total(scrub_watch.reads), scrub_watch.total(scrub_watch.writes)));
+    end
+    e.ref_model.tally[CNT_ECC_CORRECTED]     = 2;
+    e.ref_model.tally[CNT_ECC_UNCORRECTABLE] = 2;
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scrub write-backs against functional writes under traffic
+  // --------------------------------------------------------------------------
+
+  // A single-bit error is planted just before scrub reads of the LLR buffers
+  // and the decoder memories, one per unit at a time, so every plant is
+  // counted at least once by its scrub read. Functional reads may find a
+  // plant too, so ecc_corrected is left open on every slot.
+  task scrub_meet_test();
+    pbd_scrub_watch  w;
+    string           names[RAM_COUNT] = '{"", "", "LLR buffer 0", "LLR buffer 1", "check signs", "check records",
+                                          "shift table", "Q buffer"};
+    longint unsigned began;
+    longint unsigned elapsed;
+    int unsigned     plants;
+    int unsigned     meetings;
+
+    scrub_watch = new();
+    w = scrub_watch;
+    w.plant = 1;
+    foreach (plan.slots[n]) e.ref_model.ecc_corr_free[plan.slots[n].user_tag] = 1;
+    e.ctrl.scrub_interval = SCRUB_STEP;
+    e.port.set_backpressure(70, 6);
+    t.bring_up(e, t.iter_set(32), 1);
+    w.on  = 1;
+    began = cycle_count;
+    e.chan.running = 1;
+    foreach (plan.slots[n]) e.post_slot(plan.slots[n]);
+    e.ctrl.doorbell();
+    e.wait_reports(plan.slots.size(), 300000, "slots with the scrub on");
+
+    // open plants are settled before the counters are read
+    w.plant = 0;
+    repeat (w.open_window + 16) @(posedge e.axil.clk);
+    w.on    = 0;
+    elapsed = cycle_count - began;
+
+    for (int unsigned ram = RAM_LLR0; ram <= RAM_QBUF; ram++) begin
+      tb_info($sformatf("%-13s ticks %5d  scrub reads %5d  write-backs %4d  plants %4d  repaired %4d  met %4d  unresolved %3d",
+                        names[ram], w.ticks[ram], w.reads[ram], w.writes[ram], w.plants[ram], w.repaired[ram],
+                        w.meetings[ram], w.unresolved[ram]));
+      if (w.reads[ram] > w.ticks[ram] + 16 || w.reads[ram] + 16 < w.ticks[ram]) begin
+        tb_error($sformatf("%s: %0d scrub reads for %0d ticks", names[ram], w.reads[ram], w.ticks[ram]));
+      end
+      if (w.writes[ram] > w.plants[ram]) begin
+        tb_error($sformatf("%s: %0d scrub write-backs for %0d planted errors", names[ram], w.writes[ram],
+                           w.plants[ram]));
+      end
+    end
+    plants   = w.total(w.plants);
+    meetings = w.total(w.meetings);
+    tb_info($sformatf("%0d meetings of a scrub write-back and a functional write in %0d cycles (%.1f per million cycles), latest %0d cycles after the scrub read",
+                      meetings, elapsed, 1.0e6 * meetings / elapsed, w.offset_max));
+    if (meetings == 0) tb_error("no scrub write-back met a functional write of its word");
+    e.ref_model.tally[CNT_ECC_CORRECTED] = plants;
     t.pass_or_fail();
   endtask
 
@@ -672,6 +828,8 @@ class pbd_err_tests;
       "rolloff":      rolloff_test();
       "flush_random": flush_random_test();
       "scrub":        scrub_test();
+      "ecc_ldpc":     ecc_ldpc_test();
+      "scrub_meet":   scrub_meet_test();
       default:        found = 0;
     endcase
   endtask

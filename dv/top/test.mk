@@ -48,6 +48,8 @@ $(eval $(call top_test,mixed,mixed,+max_cycles=600000))
 $(eval $(call top_test,rolloff,rolloff,+max_cycles=300000))
 $(eval $(call top_test,flush_random,flush_random,+max_cycles=300000))
 $(eval $(call top_test,scrub,scrub,+max_cycles=200000))
+$(eval $(call top_test,ecc_ldpc,ecc,+max_cycles=450000))
+$(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
 
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
