@@ -26,8 +26,10 @@ PLAN_POINTS = (
     ("Superframe change", "superframe.cp_change"),
     ("ECC", "ecc.cp_flag"),
     ("Sample counter", "counter.cp_event"),
+    ("Flush", "flush_point.stage_by_cause"),
+    ("Reset", "reset_phase.cp_phase"),
+    ("Report ring", "report_ring.cp_event"),
 )
-PLAN_MISSING = ("Flush", "Reset", "Report ring")
 LIFTING = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32, 36, 40, 44, 48, 52, 56,
            60, 64, 72, 80, 88, 96, 104, 112, 120, 128)
 AUTO_NAMES = {"decoded.preamble": ("pilots_off", "pilots_on"), "decoded.lifting": ("bg1", "bg2")}
@@ -159,8 +161,6 @@ def plan_report(bins, out):
         out.append(f"  {title:18s} {len(names) - len(holes)} of {len(names)} bins hit")
         if holes:
             out.append("    not hit: " + " ".join(holes))
-    for title in PLAN_MISSING:
-        out.append(f"  {title:18s} not collected (no cover point exists)")
 
 
 def cross_report(bins, out):

@@ -14,6 +14,7 @@ class pbd_env;
   pbd_ctrl_model      ctrl;
   pbd_ref_model       ref_model;
   pbd_monitor         mon;
+  pbd_cover_mon       cover_mon;
 
   function new(string name, virtual pbd_axis_if axis, virtual pbd_axi_if axi, virtual pbd_axil_if axil,
                pbd_plan_file plan, pbd_mem mem, longint unsigned region);
@@ -28,6 +29,7 @@ class pbd_env;
     ctrl      = new({name, ".ctrl"}, drv, mem, plan, region);
     ref_model = new(name, plan, chan, mem);
     mon       = new({name, ".mon"}, axi, axil, ref_model);
+    cover_mon = new(name, axi, axil, ref_model, chan);
   endfunction
 
   function void drive_reset(logic value);
@@ -42,6 +44,7 @@ class pbd_env;
       port.run();
       chan.run();
       mon.run();
+      cover_mon.run();
       ctrl.service();
     join_none
   endtask

@@ -15,6 +15,7 @@ package pbd_tb_pkg;
   `include "pbd_tb_ctrl.svh"
   `include "pbd_ref_model.svh"
   `include "pbd_tb_mon.svh"
+  `include "pbd_tb_cover.svh"
   `include "pbd_tb_env.svh"
   `include "pbd_tb_tests.svh"
   `include "pbd_tb_tests_err.svh"
