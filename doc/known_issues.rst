@@ -98,12 +98,13 @@ The sign-off targets below exist but are not met, or run with limits.
   the top-level scoreboard for order and exactly-once delivery.
 * The slot queue is proved at a depth of 4 entries, not the 16 of the
   instance, and pbd_out at a ring of 4 entries with one-word payloads.
-* A scrub write that meets a functional write of the same word is tested only
-  by ``make run-common_ecc_ram``. Its window of a few cycles cannot be aimed
-  at from the ports of the instance.
-* The shift table and the Q buffer of pbd_ldpc carry SECDED, but section 9.5
-  of the interface specification does not list them, and no top-level test
-  plants errors in them.
+* A scrub write that meets a functional write of the same word cannot be aimed
+  at from the ports of the instance. ``make run-top_scrub_meet`` reaches it
+  by planting an error before scrub reads under traffic, in the two LLR
+  buffers and the four decoder memories only. It measured 29 meetings in
+  133,901 cycles at seed 1, all in the LLR buffers, the check signs and the Q
+  buffer. The sample buffer is not reached, and its case rests on
+  ``make run-common_ecc_ram``.
 
 4 Design limitations
 ====================
@@ -170,6 +171,11 @@ The limitations below are known in the design as it stands.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.
+* In top_ecc_ldpc a double-bit error in the first shift table entry makes that
+  edge's shift read as zero for the whole decode, and the slot decodes BAD at
+  15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
+  error in the same entry is counted 32 times. The specification allows both,
+  and the difference of one read has not been explained from the ports.
 * Counters skipped by a forward jump of the sample counter are never written.
   A read span that lies wholly inside the skipped counters reads stale samples
   and is not dropped, because the gap lies at the counter after the jump.
@@ -243,14 +249,23 @@ The features below are outside this release, each for the reason given.
 96.4%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
 cover points are listed below.
 
-* The Flush, Reset and Report ring cover points of the verification plan are
-  not collected. The flush stage, the AXI phase at a reset and a full report
-  ring are not visible to the reference model as it stands.
+* The Flush, Reset and Report ring cover points are collected by the cover
+  monitor of the top-level testbench, but ``make coverage`` has not yet been
+  run on a complete ``make test`` with it. The runs of top_reset, top_flush,
+  top_flush_random, top_wdog, top_overflow, top_ecc_ldpc and top_scrub_meet at
+  seed 1, merged by the report code of ``make coverage``, hit every bin except
+  Flush ``watchdog_x_front_end`` and ``watchdog_x_decode`` and Reset
+  ``idle``. No test lets a watchdog of pbd_estim to pbd_ldpc expire, and in
+  these tests every reset comes with an AXI phase open.
+* The watchdog that started a flush is not visible at the ports, so the Flush
+  point crosses the cause with the stage group of the abandoned slot rather
+  than naming each watchdog. The Report ring bin for a ring freed in the cycle
+  of a check is approximated from the ports.
 * The ECC cover point counts the report flags only, not each RAM, and the
   Superframe change point has no bin for a change held for a busy bank.
-* No test reaches the Collision or ECC cover points, nor reason FETCH, in
-  the instance. Contention slots, ECC upsets and fetch errors are tested at
-  unit level only.
+* No test reaches the Collision cover point, nor reason FETCH, in the
+  instance. Contention slots and fetch errors are tested at unit level only.
+  Both bins of the ECC cover point are hit by top_ecc_ldpc.
 * Some bins of the Lifting size cover point cannot be reached. Base graph 1 is
   used only with A above 292, so K' is at least 317 and its lifting sizes
   below 15 cannot occur. With K' of at least 25 and Kb of 6, base graph 2

@@ -173,7 +173,7 @@ The top-level testbench contains the following models of the outside devices:
 * a controller model that writes registers and plans, consumes reports and
   services the interrupt, and that sets every watchdog limit to the suggested
   131,072 cycles unless a test sets its own (the scrub is on only in
-  top_scrub)
+  top_scrub and top_scrub_meet)
 * an AXI4 memory model with random backpressure on every channel, which
   checks the 4 KB rule, the write strobes, at most four outstanding write
   bursts, and on every manager channel that a valid stays asserted with a
@@ -181,9 +181,21 @@ The top-level testbench contains the following models of the outside devices:
 
 Errors are planted by an injection module that flips bits of the simulation
 arrays inside the SECDED RAM wrappers of instance 0 by hierarchical reference.
-It finds the word to flip by comparing snapshots of an array, so the sample
-word just written or the LLR row and check record the decoder has just
-written are chosen without knowledge of the address map.
+It finds the word to flip by comparing snapshots of an array, or by watching
+the write requests at the ports of a wrapper, so the sample word just written
+or the LLR row, check record, shift table entry and Q buffer entry the decoder
+has just written are chosen without knowledge of the address map.
+
+For the scrub the injection module compares the requests at the ports of each
+two-port wrapper with those at its array. An array read that no functional
+read asked for is a scrub read, and an array write that no functional write
+asked for is a scrub write-back. It can plant a single-bit error in the word
+of a scrub read just before that read, at most one plant per unit within 128
+cycles so that the ECC events of two plants never fall in one cycle. A
+functional write of that word after the scrub read is a meeting. The module
+counts meetings for coverage only. After a meeting any write-back of the word
+fails the test, and a write-back without a meeting must store exactly the
+word as it was before the plant.
 
 A passive monitor per instance feeds one transaction-level reference model per
 instance, which maps every descriptor to its expected report and payload. The
@@ -311,6 +323,18 @@ top_flush_random   five register flushes at random points under traffic, each
 top_scrub          scrub at 256 cycles corrects single-bit errors planted in
                    words no slot reads in both LLR buffers and both check
                    memories, then decodes with the scrub on
+top_ecc_ldpc       single- and double-bit errors planted in the shift table
+                   after its write at the setup of a decode and in the Q buffer
+                   after a write during the decode, 32 iterations, report flags
+                   and outcome of each slot, three clean slots after them, the
+                   ECC counters and ``IRQ_STATUS.error``, and no scrub access
+                   seen with the scrub off
+top_scrub_meet     scrub at 256 cycles under 14 back-to-back 400-symbol slots
+                   decoded at 32 iterations, a single-bit error planted before
+                   scrub reads of both LLR buffers and all four decoder
+                   memories, no write-back after a meeting, every write-back
+                   restoring the word, every slot GOOD, the ECC counters at
+                   least the number planted, and at least one meeting
 ================== ===============================================================
 
 Every top-level test ends by reading every statistics and error counter and
@@ -332,8 +356,11 @@ top_staging_crc       a payload staging bit flipped by force in the instance
 
 A flipped staging bit is exercised at unit level by out_unit, not in the
 instance. A scrub write-back that meets a functional write to the same word is
-exercised only by common_ecc_ram, because its window of a few cycles cannot be
-aimed at from the ports.
+exercised at every offset by common_ecc_ram. In the instance it cannot be
+aimed at from the ports, so top_scrub_meet runs long enough under traffic that
+meetings occur and counts them. It does not reach the sample buffer, whose
+scrub pointer and write pointer meet about once in several million cycles at
+8 Msym/s (an estimate from the two pointer rates, not a measurement).
 
 3.3 Random reset regression
 ---------------------------
@@ -473,9 +500,12 @@ from the merged coverage database for each instance, once over all tests and
 once over the random reset regression alone, and prints it as a table of the
 outcomes hit per transition.
 
-The further cover points of the plan are listed below. Those marked as
-collected are covergroups of the reference model, sampled on reports and
-fetches, and ``make coverage`` lists every bin of them that no test hit.
+The further cover points of the plan are listed below. The first eight are
+covergroups of the reference model, sampled on reports and fetches. The Flush,
+Reset and Report ring points are covergroups of a passive cover monitor per
+instance, which follows the AXI4 ports, the register traffic and the reports
+that the model has checked. ``make coverage`` lists every bin that no test
+hit.
 
 ============================ ================================================ ==============
 Cover point                  Bins                                             State
@@ -494,11 +524,38 @@ Superframe change            pending set applied, bank copied unchanged       co
 ECC                          corrected and uncorrectable flag in a report     collected
                              (per RAM is not visible at the ports)
 Sample counter               wrap inside a slot, gap inside a read span       collected
-Flush                        started by register and by each watchdog, while  not collected
-                             each stage holds a slot
-Reset                        at each AXI phase of both directions             not collected
-Report ring                  full, and freed in the cycle of a report check   not collected
+Flush                        started by register or by a watchdog, crossed    collected
+                             with the stage group that held a slot the flush
+                             abandoned (detection, front end, rate recovery
+                             and decoder), and with pbd_out while a write
+                             burst is open
+Reset                        read address waiting, inside a read burst,       collected
+                             write address waiting, inside a write burst,
+                             write response waiting, all idle
+Report ring                  full, consumer index moved while full, next      collected
+                             write burst within 16 cycles of that move
 ============================ ================================================ ==============
+
+The cover monitor takes these points from what the ports show, as follows:
+
+* A register flush starts at the write of ``CTRL.flush``. A watchdog flush
+  shows only in register reads, so its start is taken at the first read of
+  ``IRQ_STATUS`` with ``watchdog`` set, or failing that of
+  ``STATUS.flush_active`` or ``flush_done``. Which watchdog expired is not
+  visible, and the stage group of the abandoned slot stands for it.
+* Every accepted slot that is outstanding at the flush start and whose search
+  window has begun is placed by the write counter at that moment. It is in
+  detection until its search window is written, in the front end until its
+  whole read span is written, and in rate recovery or the decoder after that.
+  The bin is hit when its report comes back FLUSHED. A write burst on
+  ``m_axi`` that is open at the flush start hits the pbd_out bin.
+* A reset samples the AXI4 phases of the last cycle before ``rst_ni`` falls,
+  each open phase once.
+* The ring is full when a read of ``RPT_PROD`` returns ``RING_SIZE`` more than
+  the last ``RPT_CONS`` written. The exact cycle in which pbd_out checks for
+  room is not visible at the ports, so the bin for a ring freed in the cycle
+  of a check is approximated by the next write burst within 16 cycles of the
+  consumer index write.
 
 pbd_llr_store and pbd_rrec_rmw carry RTL cover properties (a push on a full
 decoder queue, a flush with a buffer queued or in the decoder, forwarding in
