@@ -137,6 +137,7 @@ module pbd_ingest
   rd_state_e [REQUESTERS-1:0]              state_q;
   pbd_rtag_t [REQUESTERS-1:0]              tag_q;
   pbd_cnt_t  [REQUESTERS-1:0]              next_cnt_q;
+  pbd_cnt_t  [REQUESTERS-1:0]              end_cnt_q;
   logic      [REQUESTERS-1:0][  REM_W-1:0] remaining_q;
   logic      [REQUESTERS-1:0]              first_q;
   logic      [REQUESTERS-1:0][AVAIL_W-1:0] avail_q;
@@ -236,11 +237,176 @@ module pbd_ingest
       if (rd_req_valid_i[r] && rd_req_ready_o[r]) begin
         tag_q[r]      <= rd_req_i[r].tag;
         next_cnt_q[r] <= rd_req_i[r].start - CNT_W'(MF_HALF);
+        end_cnt_q[r]  <= rd_req_i[r].start + CNT_W'(REM_W'(rd_req_i[r].len) + REM_W'(MF_HALF - 1));
       end else if (issue_for[r]) begin
         next_cnt_q[r] <= next_cnt_q[r] + 1'b1;
       end
       if (cancel[r]) begin
         marker_tag_q[r] <= tag_q[r];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Skipped counter ranges
+  // ==========================================================================
+
+  // Counters passed over by a forward jump are never written, so their words
+  // still hold an older lap. Each jump is kept as a range [from, to) until
+  // its end is a buffer behind the write counter. A request that overlaps a
+  // kept range marks every later beat as a gap, so the span is dropped.
+  //
+  // A jump beyond the table pushes out the oldest range, and the floor then
+  // takes its end: every request that still starts below the floor is marked.
+  localparam int unsigned JUMPS = 4;
+  localparam int unsigned JUMP_CNT_W = $clog2(JUMPS + 1);
+  localparam int unsigned SETTLE = 4;
+
+  logic                                 jump_seen_q;
+  pbd_cnt_t                             jump_from_q;
+  pbd_cnt_t                             jump_to_q;
+  pbd_cnt_t                             jump_dist;
+  logic                                 push_q;
+  pbd_cnt_t                             push_from_q;
+  pbd_cnt_t                             push_to_q;
+  logic     [    SETTLE-1:0]            settle_q;
+
+  pbd_cnt_t [     JUMPS-1:0]            from_q;
+  pbd_cnt_t [     JUMPS-1:0]            to_q;
+  logic     [JUMP_CNT_W-1:0]            count_q;
+  logic                                 moved_q;
+  pbd_cnt_t                             head_age;
+  logic                                 head_old_q;
+  pbd_cnt_t                             floor_q;
+  logic                                 floor_valid_q;
+  logic                                 floor_set_q;
+  pbd_cnt_t                             floor_age;
+  logic                                 floor_old_q;
+  logic                                 table_full;
+  logic                                 pop;
+  logic                                 shift;
+  logic                                 evict;
+  logic     [JUMP_CNT_W-1:0]            push_slot;
+
+  logic     [REQUESTERS-1:0][JUMPS-1:0] live_q;
+  logic     [REQUESTERS-1:0][JUMPS-1:0] below_q;
+  logic     [REQUESTERS-1:0][JUMPS-1:0] reach_q;
+  logic     [REQUESTERS-1:0]            below_floor_q;
+  logic     [REQUESTERS-1:0]            span_gap_q;
+
+  // Jump capture, then its direction in a stage of its own
+  assign jump_dist = jump_to_q - jump_from_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_seen_q <= 1'b0;
+      push_q      <= 1'b0;
+      settle_q    <= '0;
+    end else begin
+      jump_seen_q <= take && gap;
+      push_q      <= jump_seen_q && !jump_dist[CNT_W-1];
+      settle_q    <= {settle_q[SETTLE-2:0], take && gap};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && gap) begin
+      jump_from_q <= expect_cnt_q;
+      jump_to_q   <= s_axis_tuser_i;
+    end
+    if (jump_seen_q) begin
+      push_from_q <= jump_from_q;
+      push_to_q   <= jump_to_q;
+    end
+  end
+
+  // Range table, oldest first
+  assign table_full = (count_q == JUMP_CNT_W'(JUMPS));
+  assign pop        = head_old_q && !moved_q && (count_q != '0);
+  assign evict      = push_q && table_full && !pop;
+  assign shift      = pop || evict;
+  assign push_slot  = count_q - JUMP_CNT_W'(shift);
+  assign head_age   = wr_cnt_q - to_q[0];
+  assign floor_age  = wr_cnt_q - floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      moved_q       <= 1'b0;
+      head_old_q    <= 1'b0;
+      floor_valid_q <= 1'b0;
+      floor_set_q   <= 1'b0;
+      floor_old_q   <= 1'b0;
+    end else begin
+      count_q     <= count_q - JUMP_CNT_W'(shift) + JUMP_CNT_W'(push_q);
+      moved_q     <= shift;
+      head_old_q  <= !head_age[CNT_W-1] && (head_age[CNT_W-2:SBUF_ADDR_W] != '0);
+      floor_set_q <= evict;
+      floor_old_q <= !floor_age[CNT_W-1] && (floor_age[CNT_W-2:SBUF_ADDR_W] != '0);
+      if (evict) begin
+        floor_valid_q <= 1'b1;
+      end else if (floor_old_q && !floor_set_q) begin
+        floor_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < JUMPS; k++) begin
+      if (push_q && (JUMP_CNT_W'(k) == push_slot)) begin
+        from_q[k] <= push_from_q;
+        to_q[k]   <= push_to_q;
+      end else if (shift && (k + 1 < JUMPS)) begin
+        from_q[k] <= from_q[k+1];
+        to_q[k]   <= to_q[k+1];
+      end
+    end
+    if (evict) begin
+      floor_q <= to_q[0];
+    end
+  end
+
+  // Overlap of each open request with each range, signs in one stage and
+  // their combination in the next
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_overlap
+    logic     open_now;
+    pbd_cnt_t floor_diff;
+
+    assign open_now   = (state_q[r] != RD_IDLE);
+    assign floor_diff = next_cnt_q[r] - floor_q;
+
+    for (genvar k = 0; k < JUMPS; k++) begin : g_range
+      pbd_cnt_t below_diff;
+      pbd_cnt_t reach_diff;
+
+      assign below_diff = next_cnt_q[r] - to_q[k];
+      assign reach_diff = end_cnt_q[r] - from_q[k];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          live_q[r][k] <= 1'b0;
+        end else begin
+          live_q[r][k] <= open_now && (count_q > JUMP_CNT_W'(k));
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        below_q[r][k] <= below_diff[CNT_W-1];
+        reach_q[r][k] <= !reach_diff[CNT_W-1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        below_floor_q[r] <= 1'b0;
+        span_gap_q[r]    <= 1'b0;
+      end else begin
+        below_floor_q[r] <= open_now && floor_valid_q && floor_diff[CNT_W-1];
+        if (rd_req_valid_i[r] && rd_req_ready_o[r]) begin
+          span_gap_q[r] <= 1'b0;
+        end else if (((live_q[r] & below_q[r] & reach_q[r]) != '0) || below_floor_q[r]) begin
+          span_gap_q[r] <= 1'b1;
+        end
       end
     end
   end
@@ -285,9 +451,11 @@ module pbd_ingest
   // Sample writes never wait, so a read of the bank being written steps aside
   assign bank_clash   = wr_valid_q && (wr_index_q[0] == next_cnt_q[cur][0]);
 
+  // Reads pause for a few cycles after a gap, until its range has reached the
+  // overlap check. The skipped counters become readable two cycles after it.
   assign marker_issue = credit_ok && (marker_q != '0);
   assign marker_sel   = !marker_q[0];
-  assign read_issue   = credit_ok && !marker_issue && cur_valid && !bank_clash;
+  assign read_issue   = credit_ok && !marker_issue && cur_valid && !bank_clash && (settle_q == '0);
 
   always_comb begin
     issue_for = '0;
@@ -377,15 +545,15 @@ module pbd_ingest
   // Read pipeline and output FIFO
   // ==========================================================================
 
-  pbd_raw_beat_t                              issue_beat;
-  pbd_raw_beat_t [READ_LAT-1:0]               pipe_beat_q;
-  pbd_raw_beat_t                              read_beat;
-  pbd_raw_beat_t                              out_beat;
-  logic                                       read_valid;
-  logic          [  WORD_W-1:0]               read_word;
-  logic                                       read_corr;
-  logic                                       read_unc;
-  logic                                       fifo_in_ready;
+  pbd_raw_beat_t                issue_beat;
+  pbd_raw_beat_t [READ_LAT-1:0] pipe_beat_q;
+  pbd_raw_beat_t                read_beat;
+  pbd_raw_beat_t                out_beat;
+  logic                         read_valid;
+  logic          [  WORD_W-1:0] read_word;
+  logic                         read_corr;
+  logic                         read_unc;
+  logic                         fifo_in_ready;
 
   always_comb begin
     issue_beat = '0;
@@ -397,6 +565,7 @@ module pbd_ingest
       issue_beat.requester = cur;
       issue_beat.tag       = tag_q[cur];
       issue_beat.cnt       = next_cnt_q[cur];
+      issue_beat.gap       = span_gap_q[cur];
       issue_beat.first     = first_q[cur];
       issue_beat.last      = (remaining_q[cur] == REM_W'(1));
     end
@@ -427,7 +596,7 @@ module pbd_ingest
     out_beat = read_beat;
     if (!read_beat.cancel) begin
       out_beat.sample            = read_word[2*SAMPLE_W-1:0];
-      out_beat.gap               = read_word[WORD_W-1];
+      out_beat.gap               = read_word[WORD_W-1] || read_beat.gap;
       out_beat.ecc_corrected     = read_corr;
       out_beat.ecc_uncorrectable = read_unc;
     end
@@ -537,6 +706,8 @@ module pbd_ingest
               (read_valid && !read_beat.cancel) |-> bank_rd_valid[read_beat.cnt[0]])
   `PBD_ASSERT(fifo_never_refuses, read_valid |-> fifo_in_ready)
   `PBD_ASSERT(one_bank_op, !(read_issue && marker_issue))
+  `PBD_ASSERT(jump_table_bounded, count_q <= JUMP_CNT_W'(JUMPS))
+  `PBD_ASSERT(no_read_while_settling, read_issue |-> (settle_q == '0))
   `PBD_ASSERT(request_len_nonzero,
               (rd_req_valid_i[0] && rd_req_ready_o[0]) |-> (rd_req_i[0].len != '0))
   `PBD_ASSERT(request_len_nonzero_1,

@@ -99,6 +99,8 @@ module tb_ingest;
   } word_t;
 
   word_t  written    [longint];
+  longint skip_from  [$];
+  longint skip_to    [$];
   longint next_cnt;
   longint sent_total;
   longint gap_floor;
@@ -120,6 +122,22 @@ module tb_ingest;
     return d;
   endfunction
 
+  // Counter passed over by a forward jump
+  function automatic logic skipped(longint c);
+    foreach (skip_from[k]) begin
+      if (distance(c, skip_from[k]) >= 0 && distance(c, skip_to[k]) < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Counters first to last meet a skipped range
+  function automatic logic meets_skip(longint first, longint last);
+    foreach (skip_from[k]) begin
+      if (distance(first, skip_to[k]) < 0 && distance(last, skip_from[k]) >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Source: random stalls, optional counter jumps
   always @(posedge clk) begin
     if (rst_n && s_valid && s_ready) begin
@@ -129,6 +147,10 @@ module tb_ingest;
       w.corrupt = 1'b0;
       w.corrected = 1'b0;
       if (w.gap) gaps_made++;
+      if (w.gap && distance(longint'(s_user), next_cnt) > 0) begin
+        skip_from.push_back(next_cnt);
+        skip_to.push_back(longint'(s_user));
+      end
       written[longint'(s_user)] = w;
       written.delete(wrap(longint'(s_user) - SBUF_DEPTH));
       have_prev = 1'b1;
@@ -160,6 +182,8 @@ module tb_ingest;
     int        len;
     int        emitted;
     logic      cancelled;
+    logic      all_gap;
+    logic      marked;
   } request_t;
 
   request_t open_req       [2] [$];
@@ -174,6 +198,7 @@ module tb_ingest;
   int       unc_beats;
   int       corr_beats;
   int       gap_beats;
+  int       skip_beats;
   logic     requester_done [2];
 
   // Next request for requester r: overlapping windows near the write counter,
@@ -269,11 +294,24 @@ module tb_ingest;
                    ));
             end
           end
-          if (!written.exists(c)) begin
+          // A request that meets skipped counters is marked from some beat
+          // on, and at the latest from its first skipped counter
+          if (raw.gap && !(written.exists(c) && written[c].gap)) open_req[r][0].marked = 1'b1;
+          if (h.marked && !raw.gap) fail($sformatf("requester %0d: gap mark cleared at %h", r, c));
+          if ((h.all_gap || skipped(c)) && !raw.gap) begin
+            fail($sformatf("requester %0d: counter %h not marked as a gap", r, c));
+          end
+          if (raw.gap && !(written.exists(c) && written[c].gap) && !h.all_gap
+              && !meets_skip(wrap(h.start - MF_HALF), wrap(h.start + h.len + MF_HALF - 1))) begin
+            fail($sformatf("requester %0d: counter %h marked, but its request meets no jump", r, c));
+          end
+          if (skipped(c)) begin
+            skip_beats++;
+          end else if (!written.exists(c)) begin
             fail($sformatf("requester %0d: counter %h was never written", r, c));
           end else if (written[c].corrupt) begin
             unc_beats++;
-            if (!raw.ecc_uncorrectable || raw.sample !== '0 || raw.gap !== 1'b0) begin
+            if (!raw.ecc_uncorrectable || raw.sample !== '0) begin
               fail($sformatf(
                    "counter %h: double error read as %h gap %b unc %b",
                    c,
@@ -283,7 +321,7 @@ module tb_ingest;
                    ));
             end
           end else begin
-            if (raw.sample !== written[c].sample || raw.gap !== written[c].gap
+            if (raw.sample !== written[c].sample || (!raw.gap && written[c].gap)
                 || raw.ecc_uncorrectable !== 1'b0) begin
               fail($sformatf(
                    "counter %h: read %h gap %b unc %b, expected %h gap %b",
@@ -334,6 +372,8 @@ module tb_ingest;
       entry.len       = int'(rq.len);
       entry.emitted   = 0;
       entry.cancelled = 1'b0;
+      entry.all_gap   = 1'b0;
+      entry.marked    = 1'b0;
       open_req[r].push_back(entry);
       issued[r]++;
       #1;
@@ -361,6 +401,42 @@ module tb_ingest;
       end
     end
     requester_done[r] = 1'b1;
+  endtask
+
+  // One request, drained before the task returns
+  task automatic one_request(int r, longint start, int len, logic all_gap);
+    pbd_rd_req_t rq;
+    request_t    entry;
+    make_request(r, rq);
+    rq.start = 48'(start);
+    rq.len   = RD_LEN_W'(len);
+    @(negedge clk);
+    req[r]       = rq;
+    req_valid[r] = 1'b1;
+    while (!req_ready[r]) @(negedge clk);
+    @(posedge clk);
+    entry.tag       = rq.tag;
+    entry.start     = start;
+    entry.len       = len;
+    entry.emitted   = 0;
+    entry.cancelled = 1'b0;
+    entry.all_gap   = all_gap;
+    entry.marked    = 1'b0;
+    open_req[r].push_back(entry);
+    #1;
+    req_valid[r] = 1'b0;
+    drain();
+    if (open_req[r].size() != 0) fail($sformatf("request at %h left open", start));
+  endtask
+
+  // A jump of the given size once the write counter has moved on by lead
+  task automatic jump_after(int lead, int size, output longint from);
+    repeat (lead) @(posedge clk);
+    #1;
+    from      = next_cnt;
+    skip_next = size;
+    @(posedge clk);
+    #1;
   endtask
 
   logic ready_always;
@@ -498,6 +574,7 @@ module tb_ingest;
     unc_beats      = 0;
     corr_beats     = 0;
     gap_beats      = 0;
+    skip_beats     = 0;
     last_requester = -1;
     issued         = '{0, 0};
     completed      = '{0, 0};
@@ -556,6 +633,8 @@ module tb_ingest;
       entry.len = 4000;
       entry.emitted = 0;
       entry.cancelled = 1'b0;
+      entry.all_gap = 1'b0;
+      entry.marked = 1'b0;
       open_req[0].push_back(entry);
       #1;
       req_valid[0] = 1'b0;
@@ -586,6 +665,8 @@ module tb_ingest;
         entry.len = 300;
         entry.emitted = 0;
         entry.cancelled = 1'b1;
+        entry.all_gap = 1'b0;
+        entry.marked = 1'b0;
         open_req[r].push_back(entry);
       end
       #1;
@@ -609,6 +690,32 @@ module tb_ingest;
       @(posedge clk);
       #1;
       cancel = '0;
+    end
+
+    // Requests inside the counters skipped by a jump, at full write rate
+    begin
+      longint from;
+      longint first_from[5];
+      int     skip_base;
+      write_pct = 100;
+      jump_after(100, 3000, from);
+      repeat (400) @(posedge clk);
+      write_pct = 0;
+      skip_base = skip_beats;
+      one_request(1, wrap(from + 1000), 500, 1'b1);
+      if (skip_beats - skip_base != 500 + WARMUP) fail("whole request in a jump not read as skipped");
+
+      // Five jumps push the first range out of the table. Requests that start
+      // below its end are marked through the floor, written samples before it
+      // included, and the run after it is not.
+      write_pct = 100;
+      for (int k = 0; k < 5; k++) jump_after(300, 600, first_from[k]);
+      repeat (300) @(posedge clk);
+      write_pct = 0;
+      one_request(0, wrap(first_from[0] + 200), 300, 1'b1);
+      one_request(1, wrap(first_from[0] - 250), 150, 1'b1);
+      one_request(1, wrap(first_from[0] + 600 + 100), 150, 1'b0);
+      one_request(0, wrap(first_from[4] + 600 + 60), 200, 1'b0);
     end
 
     // Overflow: the oldest holder is estim, then detect, then plan
@@ -677,7 +784,8 @@ module tb_ingest;
     $display("single-error beats %0d", corr_beats);
     $display("drop margins: detect slot %0d, plan slot %0d samples short of the buffer depth",
              drop_margin[0], drop_margin[1]);
-    $display("gaps written %0d, gap events %0d, samples %0d", gaps_made, gap_events, sent_total);
+    $display("gaps written %0d, gap events %0d, samples %0d, skipped counters read %0d", gaps_made,
+             gap_events, sent_total, skip_beats);
     if (gaps_made != gap_events) fail("gap events differ from gaps written");
     if (longint'(wr_cnt) != next_cnt) fail("wr_cnt is not the last counter + 1");
     if (gap_beats == 0 || unc_beats == 0 || corr_beats == 0 || cancel_markers[0] == 0 || cancel_markers[1] == 0
