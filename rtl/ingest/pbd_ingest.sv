@@ -320,7 +320,9 @@ module pbd_ingest
     end
   end
 
-  // Range table, oldest first
+  // Range table, oldest first. The age of the head is a cycle old, so it is
+  // ignored for one cycle after the head changes, by a shift or by a push into
+  // an empty table.
   assign table_full = (count_q == JUMP_CNT_W'(JUMPS));
   assign pop        = head_old_q && !moved_q && (count_q != '0);
   assign evict      = push_q && table_full && !pop;
@@ -339,7 +341,7 @@ module pbd_ingest
       floor_old_q   <= 1'b0;
     end else begin
       count_q     <= count_q - JUMP_CNT_W'(shift) + JUMP_CNT_W'(push_q);
-      moved_q     <= shift;
+      moved_q     <= shift || (push_q && (push_slot == '0));
       head_old_q  <= !head_age[CNT_W-1] && (head_age[CNT_W-2:SBUF_ADDR_W] != '0);
       floor_set_q <= evict;
       floor_old_q <= !floor_age[CNT_W-1] && (floor_age[CNT_W-2:SBUF_ADDR_W] != '0);
@@ -707,6 +709,7 @@ module pbd_ingest
   `PBD_ASSERT(fifo_never_refuses, read_valid |-> fifo_in_ready)
   `PBD_ASSERT(one_bank_op, !(read_issue && marker_issue))
   `PBD_ASSERT(jump_table_bounded, count_q <= JUMP_CNT_W'(JUMPS))
+  `PBD_ASSERT(range_retired_old, pop |-> (head_age >= CNT_W'(SBUF_DEPTH)))
   `PBD_ASSERT(no_read_while_settling, read_issue |-> (settle_q == '0))
   `PBD_ASSERT(request_len_nonzero,
               (rd_req_valid_i[0] && rd_req_ready_o[0]) |-> (rd_req_i[0].len != '0))
