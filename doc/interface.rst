@@ -1182,13 +1182,17 @@ watchdog expires when the stage has held a slot for that many cycles without
 progress. A watchdog on pbd_out can only be reported, because AXI gives no way
 to abandon a transaction.
 
-A stage makes no progress while it waits for samples, for an AXI handshake or
-response, or for its own memories. A stage whose output waits for the next
-stage, and pbd_out while it waits for ring room, is not stalled, because the
-stage that stopped is further down or is software. A watchdog expires at most
-once per stall, and its count restarts with the next progress. The suggested
-limit for every stage is 131,072 cycles, about twice the longest wait for a
-search window at 0.25 Msym/s.
+A stage makes no progress while it waits for an AXI handshake or response, or
+for its own memories. A stage that waits for samples of its open read that
+have not yet been written makes progress with every sample written, so the
+wait for the unique word at the end of a long burst is not a stall at any
+symbol rate. While the sample stream is held, such a stage makes no progress.
+A stage whose output waits for the next stage, and pbd_out while it waits for
+ring room, is not stalled, because the stage that stopped is further down or
+is software. A watchdog expires at most once per stall, and its count restarts
+with the next progress. The suggested limit for every stage is 131,072 cycles,
+which is about twice the longest wait for a search window at 0.25 Msym/s and
+holds at every supported symbol rate.
 
 9.5 Memory errors and scrub
 ---------------------------

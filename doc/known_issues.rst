@@ -157,16 +157,11 @@ The limitations below are known in the design as it stands.
   7.6 degrees at worst against its limit of 8, and another draw of the same
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
-* pbd_estim holds each slot until the unique word at the end of the burst has
-  been written, and a stage that waits for samples makes no progress (section
-  9.4 of the Pawcatuck-BDM Interface Specification). Its watchdog therefore
-  runs for about 2 (N - P) sample intervals, which is 384 (N - P) cycles at
-  0.25 Msym/s, so with the suggested limit of 131,072 cycles a burst at that
-  rate with N - P above about 340 symbols would be flushed by the pbd_estim
-  watchdog. This follows from the rule and the rate and has not been run.
-  top_wdog gives pbd_estim a limit of 24,000 cycles at 6 cycles a sample for
-  the same reason. The suggested limit or the progress rule of pbd_estim
-  must change, and neither has been changed.
+* pbd_detect counts only the samples it takes as progress, not the samples
+  written while it waits for its search window, which section 9.4 of the
+  Pawcatuck-BDM Interface Specification counts. The wait is about 65,000
+  cycles at 0.25 Msym/s, so only a limit below that would trip pbd_detect on
+  a stream that still flows. No test runs such a limit.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.

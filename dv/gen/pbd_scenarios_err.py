@@ -38,6 +38,18 @@ def wdog(rng):
                 segments=[(0, 6), (hold_at, 40000), (hold_at + 1, 6)])
 
 
+# At 0.25 Msym/s and the suggested limits: a 1,000-symbol burst that must not
+# trip pbd_estim while it waits for the unique word, then the stream held
+# inside the data region of the next burst, which must
+def wdog_slow(rng):
+    long = channel(rng, Slot(1000, 1000, MOD_QPSK, 1, 0, 600, superframe=1, group=0))
+    held = channel(rng, Slot(span_end(long) + 400, 600, MOD_QPSK, 1, 0, 200, superframe=1, group=1))
+    after = channel(rng, Slot(span_end(held) + 400, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=2))
+    hold_at = held.rel_start + 800
+    return dict(slots=[long, held, after],
+                segments=[(0, SLOW_INTERVAL), (hold_at, 160000), (hold_at + 1, SLOW_INTERVAL)])
+
+
 # ----------------------------------------------------------------------------
 # Contention slots
 # ----------------------------------------------------------------------------
@@ -137,7 +149,7 @@ def scrub(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
-ERR_SCENARIOS = dict(ecc=ecc, wdog=wdog, contention=contention, mixed=mixed, rolloff=rolloff,
-                     flush_random=flush_random, irq=irq, scrub=scrub)
+ERR_SCENARIOS = dict(ecc=ecc, wdog=wdog, wdog_slow=wdog_slow, contention=contention, mixed=mixed,
+                     rolloff=rolloff, flush_random=flush_random, irq=irq, scrub=scrub)
 
 __all__ = ["ERR_SCENARIOS", "KIND_BURST"]

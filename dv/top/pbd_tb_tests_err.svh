@@ -48,7 +48,6 @@ class pbd_err_tests;
 
   // limits of the watchdog and stall tests, in cycles
   localparam int unsigned SHORT_WDOG  = 8000;
-  localparam int unsigned ESTIM_WDOG  = 24000;
   localparam int unsigned STALL_HOLD  = 14000;
   localparam int unsigned FLUSH_BOUND = 32000;
   localparam int unsigned SCRUB_STEP  = 256;
@@ -346,11 +345,7 @@ class pbd_err_tests;
     fork
       strobes.run();
     join_none
-    // pbd_estim waits for the unique word at the end of each burst, 12
-    // cycles a symbol on this stream, so its limit is twice the longest
-    // burst (1,000 symbols) to keep it out of the counts
     foreach (e.ctrl.wdog_limit[s]) e.ctrl.wdog_limit[s] = SHORT_WDOG;
-    e.ctrl.wdog_limit[STG_ESTIM] = ESTIM_WDOG;
     e.port.set_backpressure(80, 4);
     e.ref_model.check_arrival = 1;
     t.bring_up(e, default_settings(), 1);
@@ -426,6 +421,69 @@ class pbd_err_tests;
       tb_error("write bursts left unfinished");
     end
     e.ref_model.tally[CNT_WATCHDOG] = 4;
+    t.pass_or_fail();
+  endtask
+
+  // At 0.25 Msym/s with the suggested limits, pbd_estim waits about 360,000
+  // cycles for the unique word of a 1,000-symbol burst without expiring, and
+  // expires once the stream is held inside the next burst
+  task wdog_slow_test();
+    pbd_slot_info    long_slot = slot_of(0);
+    pbd_slot_info    held      = slot_of(1);
+    pbd_slot_info    after     = slot_of(2);
+    longint unsigned hold_at   = held.rel_start + 800;
+    longint unsigned stopped;
+    longint unsigned watchdog_seen = 0;
+    longint unsigned ended = 0;
+    logic [31:0]     status;
+
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+    e.post_slot(long_slot);
+    e.post_slot(held);
+    e.ctrl.doorbell();
+    e.wait_reports(1, 800000, "1,000-symbol burst at 0.25 Msym/s");
+    t.expect_outcome(e, long_slot, OUT_GOOD, "1,000-symbol burst at 0.25 Msym/s");
+    expect_watchdogs(0, "1,000-symbol burst at 0.25 Msym/s");
+
+    // the stream stops in the data region of the held burst
+    e.ctrl.service_on = 0;
+    e.drv.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    wait (e.chan.sent >= hold_at);
+    stopped = cycle_count;
+    e.ref_model.note_flush_start(e.chan.next_cnt());
+    while (cycle_count - stopped < WDOG_LIMIT_DEFAULT + FLUSH_BOUND + 2000) begin
+      repeat (16) @(posedge e.axil.clk);
+      e.drv.read_ok(REG_IRQ_STATUS, status);
+      if (status[IRQ_WATCHDOG] && watchdog_seen == 0) watchdog_seen = cycle_count;
+      if (status[IRQ_FLUSH]) begin
+        ended = cycle_count;
+        break;
+      end
+    end
+    if (watchdog_seen == 0) tb_error("no watchdog event while the sample stream was held");
+    else begin
+      tb_info($sformatf("watchdog seen %0d cycles after the stream stopped", watchdog_seen - stopped));
+      if (watchdog_seen - stopped < WDOG_LIMIT_DEFAULT - 400) begin
+        tb_error($sformatf("watchdog expired %0d cycles after the stream stopped, limit %0d",
+                           watchdog_seen - stopped, WDOG_LIMIT_DEFAULT));
+      end
+    end
+    if (ended == 0) tb_error("no flush_done event within the bound after the stream stopped");
+    if (e.chan.sent != hold_at) tb_error("sample stream resumed before the flush ended");
+    e.ref_model.note_flush_end(e.chan.next_cnt());
+    e.ctrl.service_on = 1;
+
+    // the held burst is flushed and the next one decodes
+    e.wait_reports(2, 400000, "held burst");
+    t.expect_outcome(e, held, OUT_FLUSHED, "burst held in pbd_estim");
+    e.post_slot(after);
+    e.ctrl.doorbell();
+    e.wait_reports(3, 600000, "burst after the watchdog flush");
+    t.expect_outcome(e, after, OUT_GOOD, "burst after the watchdog flush");
+    expect_watchdogs(1, "stream held at 0.25 Msym/s");
+    e.ref_model.tally[CNT_WATCHDOG] = 1;
     t.pass_or_fail();
   endtask
 
@@ -666,6 +724,7 @@ class pbd_err_tests;
     case (name)
       "ecc":          ecc_test();
       "wdog":         wdog_test();
+      "wdog_slow":    wdog_slow_test();
       "contention":   contention_test();
       "irq":          irq_test();
       "mixed":        mixed_test();

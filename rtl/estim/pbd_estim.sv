@@ -23,6 +23,9 @@ module pbd_estim
     output pbd_rd_req_t rd_req_o,
     output logic        rd_cancel_o,
 
+    input pbd_cnt_t wr_cnt_i,
+    input logic     wr_cnt_valid_i,
+
     input  logic         fs_valid_i,
     output logic         fs_ready_o,
     input  pbd_fs_beat_t fs_i,
@@ -268,6 +271,17 @@ module pbd_estim
     endcase
   end
 
+  // Samples of the open read: preamble, unique word or burst
+  logic [RD_LEN_W-1:0] read_len;
+
+  always_comb begin
+    unique case (receive_state)
+      ES_PRE_RECEIVE: read_len = RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
+      ES_UW_RECEIVE:  read_len = RD_LEN_W'(2 * UW_LEN + 1);
+      default:        read_len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 3);
+    endcase
+  end
+
   // The solver still shows the preamble result until the unique word starts it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,19 +464,56 @@ module pbd_estim
   end
 
   // ==========================================================================
+  // Watchdog progress
+  // ==========================================================================
+
+  // A read that waits for samples not yet written progresses with every
+  // sample written, so a long burst at 0.25 Msym/s keeps its watchdog quiet
+  // while a held stream still trips it. The end of the read takes three
+  // registered steps, so the first three cycles of a read never count.
+  logic     [RD_LEN_W-1:0] wait_len_q;
+  pbd_cnt_t                wait_end_q;
+  pbd_cnt_t                wait_left;
+  logic                    unwritten_q;
+  pbd_cnt_t                last_wr_cnt_q;
+  logic                    written_q;
+  logic     [         1:0] wait_age_q;
+  logic                    write_progress;
+
+  assign wait_left = wait_end_q - wr_cnt_i;
+
+  always_ff @(posedge clk_i) begin
+    wait_len_q  <= read_len + RD_LEN_W'(MF_HALF);
+    wait_end_q  <= read_start_q + pbd_cnt_t'(wait_len_q);
+    unwritten_q <= !wait_left[CNT_W-1] && (wait_left != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_wr_cnt_q <= '0;
+      written_q     <= 1'b0;
+      wait_age_q    <= '0;
+    end else begin
+      last_wr_cnt_q <= wr_cnt_i;
+      written_q     <= wr_cnt_valid_i && (wr_cnt_i != last_wr_cnt_q);
+      if (!receiving) begin
+        wait_age_q <= '0;
+      end else if (wait_age_q != 2'd3) begin
+        wait_age_q <= wait_age_q + 2'd1;
+      end
+    end
+  end
+
+  assign write_progress = receiving && (wait_age_q == 2'd3) && unwritten_q && written_q;
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
   always_comb begin
     rd_req_o.tag   = tag;
     rd_req_o.start = read_start_q;
-    if (state_q == ES_BURST_REQUEST) begin
-      rd_req_o.len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 3);
-    end else if (state_q == ES_UW_REQUEST) begin
-      rd_req_o.len = RD_LEN_W'(2 * UW_LEN + 1);
-    end else begin
-      rd_req_o.len = RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
-    end
+    rd_req_o.len   = read_len;
   end
 
   assign ctx_ready_o = (state_q == ES_IDLE);
@@ -482,7 +533,7 @@ module pbd_estim
   assign protect_o.start = guard_q;
 
   assign stat_o.busy = (state_q != ES_IDLE) && !(state_q == ES_CTX_OUT && !stream_q);
-  assign stat_o.progress = pre_valid || burst_valid;
+  assign stat_o.progress = pre_valid || burst_valid || write_progress;
 
   // ==========================================================================
   // Assertions

@@ -60,6 +60,8 @@ module tb_estim;
     .rd_req_ready_i (rd_req_ready),
     .rd_req_o       (rd_req),
     .rd_cancel_o    (rd_cancel),
+    .wr_cnt_i       ('0),
+    .wr_cnt_valid_i (1'b0),
     .fs_valid_i     (fs_valid),
     .fs_ready_o     (fs_ready),
     .fs_i           (fs),
