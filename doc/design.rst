@@ -241,7 +241,10 @@ three reads, each with its own tag:
 ``pbd_estim_seg`` derotates the preamble samples by the coarse frequency and
 forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
 and the on-time energy. The unique word is read as a 16-symbol preamble of
-its own, derotated by the preamble estimate.
+its own, derotated by the preamble estimate. Its first two symbols are left
+out of its sums, because the data symbols ahead of them leak into the outer
+offsets and move the unique-word timing by about 0.025 sample (RMS) at any
+Es/N0.
 
 ``pbd_estim_solve`` sequences the estimate and shares one vectoring CORDIC
 among its steps. It contains three submodules.
@@ -251,17 +254,29 @@ among its steps. It contains three submodules.
 * ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
   rotation and sums them into the three correlations, or the interpolated
   segments into one sum for the phase.
-* ``pbd_estim_timing`` takes the vertex p of a parabola through the three
-  correlation magnitudes and maps it to the offset of a raised-cosine peak
-  (roll-off 0.2) by a 33-entry table over |p| up to 2 with linear
-  interpolation. The table is computed at elaboration. It then forms the
-  segments interpolated at that timing, from which frequency and phase are
-  estimated again.
+* ``pbd_estim_timing`` takes the ratio q = (c - a) / 2b of the correlation
+  magnitudes a, b and c at offsets -1, 0 and +1 and maps it to the timing
+  offset by a 65-entry table over q from -2 to 2 with linear interpolation.
+  It then forms the segments interpolated at that timing, from which
+  frequency and phase are estimated again.
 
-The preamble vertex is held to one sample, because detection leaves the
-preamble within half a sample of its lane. The unique word goes through the
-same timing steps, with its vertex allowed up to two samples, because a symbol-rate offset of 50 ppm moves it by up to
-0.4 sample on the longest burst. The two timings refer to the preamble and
+The ratio replaces the vertex of a parabola through the three magnitudes,
+which grows without bound as the peak reaches an outer offset and timed a
+unique word 0.9 sample off its read centre about 0.1 sample late. The tables
+sit in ``pbd_estim_shape``, which ``rtl/estim/gen/gen_estim_shape.py``
+generates from the transmit RRC filtered by the stored taps of each
+coefficient set. Every set has a preamble table, for an ideal sequence, and
+a unique-word table, for the unique word itself without its first two
+symbols, so that its sidelobes do not bias the timing. The slot's
+``SH_MF_SEL`` selects the pair, so the tables hold only for the coefficient
+sets of the Pawcatuck-BDM Interface Specification, section 3.3.
+
+The preamble ratio is held to 1 and its timing to one sample, because
+detection leaves the preamble within half a sample of its lane. The unique
+word goes through the same timing steps, with its ratio held to 2 and its
+timing to 1.25 samples, because a symbol-rate offset of 50 ppm moves it by
+up to 0.4 sample on the longest burst, on top of the half sample of its
+rounded read position. The two timings refer to the preamble and
 unique-word centres, which lie D = N - 8 - P/2 symbols apart. Their
 difference t (in samples) gives the drift d = t / 2D, by a restoring division
 by D, rounded to 2^-22 and held to plus or minus 511 (122 ppm), the range of
@@ -297,30 +312,34 @@ The RMS errors below were measured by ``make run-estim_unit`` on six
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         2.35 / 256 symbol
-Frequency      0.41 / 65,536 cycle per symbol
-Phase          112.5 (pi is 32,768)
+Timing         2.27 / 256 symbol
+Frequency      0.58 / 65,536 cycle per symbol
+Phase          113.9 (pi is 32,768)
 ============== ==================================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
 2^-22 units (4.19 is 1 ppm). The floating-point model of the unit test gives
 the same figures within one unit. On short bursts the drift is dominated by
-the timing error of the 16-symbol unique word, whose adjacent data symbols
-disturb its correlation at the half-symbol offsets.
+the timing error of the unique word, of which 14 symbols enter the estimate.
+The test also checks every burst at 0 dB or more against the drift bound of
+the Pawcatuck-BDM Interface Specification, section 4.5, and the largest error
+on the 4,096-symbol bursts at plus and minus 50 ppm was 40 against a bound
+of 54.
 
 =========================================== ========== ================
 Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
-4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    31.7
-4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    43.7
-4,096 symbols, P = 128, 20 dB, 3 bursts     0          21.2
-1,000 symbols, P = 128, 15 dB, 6 bursts     0          139.0
-300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    104.5
-300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    247.2
+4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    10.1
+4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    28.1
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          7.4
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          86.1
+1,000 symbols, P = 32, 15 dB, 8 bursts      0          107.8
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    248.9
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    382.1
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
-last 64 symbols after a common rotation (0.10 to 0.14 at 20 dB, measured by
+last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
 ``make run-estim_unit``) is within 0.001 of the model's.
 
 3.7 pbd_track
@@ -576,7 +595,7 @@ pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
 pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``
-               cycles of the postamble,   unique word, 2,873 to 3,054
+               cycles of the postamble,   unique word, 2,845 to 3,058
                then one symbol per 4      cycles per 1,000 symbols
                cycles
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``

@@ -645,8 +645,12 @@ step covers the rounding of the report and of the value sent.
 The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
 is 0 dB or more, in white Gaussian noise, with a carrier offset of up to 2% of
 the symbol rate, a symbol-rate offset of up to 50 ppm and a timing offset
-inside the search window. A second burst in a contention slot is not white
-Gaussian noise, so the bounds do not apply to a slot that carries two bursts.
+inside the search window. They also assume that coefficient set ``s`` holds
+the 33-tap root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
+for ``s`` of 0 to 3), unit energy in Q1.15, because the timing estimate is
+calibrated to the pulse of the set that ``SH_MF_SEL`` selects. A second burst
+in a contention slot is not white Gaussian noise, so the bounds do not apply
+to a slot that carries two bursts.
 The known symbols used by each measurement are listed below. D = N - P/2 - 8
 is the distance in symbols between the centres of the preamble and the
 postamble.

@@ -110,24 +110,25 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
-* The drift estimate of pbd_estim rests on the timing of the 16-symbol unique
-  word, so it is less accurate than the bound of section 4.5 of the interface
-  specification assumes. In ``make run-estim_unit`` 3 of 10 bursts of 4,096
-  symbols at plus or minus 50 ppm and 20 dB are off by more than that bound
-  (53 in 2^-22, worst 64). ``top_drift`` passes at seed 1, and other seeds can
-  fail. On bursts below about 1,000 symbols the drift estimate is 100 to 500
-  in 2^-22 off (RMS), against 210 for 50 ppm, and the interpolator follows a
-  line through two noisy timings.
+* The drift estimate of pbd_estim rests on the timing of 14 of the 16
+  unique-word symbols, and it is less accurate than the bound of section 4.5
+  of the interface specification assumes. In ``make run-estim_unit`` the RMS
+  error on 5 bursts of 4,096 symbols at -50 ppm and 20 dB is 28.1 in 2^-22,
+  against the standard deviation of 10.6 behind the bound of 54, and the
+  largest error on the 10 bursts at plus and minus 50 ppm is 40. A burst can
+  therefore exceed the bound now and then. On bursts below about 1,000
+  symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
+  50 ppm, and the interpolator follows a line through two noisy timings.
 * Bursts with P = 32 report a carrier offset about 40 to 58 LSB above the
   channel's in the random reset regression (pi/2-BPSK, 8PSK and QPSK at 15 to
   17 dB), with no such offset at P = 64 and 128. This lies inside the bound of
-  section 4.5 of the interface specification (about 126 LSB), but the
-  constant sign points at a bias in the preamble-only estimate, which has not
-  been analysed.
-* The vertex-to-timing table of pbd_estim is computed for roll-off 0.2. At
-  roll-off 0.35 a unique word 0.9 sample off its read centre is timed about
-  2.5/256 symbol late, and a preamble 0.25 sample off about 0.3/256 symbol
-  early. These figures come from the raised-cosine shape alone.
+  section 4.5 of the interface specification (about 126 LSB). The unit test
+  shows no such offset at roll-off 0.2 (8 bursts of 1,000 symbols at 15 dB,
+  errors of -42 to +41 LSB with mixed signs, ``make run-estim_unit``), and the
+  cause at the top level has not been found.
+* The timing tables of pbd_estim hold for the root-raised-cosine coefficient
+  sets of section 3.3 of the interface specification. Other coefficients in
+  a set bias the timing and drift estimates.
 * pbd_mf computes one output per cycle with 34 multipliers, twice the rate the
   budget asks for. A folded filter at one output per two cycles with 17
   multipliers was built and measured (30,738 cells and 522,530 um2 against

@@ -2,6 +2,7 @@
 ${PBD_ROOT}/rtl/estim/pbd_estim_seg.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_lag.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_rot.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_shape.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_timing.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_uw.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_solve.sv

@@ -81,6 +81,7 @@ module pbd_estim
   pbd_cnt_t                  read_start_q;
   pbd_cnt_t                  guard_q;
   logic                      refine_started_q;
+  logic         [       1:0] mf_sel_q;
 
   // ==========================================================================
   // Tags and abort sources
@@ -197,6 +198,7 @@ module pbd_estim
       .clear_i    (pre_clear),
       .start_i    (solve_start),
       .pre_i      (ctx_q.desc.pre),
+      .set_i      (mf_sel_q),
       .det_freq_i (ctx_q.det.freq),
       .seg_re_i   (seg_re),
       .seg_im_i   (seg_im),
@@ -237,10 +239,9 @@ module pbd_estim
   // Slot sequencer
   // ==========================================================================
 
-  // The estimator needs no register of the bank, and the beat counter is
-  // implied by the request
+  // The beat counter is implied by the request
   logic unused_inputs;
-  assign unused_inputs = ^{fs_i.cnt, bank_i};
+  assign unused_inputs = ^fs_i.cnt;
 
   // Next states by read: preamble, unique word or burst
   estim_state_e receive_state;
@@ -326,6 +327,7 @@ module pbd_estim
       pre_start_q    <= '0;
       read_start_q   <= '0;
       guard_q        <= '0;
+      mf_sel_q       <= '0;
     end else begin
       unique case (state_q)
         ES_IDLE: begin
@@ -339,6 +341,7 @@ module pbd_estim
             pre_start_q  <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
             read_start_q <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
             guard_q      <= ctx_i.desc.start - WINDOW_LEAD;
+            mf_sel_q     <= bank_i[ctx_i.epoch].mf_sel;
             if (real_slot) begin
               state_q <= ES_PRE_REQUEST;
             end else begin

@@ -32,6 +32,10 @@ module pbd_estim_seg
   localparam int unsigned CW = 16;
   localparam int unsigned POS_W = 9;
 
+  // The first unique-word symbols are left out of its sums, because the data
+  // symbols ahead of them leak into the outer offsets and jitter the timing
+  localparam int unsigned UW_SKIP = 2;
+
   typedef logic signed [SEG_W-1:0] seg_t;
   typedef logic signed [CW-1:0] word_t;
 
@@ -146,7 +150,8 @@ module pbd_estim_seg
     assign n = signed'({1'b0, pos_out_q}) - (POS_W + 1)'(1);
     assign twice_k = n - (POS_W + 1)'(d - 1);
     assign k = twice_k[7:1];
-    assign hit = collect && !twice_k[0] && !twice_k[POS_W] && (twice_k < (POS_W + 1)'(last_pos));
+    assign hit = collect && !twice_k[0] && !twice_k[POS_W] && (twice_k < (POS_W + 1)'(last_pos))
+                 && !(uw_i && k < 7'(UW_SKIP));
     assign bit_i = uw_i ? UW_BITS[{k[3:0], 1'b0}] : PREAMBLE_BITS[{k, 1'b0}];
     assign bit_q = uw_i ? UW_BITS[{k[3:0], 1'b1}] : PREAMBLE_BITS[{k, 1'b1}];
 

@@ -19,6 +19,8 @@ module pbd_estim_timing
     input logic          clear_i,
     input logic          start_i,
     input logic          uw_i,
+    input logic [   1:0] set_i,
+    input pbd_pre_e      pre_i,
     input logic [   3:0] segs_i,
     input logic [CW-1:0] mag_i  [3],
 
@@ -36,7 +38,7 @@ module pbd_estim_timing
 
   localparam int unsigned WEIGHT_W = 17;
   localparam int unsigned ONE_Q14 = 16384;
-  localparam int unsigned SHAPE_N = 33;
+  localparam logic signed [TAU_W-1:0] TAU_ONE = TAU_W'(ONE_Q14);
 
   typedef logic signed [CW-1:0] word_t;
   typedef logic signed [WEIGHT_W-1:0] weight_t;
@@ -61,59 +63,6 @@ module pbd_estim_timing
     end
     return word_t'(value);
   endfunction
-
-  // ==========================================================================
-  // Vertex to timing table
-  // ==========================================================================
-
-  typedef logic [SHAPE_N-1:0][TAU_W-2:0] shape_table_t;
-
-  // Raised cosine of roll-off 0.2, as seen after the matched filter
-  function automatic real pulse(input real t);
-    real x;
-    real value;
-    x = 3.141592653589793 * t;
-    value = 1.0;
-    if (t != 0.0) begin
-      value = $sin(x) / x * $cos(0.2 * x) / (1.0 - 0.16 * t * t);
-    end
-    return (value < 0.0) ? -value : value;
-  endfunction
-
-  function automatic real vertex(input real offset);
-    real a;
-    real b;
-    real c;
-    a = pulse((-1.0 - offset) / 2.0);
-    b = pulse(-offset / 2.0);
-    c = pulse((1.0 - offset) / 2.0);
-    return (c - a) / (2.0 * (2.0 * b - a - c));
-  endfunction
-
-  // Entry i holds the offset in Q14 samples whose vertex is i / 16, by
-  // bisection over one sample
-  function automatic shape_table_t shape_table();
-    shape_table_t table_value;
-    real low;
-    real high;
-    real middle;
-    for (int i = 0; i < SHAPE_N; i++) begin
-      low  = 0.0;
-      high = 1.0;
-      for (int n = 0; n < 40; n++) begin
-        middle = (low + high) / 2.0;
-        if (vertex(middle) < real'(i) / 16.0) begin
-          low = middle;
-        end else begin
-          high = middle;
-        end
-      end
-      table_value[i] = (TAU_W - 1)'($rtoi((low + high) / 2.0 * 16384.0 + 0.5));
-    end
-    return table_value;
-  endfunction
-
-  localparam shape_table_t SHAPE = shape_table();
 
   // ==========================================================================
   // Sequencer
@@ -182,17 +131,16 @@ module pbd_estim_timing
   end
 
   // ==========================================================================
-  // Parabola vertex
+  // Timing ratio
   // ==========================================================================
 
-  // Vertex p = (c - a) / (2 (2 b - a - c)) of the magnitudes a, b and c at
-  // offsets -1, 0 and +1, in Q2.14. The preamble lies within half a sample of
-  // its lane, so its vertex is held to one sample. The unique word may have
-  // drifted further and is allowed two.
+  // Ratio q = (c - a) / (2 b) of the magnitudes a, b and c at offsets -1, 0
+  // and +1, in Q2.14. Unlike the parabola vertex it stays finite while the
+  // peak moves onto an outer offset, which the unique word reaches at 50 ppm
+  // on the longest burst. The preamble ratio is held to 1, the unique word's
+  // to 2.
   logic signed [   CW+2:0] num_q;
   logic signed [   CW+2:0] den_q;
-  logic signed [   CW+2:0] den_part_q;
-  logic        [   CW-1:0] last_mag_q;
   logic        [   CW+2:0] rem_q;
   logic        [   CW+3:0] rem_shift;
   logic        [     14:0] quot_q;
@@ -206,13 +154,11 @@ module pbd_estim_timing
 
   always_ff @(posedge clk_i) begin
     if (state_q == TM_IDLE && start_i) begin
-      num_q      <= (CW + 3)'(mag_i[2]) - (CW + 3)'(mag_i[0]);
-      den_part_q <= ((CW + 3)'(mag_i[1]) <<< 2) - ((CW + 3)'(mag_i[0]) <<< 1);
-      last_mag_q <= mag_i[2];
+      num_q <= (CW + 3)'(mag_i[2]) - (CW + 3)'(mag_i[0]);
+      den_q <= (CW + 3)'(mag_i[1]) <<< 1;
     end
     if (state_q == TM_DIVIDE) begin
       if (step_q == 5'd0) begin
-        den_q <= den_part_q - ((CW + 3)'(last_mag_q) <<< 1);
         neg_q <= num_q[CW+2];
         rem_q <= num_q[CW+2] ? (CW + 3)'(-num_q) : (CW + 3)'(num_q);
       end else if (step_q == 5'd1) begin
@@ -241,33 +187,62 @@ module pbd_estim_timing
   // Timing and interpolation weights
   // ==========================================================================
 
-  logic        [TAU_W-2:0] p_abs_q;
-  logic        [TAU_W-2:0] shape_base_q;
-  logic        [TAU_W-2:0] shape_step_q;
+  logic        [TAU_W-1:0] shape_pos_q;
+  logic signed [TAU_W-1:0] shape_low;
+  logic signed [TAU_W-1:0] shape_high;
+  logic signed [TAU_W-1:0] shape_base_q;
+  logic        [TAU_W-1:0] shape_step_q;
   logic        [      9:0] shape_frac_q;
-  logic        [     24:0] shape_prod_q;
-  logic        [TAU_W-2:0] tau_abs_q;
+  logic        [     25:0] shape_prod_q;
+  logic signed [TAU_W-1:0] tau_sum_q;
   logic signed [TAU_W-1:0] tau_q;
   logic signed [     31:0] square_q;
   logic signed [  TAU_W:0] tau_square_q;
   weight_t                 weight_q     [3];
-  logic        [      4:0] shape_index;
+  logic        [      6:0] shape_index;
 
-  assign shape_index = p_abs_q[TAU_W-2:10];
+  // Entry i of the table of the slot's coefficient set is the offset at
+  // ratio -2 + i / 16
+  assign shape_index = 7'(shape_pos_q[TAU_W-1:10]);
+
+  pbd_estim_shape u_shape_low (
+      .set_i   (set_i),
+      .uw_i    (uw_q),
+      .pre_i   (pre_i),
+      .index_i (shape_index),
+      .offset_o(shape_low)
+  );
+
+  pbd_estim_shape u_shape_high (
+      .set_i   (set_i),
+      .uw_i    (uw_q),
+      .pre_i   (pre_i),
+      .index_i (shape_index + 7'd1),
+      .offset_o(shape_high)
+  );
 
   always_ff @(posedge clk_i) begin
-    // tau from the vertex table, interpolated between entries
+    // tau from the table, interpolated between entries. The preamble is held
+    // to one sample, which the burst read start allows.
     if (state_q == TM_SHAPE) begin
       unique case (step_q)
-        5'd0: p_abs_q <= p_q[TAU_W-1] ? (TAU_W - 1)'(-p_q) : (TAU_W - 1)'(p_q);
+        5'd0: shape_pos_q <= TAU_W'(p_q + TAU_W'(2 * ONE_Q14));
         5'd1: begin
-          shape_base_q <= SHAPE[shape_index];
-          shape_step_q <= SHAPE[6'(shape_index)+6'd1] - SHAPE[shape_index];
-          shape_frac_q <= p_abs_q[9:0];
+          shape_base_q <= shape_low;
+          shape_step_q <= TAU_W'(shape_high - shape_low);
+          shape_frac_q <= shape_pos_q[9:0];
         end
-        5'd2: shape_prod_q <= 25'(shape_step_q) * 25'(shape_frac_q);
-        5'd3: tau_abs_q <= shape_base_q + (TAU_W - 1)'(shape_prod_q >> 10);
-        default: tau_q <= p_q[TAU_W-1] ? -TAU_W'(tau_abs_q) : TAU_W'(tau_abs_q);
+        5'd2: shape_prod_q <= 26'(shape_step_q) * 26'(shape_frac_q);
+        5'd3: tau_sum_q <= shape_base_q + TAU_W'(shape_prod_q >> 10);
+        default: begin
+          if (!uw_q && tau_sum_q > TAU_ONE) begin
+            tau_q <= TAU_ONE;
+          end else if (!uw_q && tau_sum_q < -TAU_ONE) begin
+            tau_q <= -TAU_ONE;
+          end else begin
+            tau_q <= tau_sum_q;
+          end
+        end
       endcase
     end
 

@@ -202,10 +202,8 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     rot = np.exp(-1j * 2 * np.pi * dfreq1 * centre)
     corr = {d: np.sum(seg[d] * rot) for d in (-1, 0, 1)}
     am, b, ap = (abs(corr[d]) for d in (-1, 0, 1))
-    den = 2 * (am - 2 * b + ap)
-    p = (am - ap) / den if den < 0 else 0.0
-    p = float(np.clip(p, -1, 1))
-    tau_s = float(np.interp(p, *_parabola_table()))
+    q = float(np.clip((ap - am) / (2 * b), -1, 1)) if b > 0 else 0.0
+    tau_s = float(np.clip(np.interp(q, *ratio_table(PREAMBLE[:pre_len])), -1, 1))
 
     # refined frequency and phase from segments interpolated at tau
     weight = {-1: tau_s * (tau_s - 1) / 2, 0: 1 - tau_s ** 2, 1: tau_s * (tau_s + 1) / 2}
@@ -243,15 +241,35 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
                 tau_s=tau_s, ratio=ratio, refined=refined)
 
 
-def _parabola_table():
-    """Parabola vertex of |raised cosine| sampled at -1, 0, +1 against the
-    true peak offset, all in samples."""
-    grid = np.linspace(-1, 1, 401)
-    vertex = []
-    for tau in grid:
-        c = [abs(raised_cosine((d - tau) / 2)) for d in (-1, 0, 1)]
-        vertex.append((c[0] - c[2]) / (2 * (c[0] - 2 * c[1] + c[2])))
-    return np.array(vertex), grid
+def filtered_pulse(t):
+    """Transmit RRC through the matched filter taps, t in symbols."""
+    c = mf_coefs().astype(float)
+    t = np.asarray(t, float)
+    delays = (np.arange(MF_TAPS) - MF_TAPS // 2) / 2.0
+    return rrc(t[..., None] - delays) @ c
+
+
+RATIO_REACH = 1.25
+
+
+_RATIO_TABLES = {}
+
+
+def ratio_table(word, skip=0):
+    """Ratio (c - a) / (2 b) of the correlation magnitudes a, b and c at -1, 0
+    and +1 sample against the true peak offset in samples, rising over the
+    grid, for the known sequence word alone. The first skip symbols are left
+    out of the correlation."""
+    key = (word.size, skip, complex(word[0]))
+    if key not in _RATIO_TABLES:
+        grid = np.linspace(-RATIO_REACH, RATIO_REACH, 1001)
+        reference = word * (np.arange(word.size) >= skip)
+        # sum over k of conj(reference_k) word_(k - m), for m from 1 - L to L - 1
+        corr = np.correlate(word, reference, mode="full")[::-1]
+        lags = np.arange(1 - word.size, word.size)
+        a, b, c = (np.abs(filtered_pulse(lags[None, :] + (d - grid[:, None]) / 2) @ corr) for d in (-1, 0, 1))
+        _RATIO_TABLES[key] = ((c - a) / (2 * b), grid)
+    return _RATIO_TABLES[key]
 
 
 def raised_cosine(t, beta=ROLL_OFF):

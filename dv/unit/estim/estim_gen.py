@@ -4,8 +4,9 @@
 # ============================================================================
 """Writes samples.hex, slots.txt and symbols.txt for the pbd_estim testbench.
 Each slot line holds the descriptor, the detection result of the float model,
-the true offsets and the float-model estimates in the report units, and the
-model's error at the end of the burst."""
+the true offsets and the float-model estimates in the report units, the
+model's error at the end of the burst, and the drift bound of the
+specification."""
 
 import argparse
 import os
@@ -46,6 +47,7 @@ GROUPS = [
     (20.0, 1, 300, 4, [0.02, -0.02, -0.02, 0.02], 0, [-8.0, 8.0, -8.0, 8.0]),
     (10.0, 3, 1000, 4, [-0.02, 0.02, 0.02, -0.02], 0, [-7.75, 7.75, -8.0, 8.0]),
     (3.0, 3, 300, 4, [0.02, -0.02, -0.02, 0.02], 0, [8.0, -8.0, 8.0, -8.0]),
+    (15.0, 0, 1000, 8, None, 0, None),
 ]
 
 
@@ -75,10 +77,7 @@ def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift):
 # Float model of the drift estimate
 # ----------------------------------------------------------------------------
 
-def vertex_to_offset(p):
-    """Timing offset in samples from the parabola vertex p, within one sample."""
-    vertex, grid = fm._parabola_table()
-    return float(np.interp(p, vertex, grid))
+UW_SKIP = 2
 
 
 def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
@@ -100,11 +99,10 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     for d in (-1, 0, 1):
         n = 2 * ku + d
         y = fs[u0 + n] * np.exp(-1j * np.pi * freq * n)
-        useg[d] = np.sum(y * np.conj(fm.UW[:fm.UW_LEN]))
+        useg[d] = np.sum((y * np.conj(fm.UW[:fm.UW_LEN]))[UW_SKIP:])
     am, b, ap = (abs(useg[d]) for d in (-1, 0, 1))
-    den = 2 * (am - 2 * b + ap)
-    p = float(np.clip((am - ap) / den, -2, 2)) if den < 0 else 0.0
-    tau_u = vertex_to_offset(p)
+    q = float(np.clip((ap - am) / (2 * b), -2, 2)) if b > 0 else 0.0
+    tau_u = float(np.interp(q, *fm.ratio_table(fm.UW[:fm.UW_LEN], UW_SKIP)))
     weight = {-1: tau_u * (tau_u - 1) / 2, 0: 1 - tau_u ** 2, 1: tau_u * (tau_u + 1) / 2}
     usum = sum(weight[d] * useg[d] for d in (-1, 0, 1))
 
@@ -149,6 +147,19 @@ def end_error(fs, start, est, syms):
 # ----------------------------------------------------------------------------
 # Cases
 # ----------------------------------------------------------------------------
+
+def drift_bound(esn0, pre_len, nsym):
+    """Allowed drift error in 2^-22 for bursts at 0 dB or more, five standard
+    deviations of the data-aided bound over preamble and postamble plus one
+    step, or 0 where no bound applies."""
+    if esn0 < 0:
+        return 0
+    known = np.concatenate([np.arange(pre_len), np.arange(nsym - fm.UW_LEN, nsym)])
+    spread = np.sum((known - known.mean()) ** 2)
+    xi = 1 / 12 + fm.ROLL_OFF ** 2 * (1 / 4 - 2 / np.pi ** 2)
+    sigma = np.sqrt(1 / (8 * np.pi ** 2 * xi * 10 ** (esn0 / 10) * spread))
+    return int(np.floor(5 * sigma * DRIFT_SCALE + 1))
+
 
 def pick(value, index):
     return value[index % len(value)] if isinstance(value, list) else value
@@ -222,7 +233,7 @@ def main():
                     f"{round(est['timing'] * 256)} {round(est['freq'] * 65536)} "
                     f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
                     f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
-                    f"{round(error * 1e6)}\n")
+                    f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])}\n")
             s = syms[n]
             codes = (s.real < 0).astype(int) + 2 * (s.imag < 0).astype(int)
             g.write("".join(str(x) for x in codes) + "\n")

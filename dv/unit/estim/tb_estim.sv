@@ -6,7 +6,7 @@ module tb_estim;
   import pbd_pkg::*;
 
   localparam int unsigned MAX_SLOTS = 128;
-  localparam int unsigned GROUPS    = 16;
+  localparam int unsigned GROUPS    = 17;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
@@ -16,6 +16,9 @@ module tb_estim;
   localparam int F_SKIP  = 32;
 
   localparam int END_SYMBOLS = 64;
+
+  // The generator shapes its bursts with roll-off 0.2, coefficient set 2
+  localparam logic [1:0] MF_SET = 2'd2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -99,6 +102,7 @@ module tb_estim;
   int     true_tim [MAX_SLOTS], true_freq [MAX_SLOTS], true_phase [MAX_SLOTS];
   int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
   int     true_drift [MAX_SLOTS], mod_drift [MAX_SLOTS], mod_end [MAX_SLOTS];
+  int     drift_bound [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -131,13 +135,13 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
-                  mod_drift[slots], mod_end[slots]);
-      if (n == 19) begin
+                  mod_drift[slots], mod_end[slots], drift_bound[slots]);
+      if (n == 20) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -185,6 +189,8 @@ module tb_estim;
     ctx_in_valid = 1'b0;
     ctx_in       = '0;
     bank         = '0;
+    bank[0].mf_sel = MF_SET;
+    bank[1].mf_sel = MF_SET;
     u_server.base = BASE;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -305,6 +311,9 @@ module tb_estim;
         g = group[s];
         e_d = int'(shortint'(ctx_out.est.drift)) - true_drift[s];
         sq_drift[g] += real'(e_d * e_d);
+        if (drift_bound[s] > 0 && (e_d > drift_bound[s] || -e_d > drift_bound[s])) begin
+          fail($sformatf("slot %0d: drift error %0d beyond the bound %0d", s, e_d, drift_bound[s]));
+        end
         e_d = mod_drift[s] - true_drift[s];
         msq_drift[g] += real'(e_d * e_d);
         e_t = int'(shortint'(ctx_out.est.timing)) - true_tim[s];

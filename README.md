@@ -85,7 +85,7 @@ The unit budgets measured by the unit tests are listed below.
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
 | pbd_mf     | one output per 2 cycles                  | 1.02 cycles per output                     | `make run-mf_random`      |
 | pbd_detect | 2,000 cycles after the window            | 656 cycles                                 | `make run-detect_unit`    |
-| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | 155 cycles, then 3.05 cycles per symbol    | `make run-estim_unit`     |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | 155 cycles, then 3.06 cycles per symbol    | `make run-estim_unit`     |
 | pbd_track  | 4 cycles per symbol                      | 3.91 cycles per symbol                     | `make run-track_rate`     |
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
