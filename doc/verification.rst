@@ -92,9 +92,11 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  model's plus 0.02, start offsets of plus and
                                  minus 8 symbols with carrier offsets of plus
                                  and minus 2%, the estimation budget on every
-                                 burst, symbol stream order, count, end flags
-                                 and decisions, drop, flush, gap and skipped
-                                 slots
+                                 burst, ``drift`` of every burst at 0 dB or
+                                 more within its bound, P = 32 to 128 at
+                                 coefficient set 2, symbol stream order,
+                                 count, end flags and decisions, drop, flush,
+                                 gap and skipped slots
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off
 track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
@@ -292,6 +294,10 @@ top_wdog           detection watchdog flush with the sample stream held and a
                    burst completed, every report in ring order, restart at the
                    next slot, then pbd_out watchdogs on withheld B responses
                    and withheld W ready without a flush
+top_wdog_slow      a 1,000-symbol burst at 0.25 Msym/s with the suggested
+                   watchdog limits decoded without an expiry, then the stream
+                   held inside the next burst until the pbd_estim watchdog
+                   expires, no earlier than its limit, and that burst flushed
 top_contention     two terminals 2 dB apart in one contention slot, 12 and
                    3 symbols apart, the collision flag and a good payload only
                    from the stronger, one terminal alone, an empty contention
