@@ -306,6 +306,12 @@ The context leaves for pbd_track once the unique word has been estimated,
 before the burst read starts. pbd_estim holds its protect pointer from the
 slot's arrival until the burst read has delivered its last sample.
 
+While a read waits for samples that have not yet been written, every move of
+the write counter counts as progress for the watchdog of pbd_estim. The end
+of the read (its start, length and filter tail) and its comparison with the
+write counter take three registered steps, because the sum and the difference
+are 48 bits wide, so the first three cycles of a read count no such progress.
+
 The RMS errors below were measured by ``make run-estim_unit`` on six
 1,000-symbol bursts with P = 128 at 15 dB.
 
