@@ -432,7 +432,7 @@ def build(name, seed, out_dir, check_py3gpp):
         fh.write("{} {} {}\n".format(to_hex(stream_len, 8), to_hex(len(segments), 4),
                                      to_hex(lead + plan["wrap_at"] if "wrap_at" in plan else 0, 8)))
         for where, interval in segments:
-            fh.write("{} {}\n".format(to_hex(where + (lead if where else 0), 8), to_hex(interval, 4)))
+            fh.write("{} {}\n".format(to_hex(where + (lead if where else 0), 8), to_hex(interval, 8)))
     events = plan.get("events", [])
     with open(os.path.join(out_dir, "events.hex"), "w") as fh:
         fh.write(to_hex(len(events), 4) + "\n")
