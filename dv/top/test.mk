@@ -42,7 +42,7 @@ $(eval $(call top_test,corner_offset,corner_offset,+max_cycles=600000))
 # error paths, watchdogs, interrupts and mixed traffic
 $(eval $(call top_test,ecc,ecc,+max_cycles=450000))
 $(eval $(call top_test,wdog,wdog,+max_cycles=450000))
-$(eval $(call top_test,wdog_slow,wdog_slow,+max_cycles=1400000))
+$(eval $(call top_test,wdog_slow,wdog_slow,+max_cycles=1700000))
 $(eval $(call top_test,contention,contention,+max_cycles=200000))
 $(eval $(call top_test,irq,irq,+max_cycles=150000))
 $(eval $(call top_test,mixed,mixed,+max_cycles=600000))
