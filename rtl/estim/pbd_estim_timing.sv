@@ -135,10 +135,9 @@ module pbd_estim_timing
   // ==========================================================================
 
   // Ratio q = (c - a) / (2 b) of the magnitudes a, b and c at offsets -1, 0
-  // and +1, in Q2.14. Unlike the parabola vertex it stays finite while the
-  // peak moves onto an outer offset, which the unique word reaches at 50 ppm
-  // on the longest burst. The preamble ratio is held to 1, the unique word's
-  // to 2.
+  // and +1, in Q2.14. It stays finite and monotonic while the peak moves onto
+  // an outer offset, which the unique word reaches at 50 ppm on the longest
+  // burst. The preamble ratio is held to 1, the unique word's to 2.
   logic signed [   CW+2:0] num_q;
   logic signed [   CW+2:0] den_q;
   logic        [   CW+2:0] rem_q;
