@@ -645,8 +645,12 @@ step covers the rounding of the report and of the value sent.
 The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
 is 0 dB or more, in white Gaussian noise, with a carrier offset of up to 2% of
 the symbol rate, a symbol-rate offset of up to 50 ppm and a timing offset
-inside the search window. A second burst in a contention slot is not white
-Gaussian noise, so the bounds do not apply to a slot that carries two bursts.
+inside the search window. They also assume that coefficient set ``s`` holds
+the 33-tap root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
+for ``s`` of 0 to 3), unit energy in Q1.15, because the timing estimate is
+calibrated to the pulse of the set that ``SH_MF_SEL`` selects. A second burst
+in a contention slot is not white Gaussian noise, so the bounds do not apply
+to a slot that carries two bursts.
 The known symbols used by each measurement are listed below. D = N - P/2 - 8
 is the distance in symbols between the centres of the preamble and the
 postamble.
@@ -1182,13 +1186,17 @@ watchdog expires when the stage has held a slot for that many cycles without
 progress. A watchdog on pbd_out can only be reported, because AXI gives no way
 to abandon a transaction.
 
-A stage makes no progress while it waits for samples, for an AXI handshake or
-response, or for its own memories. A stage whose output waits for the next
-stage, and pbd_out while it waits for ring room, is not stalled, because the
-stage that stopped is further down or is software. A watchdog expires at most
-once per stall, and its count restarts with the next progress. The suggested
-limit for every stage is 131,072 cycles, about twice the longest wait for a
-search window at 0.25 Msym/s.
+A stage makes no progress while it waits for an AXI handshake or response, or
+for its own memories. A stage that waits for samples of its open read that
+have not yet been written makes progress with every sample written, so the
+wait for the unique word at the end of a long burst is not a stall at any
+symbol rate. While the sample stream is held, such a stage makes no progress.
+A stage whose output waits for the next stage, and pbd_out while it waits for
+ring room, is not stalled, because the stage that stopped is further down or
+is software. A watchdog expires at most once per stall, and its count restarts
+with the next progress. The suggested limit for every stage is 131,072 cycles,
+which is about twice the longest wait for a search window at 0.25 Msym/s and
+holds at every supported symbol rate.
 
 9.5 Memory errors and scrub
 ---------------------------

@@ -47,10 +47,13 @@ figures carry more statistical noise. The full campaigns are run by
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
-* The Es/N0 accuracy target is met at P = 64 and 128. At P = 32 the worst
-  bias is +0.80 dB in the reduced campaign (``make run-target_esn0``), over
-  the 0.5 dB of the requirement. Bursts that must report Es/N0 down to 0 dB
-  use the longer preambles.
+* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.29 dB in
+  the reduced campaign, ``make run-target_esn0``). At P = 32 the worst bias
+  is +0.79 dB, over the 0.5 dB of the requirement. It lies at 0 dB, where
+  only 7 of 12 bursts are detected, and the floating-point receiver shows
+  +0.74 dB on the same bursts (``make float-target_esn0``), so the bias comes
+  from the bursts that detection keeps rather than from the estimators.
+  Bursts that must report Es/N0 down to 0 dB use the longer preambles.
 
 3 Sign-off targets
 ==================
@@ -106,24 +109,25 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
-* The drift estimate of pbd_estim rests on the timing of the 16-symbol unique
-  word, so it is less accurate than the bound of section 4.5 of the interface
-  specification assumes. In ``make run-estim_unit`` 3 of 10 bursts of 4,096
-  symbols at plus or minus 50 ppm and 20 dB are off by more than that bound
-  (53 in 2^-22, worst 64). ``top_drift`` passes at seed 1, and other seeds can
-  fail. On bursts below about 1,000 symbols the drift estimate is 100 to 500
-  in 2^-22 off (RMS), against 210 for 50 ppm, and the interpolator follows a
-  line through two noisy timings.
+* The drift estimate of pbd_estim rests on the timing of 14 of the 16
+  unique-word symbols, and it is less accurate than the bound of section 4.5
+  of the interface specification assumes. In ``make run-estim_unit`` the RMS
+  error on 5 bursts of 4,096 symbols at -50 ppm and 20 dB is 28.1 in 2^-22,
+  against the standard deviation of 10.6 behind the bound of 54, and the
+  largest error on the 10 bursts at plus and minus 50 ppm is 40. A burst can
+  therefore exceed the bound now and then. On bursts below about 1,000
+  symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
+  50 ppm, and the interpolator follows a line through two noisy timings.
 * Bursts with P = 32 report a carrier offset about 40 to 58 LSB above the
   channel's in the random reset regression (pi/2-BPSK, 8PSK and QPSK at 15 to
   17 dB), with no such offset at P = 64 and 128. This lies inside the bound of
-  section 4.5 of the interface specification (about 126 LSB), but the
-  constant sign points at a bias in the preamble-only estimate, which has not
-  been analysed.
-* The vertex-to-timing table of pbd_estim is computed for roll-off 0.2. At
-  roll-off 0.35 a unique word 0.9 sample off its read centre is timed about
-  2.5/256 symbol late, and a preamble 0.25 sample off about 0.3/256 symbol
-  early. These figures come from the raised-cosine shape alone.
+  section 4.5 of the interface specification (about 126 LSB). The unit test
+  shows no such offset at roll-off 0.2 (8 bursts of 1,000 symbols at 15 dB,
+  errors of -42 to +41 LSB with mixed signs, ``make run-estim_unit``), and the
+  cause at the top level has not been found.
+* The timing tables of pbd_estim hold for the root-raised-cosine coefficient
+  sets of section 3.3 of the interface specification. Other coefficients in
+  a set bias the timing and drift estimates.
 * pbd_mf computes one output per cycle with 34 multipliers, twice the rate the
   budget asks for. A folded filter at one output per two cycles with 17
   multipliers was built and measured (30,738 cells and 522,530 um2 against
@@ -153,16 +157,11 @@ The limitations below are known in the design as it stands.
   7.6 degrees at worst against its limit of 8, and another draw of the same
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
-* pbd_estim holds each slot until the unique word at the end of the burst has
-  been written, and a stage that waits for samples makes no progress (section
-  9.4 of the Pawcatuck-BDM Interface Specification). Its watchdog therefore
-  runs for about 2 (N - P) sample intervals, which is 384 (N - P) cycles at
-  0.25 Msym/s, so with the suggested limit of 131,072 cycles a burst at that
-  rate with N - P above about 340 symbols would be flushed by the pbd_estim
-  watchdog. This follows from the rule and the rate and has not been run.
-  top_wdog gives pbd_estim a limit of 24,000 cycles at 6 cycles a sample for
-  the same reason. The suggested limit or the progress rule of pbd_estim
-  must change, and neither has been changed.
+* pbd_detect counts only the samples it takes as progress, not the samples
+  written while it waits for its search window, which section 9.4 of the
+  Pawcatuck-BDM Interface Specification counts. The wait is about 65,000
+  cycles at 0.25 Msym/s, so only a limit below that would trip pbd_detect on
+  a stream that still flows. No test runs such a limit.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.
