@@ -67,6 +67,7 @@ module pbd_out_writer
   logic                       aw_fire;
   logic                       b_fire;
   logic                       w_fire;
+  pbd_axi_w_t                 w_beat;
 
   assign block_beats = BEATS_W'(AXI_MAX_BEATS) - BEATS_W'(aw_addr_q[6:3]);
   assign aw_fire     = aw_valid_o && aw_ready_i;
@@ -128,7 +129,7 @@ module pbd_out_writer
       .in_ready_o (len_ready),
       .in_data_i  (aw_beats_q),
       .out_valid_o(len_valid),
-      .out_ready_i(w_fire && w_o.last),
+      .out_ready_i(w_fire && w_beat.last),
       .out_data_o (len_head),
       // The occupancy is not needed, ready already bounds it
       /* verilator lint_off PINCONNECTEMPTY */
@@ -138,12 +139,35 @@ module pbd_out_writer
 
   logic [BEATS_W-1:0] w_beat_q;
   logic [WORDS_W-1:0] word_index_q;
+  logic               w_queue_ready;
+  logic               w_queue_valid;
 
-  assign w_fire    = w_valid_o && w_ready_i;
-  assign w_valid_o = len_valid;
-  assign w_o.data  = word_data_i;
-  assign w_o.strb  = '1;
-  assign w_o.last  = (w_beat_q == len_head - 1'b1);
+  assign w_fire       = len_valid && w_queue_ready;
+  assign w_beat.data  = word_data_i;
+  assign w_beat.strb  = '1;
+  assign w_beat.last  = (w_beat_q == len_head - 1'b1);
+
+  // Beats pass through a two-word queue so that the staging read and its mask
+  // end at a register and not at the W port
+  pbd_fifo #(
+      .T    (pbd_axi_w_t),
+      .DEPTH(2)
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (len_valid),
+      .in_ready_o (w_queue_ready),
+      .in_data_i  (w_beat),
+      .out_valid_o(w_queue_valid),
+      .out_ready_i(w_ready_i),
+      .out_data_o (w_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign w_valid_o = w_queue_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,7 +180,7 @@ module pbd_out_writer
         word_index_q <= word_index_q + 1'b1;
       end
       if (w_fire) begin
-        w_beat_q <= w_o.last ? '0 : w_beat_q + 1'b1;
+        w_beat_q <= w_beat.last ? '0 : w_beat_q + 1'b1;
       end
     end
   end
@@ -189,7 +213,7 @@ module pbd_out_writer
     end
   end
 
-  assign busy_o  = (aw_state_q != AW_IDLE) || (outstanding_q != '0) || len_valid;
+  assign busy_o  = (aw_state_q != AW_IDLE) || (outstanding_q != '0) || len_valid || w_queue_valid;
   assign error_o = error_q;
 
   // ==========================================================================
