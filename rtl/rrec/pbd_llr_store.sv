@@ -220,9 +220,7 @@ module pbd_llr_store
     if (!rst_ni) begin
       head_q  <= 1'b0;
       count_q <= '0;
-      for (int entry = 0; entry < QUEUE; entry++) begin
-        queue_q[entry].ctx.buf_valid <= 1'b0;
-      end
+      queue_q <= '0;
     end else begin
       if (flush_i.start) begin
         for (int entry = 0; entry < QUEUE; entry++) begin
