@@ -247,10 +247,14 @@ module pbd_estim_interp
   // ==========================================================================
 
   logic        [FREQ_W-1:0] phase_acc_q;
+  logic                     rot_in_valid_q;
+  logic signed [      15:0] rot_in_x_q;
+  logic signed [      15:0] rot_in_y_q;
+  logic        [      15:0] rot_angle_q;
   logic                     rot_valid;
   logic signed [      15:0] rot_x;
   logic signed [      15:0] rot_y;
-  meta_t                    rot_meta_q   [ROT_LAT];
+  meta_t                    rot_meta_q    [ROT_LAT+1];
   logic                     farrow_valid;
 
   assign farrow_valid = valid_q[FARROW_N-1];
@@ -265,16 +269,34 @@ module pbd_estim_interp
     end
   end
 
+  // The saturated sample and the negated phase are registered, because the
+  // first CORDIC stage already holds the gain multiply.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_in_valid_q <= 1'b0;
+    end else begin
+      rot_in_valid_q <= farrow_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (farrow_valid) begin
+      rot_in_x_q  <= out_re;
+      rot_in_y_q  <= out_im;
+      rot_angle_q <= -phase_acc_q[FREQ_W-1:FREQ_W-16];
+    end
+  end
+
   pbd_cordic_rot #(
       .W   (16),
       .ITER(14)
   ) u_rot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(farrow_valid),
-      .x_i    (out_re),
-      .y_i    (out_im),
-      .angle_i(-phase_acc_q[FREQ_W-1:FREQ_W-16]),
+      .valid_i(rot_in_valid_q),
+      .x_i    (rot_in_x_q),
+      .y_i    (rot_in_y_q),
+      .angle_i(rot_angle_q),
       .valid_o(rot_valid),
       .x_o    (rot_x),
       .y_o    (rot_y)
@@ -282,7 +304,7 @@ module pbd_estim_interp
 
   always_ff @(posedge clk_i) begin
     rot_meta_q[0] <= meta_q[FARROW_N];
-    for (int s = 1; s < ROT_LAT; s++) begin
+    for (int s = 1; s <= ROT_LAT; s++) begin
       rot_meta_q[s] <= rot_meta_q[s-1];
     end
   end
@@ -302,8 +324,8 @@ module pbd_estim_interp
     if (rot_valid) begin
       push_beat.symbol.i = rot_x;
       push_beat.symbol.q = rot_y;
-      push_beat.index    = rot_meta_q[ROT_LAT-1].index;
-      push_beat.last     = rot_meta_q[ROT_LAT-1].last;
+      push_beat.index    = rot_meta_q[ROT_LAT].index;
+      push_beat.last     = rot_meta_q[ROT_LAT].last;
     end else begin
       push_beat.last       = 1'b1;
       push_beat.fin.drop   = 1'b1;
@@ -335,13 +357,14 @@ module pbd_estim_interp
     if (!rst_ni) begin
       rot_pending_q <= '0;
     end else begin
-      rot_pending_q <= {rot_pending_q[ROT_LAT-2:0], farrow_valid};
+      rot_pending_q <= {rot_pending_q[ROT_LAT-2:0], rot_in_valid_q};
     end
   end
 
   // Samples in flight hold at most 14 symbols, so 12 queued leaves room
   assign sample_ready_o = (fifo_count < ($clog2(FIFO_N + 1))'(FILL_MAX));
-  assign idle_o         = !emit && !emit_q && !(|valid_q) && !(|rot_pending_q) && !rot_valid;
+  assign idle_o         = !emit && !emit_q && !(|valid_q) && !rot_in_valid_q && !(|rot_pending_q) &&
+                          !rot_valid;
 
   // ==========================================================================
   // Assertions
