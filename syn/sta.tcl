@@ -42,10 +42,10 @@ if {[catch {
   link_design $top
   read_sdc $::env(PBD_STA_SDC)
 
-  # Before placement the reset tree is one unbuffered net, so recovery and
-  # removal checks are left to the layout flow and only data pins are timed.
+  # Recovery and removal checks are left to the layout flow, which places the
+  # reset tree, so only data pins are timed here.
   set sta_recovery_removal_checks_enabled 0
-  puts "sta: recovery and removal checks off (reset tree not yet buffered)"
+  puts "sta: recovery and removal checks off (reset tree not yet placed)"
 
   # --------------------------------------------------------------------------
   # Linking and constraint checks
@@ -81,11 +81,14 @@ if {[catch {
   # --------------------------------------------------------------------------
 
   # abc sees no load on a net into macro pins, so an address bit may drive
-  # 36 macros from one small gate. repair_design buffers such nets against
-  # the Liberty slew, capacitance and fanout limits, as the layout flow does
-  # after floorplanning, here without wire parasitics.
+  # 36 macros from one small gate, and the reset net reaches every flop.
+  # Without placement, plain repair_design only resizes the driver of such a
+  # net, so the pre-placement mode is used, which builds buffer trees against
+  # the Liberty slew, capacitance and fanout limits from gain alone. The
+  # layout flow does the same repair after placement with wire parasitics.
   puts [format "sta: worst setup slack before buffering %.3f ns" [worst_slack -max]]
-  repair_design
+  puts "sta: buffering with repair_design -pre_placement, no wire parasitics"
+  repair_design -pre_placement
 
   # --------------------------------------------------------------------------
   # Setup and hold
