@@ -285,7 +285,9 @@ of symbol 0 and advances by 2 (1 + d) samples per symbol, so a wrap of the
 fraction moves the next symbol's window by one sample. Each symbol carries
 its own fraction through the Farrow pipeline. The output is four times the
 filtered sample, saturated, one value per burst symbol from the preamble
-through the postamble, through a twelve-entry output queue.
+through the postamble, through a twelve-entry output queue. The saturated
+sample and the negated phase are registered before the CORDIC, whose first
+stage holds the gain multiply.
 
 The context leaves for pbd_track once the unique word has been estimated,
 before the burst read starts. pbd_estim holds its protect pointer from the
@@ -457,7 +459,9 @@ ECC. It then waits for ring room, writes the payload through
 ``pbd_out_writer`` and waits for every response, writes the 4-beat report and
 waits again, and then advances ``RPT_PROD`` and signals the report and retire
 events. ``pbd_out_writer`` keeps up to four bursts outstanding, each within
-one 128-byte block. ``pbd_out_stage`` computes CRC24A again on the words read
+one 128-byte block. Write beats pass through a two-beat queue, so the W channel
+is driven from registers and a beat is read from the staging buffer when it
+enters the queue. ``pbd_out_stage`` computes CRC24A again on the words read
 out for writing, plus one tail read of the word that holds only CRC bits.
 pbd_out keeps the ten statistics counters that follow reports.
 
