@@ -26,6 +26,9 @@ set top     $::env(PBD_STA_TOP)
 set reports $::env(PBD_STA_REPORTS)
 file mkdir $reports
 
+# Two threads, the share of one run on the shared build machine
+set_thread_count 2
+
 if {[catch {
 
   # --------------------------------------------------------------------------
@@ -53,9 +56,13 @@ if {[catch {
 
   set unmapped 0
   set macros {}
+  set known {}
   foreach inst [get_cells *] {
     set cell [get_property $inst ref_name]
-    if {[get_lib_cells -quiet */$cell] eq ""} {
+    if {![dict exists $known $cell]} {
+      dict set known $cell [expr {[get_lib_cells -quiet */$cell] ne ""}]
+    }
+    if {![dict get $known $cell]} {
       incr unmapped
       puts "sta: no Liberty cell for [get_full_name $inst] ($cell)"
     }
@@ -86,7 +93,6 @@ if {[catch {
   # net, so the pre-placement mode is used, which builds buffer trees against
   # the Liberty slew, capacitance and fanout limits from gain alone. The
   # layout flow does the same repair after placement with wire parasitics.
-  puts [format "sta: worst setup slack before buffering %.3f ns" [worst_slack -max]]
   puts "sta: buffering with repair_design -pre_placement, no wire parasitics"
   repair_design -pre_placement
 
