@@ -26,6 +26,9 @@ set top     $::env(PBD_STA_TOP)
 set reports $::env(PBD_STA_REPORTS)
 file mkdir $reports
 
+# Two threads, the share of one run on the shared build machine
+set_thread_count 2
+
 if {[catch {
 
   # --------------------------------------------------------------------------
@@ -42,10 +45,10 @@ if {[catch {
   link_design $top
   read_sdc $::env(PBD_STA_SDC)
 
-  # Before placement the reset tree is one unbuffered net, so recovery and
-  # removal checks are left to the layout flow and only data pins are timed.
+  # Recovery and removal checks are left to the layout flow, which places the
+  # reset tree, so only data pins are timed here.
   set sta_recovery_removal_checks_enabled 0
-  puts "sta: recovery and removal checks off (reset tree not yet buffered)"
+  puts "sta: recovery and removal checks off (reset tree not yet placed)"
 
   # --------------------------------------------------------------------------
   # Linking and constraint checks
@@ -53,9 +56,13 @@ if {[catch {
 
   set unmapped 0
   set macros {}
+  set known {}
   foreach inst [get_cells *] {
     set cell [get_property $inst ref_name]
-    if {[get_lib_cells -quiet */$cell] eq ""} {
+    if {![dict exists $known $cell]} {
+      dict set known $cell [expr {[get_lib_cells -quiet */$cell] ne ""}]
+    }
+    if {![dict get $known $cell]} {
       incr unmapped
       puts "sta: no Liberty cell for [get_full_name $inst] ($cell)"
     }
@@ -81,11 +88,13 @@ if {[catch {
   # --------------------------------------------------------------------------
 
   # abc sees no load on a net into macro pins, so an address bit may drive
-  # 36 macros from one small gate. repair_design buffers such nets against
-  # the Liberty slew, capacitance and fanout limits, as the layout flow does
-  # after floorplanning, here without wire parasitics.
-  puts [format "sta: worst setup slack before buffering %.3f ns" [worst_slack -max]]
-  repair_design
+  # 36 macros from one small gate, and the reset net reaches every flop.
+  # Without placement, plain repair_design only resizes the driver of such a
+  # net, so the pre-placement mode is used, which builds buffer trees against
+  # the Liberty slew, capacitance and fanout limits from gain alone. The
+  # layout flow does the same repair after placement with wire parasitics.
+  puts "sta: buffering with repair_design -pre_placement, no wire parasitics"
+  repair_design -pre_placement
 
   # --------------------------------------------------------------------------
   # Setup and hold
