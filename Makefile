@@ -122,10 +122,20 @@ gate:
 	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
 	done; exit $$status
 
-# The whole instance from the netlist of make synth
+# The whole instance from the netlist of make synth: the reset test in
+# Icarus with the kit's cell models, then one top-level test in Verilator.
+# Icarus takes about 8 GB on the whole instance, so the two run in turn.
+GATE_NETLIST ?= $(BUILD)/synth/pbd_top/pbd_top.v
+GATE_TEST    ?= e2e_qpsk
+GATE_CYCLES  ?= 1500000
+
 gate-top:
-	@GATE_TIMEOUT=3600 $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr $(BUILD)/gate/pbd_top \
-	  $(BUILD)/synth/pbd_top/pbd_top.v
+	@status=0; \
+	GATE_TIMEOUT=7200 GATE_MEM_KB=10000000 $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr \
+	  $(BUILD)/gate/pbd_top $(GATE_NETLIST) || status=1; \
+	$(PBD_ROOT)/dv/gate/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate/top_$(GATE_TEST) $(GATE_TEST) \
+	  $(GATE_CYCLES) || status=1; \
+	exit $$status
 
 # A failed flow leaves its reports short, which the check reports. With
 # PNR_RESUME=1 the flow goes on from the last stage it finished.

@@ -18,7 +18,9 @@ fail() {
   exit 1
 }
 
-command -v iverilog > /dev/null || fail "iverilog not found"
+for tool in iverilog vvp timeout /usr/bin/time; do
+  command -v "$tool" > /dev/null || fail "$tool not found"
+done
 [[ -n "${PDK_ROOT:-}" && -d $cells ]] || fail "standard cell models not found"
 [[ -f $bench ]] || fail "no testbench $bench"
 
@@ -41,14 +43,22 @@ done
 mapfile -t macros < <(printf '%s\n' "${macros[@]}" | awk 'NF && !seen[$0]++')
 
 mkdir -p "$out"
-iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
+
+# An optional address-space limit keeps the whole instance from starving
+# other jobs on a shared machine. Hitting it fails the run.
+[[ -z ${GATE_MEM_KB:-} ]] || ulimit -v "$GATE_MEM_KB" || fail "memory limit"
+
+/usr/bin/time -f "build: %e s wall, %M kB peak" -o "$out/build.time" \
+  iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
   -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
   "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" ${macros[@]+"${macros[@]}"} > "$out/build.log" 2>&1 || {
-  tail -20 "$out/build.log"
+  grep -v "sorry: ifnone" "$out/build.log" | tail -20
   fail "iverilog, see $out/build.log"
 }
-timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
+/usr/bin/time -f "run: %e s wall, %M kB peak" -o "$out/run.time" \
+  timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
 status=$?
+cat "$out/build.time" "$out/run.time" | sed "s|^|gate $unit: |"
 grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
 if ((status != 0)) || ! grep -q "^TEST PASSED" "$out/run.log"; then
   fail "vvp exit $status on $(basename "$netlist"), see $out/run.log"

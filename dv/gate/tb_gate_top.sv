@@ -135,6 +135,13 @@ module tb_gate_top;
   always @(negedge clk) begin
     if (rst_n === 1'b1 && control_x === 1'bx) fail("control output unknown out of reset");
     if (l_rvalid === 1'b1 && ^l_rdata === 1'bx) fail("register read data unknown while valid");
+    if (arvalid === 1'b1 && ^{arid, araddr, arlen, arsize, arburst} === 1'bx) begin
+      fail("read address unknown while valid");
+    end
+    if (awvalid === 1'b1 && ^{awid, awaddr, awlen, awsize, awburst} === 1'bx) begin
+      fail("write address unknown while valid");
+    end
+    if (wvalid === 1'b1 && ^{wstrb, wlast} === 1'bx) fail("write strobes unknown while valid");
   end
 
   // ==========================================================================
@@ -206,6 +213,7 @@ module tb_gate_top;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
     if (control_x === 1'bx) fail("control output unknown after reset");
+    $display("reset released, control outputs known at cycle %0d", cycle);
 
     expect_read(REG_ID, PBD_ID_VALUE);
     expect_read(REG_VERSION, PBD_VERSION_VALUE);
@@ -217,9 +225,12 @@ module tb_gate_top;
       axil_read(REG_STATUS, status);
     end
     if (s_axis_tready !== 1'b1) fail("sample input closed after init_done");
+    $display("init_done read at cycle %0d", cycle);
 
+    // The doorbell may start a descriptor fetch, held here by arready low
     axil_write(REG_DESC_PROD, DESC_PROD);
     expect_read(REG_DESC_PROD, DESC_PROD);
+    repeat (200) @(negedge clk);
 
     $display("TEST PASSED pbd_top netlist, %0d cycles", cycle);
     $finish(0);
