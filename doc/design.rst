@@ -610,46 +610,73 @@ output has its own stage.
 wrappers instantiate the SRAM macros of section 4, and maps it with Yosys to
 the slow-corner Liberty views (1.08 V, 125 C) of the standard cells and the
 macros. Mapping runs module by module with the hierarchy kept, and the mapped
-netlist is flattened. OpenROAD then buffers nets past the Liberty slew,
-capacitance and fanout limits with ``repair_design``, without wire parasitics,
-as the layout flow does after floorplanning, and times the netlist with a
-10.417 ns clock and input and output delays of 30% of the period. Reset
-recovery and removal are not timed before placement, because the reset tree
-is not yet buffered. ``make synth TOP=<unit>`` does the same for one unit.
+netlist is flattened. OpenROAD then builds buffer trees on the nets past the
+Liberty slew, capacitance and fanout limits with ``repair_design
+-pre_placement``, and times the netlist with a 10.417 ns clock and input and
+output delays of 30% of the period, without wire parasitics. Reset recovery
+and removal are left to the layout flow, which places the reset tree.
+``make synth TOP=<unit>`` does the same for one unit.
 
-Before buffering, an address bit of an LLR buffer drives 36 macro pins from
-one small gate, and the slew of that net raises the macro's setup time to more
-than 5 ns. Such paths fail by up to 2.6 ns before ``repair_design`` and meet
-after it, so both figures are reported.
+Without placement, plain ``repair_design`` resizes the driver of an
+overloaded net but inserts no buffer. The first whole-instance run used it, so
+the reset net and the nets into the address and enable pins of the
+check-record macros stayed unbuffered there and failed by -227.04 ns,
+-12.55 ns and -2.94 ns. The pre-placement mode buffers every such net. Its
+buffers add delay elsewhere too, so pbd_out, for example, has +2.03 ns with it
+and +2.66 ns with the plain command.
 
-The whole instance has 780,578 standard cells (109,119 of them flip-flops)
-with 12,969,156 um2 of standard-cell area, and the 193 SRAM macros of section
-4 with 12,192,293 um2. Yosys took about one hour. Setup is not met. The worst
-paths, after ``repair_design``, are listed below.
+Reset reached data logic in one place. The decoder job queue of pbd_llr_store
+was written in a block with asynchronous reset, but only its buffer-valid
+flags were reset, so Yosys gated the enables of its other bits with
+``rst_ni``. The whole queue is now reset. No other register of the instance
+takes ``rst_ni`` outside its reset pin.
 
-========================================= ========== ===========
-Path                                      Slack      Unit
-========================================= ========== ===========
-reset net to 17,509 data pins of flops    -227.04 ns every unit
-check-record RAM address to 72 macro pins -12.55 ns  pbd_ldpc
-ECC scrub state to 144 macro enable pins  -2.94 ns   ECC wrapper
-interpolator phase to the Farrow sums     -0.64 ns   pbd_estim
-payload staging to ``m_axi_wdata_o``      -0.10 ns   pbd_out
-========================================= ========== ===========
+The whole instance has 795,837 standard cells (111,396 of them flip-flops)
+with 13,199,468 um2 of standard-cell area before buffering, and the 202 SRAM
+macros of section 4 with 12,665,881 um2. Yosys took 88 minutes on a shared
+machine. ``repair_design -pre_placement`` inserted 94,314 buffers on 93,483
+nets, 5.1% of the standard-cell area, and left no slew, capacitance or fanout
+violation. Setup is met at the slow corner with a worst slack of +0.70 ns.
+The worst paths, one per pair of start and end register groups, are listed
+below. Every other pair has at least +2.13 ns, and the worst path into a
+macro input has +3.14 ns.
 
-The first three paths each run through one net driven by a single gate. In the
-whole instance ``repair_design`` inserted 2,382 buffers on 46,971 nets with
-fanout violations and left these nets unbuffered, while in the unit runs it
-buffered the same kind of net into the LLR buffer macros. The first
-three paths are therefore buffering left undone before placement, and only the
-last two are logic depth.
+============================================ ========== ===========
+Path                                         Slack      Unit
+============================================ ========== ===========
+sample buffer macro to SECDED check register +0.70 ns   pbd_ingest
+noise scale to the LLR output                +1.28 ns   pbd_demap
+noise scale to the LLR products              +1.33 ns   pbd_demap
+unique-word gate to its comparison           +1.39 ns   pbd_estim
+LLR buffer macro to its read data            +1.71 ns   pbd_llr_store
+check-sign macro to its read data            +1.96 ns   pbd_ldpc
+anchor distance to the phase slope           +1.97 ns   pbd_track
+============================================ ========== ===========
 
-The units timed alone are listed below. The figures of pbd_mf, pbd_estim,
-pbd_track and pbd_ldpc are from an earlier run of each unit with the RAM arrays
-as ideal black boxes and without buffering. The others are from ``make synth
-TOP=<unit>`` with the macros and buffering. The slack moves by about 0.8 ns
-either way between abc mapping scripts, so a small margin is not yet a met
-path.
+The worst hold slack is -0.54 ns, at the data inputs of the check-sign macros
+of pbd_ldpc with an ideal clock. Hold is repaired by the layout flow after
+clock tree synthesis, so this figure is not a sign-off result. The run ended
+with ``make synth`` failing on one array. The two-entry record FIFO of
+pbd_ldpc_update holds 4,608 bits of flip-flops since the check messages were
+widened to 7 bits, above the 4,096-bit limit that the layout flow applies to
+an inferred memory.
+
+The earlier failures were fixed in the RTL as follows. The W channel of
+pbd_out is driven from the two-beat queue of ``pbd_out_writer`` instead of
+through the staging multiplexer. ``pbd_estim_interp`` registers the saturated
+Farrow output and the negated phase before the CORDIC. The address and enable
+nets of the check-record macros are left to buffering, which times them with
+more than +3 ns. They are driven through the read and write multiplexers of
+the SECDED wrapper and not from one register, and a register per macro group
+would add a cycle of read latency to the decoder pipeline.
+
+The units timed alone are listed below. The figures of pbd_estim and pbd_out
+are from ``make synth TOP=<unit>`` with pre-placement buffering. Those of
+pbd_mf, pbd_track and pbd_ldpc are from an earlier run of each unit with the
+RAM arrays as ideal black boxes and without buffering, and the others from
+``make synth TOP=<unit>`` with plain ``repair_design``. The slack moves by
+about 0.8 ns either way between abc mapping scripts, so a small margin is not
+yet a met path.
 
 ============== ======== ========== ================== ======
 Unit              Cells Area (um2) Worst setup slack  Macros
@@ -659,21 +686,23 @@ pbd_plan         39,209    636,532 +0.41 ns                0
 pbd_ctrl         12,543    253,378 +2.18 ns                0
 pbd_mf           55,063    841,354 +0.85 ns                0
 pbd_detect      102,635  1,474,170 +0.85 ns                0
-pbd_estim       124,481  1,806,493 +0.23 ns                0
+pbd_estim       131,982  1,938,917 +0.92 ns                0
 pbd_track        74,821  1,162,972 +1.66 ns                0
 pbd_demap        54,669    780,271 +0.93 ns                0
 pbd_rrec         62,228  1,014,269 +2.76 ns                0
 pbd_llr_store    70,110  1,613,182 +1.66 ns               72
 pbd_ldpc        198,547  3,155,398 +1.42 ns              119
-pbd_out          13,593    335,327 +0.23 ns                0
+pbd_out          13,850    346,808 +2.03 ns                0
 ============== ======== ========== ================== ======
 
 The worst path of pbd_ingest runs from the sample buffer macro to the register
 in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
 buffer macro through the tail-row multiplexer and the SECDED check, which
 leaves 1.66 ns. The standard-cell area of pbd_llr_store includes the 9,216
-flip-flops of the tail rows. The worst path of pbd_out is the AXI write data,
-driven from the payload staging through a 44-word multiplexer to the port.
+flip-flops of the tail rows. The worst path of pbd_estim is now in the
+unique-word check, and the interpolator path to the CORDIC, at +0.42 ns
+before its inputs were registered, is no longer among its ten worst. The worst
+path of pbd_out is a statistics counter increment from ``b_valid_i``.
 
 The word widths as built are given below.
 

@@ -57,17 +57,25 @@ figures carry more statistical noise. The full campaigns are run by
 
 The sign-off targets below exist but are not met, or run with limits.
 
-* ``make synth`` of the whole instance takes about one hour in Yosys on one
-  core, and setup is not met at 96 MHz. The worst slack is -227.0 ns on the
-  reset net, which drives 17,509 data pins of flip-flops without reset
-  unbuffered, and -12.55 ns without it, on the unbuffered nets into the
-  macro pins of the check-record RAM of pbd_ldpc. Logic paths fail in
-  pbd_estim (-0.64 ns, interpolator phase to the Farrow sums) and pbd_out
-  (-0.10 ns, payload staging to ``m_axi_wdata_o``). The Pawcatuck-BDM Design
-  Description lists them. The timing of that run was taken by ``syn/sta.tcl``
-  on the netlist of ``make synth``, started by hand, because the script was
-  edited while the run was in progress. The run predates the 7-bit check
-  messages of pbd_ldpc, and it has not been repeated.
+* ``make synth`` of the whole instance fails on one array. The two-entry
+  record FIFO of pbd_ldpc_update is 4,608 bits of flip-flops since the check
+  messages were widened to 7 bits, above the 4,096-bit limit that the layout
+  flow applies to an inferred memory. Timing is met at the slow corner after
+  ``repair_design -pre_placement``, with a worst setup slack of +0.70 ns
+  (sample buffer macro of pbd_ingest to its SECDED check register), 795,837
+  standard cells with 13,199,468 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2 (``make synth``). Yosys took 88 minutes. Its time limit had
+  been removed from the running job, so ``make synth`` stopped at the Yosys
+  step, and the results and timing steps of ``syn/synth.sh`` were run by hand
+  on the finished netlist, unchanged.
+* The worst hold slack of ``make synth`` is -0.54 ns, into the data inputs of
+  the check-sign macros of pbd_ldpc with an ideal clock. Hold is repaired by
+  the layout flow after clock tree synthesis and is not checked before.
+* The address and enable nets of the check-record macros of pbd_ldpc fan out
+  to every macro of the array through the SECDED wrapper's multiplexers, and
+  rely on buffering (+3.14 ns into any macro input in ``make synth``). A
+  register per macro group would add a read cycle to the decoder pipeline and
+  has not been built.
 * ``make pnr`` has not finished on any unit. It was started on pbd_ctrl,
   pbd_plan and pbd_ingest (with its two 8,192-word SRAM macros and the macro
   power grid), with two flows at a time on a shared machine, where pin access

@@ -102,28 +102,29 @@ The sign-off checks give the results below.
 ## Synthesis
 
 `make synth` synthesizes the whole instance (`pbd_top`) with Yosys to the
-slow-corner Liberty views of IHP SG13G2 (1.08 V, 125 C) and times it in
-OpenROAD at 96 MHz. RAM arrays above 4,096 bits become SG13G2 SRAM macros,
-which the RAM wrappers instantiate. The results are listed below. Setup is not
-met, because nets into the macro pins and the reset net stay unbuffered in the
-whole-instance run. The Pawcatuck-BDM Known Issues give the failing paths.
-The run was made before the decoder check messages were widened to 7 bits,
-which makes the check-record RAM 2,592 bits wide and adds 9 macros of
-64 by 32 to the figures below.
+slow-corner Liberty views of IHP SG13G2 (1.08 V, 125 C), buffers the netlist
+in OpenROAD with `repair_design -pre_placement` and times it at 96 MHz
+without wire parasitics. RAM arrays above 4,096 bits become SG13G2 SRAM
+macros, which the RAM wrappers instantiate. The results are listed below.
+Setup is met. The run still fails on one flip-flop array of 4,608 bits in
+pbd_ldpc, above the layout flow's limit for an inferred memory, and its
+results and timing steps were started by hand (see Known Issues).
 
-| Result                          | Value                                  | Make target  |
-|---------------------------------|----------------------------------------|--------------|
-| Standard cells                  | 780,578, of which 109,119 flip-flops   | `make synth` |
-| Standard-cell area              | 12,969,156 um2                         | `make synth` |
-| SRAM macros                     | 193 macros, 12,192,293 um2             | `make synth` |
-| Worst setup slack, slow corner  | -227.0 ns, not met (see Known Issues)  | `make synth` |
+| Result                          | Value                                          | Make target  |
+|---------------------------------|------------------------------------------------|--------------|
+| Standard cells                  | 795,837, of which 111,396 flip-flops           | `make synth` |
+| Standard-cell area              | 13,199,468 um2 before buffering                | `make synth` |
+| Buffers inserted                | 94,314 on 93,483 nets, 5.1% of the area        | `make synth` |
+| SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
+| Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
+| Worst hold slack, ideal clock   | -0.54 ns, left to the layout flow              | `make synth` |
 
 The SRAM macros used are listed below, with their count and area.
 
 | Macro                             | Count | Area (um2) | Memories                                   |
 |-----------------------------------|------:|-----------:|--------------------------------------------|
 | `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
-| `RM_IHPSG13_2P_64x32_c2`          |   185 |  9,734,863 | LLR buffers, check records, Q buffer       |
+| `RM_IHPSG13_2P_64x32_c2`          |   194 | 10,208,451 | LLR buffers, check records, Q buffer       |
 | `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
 
 ## Layout
