@@ -31,7 +31,9 @@ module pbd_fifo #(
   // Pointers and count
   // ==========================================================================
 
-  T                 mem_q    [DEPTH];
+  // Words are kept in a packed array, so that synthesis builds registers and
+  // never infers a memory. The widest use holds two decoder layer records.
+  T     [DEPTH-1:0] mem_q;
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;
