@@ -193,9 +193,9 @@ asked for is a scrub write-back. It can plant a single-bit error in the word
 of a scrub read just before that read, at most one plant per unit within 128
 cycles so that the ECC events of two plants never fall in one cycle. A
 functional write of that word after the scrub read is a meeting. The module
-counts meetings for coverage only. After a meeting any write-back of the word
-fails the test, and a write-back without a meeting must store exactly the
-word as it was before the plant.
+counts meetings, and top_scrub_meet fails if none occurred. After a meeting
+any write-back of the word fails the test, and a write-back without a meeting
+must store exactly the word as it was before the plant.
 
 A passive monitor per instance feeds one transaction-level reference model per
 instance, which maps every descriptor to its expected report and payload. The
@@ -548,7 +548,8 @@ The cover monitor takes these points from what the ports show, as follows:
   detection until its search window is written, in the front end until its
   whole read span is written, and in rate recovery or the decoder after that.
   The bin is hit when its report comes back FLUSHED. A write burst on
-  ``m_axi`` that is open at the flush start hits the pbd_out bin.
+  ``m_axi`` that is open at the flush start hits the pbd_out bin
+  (``writing``).
 * A reset samples the AXI4 phases of the last cycle before ``rst_ni`` falls,
   each open phase once.
 * The ring is full when a read of ``RPT_PROD`` returns ``RING_SIZE`` more than
