@@ -263,6 +263,7 @@ class pbd_cover_mon;
   // or pbd_out after that. A payload burst open at the flush puts a slot
   // in pbd_out.
   function void flush_started(int unsigned cause, longint unsigned written, bit burst_open);
+    int unsigned marked = 0;
     flush_open       = 1;
     done_owed        = 1;
     watchdog_pending = 0;
@@ -285,9 +286,10 @@ class pbd_cover_mon;
       else if (!reached(written, span_end)) mark.stage = STAGE_FRONT;
       else mark.stage = STAGE_DECODE;
       marks.push_back(mark);
+      marked++;
     end
     tb_info($sformatf("%s: %s flush at write counter %0h, %0d slots under way%s", name,
-                      cause == CAUSE_REGISTER ? "register" : "watchdog", written, marks.size(),
+                      cause == CAUSE_REGISTER ? "register" : "watchdog", written, marked,
                       burst_open ? ", write burst open" : ""));
   endfunction
 
