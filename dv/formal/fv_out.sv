@@ -209,6 +209,11 @@ module fv_out
   logic             report_sent;
   logic             report_done;
   logic [TAG_W-1:0] index_tag;
+  logic [      1:0] queued;
+  logic             queue_head;
+  pbd_axi_w_t       queue_beat [2];
+  logic [      1:0] queued_last;
+  logic [      2:0] queued_beats;
 
   assign state       = u_dut.state_q;
   assign index       = u_dut.index_q;
@@ -221,12 +226,21 @@ module fv_out
   assign word        = u_dut.u_writer.word_index_q;
   assign index_tag   = index[TAG_W-1:0];
 
+  // W queue contents, head first
+  assign queued        = u_dut.u_writer.u_w_queue.count_q;
+  assign queue_head    = u_dut.u_writer.u_w_queue.rd_ptr_q;
+  assign queue_beat[0] = u_dut.u_writer.u_w_queue.mem_q[queue_head];
+  assign queue_beat[1] = u_dut.u_writer.u_w_queue.mem_q[~queue_head];
+  assign queued_last   = 2'(queued != '0 && queue_beat[0].last) +
+                         2'(queued == 2'd2 && queue_beat[1].last);
+  assign queued_beats  = 3'(rpt_beat_q) + 3'(queued);
+
   // Ring addresses are set in ST_ADDR. The report burst counts as sent once
-  // its address has gone and as done once its four beats have gone.
+  // its address has gone and as done once its four beats have left the W queue.
   assign placed      = (state >= ST_PAY_START) && (state <= ST_FINISH);
   assign report_job  = (state == ST_RPT_RUN);
   assign report_sent = (report_job && aw_state == AW_IDLE) || (state == ST_FINISH);
-  assign report_done = (report_job && aw_state == AW_IDLE && lengths == '0) ||
+  assign report_done = (report_job && aw_state == AW_IDLE && lengths == '0 && queued == '0) ||
                        (state == ST_FINISH);
 
   always @(posedge clk_i) begin
@@ -244,11 +258,15 @@ module fv_out
       l_rpt_aw     : assert (rpt_aw_q == index_tag + TAG_W'(report_sent));
       l_rpt_done   : assert (rpt_done_q == index_tag + TAG_W'(report_done));
       l_writer_idle: assert (state == ST_PAY_RUN || report_job ||
-                             (aw_state == AW_IDLE && outstanding == '0 && lengths == '0));
-      l_one_burst  : assert (lengths <= outstanding && outstanding <= 3'd1);
-      l_responses  : assert (w_bursts_q - b_seen_q == outstanding - lengths);
+                             (aw_state == AW_IDLE && outstanding == '0 && lengths == '0 &&
+                              queued == '0));
+      l_one_burst  : assert (4'(lengths) + 4'(queued_last) <= 4'(outstanding) &&
+                             outstanding <= 3'd1);
+      l_responses  : assert (w_bursts_q - b_seen_q == outstanding - lengths - 3'(queued_last));
       l_lengths_ptr: assert (u_dut.u_writer.u_lengths.wr_ptr_q ==
                              u_dut.u_writer.u_lengths.rd_ptr_q + 2'(lengths));
+      l_queue_ptr  : assert (queued <= 2'd2 && u_dut.u_writer.u_w_queue.wr_ptr_q ==
+                             (queue_head ^ (queued == 2'd1)));
       l_address    : assert (aw_state == AW_IDLE || (outstanding == '0 &&
                              u_dut.u_writer.aw_addr_q ==
                              (report_job ? u_dut.rpt_addr_q : u_dut.pay_addr_q) &&
@@ -256,11 +274,33 @@ module fv_out
       l_issue      : assert (aw_state != AW_ISSUE ||
                              7'(u_dut.u_writer.aw_beats_q) == u_dut.u_writer.aw_left_q);
       l_head       : assert (lengths == '0 || length_head == (report_job ? 5'd4 : 5'd1));
-      l_job_kind   : assert (lengths == '0 || job_report_q == report_job);
+      l_job_kind   : assert ((lengths == '0 && queued == '0) || job_report_q == report_job);
       l_beats      : assert ((report_job && lengths != '0) ?
-                             (beat == 5'(rpt_beat_q) && word == 7'(rpt_beat_q)) :
-                             (beat == '0 && rpt_beat_q == '0));
-      l_first_word : assert (!report_job || aw_state == AW_IDLE || word == '0);
+                             (beat == 5'(queued_beats) && word == 7'(queued_beats) &&
+                              queued_beats < 3'd4) :
+                             (beat == '0 && ((report_job && queued != '0) || rpt_beat_q == '0)));
+      l_beats_tail : assert (!(report_job && lengths == '0 && queued != '0) ||
+                             (word == 7'd4 && queued_beats == 3'd4));
+      l_first_word : assert (!report_job || aw_state == AW_IDLE || (word == '0 && queued == '0));
+      l_pay_queue  : assert (report_job || (4'(lengths) + 4'(queued) <= 4'd1 &&
+                                            (queued == '0 || queue_beat[0].last)));
+    end
+  end
+
+  // Each queued report beat holds its word of the report, and only the
+  // fourth is last
+  for (genvar k = 0; k < 2; k++) begin : g_queued
+    logic [1:0] position;
+
+    assign position = rpt_beat_q + 2'(k);
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        l_queue_beat: assert (!(report_job && queued > 2'(k)) ||
+                              (queue_beat[k].data ==
+                               u_dut.report_q[AXI_DATA_W*position+:AXI_DATA_W] &&
+                               queue_beat[k].last == (position == 2'd3)));
+      end
     end
   end
 
