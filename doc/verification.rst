@@ -726,8 +726,8 @@ took 169 s of wall time on a shared machine.
 Every proof is unbounded and holds for every reachable state. The out and
 link proofs close by k-induction because their harnesses add induction
 lemmas, assertions named ``l_*`` that tie each harness counter to the state of
-the unit (the producer index, the writer's burst and the length FIFO for
-pbd_out, and the state, the held context, the core stages and the output FIFO
+the unit (the producer index, the writer's burst, the length FIFO and the
+beats held in the W queue for pbd_out, and the state, the held context, the core stages and the output FIFO
 for pbd_demap). The lemmas read the state codes and the core stage count of
 the RTL through local parameters of the harness, which must be kept in step
 with the RTL by hand. They are proof aids and have no concurrent twin. The
