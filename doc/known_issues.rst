@@ -44,6 +44,10 @@ figures carry more statistical noise. The full campaigns are run by
   128 and +0.45 dB at P = 32 (``make run-target_esn0_full``), and
   implementation loss -0.04 dB for QPSK rate 1/3 and 0.01 dB for 16APSK rate
   3/4 (``make run-target_loss_qpsk_full``, ``make run-target_loss_apsk_full``).
+  The Es/N0 campaign ran again, at seed 1, with the ratio timing of pbd_estim,
+  and gave a worst bias of -0.19 dB at P = 64 and 128 and +0.43 dB at P = 32
+  (``make run-target_esn0_full``). The other full campaigns have not been
+  repeated on it.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.

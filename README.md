@@ -68,7 +68,7 @@ failing or not yet run.
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.20 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.45 dB | `make run-target_esn0_full` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The full campaigns ran once, at seed 1, on the merged design before the last
 fixes of the ECC flag path, interrupt coalescing, registered ring settings and
