@@ -170,6 +170,21 @@ about 2,000 samples inside the limit. The drop is still taken only for a slot
 that is held in the cycle of the decision, so the stale pointer cannot drop a
 slot that has just been released.
 
+The words of counters skipped by a forward jump still hold samples of an
+older lap, and no word records the counter it was written for. pbd_ingest
+therefore keeps the last four forward jumps as ranges of skipped counters in a
+small table, oldest first. Each range is retired once the write counter is a
+buffer past its end, and a fifth jump pushes the oldest into the skip floor.
+For every open request, the next raw counter and the last raw counter of the
+request are compared with both ends of every range and with the floor. The
+subtracts take one stage and their signs are combined in the next, and a hit
+marks every later beat of the request with the gap flag. A jump is first
+registered and its direction is taken in a stage of its own, so a range
+reaches the table two cycles after its sample. Reads pause for four cycles
+after every gap so that no skipped counter is read before its range has been
+compared. The skipped counters cannot be read earlier anyway, because the
+write counter passes them only with the jump.
+
 3.4 pbd_mf
 ----------
 

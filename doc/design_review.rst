@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture.
+of the architecture, and row 18 from a case found after the RTL was written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
 locks the instance, medium when it gives a wrong result in a reachable
@@ -189,3 +189,13 @@ The faults are listed below.
      - The stored end of the previous accepted entry is forgotten once the
        write counter is more than 16,384 samples past it.
      - top_idle_overlap, plan_unit
+   * - 18
+     - A forward jump of the sample counter skips the counters of a whole
+       burst. Its slot reads the words of those counters, which still hold
+       the samples written one buffer length earlier, and no gap flag lies in
+       its span, so another burst is decoded under its descriptor.
+     - high
+     - pbd_ingest keeps the last four jumps as ranges of skipped counters and
+       marks every read that meets one as a gap. A fifth jump turns the
+       oldest range into a floor below which every read is marked.
+     - top_skip, ingest_random

@@ -73,7 +73,17 @@ and the gap lies at the counter of that transfer. A gap increments the gap
 counter, and every slot whose read span contains it is dropped (section 9.1).
 The first transfer after reset is not a gap. Counters skipped by a forward
 jump are never written, and the write counter moves past them at once, so the
-overflow rule of section 9.2 applies to the jump like any other advance.
+overflow rule of section 9.2 applies to the jump like any other advance. The
+buffer still holds older samples at the skipped counters, so every slot whose
+read span contains a skipped counter is dropped with GAP as well.
+
+The skipped counters of the last four forward jumps are held as ranges, each
+until the write counter is 16,384 or more past its end. A fifth jump while
+four ranges are held pushes out the oldest, and the end of that range becomes
+the skip floor, held on the same terms. While the floor is held, a slot whose
+remaining reads start below it is dropped with GAP even where they meet no
+skipped counter. A backward jump does not shorten a held range, so a slot that
+reads counters written again inside one is dropped too.
 
 The write counter is the counter of the last accepted sample plus one. It is
 readable through ``SAMPLE_CNT_LO`` and ``SAMPLE_CNT_HI`` and drives the
@@ -606,7 +616,7 @@ Value Reason        Outcome       Cause
 4     LATE          REJECTED      Search window no longer held whole
 5     OVERLAP       REJECTED      Starts before the previous accepted entry
                                   ends
-6     GAP           DROPPED       Sample counter gap in the read span
+6     GAP           DROPPED       Gap or skipped counter in the read span
 7     OVERFLOW      DROPPED       Samples overwritten before the second pass
 8     FLUSH         FLUSHED       Abandoned by a flush
 9     NOT_DETECTED  NOT_DETECTED  Below threshold, or zero metric or energy
@@ -1077,6 +1087,9 @@ flight                          in-band end marker. Requesters discard every
                                 sample not tagged with their open request, so
                                 no sample of the dropped slot reaches another.
                                 Later slots are unaffected.
+Overflow against a gap or        The order is free. The slot is dropped
+skipped counter of the same     once, with reason GAP or OVERFLOW.
+slot
 Two cursors on one LLR row      Both contributions are added. A row update
                                 that is still in flight is forwarded to the
                                 next read-modify-write of that row. The order
@@ -1108,8 +1121,8 @@ accepted entry ends (6.5)
 Previous accepted entry ended     No overlap check, entry accepted if
 more than 16,384 samples before   otherwise good
 the write counter
-Sample counter gap in the read    DROPPED, GAP
-span
+Sample counter gap or skipped     DROPPED, GAP
+counter in the read span (2.2)
 Overflow (9.2)                    DROPPED, OVERFLOW
 Peak below threshold              NOT_DETECTED, no payload, ``esn0_valid`` 0
 Zero metric or zero window energy NOT_DETECTED, no payload, ``esn0_valid`` 0

@@ -18,12 +18,19 @@ the run. Each is listed with its reason.
 Test                  Reason
 ===================== =========================================================
 top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
-                      where the reference model expects GOOD after the random
-                      flush at cycle 350,105, and later overflow drops of the
-                      same instance come 70 to 1,080 samples before the write
-                      counter reaches the protected start (the specification
-                      allows two). Not analysed. Seed 2 also shows the P = 32
-                      frequency offset of section 4.
+                      where the reference model expects GOOD, 10,000 and 7,000
+                      cycles after the random flushes that ended at cycles
+                      350,099 and 362,238. Both carry the estimator's results,
+                      so a later stage marked them. The instance then writes
+                      no report from cycle 388,292 to 484,391, and the slots
+                      queued over that stretch are dropped for overflow 70 to
+                      1,080 samples before the write counter reaches their
+                      protected start (the specification allows two). A run
+                      with the flush sequencer traced shows that no watchdog
+                      expired and that no flush started other than the
+                      testbench's own, so the watchdogs are not the cause.
+                      The stage that marks the slots is not yet found. Seed 2
+                      also shows the P = 32 frequency offset of section 4.
 ===================== =========================================================
 
 2 Requirement targets
@@ -170,9 +177,17 @@ The limitations below are known in the design as it stands.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.
-* Counters skipped by a forward jump of the sample counter are never written.
-  A read span that lies wholly inside the skipped counters reads stale samples
-  and is not dropped, because the gap lies at the counter after the jump.
+* pbd_ingest holds four forward jumps. After a fifth within one buffer length,
+  a slot that starts below the end of the oldest jump is dropped with GAP even
+  where its read span meets no skipped counter (section 2.2 of the interface
+  specification). The reference model keeps every jump and does not model
+  this floor, so only ``make run-ingest_random`` tests it.
+* A flush start or a drop of the slot in the very cycle that pbd_estim hands a
+  context to pbd_track leaves the two units disagreeing. pbd_estim then sends
+  no burst stream, while pbd_track takes the context with reason NONE and
+  waits for the end of a stream (in its drain state on a flush, in its run
+  state on a drop). Nothing ends that wait, so the instance hangs until reset.
+  This was found by reading the RTL and has not been run.
 * pbd_rrec handles one slot at a time, so the clear of the next slot cannot
   overlap a push that waits on a full decoder queue.
 * A drop or flush can change the reason of a context that pbd_plan or

@@ -64,11 +64,14 @@ plan_unit         pbd_plan       code parameters of 600 random descriptors
                                  and flush marks, the protect pointer
 ingest_random     pbd_ingest     samples against a model, chunk readiness,
                                  round robin at chunk boundaries, cancels
-                                 with end markers, counter jumps, double-bit
-                                 errors, start near the counter wrap, no
-                                 sample during the clear, flush with open
-                                 requests, the overflow holder order and a
-                                 single drop pulse
+                                 with end markers, counter jumps, gap marks
+                                 on requests that meet skipped counters, a
+                                 request inside a jump, the skip floor after
+                                 five jumps, double-bit errors, start near
+                                 the counter wrap, no sample during the
+                                 clear, flush with open requests, the
+                                 overflow holder order and a single drop
+                                 pulse
 mf_random         pbd_mf         outputs against a reference convolution for
                                  all four sets (two of them saturating) and
                                  both epochs, interleaved and separate
@@ -265,6 +268,10 @@ top_flush          flush while one slot decodes, one is in the front end and one
 top_gap            counter gaps inside a burst, where two read spans overlap,
                    outside every span and in a search window, the gap and drop
                    counters
+top_skip           a slot whose whole read span lies in counters skipped by a
+                   jump, over a decoy burst of the same code one buffer
+                   earlier, and a slot that loses the end of its burst to a
+                   jump whose gap lies past its span, both dropped with GAP
 top_idle_overlap   a counter jump and a long idle stretch, entries after them
                    accepted
 top_drift          4,096-symbol 16APSK and 8PSK bursts at 20 dB with symbol-rate

@@ -227,6 +227,29 @@ def gap(rng):
     return dict(slots=slots, segments=[(0, 6)], events=events)
 
 
+def skip(rng):
+    first = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
+    back_to_back([first], 1000)
+
+    # The whole span of the second slot lies in counters skipped by a jump. A
+    # decoy one buffer earlier, never posted, leaves a whole burst of the same
+    # code in their words, so a stale read would decode another payload.
+    inside = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
+    back_to_back([inside], span_end(first) + OVERWRITE + 200)
+    decoy = channel(rng, Slot(inside.rel_start - OVERWRITE, 400, MOD_QPSK, 1, 0, 200, superframe=1, group=9))
+
+    # The third loses the end of its burst to a jump whose gap lies past its span
+    partial = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
+    back_to_back([partial], span_end(inside) + 1200)
+    last = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
+    back_to_back([last], span_end(partial) + 1500)
+    events = [
+        (EVENT_SKIP, inside.rel_start - 332, 2 * inside.nsym + 664),
+        (EVENT_SKIP, partial.rel_start + partial.nsym, partial.nsym + 300),
+    ]
+    return dict(slots=[first, inside, partial, last, decoy], segments=[(0, 6)], events=events)
+
+
 def idle_overlap(rng):
     first = channel(rng, Slot(0, 400, MOD_QPSK, 1, 0, 200, superframe=1))
     back_to_back([first], 1000)
@@ -331,7 +354,7 @@ def regress(rng, length=110000):
 
 
 SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, reject=reject, muted=muted,
-                 b2b_long=b2b_long, wrap=wrap, overflow=overflow, flush=flush, gap=gap,
+                 b2b_long=b2b_long, wrap=wrap, overflow=overflow, flush=flush, gap=gap, skip=skip,
                  idle_overlap=idle_overlap, regress=regress)
 
 # error, interrupt and mixed-traffic cases

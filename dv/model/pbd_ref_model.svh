@@ -547,11 +547,12 @@ class pbd_ref_model;
     return 2 * longint'(desc.nsym) + 2 * (SEARCH_HALF + MF_HALF);
   endfunction
 
-  // Read span from the window start to 32 samples past the slot end
+  // Read span from the window start to 32 samples past the slot end, against
+  // the skipped counters of each gap and the counter of its first transfer
   function bit span_has_gap(pbd_desc_t desc);
     longint unsigned from = window_of(desc);
     foreach (gap_first[n]) begin
-      if (in_range(gap_first[n], from, span_length(desc)) || in_range(from, gap_first[n], gap_count[n])) return 1;
+      if (in_range(gap_first[n], from, span_length(desc)) || in_range(from, gap_first[n], gap_count[n] + 1)) return 1;
     end
     return 0;
   endfunction
@@ -587,9 +588,14 @@ class pbd_ref_model;
     bit              arrived;
     if (!exp.accepted) return 0;
 
+    // A slot that the write counter has also overtaken by a buffer can be
+    // dropped for either reason
     if (span_has_gap(exp.desc)) begin
+      behind = wrap48(chan.next_cnt() - window_of(exp.desc));
       if (report.outcome != OUT_DROPPED) mismatch(exp, "outcome (gap in the read span)", OUT_DROPPED, report.outcome);
-      if (report.reason != RSN_GAP) mismatch(exp, "reason (gap in the read span)", RSN_GAP, report.reason);
+      if (report.reason != RSN_GAP && !(report.reason == RSN_OVERFLOW && behind >= SBUF_DEPTH && behind < (64'd1 << 47))) begin
+        mismatch(exp, "reason (gap in the read span)", RSN_GAP, report.reason);
+      end
       if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       dropped_reports.push_back(report);

@@ -891,7 +891,7 @@ class pbd_tests;
   // Sample counter gaps
   // --------------------------------------------------------------------------
 
-  task gap_test();
+  task gap_test(int unsigned limit);
     pbd_env      e = env[0];
     int unsigned posted = group_size(0);
     int unsigned dropped = 0;
@@ -905,7 +905,7 @@ class pbd_tests;
     fork
       play_events(e);
     join_none
-    e.wait_reports(posted, 150000, "slots around the gaps");
+    e.wait_reports(posted, limit, "slots around the gaps");
     if (events_done != event_kind.size()) tb_error($sformatf("%0d of %0d gaps played", events_done, event_kind.size()));
     foreach (plan.slots[n]) if (e.ref_model.span_has_gap(plan.slots[n].descriptor(e.chan.base))) dropped++;
     tb_info($sformatf("%0d slots hold a gap in their read span", dropped));
@@ -1066,7 +1066,8 @@ class pbd_tests;
       "overflow", "overflow_early", "overflow_mid":
                         overflow_test();
       "flush":          flush_test();
-      "gap":            gap_test();
+      "gap":            gap_test(150000);
+      "skip":           gap_test(300000);
       "idle_overlap":   idle_overlap_test();
       "drift":          drift_test();
       "window":         window_test();

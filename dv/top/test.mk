@@ -33,6 +33,7 @@ $(eval $(call top_test,overflow_early,overflow,+max_cycles=450000 +hold_drops=1)
 $(eval $(call top_test,overflow_mid,overflow,+max_cycles=450000 +hold_drops=3))
 $(eval $(call top_test,flush,flush,+max_cycles=500000))
 $(eval $(call top_test,gap,gap,+max_cycles=200000))
+$(eval $(call top_test,skip,skip,+max_cycles=350000))
 $(eval $(call top_test,idle_overlap,idle_overlap,+max_cycles=200000))
 
 # measurement accuracy, symbol-rate and carrier offsets, timing window edges
