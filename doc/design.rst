@@ -180,10 +180,11 @@ request are compared with both ends of every range and with the floor. The
 subtracts take one stage and their signs are combined in the next, and a hit
 marks every later beat of the request with the gap flag. A jump is first
 registered and its direction is taken in a stage of its own, so a range
-reaches the table two cycles after its sample. Reads pause for four cycles
-after every gap so that no skipped counter is read before its range has been
-compared. The skipped counters cannot be read earlier anyway, because the
-write counter passes them only with the jump.
+reaches the table three cycles after its sample and marks a request two
+cycles later. The skipped counters become readable three cycles after the
+sample, so reads pause for four cycles after every gap. The unit test and an
+assertion check that a range is never retired before the write counter is a
+buffer past its end.
 
 3.4 pbd_mf
 ----------
