@@ -182,9 +182,9 @@ marks every later beat of the request with the gap flag. A jump is first
 registered and its direction is taken in a stage of its own, so a range
 reaches the table three cycles after its sample and marks a request two
 cycles later. The skipped counters become readable three cycles after the
-sample, so reads pause for four cycles after every gap. The unit test and an
-assertion check that a range is never retired before the write counter is a
-buffer past its end.
+sample, so reads pause for four cycles after every gap. An assertion checks
+that a range is never retired before the write counter is a buffer past its
+end.
 
 3.4 pbd_mf
 ----------
