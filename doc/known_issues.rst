@@ -18,12 +18,23 @@ the run. Each is listed with its reason.
 Test                  Reason
 ===================== =========================================================
 top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
-                      where the reference model expects GOOD after the random
-                      flush at cycle 350,105, and later overflow drops of the
-                      same instance come 70 to 1,080 samples before the write
-                      counter reaches the protected start (the specification
-                      allows two). Not analysed. Seed 2 also shows the P = 32
-                      frequency offset of section 4.
+                      where the reference model expects GOOD, and later the
+                      queued slots are dropped for overflow 70 to 1,080
+                      samples before the write counter reaches their
+                      protected start. A traced run shows the cause. The
+                      random flush of cycle 350,086 finds pbd_estim in its
+                      drain state after the last burst beat of the slot
+                      before, whose stream already ends in its last symbol.
+                      pbd_estim still pushes an end beat with reason FLUSH, so
+                      the slot has two ends. pbd_track drains to the first,
+                      and the second ends the next slot (tag 80) as soon as
+                      it starts. From then on streams and contexts are out of
+                      step, which flushes tag 82 and later stalls the
+                      instance from cycle 388,292 to 484,391. No watchdog
+                      expired in the run. The fix belongs in pbd_estim (an
+                      end beat only for a stream that has not ended) and has
+                      not been made. Seed 2 also shows the P = 32 frequency
+                      offset of section 4.
 ===================== =========================================================
 
 2 Requirement targets
@@ -182,9 +193,17 @@ The limitations below are known in the design as it stands.
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
   error in the same entry is counted 32 times. The specification allows both,
   and the difference of one read has not been explained from the ports.
-* Counters skipped by a forward jump of the sample counter are never written.
-  A read span that lies wholly inside the skipped counters reads stale samples
-  and is not dropped, because the gap lies at the counter after the jump.
+* pbd_ingest holds four forward jumps. After a fifth within one buffer length,
+  a slot that starts below the end of the oldest jump is dropped with GAP even
+  where its read span meets no skipped counter (section 2.2 of the interface
+  specification). The reference model keeps every jump and does not model
+  this floor, so only ``make run-ingest_random`` tests it.
+* A flush start or a drop of the slot in the very cycle that pbd_estim hands a
+  context to pbd_track leaves the two units disagreeing. pbd_estim then sends
+  no burst stream, while pbd_track takes the context with reason NONE and
+  waits for the end of a stream (in its drain state on a flush, in its run
+  state on a drop). Nothing ends that wait, so the instance hangs until reset.
+  This was found by reading the RTL and has not been run.
 * pbd_rrec handles one slot at a time, so the clear of the next slot cannot
   overlap a push that waits on a full decoder queue.
 * A drop or flush can change the reason of a context that pbd_plan or

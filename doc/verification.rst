@@ -64,11 +64,14 @@ plan_unit         pbd_plan       code parameters of 600 random descriptors
                                  and flush marks, the protect pointer
 ingest_random     pbd_ingest     samples against a model, chunk readiness,
                                  round robin at chunk boundaries, cancels
-                                 with end markers, counter jumps, double-bit
-                                 errors, start near the counter wrap, no
-                                 sample during the clear, flush with open
-                                 requests, the overflow holder order and a
-                                 single drop pulse
+                                 with end markers, counter jumps, gap marks
+                                 on requests that meet skipped counters, a
+                                 request inside a jump, the skip floor after
+                                 five jumps, double-bit errors, start near
+                                 the counter wrap, no sample during the
+                                 clear, flush with open requests, the
+                                 overflow holder order and a single drop
+                                 pulse
 mf_random         pbd_mf         outputs against a reference convolution for
                                  all four sets (two of them saturating) and
                                  both epochs, interleaved and separate
@@ -279,6 +282,10 @@ top_flush          flush while one slot decodes, one is in the front end and one
 top_gap            counter gaps inside a burst, where two read spans overlap,
                    outside every span and in a search window, the gap and drop
                    counters
+top_skip           a slot whose whole read span lies in counters skipped by a
+                   jump, over a decoy burst of the same code one buffer
+                   earlier, and a slot that loses the end of its burst to a
+                   jump whose gap lies past its span, both dropped with GAP
 top_idle_overlap   a counter jump and a long idle stretch, entries after them
                    accepted
 top_drift          4,096-symbol 16APSK and 8PSK bursts at 20 dB with symbol-rate
@@ -405,8 +412,12 @@ A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
 the shared build machine. Each instance goes through 4 resets and 7 to 15
 flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
 6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
-was dropped. Both seeds fail at present, as listed in the Pawcatuck-BDM Known
-Issues.
+was dropped. Seed 2 fails at present, as listed in the Pawcatuck-BDM Known
+Issues. Seeds 1 and 3 were also run by hand (generator ``--seed 1`` and
+``--seed 3``) and passed, with no watchdog expiry, on a build of commit daf65ed
+with a trace in the flush sequencer. The RTL of that build differs from the
+current one only in the jump table of pbd_ingest, which the regression does
+not reach because it plays no counter gap.
 
 The transition cross of the two seeds together, read from their coverage
 databases with the report code of ``make coverage``, is given below. Each cell is a transition
