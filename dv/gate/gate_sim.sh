@@ -18,7 +18,7 @@ fail() {
   exit 1
 }
 
-for tool in "${VERILATOR:-verilator}" "${PYTHON:-python3}" make /usr/bin/time timeout; do
+for tool in "${VERILATOR:-verilator}" "${PYTHON:-python3}" make stdbuf /usr/bin/time timeout; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [[ -n "${PDK_ROOT:-}" && -f $liberty && -d $sram ]] || fail "kit Liberty or SRAM models not found"
@@ -30,8 +30,8 @@ mkdir -p "$out"
 # ----------------------------------------------------------------------------
 
 # Verilator reads no UDP, so every standard cell is written out as the logic
-# of its Liberty pin functions. Instances of small cell modules took Verilator
-# past 7 GB before it finished elaborating the whole instance. The SRAM
+# of its Liberty pin functions. With a library of small cell modules instead,
+# Verilator passed 7 GB on the whole instance without finishing. The SRAM
 # macros keep the kit's own models, in their functional form.
 "${PYTHON:-python3}" "$root/dv/gate/cells.py" --liberty "$liberty" --netlist "$netlist" \
   --out "$out/netlist.v" || fail "cell logic"
@@ -102,10 +102,11 @@ mkdir -p "$gen"
   > "$out/gen.log" 2>&1 || fail "stimulus generation, see $out/gen.log"
 
 # The cycle limit of the testbench ends a hung run. The wall-clock limit is
-# only a guard against a stalled host and never counts as a result.
+# only a guard against a stalled host and never counts as a result. Output
+# is line buffered so that a stopped run still shows the reports it checked.
 (
   cd "$out" && /usr/bin/time -f "run: %e s wall, %M kB peak" -o "$out/run.time" \
-    timeout "${GATE_RUN_TIMEOUT:-7200}" "$out/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    timeout "${GATE_RUN_TIMEOUT:-7200}" stdbuf -oL "$out/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +test="$test" +gen="$gen" +max_cycles="$max_cycles" > "$out/run.log" 2>&1
   echo $? > "$out/rc"
 )
