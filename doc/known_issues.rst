@@ -85,9 +85,19 @@ The sign-off targets below exist but are not met, or run with limits.
   unit has been laid out again.
 * ``make gate`` has run on the synthesized netlists of pbd_ctrl, pbd_plan and
   pbd_ingest, not on routed ones, and pbd_out has no netlist yet, so its test
-  fails. ``make gate-top`` could not run: Icarus had taken 5.3 GB while
-  elaborating the 780,000-cell netlist of the whole instance when it was
-  stopped. The whole instance has no gate-level test.
+  fails.
+* ``make gate-top`` has not been run as one command. Its steps were run one
+  at a time on a netlist of ``make synth`` (780,771 cells) made before the
+  last RTL changes, and the netlist of the current RTL has not been
+  simulated. The Icarus reset test passed on it in 8,756 cycles. It drives
+  no samples and completes no AXI4 transfer, so unknown values that only
+  traffic would expose are not checked, and the Verilator run is two-state.
+  The
+  Verilator run of ``top_e2e_qpsk`` on it had checked the eight 8 Msym/s
+  slots without an error and had not reached the two 1 Msym/s slots when
+  this list was last revised (Pawcatuck-BDM Verification Plan, section 6.2).
+  The steps took more than three hours on a shared machine, most of it in
+  the Icarus run, Verilator, the C++ build and the top-level run.
 * The output proof (pbd_out) and the link proof (pbd_demap) of
   ``make formal`` are bounded, at a depth of 30 cycles. Unbounded attempts
   with abc pdr were stopped after two to five minutes without a result. Their

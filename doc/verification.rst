@@ -540,14 +540,10 @@ far above the size the flow routes in one run. Every unit has its own work
 folder under ``build/pnr``. ``syn/pnr_check.sh`` reads the reports of each
 unit and fails on a missing report or line, a flow error, an unrouted net, a
 router DRC violation, negative setup or hold slack at the slow or fast corner,
-or a port without both a minimum and a maximum delay. ``make gate`` runs a
-short Icarus test on the netlist of each laid-out unit with the kit's cell
-models and ``-gno-specify``. Every test starts from unknown state, applies
-reset, checks that every control output is known from then on, and drives one
-transfer whose expected result comes from the Pawcatuck-BDM Interface
-Specification. ``make gate-top`` runs the same kind of test on the
-synthesized netlist of the whole instance. The units laid out and the results
-are listed in the README and the Pawcatuck-BDM Known Issues.
+or a port without both a minimum and a maximum delay. The gate-level tests
+of the unit netlists and of the whole instance are described in section 6.2.
+The units laid out and the results are listed in the README and the
+Pawcatuck-BDM Known Issues.
 
 The mutation script draws faults at a fixed seed from a fixed operator list
 and keeps them in one table with the file, line, old text, new text and the
@@ -631,6 +627,88 @@ build time. Rebuilding in ``make coverage`` would still cost a whole second
 pass of every simulation, so the coverage flags stay in ``make test``.
 ``make mutants`` builds 30 copies through the same rules, so it clears
 ``COVER_FLAGS`` and builds them without coverage.
+
+6.2 Gate-level tests
+--------------------
+
+``make gate`` runs a short Icarus test on the netlist of each laid-out unit
+with the kit's cell models and ``-gno-specify``. Every test starts from
+unknown state, applies reset, checks that every control output is known from
+then on, and drives one transfer whose expected result comes from the
+Pawcatuck-BDM Interface Specification.
+
+``make gate-top`` checks the netlist of the whole instance that ``make synth``
+left in ``build/synth/pbd_top`` (``GATE_NETLIST`` names another one). It is
+not part of CI, because it needs that netlist first::
+
+   make synth
+   make gate-top
+
+The target runs the two simulations below, one after the other, and fails
+when either fails, cannot be built, or reaches its cycle or memory limit.
+
+============== ================================= ==========================================
+Run            Simulator and models              Checks
+============== ================================= ==========================================
+pbd_top        Icarus with the kit's cell and    ``rst_ni`` unknown for 3 cycles and low for
+               SRAM models and ``-gno-specify``  5, then every valid, ready, response and
+                                                 interrupt output known at every falling
+                                                 edge, and the ID, address, length and
+                                                 strobe fields of the AXI4 channels known
+                                                 while their valid is asserted. The ID and
+                                                 version registers are read, ``init_done``
+                                                 must be set and the sample input open
+                                                 within 40,000 cycles, and a doorbell write
+                                                 is read back and followed by 200 cycles
+                                                 with the descriptor fetch held.
+top_e2e_qpsk   Verilator with the standard       ``top_e2e_qpsk`` of section 3.2 with the
+               cells written out as logic and    top-level testbench, memory model and
+               the kit's SRAM models in their    reference model, from random initial
+               ``FUNCTIONAL`` form               state, at a limit of 1,500,000 cycles
+============== ================================= ==========================================
+
+Verilator reads no UDP, so ``dv/gate/cells.py`` rewrites every standard cell
+of the netlist as an assignment or a flip-flop process, taken from the pin
+functions and flip-flop groups of the kit's typical Liberty file, into the
+build folder. That netlist is two-state, so unknown values are checked by the
+Icarus run alone. Error injection reaches RAM arrays by their RTL names,
+which the netlist does not keep. ``dv/gate/gate_inject.sv`` takes the place
+of the injection module and fails any test that asks for an injection.
+``GATE_TEST`` and ``GATE_CYCLES`` select another top-level test that injects
+nothing.
+
+Icarus needs close to 8 GB to compile the whole instance, so the two runs
+never overlap, and ``GATE_MEM_KB`` limits the address space of the Icarus run
+(10,000,000 kB in ``make gate-top``).
+
+The steps of ``make gate-top`` were run one at a time on a netlist of
+``make synth`` made before the last RTL changes (780,771 cells, 109,119
+flip-flops, 193 SRAM macros), on a shared machine where each job got about a
+third of a core. The times below are wall-clock times under that load. The
+Icarus run was ``dv/gate/gate.sh`` as ``make gate-top`` calls it. Its
+control outputs were known from cycle 13, the first check after reset, and
+``init_done`` was read at cycle 8,551. The C++ build and the run of
+``top_e2e_qpsk`` were started by hand with the commands of
+``dv/gate/gate_sim.sh``, on the C++ that Verilator had written for the same
+netlist.
+
+====================================== ============ ============ ==========================
+Step                                   Wall time    Peak memory  Result
+====================================== ============ ============ ==========================
+Icarus compile (``iverilog``)          100 s        7.9 GB       built
+Icarus reset test (``vvp``)            4,112 s      2.9 GB       passed, 8,756 cycles
+Cell rewrite (``cells.py``)            103 s        not measured 780,578 cells, 29 types
+Verilator                              about 29 min 5.8 GB       360 MB of C++
+C++ compile, -O0, 2 jobs               1,955 s      3.3 GB       built
+``top_e2e_qpsk`` run                   see below    57 MB        see below
+====================================== ============ ============ ==========================
+
+The Icarus run simulates about 2 cycles a second and the Verilator run about
+44 under that load. The ``top_e2e_qpsk`` run had not ended when this plan
+was last revised. It had reached cycle 99,807 after 38 minutes, and reports 0
+to 7, the eight slots at 8 Msym/s, had been checked by the reference model on
+arrival without an error, each at the same cycle as in the RTL run to within
+56 cycles. The two slots at 1 Msym/s report near cycles 139,000 and 168,000.
 
 7 Formal proofs
 ========

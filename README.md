@@ -156,9 +156,11 @@ and pbd_ldpc have not been laid out.
 
 `make gate` tests the synthesized netlists of pbd_ctrl, pbd_plan and
 pbd_ingest in Icarus from unknown state, with one register or data transfer
-each, and they pass. Routed netlists do not exist yet. `make gate-top` is the
-same kind of test on the synthesized netlist of the whole instance, and it has
-not run to an end.
+each, and they pass. Routed netlists do not exist yet. `make gate-top` runs
+the reset test of the whole instance in Icarus and `top_e2e_qpsk` on its
+netlist in Verilator. On a netlist from before the last RTL changes the
+reset test passed, and `top_e2e_qpsk` had checked its eight 8 Msym/s slots
+without an error. The Known Issues give the state of that run.
 
 ## Build and test
 
@@ -173,11 +175,12 @@ not run to an end.
 | `make synth`     | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 | `make pnr`       | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
 | `make gate`      | Icarus tests of the synthesized unit netlists, started from unknown state |
+| `make gate-top`  | reset test in Icarus and `top_e2e_qpsk` in Verilator on the netlist of `make synth` |
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`.
-Build output goes to `build/`. `make synth`, `make pnr` and `make gate` are
-release targets outside CI.
+Build output goes to `build/`. `make synth`, `make pnr`, `make gate` and
+`make gate-top` are release targets outside CI.
 
 The tools are Verilator, slang, Yosys, SymbiYosys, OpenROAD and Python 3.
 `make elab` and `make synth` read the SRAM Liberty files of the IHP SG13G2 PDK
