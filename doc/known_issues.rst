@@ -92,9 +92,8 @@ The sign-off targets below exist but are not met, or run with limits.
   simulated. The Icarus reset test passed on it in 8,756 cycles. It drives
   no samples and completes no AXI4 transfer, so unknown values that only
   traffic would expose are not checked, and the Verilator run is two-state.
-  The Verilator run of ``top_e2e_qpsk`` on it had checked the eight 8 Msym/s
-  slots without an error and had not reached the two 1 Msym/s slots when
-  this list was last revised (Pawcatuck-BDM Verification Plan, section 6.2).
+  The Verilator run of ``top_e2e_qpsk`` on it passed, with all ten slots
+  good (Pawcatuck-BDM Verification Plan, section 6.2).
   The steps took more than three hours on a shared machine, most of it in
   the Icarus run, Verilator, the C++ build and the top-level run.
 * The output proof (pbd_out) and the link proof (pbd_demap) of

@@ -700,15 +700,16 @@ Icarus reset test (``vvp``)            4,112 s      2.9 GB       passed, 8,756 c
 Cell rewrite (``cells.py``)            103 s        not measured 780,578 cells, 29 types
 Verilator                              about 29 min 5.8 GB       360 MB of C++
 C++ compile, -O0, 2 jobs               1,955 s      3.3 GB       built
-``top_e2e_qpsk`` run                   see below    57 MB        see below
+``top_e2e_qpsk`` run                   2,984 s      55 MB        passed, 10 reports good
 ====================================== ============ ============ ==========================
 
 The Icarus run simulates about 2 cycles a second and the Verilator run about
-44 under that load. The ``top_e2e_qpsk`` run had not ended when this plan
-was last revised. It had reached cycle 99,807 after 38 minutes, and reports 0
-to 7, the eight slots at 8 Msym/s, had been checked by the reference model on
-arrival without an error, each at the same cycle as in the RTL run to within
-56 cycles. The two slots at 1 Msym/s report near cycles 139,000 and 168,000.
+57 under that load. In ``top_e2e_qpsk`` the reference model checked all ten
+reports and payloads, eight slots at 8 Msym/s and two at 1 Msym/s, without
+an error. Each report came within 56 cycles of its cycle in the RTL run, and
+the Es/N0, timing and frequency fields were the same as there. The exit code
+of that run was not recorded, because its wall-clock guard was removed by
+hand to let it finish, so the pass rests on its log.
 
 7 Formal proofs
 ========

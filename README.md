@@ -158,9 +158,9 @@ and pbd_ldpc have not been laid out.
 pbd_ingest in Icarus from unknown state, with one register or data transfer
 each, and they pass. Routed netlists do not exist yet. `make gate-top` runs
 the reset test of the whole instance in Icarus and `top_e2e_qpsk` on its
-netlist in Verilator. On a netlist from before the last RTL changes the
-reset test passed, and `top_e2e_qpsk` had checked its eight 8 Msym/s slots
-without an error. The Known Issues give the state of that run.
+netlist in Verilator. Both passed on a netlist from before the last RTL
+changes, with the steps run one at a time. The netlist of the current RTL
+has not been simulated.
 
 ## Build and test
 
