@@ -16,7 +16,8 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and row 18 from a case found after the RTL was written.
+of the architecture, and rows 18 and 19 from cases found after the RTL was
+written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
 locks the instance, medium when it gives a wrong result in a reachable
@@ -199,3 +200,15 @@ The faults are listed below.
        marks every read that meets one as a gap. A fifth jump turns the
        oldest range into a floor below which every read is marked.
      - top_skip, ingest_random
+   * - 19
+     - A random flush finds pbd_estim draining a burst whose stream already
+       ends in its last symbol. pbd_estim still sends an end beat, so the
+       slot has two ends, and the second ends the next slot in pbd_track as
+       soon as it starts. Streams and contexts stay out of step until the
+       instance stalls.
+     - high
+     - pbd_estim sends an end beat only for a stream that a cancel, a gap or
+       an abort cut short. An abort in the cycle that hands the context to
+       pbd_track cancels the burst read, so that context still gets a stream
+       that ends.
+     - top_regress_2, top_flush_random

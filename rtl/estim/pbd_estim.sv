@@ -433,25 +433,32 @@ module pbd_estim
           end
         end
 
-        // A drop or flush that meets the context here still marks it
+        // A drop or flush that meets the context before the handover still
+        // marks it. pbd_track waits for the stream of a context it took with
+        // reason NONE, so an abort in the handover cycle itself cancels the
+        // burst read and the stream ends with a marker.
         ES_CTX_OUT: begin
-          if (abort_now && ctx_q.reason == RSN_NONE) begin
+          if (ctx_ready_i) begin
+            if (stream_q) begin
+              state_q <= ES_BURST_REQUEST;
+              if (abort_now) begin
+                abort_q        <= 1'b1;
+                abort_reason_q <= abort_reason;
+              end
+            end else begin
+              state_q <= ES_IDLE;
+            end
+          end else if (abort_now && ctx_q.reason == RSN_NONE) begin
             ctx_q.reason <= abort_reason;
             stream_q     <= 1'b0;
           end
-          if (ctx_ready_i) begin
-            state_q <= (stream_q && !(abort_now && ctx_q.reason == RSN_NONE))
-                       ? ES_BURST_REQUEST : ES_IDLE;
-          end
         end
 
+        // The stream already holds its own last beat unless a cancel, a gap
+        // or an abort marked the context, and only those need the end marker
         ES_DRAIN: begin
-          if (abort_now && ctx_q.reason == RSN_NONE) begin
-            ctx_q.reason <= abort_reason;
-          end
           if (interp_idle) begin
-            state_q <= (ctx_q.reason != RSN_NONE || (abort_now && ctx_q.reason == RSN_NONE))
-                       ? ES_END : ES_IDLE;
+            state_q <= (ctx_q.reason != RSN_NONE) ? ES_END : ES_IDLE;
           end
         end
 
