@@ -94,21 +94,23 @@ The sign-off targets below exist but are not met, or run with limits.
   rely on buffering (+3.14 ns into any macro input in ``make synth``). A
   register per macro group would add a read cycle to the decoder pipeline and
   has not been built.
-* ``make pnr`` has not finished on any unit. It was started on pbd_ctrl,
-  pbd_plan and pbd_ingest (with its two 8,192-word SRAM macros and the macro
-  power grid), with two flows at a time on a shared machine, where pin access
-  alone took about 30 minutes per routing stage for the 17,660 cells of
-  pbd_ctrl. No unit has routed results, so no DRC count, routed slack or final
-  area exists yet. pbd_out, pbd_detect, pbd_demap, pbd_estim, pbd_track,
-  pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out.
-* In those runs pbd_plan missed setup at the slow corner after clock tree
-  synthesis by 0.10 ns, on the path from ``cfg_i`` (the descriptor ring base)
-  through the 40-bit address sum, and pbd_ingest by 1.02 ns, on the path from
-  ``protect_i`` through the 48-bit distance subtract. Every input port has a
-  minimum delay of 0 against a propagated clock that reaches the registers 1.3
-  to 1.6 ns late, so hold repair pads each input path, here inside the
-  arithmetic. pbd_plan now registers its ring settings before the sum. Neither
-  unit has been laid out again.
+* ``make pnr`` has not finished on any unit, after two attempts. In the
+  second, pbd_ctrl, pbd_plan, pbd_ingest and pbd_out ran on the current RTL,
+  four flows at a time on a shared machine, and reached detailed routing,
+  whose first iterations still left thousands of violations when the runs
+  were stopped after about three hours. Setup was met after clock tree
+  synthesis in every unit (+0.00 to +0.03 ns), and the estimate after global
+  routing misses it by 0.16 ns (pbd_ctrl), 0.50 ns (pbd_plan), 2.50 ns
+  (pbd_ingest) and 0.88 ns (pbd_out), because timing repair stops before
+  global routing. pbd_ingest also misses hold by 1.35 ns after global
+  routing, into the address pins of a sample-buffer macro, and its worst
+  setup path runs from the registered read data of a bank through the SECDED
+  check. No unit has routed results, so no DRC count, routed slack or final
+  area exists. pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
+  pbd_llr_store and pbd_ldpc have not been laid out.
+* Every input port has a minimum delay of 0 against a propagated clock that
+  reaches the registers 1.3 to 1.6 ns late, so hold repair pads each input
+  path. The constraint has been left as it is.
 * ``make gate`` has run on the synthesized netlists of pbd_ctrl, pbd_plan and
   pbd_ingest, not on routed ones, and pbd_out has no netlist yet, so its test
   fails.
@@ -174,12 +176,11 @@ The limitations below are known in the design as it stands.
 * The SRAM macros' BIST ports are tied off, so the macros have no memory test
   access.
 * The SRAM macros do not resolve a read and a write of the same row in one
-  cycle, while the behavioural arrays of simulation return the old word. Only
-  pbd_rrec_rmw checks this by an assertion. It holds a read of an LLR row for
-  one cycle while that row is written, and ``make run-rrec_collide`` corrupts
-  the stored word at every such meeting to show that no ECC event follows.
-  That pbd_ldpc never reads a row in the cycle it writes it follows from the
-  column scoreboard and has not been checked by an assertion.
+  cycle, while the behavioural arrays of simulation return the old word.
+  pbd_ram_1r1w asserts that no such meeting reaches an array mapped to
+  macros, in every test, and the scrub of the SECDED wrappers waits for a
+  cycle without a functional access to its word. The assertion covers the
+  tests that ran, not every reachable state.
 * The rotation and phase-error sums of the pbd_track loop truncate instead of
   rounding, which adds a bias of half an LSB.
 * With the reset loop gains and pilots off, a residual frequency of 1e-4
@@ -206,12 +207,6 @@ The limitations below are known in the design as it stands.
   where its read span meets no skipped counter (section 2.2 of the interface
   specification). The reference model keeps every jump and does not model
   this floor, so only ``make run-ingest_random`` tests it.
-* A flush start or a drop of the slot in the very cycle that pbd_estim hands a
-  context to pbd_track leaves the two units disagreeing. pbd_estim then sends
-  no burst stream, while pbd_track takes the context with reason NONE and
-  waits for the end of a stream (in its drain state on a flush, in its run
-  state on a drop). Nothing ends that wait, so the instance hangs until reset.
-  This was found by reading the RTL and has not been run.
 * pbd_rrec handles one slot at a time, so the clear of the next slot cannot
   overlap a push that waits on a full decoder queue.
 * A drop or flush can change the reason of a context that pbd_plan or

@@ -7,6 +7,9 @@ SG13G2. The instance takes samples at two samples per symbol, fetches a plan of
 slot descriptors from memory, and writes a 256-bit report for every descriptor
 and a payload for every decoded burst into rings in memory.
 
+This is release 1.0. The Pawcatuck-BDM Known Issues list the targets not met,
+the sign-off checks not finished and the limitations of this release.
+
 ## Block diagram
 
 ```
@@ -70,10 +73,10 @@ failing or not yet run.
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
-The full campaigns ran once, at seed 1, on the merged design before the last
-fixes of the ECC flag path, interrupt coalescing, registered ring settings and
-protect pointer, and the LLR read hold, none of which is on the demodulation
-path.
+The full loss and detection campaigns ran once, at seed 1, before pbd_estim
+took its timing from a bounded ratio with tables per coefficient set, which
+changes the estimates of every burst, so their figures belong to the earlier
+estimator. The full Es/N0 campaign ran on the current estimator.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
@@ -139,21 +142,27 @@ grid through Metal5 straps over the Metal4 macro pins. `syn/pnr_check.sh`
 prints one line per unit and fails on a missing report, an unrouted net, a
 router DRC violation, negative slack or a port without both delay bounds.
 
-No unit has finished the flow yet, so no unit passes `make pnr`. The units
-started and the slack at the last stage each one finished are listed below.
-Slack is the worst of each corner with the parasitics of that stage, cells
-exclude fill, and wall time is the sum of the stage times. These runs used the
-RTL before the registered ring settings of pbd_plan, which address its miss.
+No unit has finished the flow, so no unit passes `make pnr`. pbd_ctrl,
+pbd_plan, pbd_ingest and pbd_out were run a second time on the current RTL
+and reached detailed routing, where the router had not converged (thousands
+of violations in its first iterations) when the runs were stopped. The slack
+at the end of clock tree synthesis and after global routing is listed below,
+as the worst over both corners with the parasitics of that stage. Cells
+exclude fill, and area includes the macros.
 
-| Unit       | Last stage finished | Cells  | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Router DRC | Wall time |
-|------------|---------------------|--------|------------|------------|-----------|------------|-----------|------------|-----------|
-| pbd_ctrl   | global route        | 17,660 | 316,308    | +0.412 ns  | +0.499 ns | +4.614 ns  | +0.205 ns | not routed | 58 min    |
-| pbd_plan   | clock tree          | 42,683 | 745,517    | -0.097 ns  | +0.464 ns | +2.520 ns  | +0.061 ns | not routed | 38 min    |
-| pbd_ingest | clock tree          | 11,115 | 2,061,096  | -1.022 ns  | +0.326 ns | +4.171 ns  | +0.199 ns | not routed | 22 min    |
+| Unit       | Cells  | Area (um2) | Setup, CTS | Hold, CTS  | Setup, global route | Hold, global route | Router DRC |
+|------------|--------|------------|------------|------------|---------------------|--------------------|------------|
+| pbd_ctrl   | 17,691 | 304,435    | +0.03 ns   | +0.20 ns   | -0.16 ns            | +0.20 ns           | not routed |
+| pbd_plan   | 43,257 | 750,245    | +0.01 ns   | +0.20 ns   | -0.50 ns            | +0.12 ns           | not routed |
+| pbd_ingest | 11,453 | 2,066,870  | +0.03 ns   | -0.08 ns   | -2.50 ns            | -1.35 ns           | not routed |
+| pbd_out    | 22,400 | 425,252    | +0.00 ns   | +0.20 ns   | -0.88 ns            | +0.15 ns           | not routed |
 
-The area of pbd_ingest includes its two 8,192 by 32 SRAM macros. pbd_out,
-pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store
-and pbd_ldpc have not been laid out.
+Timing repair stops before global routing (the flow setting says why), so
+the slack lost to routed wires is not recovered. The worst path of
+pbd_ingest runs from the registered read data of a sample bank through its
+SECDED check across the 1.9 mm die. pbd_detect, pbd_demap, pbd_estim,
+pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid
+out.
 
 `make gate` tests the synthesized netlists of pbd_ctrl, pbd_plan and
 pbd_ingest in Icarus from unknown state, with one register or data transfer
