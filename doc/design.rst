@@ -672,35 +672,37 @@ flags were reset, so Yosys gated the enables of its other bits with
 ``rst_ni``. The whole queue is now reset. No other register of the instance
 takes ``rst_ni`` outside its reset pin.
 
-The whole instance has 795,837 standard cells (111,396 of them flip-flops)
-with 13,199,468 um2 of standard-cell area before buffering, and the 202 SRAM
-macros of section 4 with 12,665,881 um2. Yosys took 88 minutes on a shared
-machine. ``repair_design -pre_placement`` inserted 94,314 buffers on 93,483
-nets, 5.1% of the standard-cell area, and left no slew, capacitance or fanout
-violation. Setup is met at the slow corner with a worst slack of +0.70 ns.
-The worst paths, one per pair of start and end register groups, are listed
-below. Every other pair has at least +2.13 ns, and the worst path into a
-macro input has +3.14 ns.
+The whole instance has 805,789 standard cells (112,228 of them flip-flops)
+with 13,362,025 um2 of standard-cell area before buffering, and the 202 SRAM
+macros of section 4 with 12,665,881 um2 (``make synth``, on the RTL before
+the ratio timing of pbd_estim and the jump table of pbd_ingest). Yosys took
+40 minutes. ``repair_design -pre_placement`` inserted 96,110 buffers on
+95,737 nets and left no slew, capacitance or fanout violation. Setup is met
+at the slow corner with a worst slack of +0.70 ns. The worst paths, one per
+pair of start and end register groups, are listed below, and the worst path
+into a macro input has +2.44 ns.
 
 ============================================ ========== ===========
 Path                                         Slack      Unit
 ============================================ ========== ===========
 sample buffer macro to SECDED check register +0.70 ns   pbd_ingest
-noise scale to the LLR output                +1.28 ns   pbd_demap
-noise scale to the LLR products              +1.33 ns   pbd_demap
-unique-word gate to its comparison           +1.39 ns   pbd_estim
-LLR buffer macro to its read data            +1.71 ns   pbd_llr_store
-check-sign macro to its read data            +1.96 ns   pbd_ldpc
-anchor distance to the phase slope           +1.97 ns   pbd_track
+sample counter input to the expected count   +1.05 ns   pbd_ingest
+noise scale to the LLR output                +1.41 ns   pbd_demap
+LLR buffer macro to its read data            +1.73 ns   pbd_llr_store
+noise scale to the LLR products              +1.80 ns   pbd_demap
+unique-word gate to its comparison           +1.94 ns   pbd_estim
+check-sign macro to its read data            +1.97 ns   pbd_ldpc
+check-record macro to its read data          +2.02 ns   pbd_ldpc
+Q buffer macro to its read data              +2.02 ns   pbd_ldpc
+anchor distance to the phase slope           +2.11 ns   pbd_track
 ============================================ ========== ===========
 
-The worst hold slack is -0.54 ns, at the data inputs of the check-sign macros
-of pbd_ldpc with an ideal clock. Hold is repaired by the layout flow after
-clock tree synthesis, so this figure is not a sign-off result. The run ended
-with ``make synth`` failing on one array. The two-entry record FIFO of
-pbd_ldpc_update holds 4,608 bits of flip-flops since the check messages were
-widened to 7 bits, above the 4,096-bit limit that the layout flow applies to
-an inferred memory.
+The worst hold slack is -0.52 ns with an ideal clock. Hold is repaired by
+the layout flow after clock tree synthesis, so this figure is not a sign-off
+result. FIFOs keep their words in a packed register array, because the
+two-entry record FIFO of pbd_ldpc_update holds 4,608 bits since the check
+messages were widened to 7 bits, which the layout flow would refuse as an
+inferred memory above 4,096 bits.
 
 The earlier failures were fixed in the RTL as follows. The W channel of
 pbd_out is driven from the two-beat queue of ``pbd_out_writer`` instead of

@@ -75,18 +75,14 @@ figures carry more statistical noise. The full campaigns are run by
 
 The sign-off targets below exist but are not met, or run with limits.
 
-* ``make synth`` of the whole instance fails on one array. The two-entry
-  record FIFO of pbd_ldpc_update is 4,608 bits of flip-flops since the check
-  messages were widened to 7 bits, above the 4,096-bit limit that the layout
-  flow applies to an inferred memory. Timing is met at the slow corner after
-  ``repair_design -pre_placement``, with a worst setup slack of +0.70 ns
-  (sample buffer macro of pbd_ingest to its SECDED check register), 795,837
-  standard cells with 13,199,468 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2 (``make synth``). Yosys took 88 minutes. Its time limit had
-  been removed from the running job, so ``make synth`` stopped at the Yosys
-  step, and the results and timing steps of ``syn/synth.sh`` were run by hand
-  on the finished netlist, unchanged.
-* The worst hold slack of ``make synth`` is -0.54 ns, into the data inputs of
+* ``make synth`` of the whole instance meets setup at the slow corner after
+  ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
+  buffer macro of pbd_ingest to its SECDED check register), 805,789 standard
+  cells with 13,362,025 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2. The run timed the RTL before the ratio timing of pbd_estim,
+  the jump table of pbd_ingest and the handover fix of pbd_estim, and it has
+  no wire parasitics, so it is not a sign-off figure.
+* The worst hold slack of ``make synth`` is -0.52 ns, into the data inputs of
   the check-sign macros of pbd_ldpc with an ideal clock. Hold is repaired by
   the layout flow after clock tree synthesis and is not checked before.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
