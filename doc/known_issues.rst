@@ -10,32 +10,9 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. They stay in ``make test`` and are
-named in ``dv/known_failures.txt``, so that they are reported without failing
-the run. Each is listed with its reason.
-
-===================== =========================================================
-Test                  Reason
-===================== =========================================================
-top_regress_2         Seed 2, instance 1: tags 80 and 82 are reported FLUSHED
-                      where the reference model expects GOOD, and later the
-                      queued slots are dropped for overflow 70 to 1,080
-                      samples before the write counter reaches their
-                      protected start. A traced run shows the cause. The
-                      random flush of cycle 350,086 finds pbd_estim in its
-                      drain state after the last burst beat of the slot
-                      before, whose stream already ends in its last symbol.
-                      pbd_estim still pushes an end beat with reason FLUSH, so
-                      the slot has two ends. pbd_track drains to the first,
-                      and the second ends the next slot (tag 80) as soon as
-                      it starts. From then on streams and contexts are out of
-                      step, which flushes tag 82 and later stalls the
-                      instance from cycle 388,292 to 484,391. No watchdog
-                      expired in the run. The fix belongs in pbd_estim (an
-                      end beat only for a stream that has not ended) and has
-                      not been made. Seed 2 also shows the P = 32 frequency
-                      offset of section 4.
-===================== =========================================================
+No test of ``make test`` fails on the current design, so
+``dv/known_failures.txt`` lists none. A test that fails is kept in the suite,
+named there and listed here with its reason.
 
 2 Requirement targets
 =====================

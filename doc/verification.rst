@@ -412,8 +412,8 @@ A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
 the shared build machine. Each instance goes through 4 resets and 7 to 15
 flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
 6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
-was dropped. Seed 2 fails at present, as listed in the Pawcatuck-BDM Known
-Issues. Seeds 1 and 3 were also run by hand (generator ``--seed 1`` and
+was dropped. Both seeds pass since pbd_estim ends each stream once. Seeds 1
+and 3 were also run by hand (generator ``--seed 1`` and
 ``--seed 3``) and passed, with no watchdog expiry, on a build of commit daf65ed
 with a trace in the flush sequencer. The RTL of that build differs from the
 current one only in the jump table of pbd_ingest, which the regression does
