@@ -264,17 +264,13 @@ The features below are outside this release, each for the reason given.
 7 Coverage
 ==========
 
-``make coverage`` meets the limit of 90% on lines and branches (95.6% and
-96.4%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
+``make coverage`` meets the limit of 90% on lines and branches (95.8% and
+96.5%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
 cover points are listed below.
 
-* The Flush, Reset and Report ring cover points are collected by the cover
-  monitor of the top-level testbench, but ``make coverage`` has not yet been
-  run on a complete ``make test`` with it. The runs of top_reset, top_flush,
-  top_flush_random, top_wdog, top_overflow, top_ecc_ldpc, top_scrub_meet and
-  top_regress_1 at seed 1, merged by the report code of ``make coverage``, hit
-  every bin except Flush ``watchdog_x_front_end`` and ``watchdog_x_decode``,
-  because no test lets a watchdog of pbd_estim to pbd_ldpc expire.
+* Every bin of the Flush, Reset and Report ring cover points is hit except
+  Flush ``watchdog_x_decode``, because no test lets a watchdog of pbd_rrec,
+  pbd_ldpc or pbd_out expire.
 * The watchdog that started a flush is not visible at the ports, so the Flush
   point crosses the cause with the stage group of the abandoned slot rather
   than naming each watchdog. The Report ring bin for a ring freed in the cycle

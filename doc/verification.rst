@@ -679,15 +679,14 @@ Excluded code                Reason
 (none)
 ============================ ==================================================
 
-The totals measured by ``make coverage`` on a complete ``make test`` of the
-merged design (74 runs merged, the three runs that failed without a database
-left out) are given below.
+The totals measured by ``make coverage`` on a complete ``make test``, in
+which every test passed, are given below.
 
 ======== ================= ======= =======
 Metric   Covered           Share   Limit
 ======== ================= ======= =======
-Line     8,113 of 8,490    95.6%   90%
-Branch   5,280 of 5,475    96.4%   90%
+Line     8,136 of 8,494    95.8%   90%
+Branch   5,281 of 5,475    96.5%   90%
 ======== ================= ======= =======
 
 ``make coverage`` also prints the cover points of section 5 and the RTL cover

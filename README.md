@@ -98,7 +98,7 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%)   | `make coverage`  |
+| Line and branch coverage   | 95.8% of lines, 96.5% of branches, no exclusion (limit 90%)   | `make coverage`  |
 | Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
 | Mutants                    | 24 killed, 4 proved equivalent, 2 waived                       | `make mutants`   |
 
