@@ -672,15 +672,14 @@ flags were reset, so Yosys gated the enables of its other bits with
 ``rst_ni``. The whole queue is now reset. No other register of the instance
 takes ``rst_ni`` outside its reset pin.
 
-The whole instance has 805,789 standard cells (112,228 of them flip-flops)
-with 13,362,025 um2 of standard-cell area before buffering, and the 202 SRAM
-macros of section 4 with 12,665,881 um2 (``make synth``, on the RTL before
-the ratio timing of pbd_estim and the jump table of pbd_ingest). Yosys took
-40 minutes. ``repair_design -pre_placement`` inserted 96,110 buffers on
-95,737 nets and left no slew, capacitance or fanout violation. Setup is met
+The whole instance has 805,756 standard cells (112,228 of them flip-flops)
+with 13,362,085 um2 of standard-cell area before buffering, and the 202 SRAM
+macros of section 4 with 12,665,881 um2 (``make synth``). Yosys took 37
+minutes. ``repair_design -pre_placement`` inserted 96,089 buffers on 95,709
+nets and left no slew, capacitance or fanout violation. Setup is met
 at the slow corner with a worst slack of +0.70 ns. The worst paths, one per
 pair of start and end register groups, are listed below, and the worst path
-into a macro input has +2.44 ns.
+into a macro input has +2.11 ns.
 
 ============================================ ========== ===========
 Path                                         Slack      Unit
@@ -694,7 +693,7 @@ unique-word gate to its comparison           +1.94 ns   pbd_estim
 check-sign macro to its read data            +1.97 ns   pbd_ldpc
 check-record macro to its read data          +2.02 ns   pbd_ldpc
 Q buffer macro to its read data              +2.02 ns   pbd_ldpc
-anchor distance to the phase slope           +2.11 ns   pbd_track
+filter output queue to a sample-bank scrub   +2.03 ns   pbd_ingest
 ============================================ ========== ===========
 
 The worst hold slack is -0.52 ns with an ideal clock. Hold is repaired by

@@ -54,11 +54,10 @@ The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
   ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
-  buffer macro of pbd_ingest to its SECDED check register), 805,789 standard
-  cells with 13,362,025 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2. The run timed the RTL before the ratio timing of pbd_estim,
-  the jump table of pbd_ingest and the handover fix of pbd_estim, and it has
-  no wire parasitics, so it is not a sign-off figure.
+  buffer macro of pbd_ingest to its SECDED check register), 805,756 standard
+  cells with 13,362,085 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2. The timing has no wire parasitics, so it is not a sign-off
+  figure.
 * The worst hold slack of ``make synth`` is -0.52 ns, into the data inputs of
   the check-sign macros of pbd_ldpc with an ideal clock. Hold is repaired by
   the layout flow after clock tree synthesis and is not checked before.

@@ -109,15 +109,14 @@ slow-corner Liberty views of IHP SG13G2 (1.08 V, 125 C), buffers the netlist
 in OpenROAD with `repair_design -pre_placement` and times it at 96 MHz
 without wire parasitics. RAM arrays above 4,096 bits become SG13G2 SRAM
 macros, which the RAM wrappers instantiate. The results are listed below.
-Setup is met. The run was made on the RTL before the ratio timing of
-pbd_estim, the jump table of pbd_ingest and the handover fix of pbd_estim,
-and took 40 minutes in Yosys.
+Setup is met. The run was made on the RTL as released and took 37 minutes in
+Yosys.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 805,789, of which 112,228 flip-flops           | `make synth` |
-| Standard-cell area              | 13,362,025 um2 before buffering                | `make synth` |
-| Buffers inserted                | 96,110 on 95,737 nets                          | `make synth` |
+| Standard cells                  | 805,756, of which 112,228 flip-flops           | `make synth` |
+| Standard-cell area              | 13,362,085 um2 before buffering                | `make synth` |
+| Buffers inserted                | 96,089 on 95,709 nets                          | `make synth` |
 | SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
 | Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
