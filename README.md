@@ -7,8 +7,11 @@ SG13G2. The instance takes samples at two samples per symbol, fetches a plan of
 slot descriptors from memory, and writes a 256-bit report for every descriptor
 and a payload for every decoded burst into rings in memory.
 
-This is release 1.0. The Pawcatuck-BDM Known Issues list the targets not met,
-the sign-off checks not finished and the limitations of this release.
+This is a release candidate. Release 1.0 needs `make pnr` to pass on every
+unit and the gate-level checks to pass on current netlists, and neither has
+passed yet (see Layout below). The Pawcatuck-BDM Known Issues list the targets
+not met, the sign-off checks not finished and the limitations of this
+candidate.
 
 ## Block diagram
 
