@@ -194,22 +194,54 @@ of each tap. A beat shifts only the line of its requester, so interleaved
 chunks never mix. A request emits nothing until 33 of its own beats are in
 the line, so its first 32 raw samples are warm-up and the lines need no reset.
 
-The filter computes one output per cycle in a nine-stage pipeline:
+One set of 17 multipliers and one adder tree serve I and Q in turn. A beat
+that produces an output, or a cancel beat, holds the arithmetic for two
+cycles, and ``raw_ready_o`` is low in the second. Warm-up beats only shift
+their line and are taken every cycle. The line is read in the two cycles
+after its beat was taken, and the next beat that shifts it is taken in the
+second of them at the earliest. The arithmetic has seven stages:
 
-1. beat information and the coefficient set, ``SH_MF_SEL`` of the bank of the
-   tag's epoch selecting one of the four static sets
-2. symmetric pre-add of 16 tap pairs, plus the centre tap
-3. 34 products (17 for I and 17 for Q)
-4. five stages of adder tree
-5. round half up, then shift by 15 and saturate to the filtered-sample
-   width.
+1. symmetric pre-add of 16 tap pairs, plus the centre tap, of I in the first
+   cycle and of Q in the second
+2. 17 products, with the coefficient set (``SH_MF_SEL`` of the bank of the
+   tag's epoch) taken straight from the static registers
+3. five stages of adder tree, with the rounding constant added at the
+   unpaired leaf of the first level.
 
-A twelve-entry output FIFO holds credit for every beat in the pipeline, and
-one shared output bus carries a valid per requester. Cancel beats pass through
-without a sample.
+The sum is shifted by 15 and saturated to the filtered-sample width on its
+way into the output queue. The tree cannot overflow, so adding the rounding constant at a leaf gives the
+same result as rounding half up after the tree. ``make run-mf_random``
+compares every output bit for bit with a reference convolution.
 
-The architecture planned one output every two cycles with 17 multipliers. The
-filter as built computes one output per cycle with 34.
+Each beat that produces an output reserves an entry of an eight-entry output
+queue when it is taken, with its tag, counter and flags. I and then Q are
+written into the entry as they leave the tree, and the entry is offered once
+Q is in. A beat is taken only while an entry is free, so the pipeline never
+stalls. One shared output bus carries a valid per requester. Cancel beats
+pass through without a sample.
+
+The first output of a request may leave at most 64 cycles after its first raw
+beat. This covers the 32 warm-up beats at one per cycle, the rate at which
+pbd_ingest serves a chunk, and up to 32 cycles of pipeline. The limit is
+about the time that the 33 outputs of the unique-word read of pbd_estim take
+at the output rate, so the four reads of a slot add at most 256 cycles to
+the filter's share of a slot.
+
+``make synth TOP=pbd_mf`` gives the figures below. Multipliers are counted
+from the Booth mapping messages of the Yosys log.
+
+=================== =============
+Quantity            Value
+=================== =============
+Cells               31,340
+Flip-flops          3,872
+Multipliers         17
+Area                501,142 um2
+Worst setup slack   +0.91 ns
+=================== =============
+
+The worst path runs from the static coefficient registers through the set
+multiplexer into a product register.
 
 3.5 pbd_detect
 --------------
@@ -617,7 +649,10 @@ Stage          Budget                     Measured                        Make t
 pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make run-ingest_random``
                for writes                 4,037 cycles, writes not
                                           measured
-pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
+pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make run-mf_random``
+               first output within 64     from the first to the last,
+               cycles of the first raw    first output 42 cycles after
+               beat                       the first raw beat
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
 pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``

@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_mf.sv : root-raised-cosine matched filter, one delay line per requester
+// pbd_mf.sv : root-raised-cosine matched filter, folded over I and Q
 // ============================================================================
 
 `include "pbd_assert.svh"
@@ -29,30 +29,32 @@ module pbd_mf
   localparam int unsigned LEVELS = $clog2(MF_UNIQUE);
   localparam int unsigned ACC_W = PROD_W + LEVELS;
   localparam int unsigned WARM_W = $clog2(MF_TAPS + 1);
-  localparam int unsigned PIPE_STAGES = LEVELS + 4;
-  localparam int unsigned FIFO_DEPTH = PIPE_STAGES + 3;
-  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned PIPE_STAGES = LEVELS + 2;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH) + 1;
 
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
 
-  // Beat information that travels beside the arithmetic
+  // Phase of a beat in the shared arithmetic
+  typedef enum logic {
+    PHASE_I = 1'b0,
+    PHASE_Q = 1'b1
+  } phase_e;
+
   typedef struct packed {
-    logic      requester;
-    pbd_rtag_t tag;
-    pbd_cnt_t  cnt;
-    logic      gap;
-    logic      last;
-    logic      cancel;
-    logic      ecc_corrected;
-    logic      ecc_uncorrectable;
-  } meta_t;
+    logic valid;
+    phase_e phase;
+    logic [1:0] coef_set;
+  } slot_t;
 
+  // Output queue entry, reserved when its beat is taken
   typedef struct packed {
     logic         requester;
     pbd_fs_beat_t beat;
-  } out_t;
+  } entry_t;
 
   // Only the coefficient sets are read from the static configuration
   /* verilator lint_off UNUSEDSIGNAL */
@@ -63,27 +65,46 @@ module pbd_mf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Intake
+  // ==========================================================================
+
+  logic [REQUESTERS-1:0][WARM_W-1:0] warm_q;
+  logic                              take;
+  logic                              compute;
+  logic                              second_q;
+  logic                              queue_full;
+  logic [    WARM_W-1:0]             warm_now;
+  logic                              emit;
+
+  // An output beat holds the arithmetic for two cycles, I then Q. Warm-up
+  // beats only shift their line and are taken every cycle.
+  assign raw_ready_o = !second_q && !queue_full;
+  assign take        = raw_valid_i && raw_ready_o;
+  assign warm_now    = raw_i.first ? WARM_W'(1) : warm_q[raw_i.requester] + 1'b1;
+  assign emit        = !raw_i.cancel && (warm_now >= WARM_W'(MF_TAPS));
+  assign compute     = take && (emit || raw_i.cancel);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= compute;
+    end
+  end
+
+  // ==========================================================================
   // Delay lines and warm-up, one per requester
   // ==========================================================================
 
-  logic                                             take;
   logic [REQUESTERS-1:0][MF_TAPS-1:0][SAMPLE_W-1:0] line_i_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0][SAMPLE_W-1:0] line_q_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0]               gap_line_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0]               corr_line_q;
   logic [REQUESTERS-1:0][MF_TAPS-1:0]               unc_line_q;
-  logic [REQUESTERS-1:0][ WARM_W-1:0]               warm_q;
-  logic [    WARM_W-1:0]                            warm_now;
   logic [   MF_TAPS-1:0]                            gap_window;
   logic [   MF_TAPS-1:0]                            corr_window;
   logic [   MF_TAPS-1:0]                            unc_window;
-  logic                                             emit;
 
-  assign take        = raw_valid_i && raw_ready_o;
-
-  // Beats held in the line after this one, counting it
-  assign warm_now    = raw_i.first ? WARM_W'(1) : warm_q[raw_i.requester] + 1'b1;
-  assign emit        = !raw_i.cancel && (warm_now >= WARM_W'(MF_TAPS));
   assign gap_window  = {gap_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.gap};
   assign corr_window = {corr_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_corrected};
   assign unc_window  = {unc_line_q[raw_i.requester][MF_TAPS-2:0], raw_i.ecc_uncorrectable};
@@ -115,83 +136,84 @@ module pbd_mf
   end
 
   // ==========================================================================
-  // Stage 1: beat information and coefficient set
+  // Arithmetic slots, one per stage
   // ==========================================================================
 
-  logic  [PIPE_STAGES:1] valid_q;
-  meta_t                 meta_q  [PIPE_STAGES+1];
-  logic  [          1:0] set_q;
+  // A line is read in the two cycles after its beat was taken. The next beat
+  // that shifts it is taken in the second of them at the earliest, so both
+  // halves see the same window.
+  slot_t [PIPE_STAGES:0] slot_q;
+  logic                  line_requester_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      for (int s = 0; s <= PIPE_STAGES; s++) begin
+        slot_q[s].valid <= 1'b0;
+      end
     end else begin
-      valid_q <= {valid_q[PIPE_STAGES-1:1], take && (emit || raw_i.cancel)};
+      slot_q[0].valid <= compute || second_q;
+      for (int s = 1; s <= PIPE_STAGES; s++) begin
+        slot_q[s].valid <= slot_q[s-1].valid;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    meta_q[1].requester         <= raw_i.requester;
-    meta_q[1].tag               <= raw_i.tag;
-    meta_q[1].cnt               <= raw_i.cnt - CNT_W'(MF_HALF);
-    meta_q[1].gap               <= |gap_window;
-    meta_q[1].last              <= raw_i.last;
-    meta_q[1].cancel            <= raw_i.cancel;
-    meta_q[1].ecc_corrected     <= |corr_window;
-    meta_q[1].ecc_uncorrectable <= |unc_window;
-    set_q                       <= bank_i[raw_i.tag.epoch].mf_sel;
-    for (int s = 2; s <= PIPE_STAGES; s++) begin
-      meta_q[s] <= meta_q[s-1];
+    slot_q[0].phase <= second_q ? PHASE_Q : PHASE_I;
+    if (compute) begin
+      line_requester_q   <= raw_i.requester;
+      slot_q[0].coef_set <= bank_i[raw_i.tag.epoch].mf_sel;
+    end
+    for (int s = 1; s <= PIPE_STAGES; s++) begin
+      slot_q[s].phase <= slot_q[s-1].phase;
+      slot_q[s].coef_set <= slot_q[s-1].coef_set;
     end
   end
 
   // ==========================================================================
-  // Stage 2: symmetric pre-add and coefficients
+  // Symmetric pre-add
   // ==========================================================================
 
-  pre_t          pre_i_q[MF_UNIQUE];
-  pre_t          pre_q_q[MF_UNIQUE];
-  pbd_coef_set_t coef_q;
+  logic [MF_TAPS-1:0][SAMPLE_W-1:0] window;
+  pre_t                             pre_q  [MF_UNIQUE];
+
+  assign window = (slot_q[0].phase == PHASE_Q) ? line_q_q[line_requester_q]
+                                                : line_i_q[line_requester_q];
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < MF_UNIQUE - 1; k++) begin
-      pre_i_q[k] <= PRE_W'($signed(
-          line_i_q[meta_q[1].requester][k]
-      )) + PRE_W'($signed(
-          line_i_q[meta_q[1].requester][MF_TAPS-1-k]
-      ));
-      pre_q_q[k] <= PRE_W'($signed(
-          line_q_q[meta_q[1].requester][k]
-      )) + PRE_W'($signed(
-          line_q_q[meta_q[1].requester][MF_TAPS-1-k]
-      ));
+      pre_q[k] <= PRE_W'($signed(window[k])) + PRE_W'($signed(window[MF_TAPS-1-k]));
     end
-    pre_i_q[MF_UNIQUE-1] <= PRE_W'($signed(line_i_q[meta_q[1].requester][MF_HALF]));
-    pre_q_q[MF_UNIQUE-1] <= PRE_W'($signed(line_q_q[meta_q[1].requester][MF_HALF]));
-    coef_q <= cfg_i.mf_coef[set_q];
+    pre_q[MF_UNIQUE-1] <= PRE_W'($signed(window[MF_HALF]));
   end
 
   // ==========================================================================
-  // Stage 3: products
+  // Products
   // ==========================================================================
 
   // Line index k holds the sample k beats old, so the oldest sample meets
-  // stored tap 0 and index MF_HALF meets the centre tap.
-  prod_t prod_i_q[MF_UNIQUE];
-  prod_t prod_q_q[MF_UNIQUE];
+  // stored tap 0 and index MF_HALF meets the centre tap. The coefficient
+  // sets are static while the instance is enabled and feed the multipliers
+  // without a register.
+  pbd_coef_set_t coef;
+  prod_t         prod_q[MF_UNIQUE];
+
+  assign coef = cfg_i.mf_coef[slot_q[1].coef_set];
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < MF_UNIQUE - 1; k++) begin
-      prod_i_q[k] <= pre_i_q[k] * $signed(coef_q[k]);
-      prod_q_q[k] <= pre_q_q[k] * $signed(coef_q[k]);
+    for (int k = 0; k < MF_UNIQUE; k++) begin
+      prod_q[k] <= pre_q[k] * $signed(coef[k]);
     end
-    prod_i_q[MF_UNIQUE-1] <= pre_i_q[MF_UNIQUE-1] * $signed(coef_q[MF_UNIQUE-1]);
-    prod_q_q[MF_UNIQUE-1] <= pre_q_q[MF_UNIQUE-1] * $signed(coef_q[MF_UNIQUE-1]);
   end
 
   // ==========================================================================
-  // Stages 4 to 3 + LEVELS: adder tree, one level per stage
+  // Adder tree, one level per stage
   // ==========================================================================
+
+  // The rounding constant enters at the unpaired leaf of the first level,
+  // which spares a rounding stage. The tree cannot overflow, so the sum is
+  // the same as rounding after the tree.
+  localparam acc_t HALF_LSB = acc_t'(1) <<< (MF_COEF_W - 2);
 
   function automatic int unsigned level_size(int unsigned level);
     int unsigned size;
@@ -204,26 +226,26 @@ module pbd_mf
 
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
     localparam int unsigned SIZE = level_size(l);
-    acc_t sum_i[SIZE];
-    acc_t sum_q[SIZE];
+    acc_t partial[SIZE];
 
     if (l == 0) begin : g_leaf
       for (genvar k = 0; k < SIZE; k++) begin : g_tap
-        assign sum_i[k] = ACC_W'(prod_i_q[k]);
-        assign sum_q[k] = ACC_W'(prod_q_q[k]);
+        assign partial[k] = ACC_W'(prod_q[k]);
       end
     end else begin : g_node
       localparam int unsigned BELOW = level_size(l - 1);
       for (genvar k = 0; k < SIZE; k++) begin : g_add
         if (2 * k + 1 < BELOW) begin : g_pair
           always_ff @(posedge clk_i) begin
-            sum_i[k] <= g_level[l-1].sum_i[2*k] + g_level[l-1].sum_i[2*k+1];
-            sum_q[k] <= g_level[l-1].sum_q[2*k] + g_level[l-1].sum_q[2*k+1];
+            partial[k] <= g_level[l-1].partial[2*k] + g_level[l-1].partial[2*k+1];
+          end
+        end else if (l == 1) begin : g_round
+          always_ff @(posedge clk_i) begin
+            partial[k] <= g_level[l-1].partial[2*k] + HALF_LSB;
           end
         end else begin : g_pass
           always_ff @(posedge clk_i) begin
-            sum_i[k] <= g_level[l-1].sum_i[2*k];
-            sum_q[k] <= g_level[l-1].sum_q[2*k];
+            partial[k] <= g_level[l-1].partial[2*k];
           end
         end
       end
@@ -231,92 +253,115 @@ module pbd_mf
   end
 
   // ==========================================================================
-  // Last stage: round half up, then shift and saturate
+  // Shift and saturate
   // ==========================================================================
 
-  localparam acc_t HALF_LSB = acc_t'(1) <<< (MF_COEF_W - 2);
   localparam acc_t OUT_MAX = acc_t'((2 ** (FSAMP_W - 1)) - 1);
   localparam acc_t OUT_MIN = -acc_t'(2 ** (FSAMP_W - 1));
 
-  acc_t         round_i_q;
-  acc_t         round_q_q;
-  acc_t         scaled_i;
-  acc_t         scaled_q;
-  pbd_fs_beat_t beat;
-  out_t         fifo_in;
-  out_t         fifo_out;
+  acc_t                      scaled;
+  logic signed [FSAMP_W-1:0] result;
+  slot_t                     done_slot;
 
-  always_ff @(posedge clk_i) begin
-    round_i_q <= g_level[LEVELS].sum_i[0] + HALF_LSB;
-    round_q_q <= g_level[LEVELS].sum_q[0] + HALF_LSB;
-  end
-
-  assign scaled_i = round_i_q >>> (MF_COEF_W - 1);
-  assign scaled_q = round_q_q >>> (MF_COEF_W - 1);
-
-  function automatic logic signed [FSAMP_W-1:0] saturate(acc_t value);
-    if (value > OUT_MAX) begin
-      return OUT_MAX[FSAMP_W-1:0];
-    end else if (value < OUT_MIN) begin
-      return OUT_MIN[FSAMP_W-1:0];
-    end
-    return value[FSAMP_W-1:0];
-  endfunction
+  assign scaled    = g_level[LEVELS].partial[0] >>> (MF_COEF_W - 1);
+  assign done_slot = slot_q[PIPE_STAGES];
 
   always_comb begin
-    beat        = '0;
-    beat.tag    = meta_q[PIPE_STAGES].tag;
-    beat.last   = meta_q[PIPE_STAGES].last;
-    beat.cancel = meta_q[PIPE_STAGES].cancel;
-    if (!meta_q[PIPE_STAGES].cancel) begin
-      beat.cnt               = meta_q[PIPE_STAGES].cnt;
-      beat.gap               = meta_q[PIPE_STAGES].gap;
-      beat.ecc_corrected     = meta_q[PIPE_STAGES].ecc_corrected;
-      beat.ecc_uncorrectable = meta_q[PIPE_STAGES].ecc_uncorrectable;
-      beat.sample.i          = saturate(scaled_i);
-      beat.sample.q          = saturate(scaled_q);
+    if (scaled > OUT_MAX) begin
+      result = OUT_MAX[FSAMP_W-1:0];
+    end else if (scaled < OUT_MIN) begin
+      result = OUT_MIN[FSAMP_W-1:0];
+    end else begin
+      result = scaled[FSAMP_W-1:0];
     end
-    fifo_in.requester = meta_q[PIPE_STAGES].requester;
-    fifo_in.beat      = beat;
   end
 
   // ==========================================================================
-  // Output FIFO with credit for every beat in the pipeline
+  // Output queue
   // ==========================================================================
 
-  logic [FIFO_CNT_W-1:0] fifo_count;
-  logic                  fifo_in_ready;
-  logic                  fifo_valid;
-  logic                  fifo_pop;
+  // An entry is reserved with the beat information when its beat is taken,
+  // gets I and then Q from the arithmetic in order, and leaves once Q is in.
+  entry_t       [QUEUE_DEPTH-1:0] entry_q;
+  queue_ptr_t                     reserve_ptr_q;
+  queue_ptr_t                     done_ptr_q;
+  queue_ptr_t                     read_ptr_q;
+  logic                           complete;
+  logic                           queue_valid;
+  logic                           pop;
+  entry_t                         head;
+  pbd_fs_beat_t                   reserved;
 
-  assign raw_ready_o = (32'(fifo_count) + 32'($countones(valid_q))) < FIFO_DEPTH;
+  assign complete    = done_slot.valid && (done_slot.phase == PHASE_Q);
+  assign queue_full  = (reserve_ptr_q - read_ptr_q) == queue_ptr_t'(QUEUE_DEPTH);
+  assign queue_valid = (read_ptr_q != done_ptr_q);
+  assign head        = entry_q[read_ptr_q[QUEUE_PTR_W-2:0]];
+  assign pop         = queue_valid && fs_ready_i[head.requester];
 
-  pbd_fifo #(
-      .T    (out_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (valid_q[PIPE_STAGES]),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (fifo_in),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_out),
-      .count_o    (fifo_count)
-  );
+  always_comb begin
+    reserved        = '0;
+    reserved.tag    = raw_i.tag;
+    reserved.last   = raw_i.last;
+    reserved.cancel = raw_i.cancel;
+    if (!raw_i.cancel) begin
+      reserved.cnt               = raw_i.cnt - CNT_W'(MF_HALF);
+      reserved.gap               = |gap_window;
+      reserved.ecc_corrected     = |corr_window;
+      reserved.ecc_uncorrectable = |unc_window;
+    end
+  end
 
-  assign fifo_pop      = fifo_valid && fs_ready_i[fifo_out.requester];
-  assign fs_valid_o[0] = fifo_valid && (fifo_out.requester == 1'b0);
-  assign fs_valid_o[1] = fifo_valid && (fifo_out.requester == 1'b1);
-  assign fs_o          = fifo_out.beat;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_ptr_q <= '0;
+      done_ptr_q    <= '0;
+      read_ptr_q    <= '0;
+    end else begin
+      if (compute) begin
+        reserve_ptr_q <= reserve_ptr_q + 1'b1;
+      end
+      if (complete) begin
+        done_ptr_q <= done_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // A cancel marker carries no sample
+  always_ff @(posedge clk_i) begin
+    if (compute) begin
+      entry_q[reserve_ptr_q[QUEUE_PTR_W-2:0]].requester <= raw_i.requester;
+      entry_q[reserve_ptr_q[QUEUE_PTR_W-2:0]].beat      <= reserved;
+    end
+    if (done_slot.valid) begin
+      if (entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.cancel) begin
+        entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample <= '0;
+      end else if (done_slot.phase == PHASE_Q) begin
+        entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample.q <= result;
+      end else begin
+        entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample.i <= result;
+      end
+    end
+  end
+
+  assign fs_valid_o[0] = queue_valid && (head.requester == 1'b0);
+  assign fs_valid_o[1] = queue_valid && (head.requester == 1'b1);
+  assign fs_o          = head.beat;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(fifo_never_refuses, valid_q[PIPE_STAGES] |-> fifo_in_ready)
+  `PBD_ASSERT(reserve_in_room, compute |-> !queue_full)
+  `PBD_ASSERT(done_after_reserve, complete |-> (done_ptr_q != reserve_ptr_q))
+  `PBD_ASSERT(queue_order, (done_ptr_q - read_ptr_q) <= (reserve_ptr_q - read_ptr_q))
+  `PBD_ASSERT(queue_in_range, (reserve_ptr_q - read_ptr_q) <= queue_ptr_t'(QUEUE_DEPTH))
+  `PBD_ASSERT(
+      halves_in_turn,
+      slot_q[0].valid && (slot_q[0].phase == PHASE_I) |=> slot_q[0].valid && (slot_q[0].phase == PHASE_Q))
+  `PBD_ASSERT(no_take_in_second_half, second_q |-> !take)
   `PBD_ASSERT(one_requester_valid, !(fs_valid_o[0] && fs_valid_o[1]))
   `PBD_ASSERT_HANDSHAKE(fs_handshake_0, fs_valid_o[0], fs_ready_i[0], fs_o)
   `PBD_ASSERT_HANDSHAKE(fs_handshake_1, fs_valid_o[1], fs_ready_i[1], fs_o)

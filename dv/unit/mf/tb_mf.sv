@@ -7,6 +7,7 @@ module tb_mf;
   import pbd_pkg::*;
 
   localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned LATENCY_LIMIT = 64;
   localparam int unsigned WARMUP = 2 * MF_HALF;
   localparam int unsigned FIRST_LEN = CHUNK_LEN + WARMUP;
 
@@ -140,6 +141,7 @@ module tb_mf;
   pbd_raw_beat_t send_q          [$];
   int            valid_pct;
   int            first_raw_cycle;
+  int            first_out_cycle;
   int            last_out_cycle;
 
   always @(negedge clk) begin
@@ -260,6 +262,7 @@ module tb_mf;
           pbd_fs_beat_t e;
           outputs++;
           out_count[r]++;
+          if (first_out_cycle < 0) first_out_cycle = cycles;
           last_out_cycle = cycles;
           recorded[int'(fs.tag)].push_back(fs);
           if (fs.ecc_corrected) corr_outputs++;
@@ -335,6 +338,7 @@ module tb_mf;
     cfg             = '0;
     bank            = '0;
     first_raw_cycle = -1;
+    first_out_cycle = -1;
 
     // Sets 0 and 1: moderate random taps; sets 2 and 3: full-range taps that saturate
     for (int s = 0; s < MF_SETS; s++) begin
@@ -409,21 +413,28 @@ module tb_mf;
       recorded.delete(int'(pairs[p+1].tag));
     end
 
-    // Throughput: one long request, no stalls on either side
+    // Rate from the first output to the last, and latency of the first output
     begin
       request_t a;
+      int       span;
+      int       latency;
       valid_pct = 100;
       ready_pct = 100;
       a = make_request(0, 2000, -1);
       model(a);
       first_raw_cycle = -1;
+      first_out_cycle = -1;
       queue_beats(a, 0, a.len + WARMUP);
       wait_idle();
+      span    = last_out_cycle - first_out_cycle;
+      latency = first_out_cycle - first_raw_cycle;
       $display(
-          "throughput: %0d outputs, %0d cycles from first raw beat to last output, %0.3f cycles per output",
-          a.len, last_out_cycle - first_raw_cycle,
-          real'(last_out_cycle - first_raw_cycle) / real'(a.len));
-      if (last_out_cycle - first_raw_cycle > 2 * a.len) fail("slower than one output per 2 cycles");
+          "rate: %0d outputs, %0d cycles from the first output to the last, %0.3f cycles per output",
+          a.len, span, real'(span) / real'(a.len - 1));
+      $display("latency: first output %0d cycles after the first raw beat (limit %0d)", latency,
+               LATENCY_LIMIT);
+      if (span > 2 * (a.len - 1)) fail("slower than one output per 2 cycles");
+      if (latency > LATENCY_LIMIT) fail("first output later than the latency limit");
     end
 
     $display("outputs checked %0d (requester 0: %0d, requester 1: %0d), same-data pairs %0d",
