@@ -44,12 +44,6 @@ module pbd_mf
     PHASE_Q = 1'b1
   } phase_e;
 
-  typedef struct packed {
-    logic valid;
-    phase_e phase;
-    logic [1:0] coef_set;
-  } slot_t;
-
   // Output queue entry, reserved when its beat is taken
   typedef struct packed {
     logic         requester;
@@ -142,32 +136,30 @@ module pbd_mf
   // A line is read in the two cycles after its beat was taken. The next beat
   // that shifts it is taken in the second of them at the earliest, so both
   // halves see the same window.
-  slot_t [PIPE_STAGES:0] slot_q;
-  logic                  line_requester_q;
+  logic   [PIPE_STAGES:0] slot_valid_q;
+  phase_e                 slot_phase_q     [PIPE_STAGES+1];
+  logic                   line_requester_q;
+  logic   [          1:0] line_set_q;
+  logic   [          1:0] prod_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s <= PIPE_STAGES; s++) begin
-        slot_q[s].valid <= 1'b0;
-      end
+      slot_valid_q <= '0;
     end else begin
-      slot_q[0].valid <= compute || second_q;
-      for (int s = 1; s <= PIPE_STAGES; s++) begin
-        slot_q[s].valid <= slot_q[s-1].valid;
-      end
+      slot_valid_q <= {slot_valid_q[PIPE_STAGES-1:0], compute || second_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q[0].phase <= second_q ? PHASE_Q : PHASE_I;
-    if (compute) begin
-      line_requester_q   <= raw_i.requester;
-      slot_q[0].coef_set <= bank_i[raw_i.tag.epoch].mf_sel;
-    end
+    slot_phase_q[0] <= second_q ? PHASE_Q : PHASE_I;
     for (int s = 1; s <= PIPE_STAGES; s++) begin
-      slot_q[s].phase <= slot_q[s-1].phase;
-      slot_q[s].coef_set <= slot_q[s-1].coef_set;
+      slot_phase_q[s] <= slot_phase_q[s-1];
     end
+    if (compute) begin
+      line_requester_q <= raw_i.requester;
+      line_set_q       <= bank_i[raw_i.tag.epoch].mf_sel;
+    end
+    prod_set_q <= line_set_q;
   end
 
   // ==========================================================================
@@ -177,7 +169,7 @@ module pbd_mf
   logic [MF_TAPS-1:0][SAMPLE_W-1:0] window;
   pre_t                             pre_q  [MF_UNIQUE];
 
-  assign window = (slot_q[0].phase == PHASE_Q) ? line_q_q[line_requester_q]
+  assign window = (slot_phase_q[0] == PHASE_Q) ? line_q_q[line_requester_q]
                                                 : line_i_q[line_requester_q];
 
   always_ff @(posedge clk_i) begin
@@ -198,7 +190,7 @@ module pbd_mf
   pbd_coef_set_t coef;
   prod_t         prod_q[MF_UNIQUE];
 
-  assign coef = cfg_i.mf_coef[slot_q[1].coef_set];
+  assign coef = cfg_i.mf_coef[prod_set_q];
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < MF_UNIQUE; k++) begin
@@ -261,10 +253,12 @@ module pbd_mf
 
   acc_t                      scaled;
   logic signed [FSAMP_W-1:0] result;
-  slot_t                     done_slot;
+  logic                      done_valid;
+  phase_e                    done_phase;
 
-  assign scaled    = g_level[LEVELS].partial[0] >>> (MF_COEF_W - 1);
-  assign done_slot = slot_q[PIPE_STAGES];
+  assign scaled     = g_level[LEVELS].partial[0] >>> (MF_COEF_W - 1);
+  assign done_valid = slot_valid_q[PIPE_STAGES];
+  assign done_phase = slot_phase_q[PIPE_STAGES];
 
   always_comb begin
     if (scaled > OUT_MAX) begin
@@ -292,7 +286,7 @@ module pbd_mf
   entry_t                         head;
   pbd_fs_beat_t                   reserved;
 
-  assign complete    = done_slot.valid && (done_slot.phase == PHASE_Q);
+  assign complete    = done_valid && (done_phase == PHASE_Q);
   assign queue_full  = (reserve_ptr_q - read_ptr_q) == queue_ptr_t'(QUEUE_DEPTH);
   assign queue_valid = (read_ptr_q != done_ptr_q);
   assign head        = entry_q[read_ptr_q[QUEUE_PTR_W-2:0]];
@@ -335,10 +329,10 @@ module pbd_mf
       entry_q[reserve_ptr_q[QUEUE_PTR_W-2:0]].requester <= raw_i.requester;
       entry_q[reserve_ptr_q[QUEUE_PTR_W-2:0]].beat      <= reserved;
     end
-    if (done_slot.valid) begin
+    if (done_valid) begin
       if (entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.cancel) begin
         entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample <= '0;
-      end else if (done_slot.phase == PHASE_Q) begin
+      end else if (done_phase == PHASE_Q) begin
         entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample.q <= result;
       end else begin
         entry_q[done_ptr_q[QUEUE_PTR_W-2:0]].beat.sample.i <= result;
@@ -360,7 +354,7 @@ module pbd_mf
   `PBD_ASSERT(queue_in_range, (reserve_ptr_q - read_ptr_q) <= queue_ptr_t'(QUEUE_DEPTH))
   `PBD_ASSERT(
       halves_in_turn,
-      slot_q[0].valid && (slot_q[0].phase == PHASE_I) |=> slot_q[0].valid && (slot_q[0].phase == PHASE_Q))
+      slot_valid_q[0] && (slot_phase_q[0] == PHASE_I) |=> slot_valid_q[0] && (slot_phase_q[0] == PHASE_Q))
   `PBD_ASSERT(no_take_in_second_half, second_q |-> !take)
   `PBD_ASSERT(one_requester_valid, !(fs_valid_o[0] && fs_valid_o[1]))
   `PBD_ASSERT_HANDSHAKE(fs_handshake_0, fs_valid_o[0], fs_ready_i[0], fs_o)
