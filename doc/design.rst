@@ -433,14 +433,48 @@ symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and
 3.8 pbd_demap
 -------------
 
-``pbd_demap_core`` correlates each symbol with all 16 candidate points in
-parallel and takes the max-log minima in one tree per bit and value, in an
-eleven-stage pipeline at one symbol per cycle. ``pbd_demap`` sets up each
-slot, forms the scale from ``SH_LLR_SCALE`` and a 128-entry reciprocal table
-of the amplitude times the noise variance, and emits Qm LLRs per beat through
-a 16-entry output FIFO. One LLR LSB is 0.25 nat at a scale of 1.0. For
-pi/2-BPSK the parity of the data index stands for that of the burst index,
-which is equal because P is even and pilot blocks hold four symbols.
+``pbd_demap_core`` takes one symbol every four cycles and visits four of the
+16 candidate points in each cycle. Two multipliers form one product pair per
+cycle. The first two cycles correlate with the 45 degree points at weights 2
+and 3. Each of the last two takes one product pair of the 15 and 75 degree
+families, whose sum serves one family and whose difference the other. A
+cycle gives four metrics, and eight running maxima, one per bit and value,
+keep the larger of their own value and the best candidate of the cycle. The
+maximum does not depend on the order in which the points are visited.
+
+After the fourth cycle the four metric differences are formed in one stage,
+because the running maxima are taken over by the next symbol in the
+following cycle. One multiplier then scales the differences and one stage
+rounds and saturates them, one bit per cycle. The last flag, the modulation
+and the end results of each symbol wait in a four-entry FIFO, which also
+counts the symbols in flight. The LLRs of a symbol leave 15 cycles after it
+is taken.
+
+``pbd_demap`` sets up each slot in eleven cycles with one multiplier. It forms
+in turn the amplitude times the noise variance, the squared ring radii, the
+four correlation weights, the two ring offsets and the scale from
+``SH_LLR_SCALE`` and a 128-entry reciprocal table of the amplitude times the
+noise variance. The operands of each step are registered, and the product is
+stored in the next step. Qm LLRs per beat leave through an eight-entry output
+FIFO. One LLR LSB is 0.25 nat at a scale of 1.0. For pi/2-BPSK the parity of
+the data index stands for that of the burst index, which is equal because P
+is even and pilot blocks hold four symbols.
+
+``make synth TOP=pbd_demap`` gives the figures below. Multipliers are counted
+from the Booth mapping messages of the Yosys log.
+
+=================== =============
+Quantity            Value
+=================== =============
+Cells               20,396
+Flip-flops          2,479
+Multipliers         4
+Area                306,922 um2
+Worst setup slack   +1.68 ns
+=================== =============
+
+The worst path runs from the scale shift register through the rounding
+shifter into an LLR register.
 
 3.9 pbd_rrec and pbd_llr_store
 ------------------------------
@@ -660,7 +694,9 @@ pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make
                then one symbol per 4      cycles per 1,000 symbols
                cycles
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
-pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
+pbd_demap      one symbol per 4 cycles    4.000 cycles per symbol from    ``make run-demap_llr``
+                                          the first to the last LLR beat
+                                          of each of 32 slots
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
                (Zc of 8 or more)          data, 1.080 from context to
                                           push

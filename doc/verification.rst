@@ -75,7 +75,8 @@ ingest_random     pbd_ingest     samples against a model, chunk readiness,
 mf_random         pbd_mf         outputs against a reference convolution for
                                  all four sets (two of them saturating) and
                                  both epochs, interleaved and separate
-                                 chunks with backpressure, throughput
+                                 chunks with backpressure, output rate and
+                                 first-output latency
 detect_unit       pbd_detect     decision, peak, second peak, timing and
                                  coarse frequency against a floating-point
                                  model for every hypothesis, fractional
@@ -122,7 +123,8 @@ track_apsk_dd     pbd_track      the same with pilots off
 track_demap_chain pbd_track and  pbd_track into pbd_demap, LLR signs against
                   pbd_demap      model LLRs for every modulation
 demap_llr         pbd_demap      LLRs of all four constellations against
-                                 exact max-log values, saturation
+                                 exact max-log values, saturation, rate
+                                 within each slot
 demap_llr_bp      pbd_demap      the same with backpressure
 demap_flush       pbd_demap      flushes at every phase of a slot
 demap_flush_bp    pbd_demap      the same with backpressure
@@ -817,14 +819,15 @@ Every proof is unbounded and holds for every reachable state. The out and
 link proofs close by k-induction because their harnesses add induction
 lemmas, assertions named ``l_*`` that tie each harness counter to the state of
 the unit (the producer index, the writer's burst, the length FIFO and the
-beats held in the W queue for pbd_out, and the state, the held context, the core stages and the output FIFO
-for pbd_demap). The lemmas read the state codes and the core stage count of
-the RTL through local parameters of the harness, which must be kept in step
-with the RTL by hand. They are proof aids and have no concurrent twin. The
-link harness counts open contexts in five bits. Sixteen FIFO words and one
-core stage can each hold the last beat of a different context, so the four
-bits of the earlier bounded harness could wrap after about 15 contexts, which
-a depth of 30 cycles never reached.
+beats held in the W queue for pbd_out, and the state, the held context, the
+symbols in the core, the core's tag FIFO and the output FIFO for pbd_demap).
+Each symbol in the core has a position that moves by one per cycle, and the
+lemma on them requires one tag per symbol and positions at least four apart.
+The lemmas read the state codes and the FIFO depths of the RTL through local
+parameters of the harness, which must be kept in step with the RTL by hand.
+They are proof aids and have no concurrent twin. The link harness counts open
+contexts in five bits, because eight FIFO words and four core tags can each
+hold the last beat of a different context.
 
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a

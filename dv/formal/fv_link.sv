@@ -53,7 +53,7 @@ module fv_link
   // Contexts are numbered on arrival. Per link, the harness counts contexts
   // that carry data and last beats, so every beat can be charged to a context
   // handed over before it.
-  // Sixteen output FIFO words and one core stage can each hold the last beat
+  // Eight output FIFO words and four core tags can each hold the last beat
   // of a different context, so the open count needs five bits.
   localparam int unsigned OPEN_W = 5;
 
@@ -63,10 +63,10 @@ module fv_link
   logic [OPEN_W-1:0] in_last_q;
   logic [OPEN_W-1:0] out_data_q;
   logic [OPEN_W-1:0] out_last_q;
-  logic             in_take;
-  logic             sym_take;
-  logic             out_give;
-  logic             llr_give;
+  logic              in_take;
+  logic              sym_take;
+  logic              out_give;
+  logic              llr_give;
 
   assign in_take  = ctx_valid_i && ctx_ready;
   assign sym_take = sym_valid_i && sym_ready;
@@ -126,10 +126,10 @@ module fv_link
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      p_order      : assert (!ctx_valid || ctx.seq == out_seq_q);
-      p_no_extra   : assert (out_seq_q == in_seq_q || out_seq_q + 1'b1 == in_seq_q);
+      p_order : assert (!ctx_valid || ctx.seq == out_seq_q);
+      p_no_extra : assert (out_seq_q == in_seq_q || out_seq_q + 1'b1 == in_seq_q);
       p_beat_owned : assert (!llr_valid || out_open != '0);
-      p_one_last   : assert (stat.busy || out_open == '0);
+      p_one_last : assert (stat.busy || out_open == '0);
     end
   end
 
@@ -137,8 +137,8 @@ module fv_link
   // Induction lemmas
   // ==========================================================================
 
-  // State codes of pbd_demap and the stage count of pbd_demap_core, which
-  // must follow the RTL by hand because they are local to those modules
+  // State codes of pbd_demap and the depths of its FIFOs, which must follow
+  // the RTL by hand because they are local to those modules
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_SETUP = 3'd1;
   localparam logic [2:0] ST_CTX = 3'd2;
@@ -146,56 +146,100 @@ module fv_link
   localparam logic [2:0] ST_WAIT = 3'd4;
   localparam logic [2:0] ST_ABORT = 3'd5;
   localparam logic [2:0] ST_DRAIN = 3'd6;
-  localparam int unsigned CORE_STAGES = 11;
-  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned TAG_DEPTH = 4;
 
-  logic     [            2:0] state;
-  logic                       held;
-  pbd_ctx_t                   held_ctx;
-  logic     [CORE_STAGES-1:0] core_valid;
-  logic     [            4:0] fifo_count;
-  logic     [            3:0] fifo_read;
-  logic     [            3:0] fifo_write;
-  logic     [            3:0] fifo_offset;
-  logic     [     OPEN_W-1:0] fifo_lasts;
-  logic                       fifo_tail_last;
-  logic     [     OPEN_W-1:0] core_lasts;
-  logic                       core_youngest_last;
-  logic                       core_seen;
-  logic                       run_open;
-  logic                       tail_closed;
+  // A symbol in the core has a position from -4 (first phase) to 10 (LLR
+  // out), counted as index + 4 here. Every position moves by one per cycle.
+  localparam int unsigned POSITIONS = 15;
+
+  logic     [          2:0] state;
+  logic                     held;
+  pbd_ctx_t                 held_ctx;
+  logic                     core_busy;
+  logic     [          3:0] fifo_count;
+  logic     [          2:0] fifo_read;
+  logic     [          2:0] fifo_write;
+  logic     [          2:0] fifo_offset;
+  logic     [   OPEN_W-1:0] fifo_lasts;
+  logic                     fifo_tail_last;
+  logic     [          2:0] tag_count;
+  logic     [          1:0] tag_read;
+  logic     [          1:0] tag_write;
+  logic     [          1:0] tag_offset;
+  logic     [   OPEN_W-1:0] core_lasts;
+  logic                     core_youngest_last;
+  logic     [POSITIONS-1:0] occupied;
+  logic     [          3:0] symbols;
+  logic                     spaced;
+  logic                     run_open;
+  logic                     tail_closed;
 
   assign state      = u_dut.state_q;
   assign held       = u_dut.ctx_out_valid_q;
   assign held_ctx   = u_dut.ctx_out_q;
-  assign core_valid = u_dut.u_core.valid_q;
   assign fifo_count = u_dut.u_out.count_q;
   assign fifo_read  = u_dut.u_out.rd_ptr_q;
   assign fifo_write = u_dut.u_out.wr_ptr_q;
+  assign tag_count  = u_dut.u_core.u_tags.count_q;
+  assign tag_read   = u_dut.u_core.u_tags.rd_ptr_q;
+  assign tag_write  = u_dut.u_core.u_tags.wr_ptr_q;
+  assign core_busy  = (tag_count != '0);
 
-  // Last beats held in the output FIFO and in the core
+  // Last beats held in the output FIFO and in the core's tag FIFO
   always_comb begin
     fifo_lasts     = '0;
     fifo_tail_last = 1'b0;
     for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      fifo_offset = 4'(entry) - fifo_read;
-      if (5'(fifo_offset) < fifo_count && u_dut.u_out.mem_q[entry].last) begin
+      fifo_offset = 3'(entry) - fifo_read;
+      if (4'(fifo_offset) < fifo_count && u_dut.u_out.mem_q[entry].last) begin
         fifo_lasts = fifo_lasts + 1'b1;
       end
-      if (4'(entry) == fifo_write - 4'd1) begin
+      if (3'(entry) == fifo_write - 3'd1) begin
         fifo_tail_last = u_dut.u_out.mem_q[entry].last;
       end
     end
     core_lasts         = '0;
     core_youngest_last = 1'b0;
-    core_seen          = 1'b0;
-    for (int stage = 0; stage < CORE_STAGES; stage++) begin
-      if (core_valid[stage] && u_dut.u_core.tag_q[stage].last) begin
+    for (int entry = 0; entry < TAG_DEPTH; entry++) begin
+      tag_offset = 2'(entry) - tag_read;
+      if (3'(tag_offset) < tag_count && u_dut.u_core.u_tags.mem_q[entry].last) begin
         core_lasts = core_lasts + 1'b1;
       end
-      if (core_valid[stage] && !core_seen) begin
-        core_youngest_last = u_dut.u_core.tag_q[stage].last;
-        core_seen          = 1'b1;
+      if (2'(entry) == tag_write - 2'd1) begin
+        core_youngest_last = u_dut.u_core.u_tags.mem_q[entry].last;
+      end
+    end
+  end
+
+  // Positions of the symbols in the core, at least four apart
+  always_comb begin
+    occupied = '0;
+    if (u_dut.u_core.active_q) begin
+      occupied[u_dut.u_core.phase_q] = 1'b1;
+    end
+    for (int stage = 0; stage < 5; stage++) begin
+      if (u_dut.u_core.step_valid_q[stage] && u_dut.u_core.step_q[stage].phase == 2'd3) begin
+        occupied[4+stage] = 1'b1;
+      end
+    end
+    if (u_dut.u_core.scale_run_q) begin
+      occupied[9+u_dut.u_core.scale_bit_q] = 1'b1;
+    end
+    if (u_dut.u_core.round_valid_q && u_dut.u_core.round_bit_q == 2'd3) begin
+      occupied[13] = 1'b1;
+    end
+    if (u_dut.u_core.out_valid_q) begin
+      occupied[14] = 1'b1;
+    end
+    symbols = '0;
+    spaced  = 1'b1;
+    for (int position = 0; position < POSITIONS; position++) begin
+      symbols = symbols + 4'(occupied[position]);
+      for (int next = position + 1; next < position + 4 && next < POSITIONS; next++) begin
+        if (occupied[position] && occupied[next]) begin
+          spaced = 1'b0;
+        end
       end
     end
   end
@@ -206,32 +250,35 @@ module fv_link
   assign run_open = (state == ST_RUN) || (state == ST_ABORT && !held);
   assign tail_closed = (state == ST_IDLE) || (state == ST_SETUP) || (state == ST_CTX) ||
                        (state == ST_DRAIN) || (state == ST_ABORT && held) ||
-                       (state == ST_WAIT && core_valid == '0);
+                       (state == ST_WAIT && !core_busy);
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      l_state     : assert (state != 3'd7);
-      l_pending   : assert (in_seq_q - out_seq_q == SEQ_W'(held || state == ST_SETUP));
-      l_held_seq  : assert (!held || held_ctx.seq == out_seq_q);
-      l_slot      : assert (state != ST_SETUP ||
+      l_state : assert (state != 3'd7);
+      l_pending : assert (in_seq_q - out_seq_q == SEQ_W'(held || state == ST_SETUP));
+      l_held_seq : assert (!held || held_ctx.seq == out_seq_q);
+      l_slot :
+      assert (state != ST_SETUP ||
                             (u_dut.slot_q.seq == out_seq_q && u_dut.slot_q.reason == RSN_NONE));
-      l_not_held  : assert (!(state == ST_SETUP || state == ST_RUN || state == ST_WAIT) || !held);
-      l_ctx_held  : assert (state != ST_CTX || (held && held_ctx.reason == RSN_NONE));
-      l_abort_held: assert (state != ST_ABORT || !held || held_ctx.reason == RSN_NONE);
-      l_data_held : assert (!(held && held_ctx.reason == RSN_NONE) ||
-                            state == ST_CTX || state == ST_ABORT);
-      l_fifo_ptr  : assert (fifo_write == fifo_read + 4'(fifo_count) &&
-                            fifo_count <= 5'(FIFO_DEPTH));
-      l_core_idle : assert (state == ST_RUN || state == ST_WAIT || state == ST_ABORT ||
-                            core_valid == '0);
-      l_core_room : assert (u_dut.core_inflight == '0 ||
-                            32'(fifo_count) + 32'(u_dut.core_inflight) < FIFO_DEPTH);
+      l_not_held : assert (!(state == ST_SETUP || state == ST_RUN || state == ST_WAIT) || !held);
+      l_ctx_held : assert (state != ST_CTX || (held && held_ctx.reason == RSN_NONE));
+      l_abort_held : assert (state != ST_ABORT || !held || held_ctx.reason == RSN_NONE);
+      l_data_held :
+      assert (!(held && held_ctx.reason == RSN_NONE) || state == ST_CTX || state == ST_ABORT);
+      l_fifo_ptr :
+      assert (fifo_write == fifo_read + 3'(fifo_count) && fifo_count <= 4'(FIFO_DEPTH));
+      l_tag_ptr : assert (tag_write == tag_read + 2'(tag_count) && tag_count <= 3'(TAG_DEPTH));
+      l_symbols : assert (symbols == 4'(tag_count) && spaced);
+      l_core_idle : assert (state == ST_RUN || state == ST_WAIT || state == ST_ABORT || !core_busy);
+      l_core_room :
+      assert (u_dut.core_inflight == '0 || 32'(fifo_count) + 32'(u_dut.core_inflight) < FIFO_DEPTH);
       l_core_last : assert (!(state == ST_RUN || state == ST_ABORT) || core_lasts == '0);
-      l_wait_last : assert (state != ST_WAIT ||
-                            (core_lasts == OPEN_W'(core_valid != '0) &&
-                             (core_valid == '0 || core_youngest_last)));
-      l_open      : assert (out_open == fifo_lasts + core_lasts + OPEN_W'(run_open));
-      l_tail      : assert (fifo_count == '0 || !tail_closed || fifo_tail_last);
+      l_wait_last :
+      assert (state != ST_WAIT ||
+                            (core_lasts == OPEN_W'(core_busy) &&
+                             (!core_busy || core_youngest_last)));
+      l_open : assert (out_open == fifo_lasts + core_lasts + OPEN_W'(run_open));
+      l_tail : assert (fifo_count == '0 || !tail_closed || fifo_tail_last);
     end
   end
 

@@ -34,7 +34,7 @@ module pbd_demap
 );
 
   localparam int unsigned LLR_FRAC = 2;
-  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned METRIC_W = 22;
   localparam int unsigned SCALE_W = 24;
   localparam int unsigned RECIP_IDX_W = 7;
@@ -76,7 +76,7 @@ module pbd_demap
   pbd_shadow_t       cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic              flushing;
-  logic        [1:0] step_q;
+  logic        [3:0] step_q;
 
   assign cfg      = bank_i[slot_q.epoch];
   assign flushing = flush_i.start || flush_i.active;
@@ -85,10 +85,16 @@ module pbd_demap
   // Slot setup
   // ==========================================================================
 
+  // One multiplier serves every setup product. The operands of step k are
+  // registered in step k and their product is stored in step k + 1.
+  localparam logic [3:0] SETUP_LAST = 4'd10;
+
+  logic        [        15:0] operand_a_q;
+  logic        [        15:0] operand_b_q;
+  logic        [        31:0] setup_prod;
   logic        [        31:0] amp_nvar_q;
-  logic        [        31:0] r1_sq_q;
-  logic        [        31:0] r2_sq_q;
-  logic        [        31:0] weight_prod_q    [4];
+  logic        [        15:0] r1_sq_q;
+  logic        [        15:0] r2_sq_q;
   logic        [         4:0] lead;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the fraction bits below the leading one index the table
@@ -96,17 +102,15 @@ module pbd_demap
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [         4:0] lead_q;
   logic        [        15:0] recip_q;
-  logic        [        31:0] off_inner_prod_q;
-  logic        [        31:0] off_outer_prod_q;
-  logic        [        31:0] scale_prod_q;
-  logic signed [        15:0] weight_q         [4];
+  logic signed [        15:0] weight_q      [4];
   logic        [METRIC_W-1:0] off_inner_q;
   logic        [METRIC_W-1:0] off_outer_q;
   logic        [ SCALE_W-1:0] scale_mant_q;
   logic        [         5:0] scale_shift_q;
   logic                       is_apsk;
 
-  assign is_apsk = (slot_q.desc.modulation == MOD_16APSK);
+  assign is_apsk    = (slot_q.desc.modulation == MOD_16APSK);
+  assign setup_prod = operand_a_q * operand_b_q;
 
   always_comb begin
     lead = '0;
@@ -124,37 +128,60 @@ module pbd_demap
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SETUP) begin
       unique case (step_q)
-        2'd0: begin
-          amp_nvar_q       <= slot_q.trk.amp * slot_q.trk.nvar;
-          r1_sq_q          <= cfg.apsk_r1 * cfg.apsk_r1;
-          r2_sq_q          <= cfg.apsk_r2 * cfg.apsk_r2;
-          weight_prod_q[0] <= cfg.apsk_r2 * COS_15;
-          weight_prod_q[1] <= cfg.apsk_r2 * SIN_15;
-          weight_prod_q[2] <= cfg.apsk_r2 * COS_45;
-          weight_prod_q[3] <= cfg.apsk_r1 * COS_45;
+        4'd0: begin
+          operand_a_q <= slot_q.trk.amp;
+          operand_b_q <= slot_q.trk.nvar;
         end
-        2'd1: begin
-          lead_q           <= lead;
-          recip_q          <= RECIP_TABLE[normalized[30-:RECIP_IDX_W]];
-          off_inner_prod_q <= slot_q.trk.amp * 16'(r1_sq_q >> 14);
-          off_outer_prod_q <= slot_q.trk.amp * 16'(r2_sq_q >> 14);
-          for (int w = 0; w < 4; w++) begin
-            weight_q[w] <= is_apsk ? 16'(weight_prod_q[w] >> 14) : '0;
-          end
-          if (!is_apsk) begin
-            weight_q[2] <= COS_45;
-          end
-          if (slot_q.desc.modulation == MOD_8PSK) begin
-            weight_q[0] <= UNIT;
-          end
+        4'd1: begin
+          amp_nvar_q  <= setup_prod;
+          operand_a_q <= cfg.apsk_r1;
+          operand_b_q <= cfg.apsk_r1;
         end
-        2'd2: begin
-          scale_prod_q <= cfg.llr_scale * recip_q;
-          off_inner_q  <= is_apsk ? METRIC_W'(off_inner_prod_q >> 14) : '0;
-          off_outer_q  <= is_apsk ? METRIC_W'(off_outer_prod_q >> 14) : '0;
+        4'd2: begin
+          r1_sq_q     <= 16'(setup_prod >> 14);
+          lead_q      <= lead;
+          recip_q     <= RECIP_TABLE[normalized[30-:RECIP_IDX_W]];
+          operand_a_q <= cfg.apsk_r2;
+          operand_b_q <= cfg.apsk_r2;
+        end
+        4'd3: begin
+          r2_sq_q     <= 16'(setup_prod >> 14);
+          operand_a_q <= cfg.apsk_r2;
+          operand_b_q <= COS_15;
+        end
+        4'd4: begin
+          weight_q[0] <= (slot_q.desc.modulation == MOD_8PSK) ? UNIT
+                       : is_apsk ? 16'(setup_prod >> 14) : '0;
+          operand_a_q <= cfg.apsk_r2;
+          operand_b_q <= SIN_15;
+        end
+        4'd5: begin
+          weight_q[1] <= is_apsk ? 16'(setup_prod >> 14) : '0;
+          operand_a_q <= cfg.apsk_r2;
+          operand_b_q <= COS_45;
+        end
+        4'd6: begin
+          weight_q[2] <= is_apsk ? 16'(setup_prod >> 14) : COS_45;
+          operand_a_q <= cfg.apsk_r1;
+          operand_b_q <= COS_45;
+        end
+        4'd7: begin
+          weight_q[3] <= is_apsk ? 16'(setup_prod >> 14) : '0;
+          operand_a_q <= slot_q.trk.amp;
+          operand_b_q <= r1_sq_q;
+        end
+        4'd8: begin
+          off_inner_q <= is_apsk ? METRIC_W'(setup_prod >> 14) : '0;
+          operand_a_q <= slot_q.trk.amp;
+          operand_b_q <= r2_sq_q;
+        end
+        4'd9: begin
+          off_outer_q <= is_apsk ? METRIC_W'(setup_prod >> 14) : '0;
+          operand_a_q <= cfg.llr_scale;
+          operand_b_q <= recip_q;
         end
         default: begin
-          scale_mant_q  <= SCALE_W'(scale_prod_q >> 8);
+          scale_mant_q  <= SCALE_W'(setup_prod >> 8);
           scale_shift_q <= 6'(lead_q) + 6'd2 - 6'(LLR_FRAC);
         end
       endcase
@@ -166,6 +193,7 @@ module pbd_demap
   // ==========================================================================
 
   logic                                    sym_take;
+  logic                                    core_ready;
   logic                                    core_valid;
   pbd_llr_beat_t                           core_llr;
   logic          [                    3:0] core_inflight;
@@ -176,7 +204,7 @@ module pbd_demap
   logic          [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic                                    end_beat;
 
-  assign sym_ready_o = ((state_q == ST_RUN) && !flushing
+  assign sym_ready_o = ((state_q == ST_RUN) && !flushing && core_ready
                         && (32'(core_inflight) + 32'(out_count) < OUT_DEPTH - 1))
                      || (state_q == ST_DRAIN);
   assign sym_take = sym_valid_i && sym_ready_o && (state_q == ST_RUN);
@@ -192,6 +220,7 @@ module pbd_demap
       .off_outer_i  (off_outer_q),
       .scale_mant_i (scale_mant_q),
       .scale_shift_i(scale_shift_q),
+      .ready_o      (core_ready),
       .valid_i      (sym_take),
       .symbol_i     (sym_i.symbol),
       .odd_i        (sym_i.index[0]),
@@ -296,7 +325,7 @@ module pbd_demap
             ctx_out_q.reason <= RSN_FLUSH;
             ctx_out_valid_q  <= 1'b1;
             state_q          <= ST_DRAIN;
-          end else if (step_q == 2'd3) begin
+          end else if (step_q == SETUP_LAST) begin
             ctx_out_q       <= slot_q;
             ctx_out_valid_q <= 1'b1;
             state_q         <= ST_CTX;

@@ -21,29 +21,40 @@ module pbd_demap_core
     input logic        [ SCALE_W-1:0] scale_mant_i,
     input logic        [         5:0] scale_shift_i,
 
-    input logic        valid_i,
-    input pbd_symbol_t symbol_i,
-    input logic        odd_i,
-    input logic        last_i,
-    input pbd_end_t    fin_i,
+    output logic        ready_o,
+    input  logic        valid_i,
+    input  pbd_symbol_t symbol_i,
+    input  logic        odd_i,
+    input  logic        last_i,
+    input  pbd_end_t    fin_i,
 
     output logic                valid_o,
     output pbd_llr_beat_t       llr_o,
     output logic          [3:0] inflight_o
 );
 
-  localparam int unsigned SLOTS = 16;
-  localparam int unsigned LEVELS = 4;
-  localparam int unsigned PIPE_STAGES = 4 + LEVELS + 3;
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned TREES = 8;
+  localparam int unsigned CHAIN = 5;
+  localparam int unsigned TAG_DEPTH = 4;
   localparam int unsigned LLR_MAX = 31;
 
   localparam logic signed [METRIC_W-1:0] METRIC_MIN = {1'b1, {(METRIC_W - 1) {1'b0}}};
 
+  typedef logic signed [METRIC_W-1:0] metric_t;
+
   typedef struct packed {
-    logic     odd;
     logic     last;
+    pbd_mod_e modulation;
     pbd_end_t fin;
   } tag_t;
+
+  // Per-cycle state of the shared arithmetic
+  typedef struct packed {
+    logic [1:0] phase;
+    pbd_mod_e   modulation;
+    logic       odd;
+  } step_t;
 
   // Point label per metric slot: valid flag and bits b0..b3 (bit 0 is b0).
   // Slots 0-3 hold the 45 degree family at weight 2, 4-7 the same angles at
@@ -96,124 +107,219 @@ module pbd_demap_core
     endcase
   endfunction
 
-  logic     [PIPE_STAGES-1:0] valid_q;
-  tag_t                       tag_q   [PIPE_STAGES];
-  pbd_mod_e                   mod_q   [PIPE_STAGES];
+  // Metric slots per phase, in the order +2 c_plus, -2 c_plus, +2 c_minus,
+  // -2 c_minus
+  function automatic int unsigned phase_slot(input logic [1:0] phase, input int unsigned metric);
+    unique case (phase)
+      2'd0: return (metric % 2) * 2 + metric / 2;
+      2'd1: return 4 + (metric % 2) * 2 + metric / 2;
+      2'd2: return (metric < 2) ? 8 + 2 * metric : 13 + 2 * (metric - 2);
+      default: return (metric < 2) ? 12 + 2 * metric : 9 + 2 * (metric - 2);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Symbol intake
+  // ==========================================================================
+
+  // A symbol holds the arithmetic for four cycles, one phase each. The next
+  // symbol is taken in the last phase, so the symbol register is read before
+  // it is replaced.
+  logic                                  active_q;
+  logic        [                    1:0] phase_q;
+  logic signed [                   15:0] in_i_q;
+  logic signed [                   15:0] in_q_q;
+  pbd_mod_e                              in_mod_q;
+  logic                                  in_odd_q;
+  logic                                  tag_ready;
+  logic                                  tag_valid;
+  tag_t                                  tag_head;
+  logic        [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  tag_t                                  tag_in;
+  logic                                  take;
+
+  assign ready_o = (!active_q || (phase_q == 2'(PHASES - 1))) && tag_ready;
+  assign take    = valid_i && ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      active_q <= 1'b0;
+      phase_q  <= '0;
     end else if (clear_i) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[PIPE_STAGES-2:0], valid_i};
+      active_q <= 1'b0;
+      phase_q  <= '0;
+    end else if (take) begin
+      active_q <= 1'b1;
+      phase_q  <= '0;
+    end else if (active_q) begin
+      active_q <= (phase_q != 2'(PHASES - 1));
+      phase_q  <= phase_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= '{odd: odd_i, last: last_i, fin: fin_i};
-    mod_q[0] <= mod_i;
-    for (int s = 1; s < PIPE_STAGES; s++) begin
-      tag_q[s] <= tag_q[s-1];
-      mod_q[s] <= mod_q[s-1];
+    if (take) begin
+      in_i_q   <= symbol_i.i;
+      in_q_q   <= symbol_i.q;
+      in_mod_q <= mod_i;
+      in_odd_q <= odd_i;
     end
   end
 
-  always_comb begin
-    inflight_o = '0;
-    for (int s = 0; s < PIPE_STAGES; s++) begin
-      inflight_o = inflight_o + 4'(valid_q[s]);
+  assign tag_in = '{last: last_i, modulation: mod_i, fin: fin_i};
+
+  // Slot end information waits in order for its LLRs
+  pbd_fifo #(
+      .T    (tag_t),
+      .DEPTH(TAG_DEPTH)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (take),
+      .in_ready_o (tag_ready),
+      .in_data_i  (tag_in),
+      .out_valid_o(tag_valid),
+      .out_ready_i(valid_o),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
+
+  assign inflight_o = 4'(tag_count);
+
+  // ==========================================================================
+  // Step chain
+  // ==========================================================================
+
+  logic  [CHAIN-1:0] step_valid_q;
+  step_t [CHAIN-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+    end else if (clear_i) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q <= {step_valid_q[CHAIN-2:0], active_q};
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_q <= {step_q[CHAIN-2:0], step_t'{phase: phase_q, modulation: in_mod_q, odd: in_odd_q}};
   end
 
   // ==========================================================================
   // Correlations and metrics
   // ==========================================================================
 
-  logic signed [        15:0] in_i_q;
-  logic signed [        15:0] in_q_q;
-  logic signed [        31:0] prod_i_q[    4];
-  logic signed [        31:0] prod_q_q[    4];
-  logic signed [        18:0] corr_q  [    4] [2];
-  logic signed [METRIC_W-1:0] metric_q[SLOTS];
+  // Phase 0 and 1 correlate with the 45 degree points at weights 2 and 3.
+  // Phases 2 and 3 each take one product pair of the 15 and 75 degree
+  // families, whose sum serves one family and whose difference the other.
+  logic signed [15:0] weight_i_side;
+  logic signed [15:0] weight_q_side;
+  logic signed [31:0] prod_i_q;
+  logic signed [31:0] prod_q_q;
+  logic signed [18:0] corr_plus_q;
+  logic signed [18:0] corr_minus_q;
+  metric_t            metric_q      [4];
+
+  always_comb begin
+    unique case (phase_q)
+      2'd0: begin
+        weight_i_side = weight_i[2];
+        weight_q_side = weight_i[2];
+      end
+      2'd1: begin
+        weight_i_side = weight_i[3];
+        weight_q_side = weight_i[3];
+      end
+      2'd2: begin
+        weight_i_side = weight_i[0];
+        weight_q_side = weight_i[1];
+      end
+      default: begin
+        weight_i_side = weight_i[1];
+        weight_q_side = weight_i[0];
+      end
+    endcase
+  end
 
   function automatic logic signed [18:0] scaled(input logic signed [31:0] value);
     return 19'(value >>> 14);
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    in_i_q <= symbol_i.i;
-    in_q_q <= symbol_i.q;
-
-    for (int w = 0; w < 4; w++) begin
-      prod_i_q[w] <= in_i_q * weight_i[w];
-      prod_q_q[w] <= in_q_q * weight_i[w];
+  function automatic metric_t metric(input logic signed [18:0] corr, input logic negate,
+                                     input logic [METRIC_W-1:0] offset);
+    metric_t twice;
+    twice = METRIC_W'(corr) <<< 1;
+    if (negate) begin
+      twice = -twice;
     end
+    return twice - $signed(offset);
+  endfunction
 
-    // Families: 45 degrees at weights 2 and 3, 15 and 75 degrees at 0 and 1
-    corr_q[0][0] <= scaled(prod_i_q[2]) + scaled(prod_q_q[2]);
-    corr_q[0][1] <= scaled(prod_q_q[2]) - scaled(prod_i_q[2]);
-    corr_q[1][0] <= scaled(prod_i_q[3]) + scaled(prod_q_q[3]);
-    corr_q[1][1] <= scaled(prod_q_q[3]) - scaled(prod_i_q[3]);
-    corr_q[2][0] <= scaled(prod_i_q[0]) + scaled(prod_q_q[1]);
-    corr_q[2][1] <= scaled(prod_q_q[0]) - scaled(prod_i_q[1]);
-    corr_q[3][0] <= scaled(prod_i_q[1]) + scaled(prod_q_q[0]);
-    corr_q[3][1] <= scaled(prod_q_q[1]) - scaled(prod_i_q[0]);
+  always_ff @(posedge clk_i) begin
+    prod_i_q     <= in_i_q * weight_i_side;
+    prod_q_q     <= in_q_q * weight_q_side;
 
-    for (int f = 0; f < 4; f++) begin
-      for (int q = 0; q < 4; q++) begin
-        logic signed [METRIC_W-1:0] twice;
-        twice = METRIC_W'(corr_q[f][q%2]) <<< 1;
-        if (q >= 2) begin
-          twice = -twice;
-        end
-        metric_q[4*f+q] <= twice - $signed((f == 1) ? off_inner_i : off_outer_i);
-      end
+    corr_plus_q  <= scaled(prod_i_q) + scaled(prod_q_q);
+    corr_minus_q <= scaled(prod_q_q) - scaled(prod_i_q);
+
+    for (int m = 0; m < 4; m++) begin
+      metric_q[m] <= metric(
+          (m < 2) ? corr_plus_q : corr_minus_q,
+          1'(m % 2),
+          (step_q[1].phase == 2'd1) ? off_inner_i : off_outer_i
+      );
     end
   end
 
   // ==========================================================================
-  // Max-log trees
+  // Max-log search
   // ==========================================================================
 
-  // Packed, so synthesis keeps the tree in flops instead of inferring a memory
-  logic [LEVELS-1:0][7:0][SLOTS/2-1:0][METRIC_W-1:0] tree_q;
+  // Tree t covers bit t/2 with value t%2. Four candidates per phase, then a
+  // running maximum over the four phases.
+  metric_t best_q[TREES];
+  metric_t acc_q [TREES];
 
-  function automatic logic signed [METRIC_W-1:0] larger(input logic signed [METRIC_W-1:0] a,
-                                                        input logic signed [METRIC_W-1:0] b);
+  function automatic metric_t larger(input metric_t a, input metric_t b);
     return (a > b) ? a : b;
   endfunction
 
-  // Tree t covers bit t/2 with value t%2
   always_ff @(posedge clk_i) begin
-    for (int t = 0; t < 8; t++) begin
-      for (int n = 0; n < SLOTS / 2; n++) begin
-        logic [4:0] label_a;
-        logic [4:0] label_b;
-        logic signed [METRIC_W-1:0] value_a;
-        logic signed [METRIC_W-1:0] value_b;
-        label_a = slot_label(mod_q[3], tag_q[3].odd, 2 * n);
-        label_b = slot_label(mod_q[3], tag_q[3].odd, 2 * n + 1);
-        value_a = (label_a[4] && label_a[t/2] == 1'(t % 2)) ? metric_q[2*n] : METRIC_MIN;
-        value_b = (label_b[4] && label_b[t/2] == 1'(t % 2)) ? metric_q[2*n+1] : METRIC_MIN;
-        tree_q[0][t][n] <= larger(value_a, value_b);
+    for (int t = 0; t < TREES; t++) begin
+      metric_t candidate[4];
+      for (int m = 0; m < 4; m++) begin
+        logic [4:0] label;
+        label = slot_label(step_q[2].modulation, step_q[2].odd, phase_slot(step_q[2].phase, m));
+        candidate[m] = (label[4] && label[t/2] == 1'(t % 2)) ? metric_q[m] : METRIC_MIN;
       end
-      for (int l = 1; l < LEVELS; l++) begin
-        for (int n = 0; n < (SLOTS >> (l + 1)); n++) begin
-          tree_q[l][t][n] <= larger($signed(tree_q[l-1][t][2*n]), $signed(tree_q[l-1][t][2*n+1]));
-        end
-      end
+      best_q[t] <= larger(larger(candidate[0], candidate[1]), larger(candidate[2], candidate[3]));
+    end
+
+    for (int t = 0; t < TREES; t++) begin
+      acc_q[t] <= (step_q[3].phase == 2'd0) ? best_q[t] : larger(acc_q[t], best_q[t]);
     end
   end
 
   // ==========================================================================
-  // Scaling and saturation
+  // Scaling and saturation, one bit per cycle
   // ==========================================================================
 
-  logic signed [          METRIC_W:0] diff_q[4];
-  logic signed [METRIC_W+SCALE_W+1:0] prod_q[4];
-  logic signed [           LLR_W-1:0] llr_q [4];
   localparam int unsigned PW = METRIC_W + SCALE_W + 2;
+
+  logic                     symbol_done;
+  logic signed [METRIC_W:0] diff_q        [4];
+  logic                     scale_run_q;
+  logic        [       1:0] scale_bit_q;
+  logic signed [    PW-1:0] scale_prod_q;
+  logic                     round_valid_q;
+  logic        [       1:0] round_bit_q;
+  logic signed [ LLR_W-1:0] llr_q         [4];
+  logic                     out_valid_q;
+
+  assign symbol_done = step_valid_q[CHAIN-1] && (step_q[CHAIN-1].phase == 2'(PHASES - 1));
 
   function automatic logic signed [LLR_W-1:0] saturate_llr(input logic signed [PW-1:0] value);
     if (value > $signed(PW'(LLR_MAX))) begin
@@ -228,36 +334,77 @@ module pbd_demap_core
     return 3'(modulation) + 3'd1;
   endfunction
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_run_q   <= 1'b0;
+      scale_bit_q   <= '0;
+      round_valid_q <= 1'b0;
+      round_bit_q   <= '0;
+      out_valid_q   <= 1'b0;
+    end else if (clear_i) begin
+      scale_run_q   <= 1'b0;
+      scale_bit_q   <= '0;
+      round_valid_q <= 1'b0;
+      round_bit_q   <= '0;
+      out_valid_q   <= 1'b0;
+    end else begin
+      scale_run_q   <= symbol_done || (scale_run_q && (scale_bit_q != 2'd3));
+      scale_bit_q   <= symbol_done ? 2'd0 : scale_bit_q + 1'b1;
+      round_valid_q <= scale_run_q;
+      round_bit_q   <= scale_bit_q;
+      out_valid_q   <= round_valid_q && (round_bit_q == 2'd3);
+    end
+  end
+
+  // The differences are formed in one stage, because the running maxima are
+  // replaced by the next symbol's first phase in the following cycle.
   always_ff @(posedge clk_i) begin
-    for (int b = 0; b < 4; b++) begin
-      logic signed [METRIC_W-1:0] best_zero;
-      logic signed [METRIC_W-1:0] best_one;
-      best_zero = tree_q[LEVELS-1][2*b][0];
-      best_one  = tree_q[LEVELS-1][2*b+1][0];
-      diff_q[b] <= (METRIC_W + 1)'(best_zero) - (METRIC_W + 1)'(best_one);
-      prod_q[b] <= diff_q[b] * $signed({1'b0, scale_mant_i});
-      if (tag_q[PIPE_STAGES-2].fin.drop || (32'(b) >= 32'(bits_per_symbol(
-              mod_q[PIPE_STAGES-2]
-          )))) begin
-        llr_q[b] <= '0;
-      end else if (scale_shift_i == '0) begin
-        llr_q[b] <= saturate_llr(prod_q[b]);
+    if (symbol_done) begin
+      for (int b = 0; b < 4; b++) begin
+        diff_q[b] <= (METRIC_W + 1)'(acc_q[2*b]) - (METRIC_W + 1)'(acc_q[2*b+1]);
+      end
+    end
+
+    scale_prod_q <= diff_q[scale_bit_q] * $signed({1'b0, scale_mant_i});
+
+    if (round_valid_q) begin
+      if (scale_shift_i == '0) begin
+        llr_q[round_bit_q] <= saturate_llr(scale_prod_q);
       end else begin
-        llr_q[b] <=
-            saturate_llr((prod_q[b] + $signed(PW'(1) << (scale_shift_i - 1'b1))) >>> scale_shift_i);
+        llr_q[round_bit_q] <= saturate_llr(
+            (scale_prod_q + $signed(PW'(1) << (scale_shift_i - 1'b1))) >>> scale_shift_i);
       end
     end
   end
 
-  assign valid_o = valid_q[PIPE_STAGES-1];
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  assign valid_o = out_valid_q;
+
   always_comb begin
     llr_o       = '0;
-    llr_o.count = bits_per_symbol(mod_q[PIPE_STAGES-1]);
-    llr_o.last  = tag_q[PIPE_STAGES-1].last;
-    llr_o.fin   = tag_q[PIPE_STAGES-1].fin;
+    llr_o.count = bits_per_symbol(tag_head.modulation);
+    llr_o.last  = tag_head.last;
+    llr_o.fin   = tag_head.fin;
     for (int b = 0; b < 4; b++) begin
-      llr_o.llr[b] = llr_q[b];
+      if (!tag_head.fin.drop && (3'(b) < bits_per_symbol(tag_head.modulation))) begin
+        llr_o.llr[b] = llr_q[b];
+      end
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(output_has_tag, valid_o |-> tag_valid)
+  `PBD_ASSERT(take_between_symbols, take |-> !active_q || (phase_q == 2'(PHASES - 1)))
+  `PBD_ASSERT(scale_free_on_done, symbol_done |-> !scale_run_q || (scale_bit_q == 2'd3))
+  `PBD_ASSERT(
+      phases_in_order,
+      step_valid_q[0] && (step_q[0].phase != 2'(PHASES - 1)) && !clear_i |=> step_valid_q[0] && (step_q[0].phase != 2'd0))
+  `PBD_ASSERT_KNOWN(valid_known, {ready_o, valid_o})
 
 endmodule

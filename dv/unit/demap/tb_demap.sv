@@ -11,6 +11,7 @@ module tb_demap;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned ABANDON_LIMIT = 100;
   localparam int unsigned IDLE_LIMIT = 5000;
+  localparam int unsigned CYCLES_PER_SYMBOL = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -128,6 +129,8 @@ module tb_demap;
   longint first_out = -1;
   longint last_out = 0;
   int     beats_out = 0;
+  int     rate_slots = 0;
+  real    worst_rate = 0.0;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Handshakes are judged at the falling edge, where both sides are settled
@@ -278,6 +281,7 @@ module tb_demap;
 
   task automatic monitor();
     for (int n = 0; n < slots.size(); n++) begin
+      longint slot_first;
       int qm;
       pbd_ctx_t c;
       wait (ctx_seen.size() != 0);
@@ -294,12 +298,14 @@ module tb_demap;
         continue;
       end
       qm = slots[n].modulation + 1;
+      slot_first = -1;
       for (int m = 0; m < slots[n].data_syms; m++) begin
         pbd_llr_beat_t beat;
         wait (beat_seen.size() != 0);
         beat = beat_seen.pop_front();
         last_out = beat_cycle.pop_front();
         if (first_out < 0) first_out = last_out;
+        if (slot_first < 0) slot_first = last_out;
         beats_out++;
         if (int'(beat.count) != qm) fail($sformatf("slot %0d: count %0d", n, beat.count));
         if (beat.fin.drop) begin
@@ -345,6 +351,15 @@ module tb_demap;
                  ));
         end
       end
+      // Rate within a slot, from its first LLR beat to its last
+      if (backpressure == 0 && !slots[n].flush_touch && slots[n].data_syms > 1) begin
+        real rate;
+        rate = real'(last_out - slot_first) / real'(slots[n].data_syms - 1);
+        rate_slots++;
+        if (rate > worst_rate) worst_rate = rate;
+        if (last_out - slot_first > CYCLES_PER_SYMBOL * (slots[n].data_syms - 1))
+          fail($sformatf("slot %0d: %0.3f cycles per symbol", n, rate));
+      end
     end
   endtask
 
@@ -379,6 +394,13 @@ module tb_demap;
     $display("compared %0d LLRs, worst error %0.2f LSB, sign errors %0d", compared, worst,
              sign_errors);
     $display("cycles: %0d LLR beats from cycle %0d to %0d", beats_out, first_out, last_out);
+    if (backpressure == 0)
+      $display(
+          "rate: at most %0.3f cycles per symbol within %0d slots (limit %0d)",
+          worst_rate,
+          rate_slots,
+          CYCLES_PER_SYMBOL
+      );
     if (sign_errors != 0) fail($sformatf("%0d sign errors", sign_errors));
     if (errors == 0) begin
       $display("TEST PASSED");
