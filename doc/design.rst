@@ -233,15 +233,18 @@ from the Booth mapping messages of the Yosys log.
 =================== =============
 Quantity            Value
 =================== =============
-Cells               31,340
+Cells               31,087
 Flip-flops          3,872
 Multipliers         17
-Area                501,142 um2
-Worst setup slack   +0.91 ns
+Area                500,790 um2
+Worst setup slack   +0.89 ns
 =================== =============
 
-The worst path runs from the static coefficient registers through the set
-multiplexer into a product register.
+The two worst paths start at unit ports, which carry an input delay of 30%
+of the period. One runs from the raw beat through the 48-bit counter
+subtract into the output queue (+0.89 ns), and the other from the static
+coefficient registers through the set multiplexer into a product register
+(+0.92 ns).
 
 3.5 pbd_detect
 --------------
