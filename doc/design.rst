@@ -469,11 +469,11 @@ from the Booth mapping messages of the Yosys log.
 =================== =============
 Quantity            Value
 =================== =============
-Cells               20,396
+Cells               20,588
 Flip-flops          2,479
 Multipliers         4
-Area                306,922 um2
-Worst setup slack   +1.68 ns
+Area                308,369 um2
+Worst setup slack   +2.03 ns
 =================== =============
 
 The worst path runs from the scale shift register through the rounding
