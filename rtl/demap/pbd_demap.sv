@@ -102,9 +102,11 @@ module pbd_demap
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [         4:0] lead_q;
   logic        [        15:0] recip_q;
-  logic signed [        15:0] weight_q      [4];
+  logic signed [        15:0] weight_q         [4];
   logic        [METRIC_W-1:0] off_inner_q;
   logic        [METRIC_W-1:0] off_outer_q;
+  logic        [METRIC_W-1:0] inner_less_one_q;
+  logic        [METRIC_W-1:0] outer_less_one_q;
   logic        [ SCALE_W-1:0] scale_mant_q;
   logic        [         5:0] scale_shift_q;
   logic                       is_apsk;
@@ -176,13 +178,15 @@ module pbd_demap
           operand_b_q <= r2_sq_q;
         end
         4'd9: begin
-          off_outer_q <= is_apsk ? METRIC_W'(setup_prod >> 14) : '0;
-          operand_a_q <= cfg.llr_scale;
-          operand_b_q <= recip_q;
+          off_outer_q      <= is_apsk ? METRIC_W'(setup_prod >> 14) : '0;
+          inner_less_one_q <= off_inner_q - 1'b1;
+          operand_a_q      <= cfg.llr_scale;
+          operand_b_q      <= recip_q;
         end
         default: begin
-          scale_mant_q  <= SCALE_W'(setup_prod >> 8);
-          scale_shift_q <= 6'(lead_q) + 6'd2 - 6'(LLR_FRAC);
+          scale_mant_q     <= SCALE_W'(setup_prod >> 8);
+          scale_shift_q    <= 6'(lead_q) + 6'd2 - 6'(LLR_FRAC);
+          outer_less_one_q <= off_outer_q - 1'b1;
         end
       endcase
     end
@@ -211,24 +215,26 @@ module pbd_demap
   assign core_clear = (state_q == ST_ABORT);
 
   pbd_demap_core u_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (core_clear),
-      .mod_i        (slot_q.desc.modulation),
-      .weight_i     (weight_q),
-      .off_inner_i  (off_inner_q),
-      .off_outer_i  (off_outer_q),
-      .scale_mant_i (scale_mant_q),
-      .scale_shift_i(scale_shift_q),
-      .ready_o      (core_ready),
-      .valid_i      (sym_take),
-      .symbol_i     (sym_i.symbol),
-      .odd_i        (sym_i.index[0]),
-      .last_i       (sym_i.last),
-      .fin_i        (sym_i.fin),
-      .valid_o      (core_valid),
-      .llr_o        (core_llr),
-      .inflight_o   (core_inflight)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (core_clear),
+      .mod_i           (slot_q.desc.modulation),
+      .weight_i        (weight_q),
+      .off_inner_i     (off_inner_q),
+      .off_outer_i     (off_outer_q),
+      .inner_less_one_i(inner_less_one_q),
+      .outer_less_one_i(outer_less_one_q),
+      .scale_mant_i    (scale_mant_q),
+      .scale_shift_i   (scale_shift_q),
+      .ready_o         (core_ready),
+      .valid_i         (sym_take),
+      .symbol_i        (sym_i.symbol),
+      .odd_i           (sym_i.index[0]),
+      .last_i          (sym_i.last),
+      .fin_i           (sym_i.fin),
+      .valid_o         (core_valid),
+      .llr_o           (core_llr),
+      .inflight_o      (core_inflight)
   );
 
   // The burst index parity equals the data index parity, because P is even

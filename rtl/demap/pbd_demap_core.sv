@@ -15,9 +15,11 @@ module pbd_demap_core
     input logic clear_i,
 
     input pbd_mod_e                   mod_i,
-    input logic signed [        15:0] weight_i     [4],
+    input logic signed [        15:0] weight_i        [4],
     input logic        [METRIC_W-1:0] off_inner_i,
     input logic        [METRIC_W-1:0] off_outer_i,
+    input logic        [METRIC_W-1:0] inner_less_one_i,
+    input logic        [METRIC_W-1:0] outer_less_one_i,
     input logic        [ SCALE_W-1:0] scale_mant_i,
     input logic        [         5:0] scale_shift_i,
 
@@ -248,12 +250,15 @@ module pbd_demap_core
     return 19'(value >>> 14);
   endfunction
 
+  // The negated metrics use ~(2 c) - (offset - 1), which equals -2 c - offset
+  // and needs one adder instead of a negation and a subtract in series.
   function automatic metric_t metric(input logic signed [18:0] corr, input logic negate,
-                                     input logic [METRIC_W-1:0] offset);
+                                     input logic [METRIC_W-1:0] offset,
+                                     input logic [METRIC_W-1:0] less_one);
     metric_t twice;
     twice = METRIC_W'(corr) <<< 1;
     if (negate) begin
-      twice = -twice;
+      return ~twice - $signed(less_one);
     end
     return twice - $signed(offset);
   endfunction
@@ -269,7 +274,8 @@ module pbd_demap_core
       metric_q[m] <= metric(
           (m < 2) ? corr_plus_q : corr_minus_q,
           1'(m % 2),
-          (step_q[1].phase == 2'd1) ? off_inner_i : off_outer_i
+          (step_q[1].phase == 2'd1) ? off_inner_i : off_outer_i,
+          (step_q[1].phase == 2'd1) ? inner_less_one_i : outer_less_one_i
       );
     end
   end
