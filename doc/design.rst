@@ -443,7 +443,9 @@ and 3. Each of the last two takes one product pair of the 15 and 75 degree
 families, whose sum serves one family and whose difference the other. A
 cycle gives four metrics, and eight running maxima, one per bit and value,
 keep the larger of their own value and the best candidate of the cycle. The
-maximum does not depend on the order in which the points are visited.
+maximum does not depend on the order in which the points are visited. A
+metric is 2c less the ring offset, and a negated one is formed as ~(2c) less
+the offset less one, so that each takes one adder.
 
 After the fourth cycle the four metric differences are formed in one stage,
 because the running maxima are taken over by the next symbol in the
@@ -455,9 +457,9 @@ is taken.
 
 ``pbd_demap`` sets up each slot in eleven cycles with one multiplier. It forms
 in turn the amplitude times the noise variance, the squared ring radii, the
-four correlation weights, the two ring offsets and the scale from
-``SH_LLR_SCALE`` and a 128-entry reciprocal table of the amplitude times the
-noise variance. The operands of each step are registered, and the product is
+four correlation weights, the two ring offsets (and each less one) and the
+scale from ``SH_LLR_SCALE`` and a 128-entry reciprocal table of the
+amplitude times the noise variance. The operands of each step are registered, and the product is
 stored in the next step. Qm LLRs per beat leave through an eight-entry output
 FIFO. One LLR LSB is 0.25 nat at a scale of 1.0. For pi/2-BPSK the parity of
 the data index stands for that of the burst index, which is equal because P
@@ -469,11 +471,11 @@ from the Booth mapping messages of the Yosys log.
 =================== =============
 Quantity            Value
 =================== =============
-Cells               20,588
-Flip-flops          2,479
+Cells               20,790
+Flip-flops          2,524
 Multipliers         4
-Area                308,369 um2
-Worst setup slack   +2.03 ns
+Area                311,855 um2
+Worst setup slack   +2.30 ns
 =================== =============
 
 The worst path runs from the scale shift register through the rounding
