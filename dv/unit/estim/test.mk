@@ -9,3 +9,5 @@ $(BUILD)/gen_estim/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)
 build-estim_unit: $(BUILD)/gen_estim/slots.txt
 
 $(eval $(call vl_test,estim_unit,tb_estim,$(PBD_ROOT)/dv/unit/estim/estim.f,+GEN=$(BUILD)/gen_estim +VERBOSE))
+
+$(eval $(call vl_test,estim_interp,tb_estim_interp,$(PBD_ROOT)/dv/unit/estim/estim_interp.f,))
