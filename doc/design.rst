@@ -310,15 +310,25 @@ is left to pbd_track. The frequency passed on is per symbol index, that is
 f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
 
 ``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator followed by a
-CORDIC rotation (``pbd_cordic_rot``) by the running phase. The position of
-each symbol is kept in samples with 21 fraction bits. It starts at the timing
-of symbol 0 and advances by 2 (1 + d) samples per symbol, so a wrap of the
-fraction moves the next symbol's window by one sample. Each symbol carries
-its own fraction through the Farrow pipeline. The output is four times the
-filtered sample, saturated, one value per burst symbol from the preamble
-through the postamble, through a twelve-entry output queue. The saturated
-sample and the negated phase are registered before the CORDIC, whose first
-stage holds the gain multiply.
+CORDIC rotation by the running phase, and it takes one symbol every 4 cycles.
+The position of each symbol is kept in samples with 21 fraction bits. It
+starts at the timing of symbol 0 and advances by 2 (1 + d) samples per symbol,
+so a wrap of the fraction moves the next symbol's window by one sample. A
+symbol that is due holds the four-sample window until the next 4-cycle frame
+starts, and a four-entry input queue lets the samples run ahead meanwhile.
+Each of the two Farrow branches (``pbd_estim_farrow``, I and Q) forms the
+coefficients in the symbol's first frame and the four Horner products, the
+last of them by 2/3, on one multiplier in the next two frames, so three
+symbols share that multiplier at different phases. ``pbd_estim_interp_rot``
+applies the CORDIC gain with one multiplier, x and y in turn, and runs the 14
+micro-rotations in four stages of one frame each. Each Horner product is
+shifted right by 14 with a floor, and the sums wrap at 19 bits (the two inner
+ones) and 21 bits (the last), as the bit-true model of
+``make run-estim_interp`` does. The output is four times the filtered sample,
+saturated, one value per burst symbol from the preamble through the
+postamble. A symbol is issued only while the 12-entry output queue has room
+for it, for every symbol in flight and for an end marker, and symbol indices
+are counted where the queue is read.
 
 The context leaves for pbd_track once the unique word has been estimated,
 before the burst read starts. pbd_estim holds its protect pointer from the

@@ -94,16 +94,16 @@ module pbd_estim_farrow
   //   PH_SECOND  t2 mu (first frame),  y6 = t1 mu + 6 x0 (last frame)
   //   PH_SCALE   y6 2/3 (last frame),  t1 = t2 mu + w1 (first frame)
   // so the sum register holds t1 through PH_FIRST, when the adder is free.
-  w_t                     w1_q;
-  w_t                     x6_q;
-  w_t                     x6_late_q;
-  a_t                     sum_q;
+  w_t                       w1_q;
+  w_t                       x6_q;
+  w_t                       x6_late_q;
+  a_t                       sum_q;
   logic signed [KEEP_W-1:0] prod_q;
-  a_t                     mul_a;
+  a_t                       mul_a;
   logic signed [    BW-1:0] mul_b;
   logic signed [PROD_W-1:0] product;
-  a_t                     addend;
-  a_t                     sum;
+  a_t                       addend;
+  a_t                       sum;
 
   assign mul_a   = (phase_i == PH_FIRST) ? a_t'(a_q) : sum_q;
   assign mul_b   = (phase_i == PH_SCALE) ? TWO_THIRDS : BW'(signed'({1'b0, mu_i}));
@@ -111,9 +111,9 @@ module pbd_estim_farrow
 
   always_comb begin
     unique case (phase_i)
-      PH_THIRD:  addend = a_t'(c_q);
-      PH_SCALE:  addend = a_t'(w1_q);
-      default:   addend = a_t'(x6_late_q);
+      PH_THIRD: addend = a_t'(c_q);
+      PH_SCALE: addend = a_t'(w1_q);
+      default:  addend = a_t'(x6_late_q);
     endcase
   end
 

@@ -37,7 +37,7 @@ module pbd_estim_interp
 
   localparam int unsigned POS_W = 21;
   localparam int unsigned SPAN_W = NSYM_W + 2 + POS_W;
-  localparam int unsigned IN_N = 4;
+  localparam int unsigned IN_N = 8;
   localparam int unsigned OUT_N = 12;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_N + 1);
   localparam int unsigned FRAMES = 7;
@@ -83,22 +83,22 @@ module pbd_estim_interp
   // Sample window
   // ==========================================================================
 
-  logic              in_valid;
-  logic              in_ready;
-  pbd_fsample_t      in_sample;
-  x_t                win_i_q [4];
-  x_t                win_q_q [4];
-  logic [NSYM_W+1:0] count_q;
-  logic [NSYM_W-1:0] index_q;
-  logic [SPAN_W-1:0] pos_q;
-  logic [SPAN_W-1:0] step_q;
-  logic              due_q;
-  logic              due_last_q;
-  logic [  MU_W-1:0] due_mu_q;
-  logic              take;
-  logic              emit;
-  logic              issue;
-  logic              room;
+  logic                      in_valid;
+  logic                      in_ready;
+  pbd_fsample_t              in_sample;
+  x_t                        win_i_q    [4];
+  x_t                        win_q_q    [4];
+  logic         [NSYM_W+1:0] count_q;
+  logic         [NSYM_W-1:0] index_q;
+  logic         [SPAN_W-1:0] pos_q;
+  logic         [SPAN_W-1:0] step_q;
+  logic                      due_q;
+  logic                      due_last_q;
+  logic         [  MU_W-1:0] due_mu_q;
+  logic                      take;
+  logic                      emit;
+  logic                      issue;
+  logic                      room;
 
   pbd_fifo #(
       .T    (pbd_fsample_t),
@@ -284,8 +284,8 @@ module pbd_estim_interp
   out_t                 pop_entry;
   logic                 out_ready;
   logic [OUT_CNT_W-1:0] out_count;
-  logic [NSYM_W-1:0]    out_index_q;
-  logic [OUT_CNT_W:0]   held;
+  logic [   NSYM_W-1:0] out_index_q;
+  logic [  OUT_CNT_W:0] held;
 
   assign rot_valid = valid_q[FRAMES-1] && (phase_q == PH_PUSH);
 
@@ -332,20 +332,20 @@ module pbd_estim_interp
   end
 
   always_comb begin
-    sym_o                        = '0;
-    sym_o.symbol                 = pop_entry.symbol;
-    sym_o.index                  = pop_entry.drop ? '0 : out_index_q;
-    sym_o.last                   = pop_entry.last;
-    sym_o.fin.drop               = pop_entry.drop;
-    sym_o.fin.reason             = pop_entry.reason;
-    sym_o.fin.ecc_corrected      = pop_entry.ecc_corrected;
-    sym_o.fin.ecc_uncorrectable  = pop_entry.ecc_uncorrectable;
+    sym_o                       = '0;
+    sym_o.symbol                = pop_entry.symbol;
+    sym_o.index                 = pop_entry.drop ? '0 : out_index_q;
+    sym_o.last                  = pop_entry.last;
+    sym_o.fin.drop              = pop_entry.drop;
+    sym_o.fin.reason            = pop_entry.reason;
+    sym_o.fin.ecc_corrected     = pop_entry.ecc_corrected;
+    sym_o.fin.ecc_uncorrectable = pop_entry.ecc_uncorrectable;
   end
 
   // A symbol is issued only if the queue has room for it, for every symbol
   // in flight and for an end marker
-  assign held = (OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'($countones(valid_q));
-  assign room = held <= (OUT_CNT_W + 1)'(OUT_N - 2);
+  assign held   = (OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'($countones(valid_q));
+  assign room   = held <= (OUT_CNT_W + 1)'(OUT_N - 2);
 
   assign idle_o = !(sample_valid_i && sample_ready_o) && !in_valid && !due_q && !(|valid_q);
 

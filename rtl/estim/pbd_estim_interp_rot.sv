@@ -37,32 +37,23 @@ module pbd_estim_interp_rot #(
 
   typedef logic signed [IW-1:0] word_t;
   typedef logic signed [ZW-1:0] angle_t;
-  typedef angle_t [STAGES*STEPS-1:0] atan_table_t;
 
-  // Inverse gain of ITER micro-rotations in Q1.16, and atan(2^-i) with
-  // pi = 2^(15 + ANG_FRAC_W), both as in pbd_cordic_rot
-  function automatic logic signed [GAIN_W-1:0] inverse_gain();
-    real gain;
-    gain = 1.0;
-    for (int i = 0; i < ITER; i++) begin
-      gain = gain / $sqrt(1.0 + 2.0 ** (-2.0 * i));
-    end
-    return GAIN_W'($rtoi(gain * (2.0 ** GAIN_FRAC) + 0.5));
+  localparam real PI = 3.141592653589793;
+
+  // Inverse gain of the ITER micro-rotations in Q1.16, pre-applied so that
+  // the output has unity gain, and atan(2^-i) with pi = 2^(15 + ANG_FRAC_W)
+  function automatic real inverse_gain(int count);
+    return (count == 0) ? 1.0 : inverse_gain(count - 1) / $sqrt(1.0 + 4.0 ** (1 - count));
   endfunction
 
-  function automatic atan_table_t atan_table();
-    atan_table_t table_value;
-    table_value = '0;
-    for (int i = 0; i < ITER; i++) begin
-      table_value[i] = ZW
-          '($rtoi($atan(2.0 ** (-1.0 * i)) / 3.141592653589793 * (2.0 ** (15 + ANG_FRAC_W)) + 0.5));
-    end
-    return table_value;
+  function automatic angle_t atan_step(int i);
+    return (i < ITER) ? ZW'($rtoi($atan(2.0 ** (-i)) / PI * (2.0 ** (15 + ANG_FRAC_W)) + 0.5)) : '0;
   endfunction
 
-  localparam logic signed [GAIN_W-1:0] GAIN = inverse_gain();
+  localparam logic signed [GAIN_W-1:0] GAIN = GAIN_W'($rtoi(
+      inverse_gain(ITER) * 2.0 ** GAIN_FRAC + 0.5
+  ));
   localparam logic signed [GAIN_W-1:0] GAIN_NEG = -GAIN;
-  localparam atan_table_t ATAN = atan_table();
 
   // ==========================================================================
   // Quadrant rotation and gain
@@ -72,12 +63,12 @@ module pbd_estim_interp_rot #(
   // constant, which leaves a residual in [-pi/4, pi/4). One multiplier takes
   // x in PH_GAIN_X and y in PH_GAIN_Y.
   logic        [         1:0] quadrant;
-  logic signed [         W-1:0] sel_x;
-  logic signed [         W-1:0] sel_y;
-  logic signed [    GAIN_W-1:0] gain_x;
-  logic signed [    GAIN_W-1:0] gain_y;
-  logic signed [         W-1:0] mul_a;
-  logic signed [    GAIN_W-1:0] mul_b;
+  logic signed [       W-1:0] sel_x;
+  logic signed [       W-1:0] sel_y;
+  logic signed [  GAIN_W-1:0] gain_x;
+  logic signed [  GAIN_W-1:0] gain_y;
+  logic signed [       W-1:0] mul_a;
+  logic signed [  GAIN_W-1:0] mul_b;
   logic signed [W+GAIN_W-1:0] product;
   angle_t                     residual;
   word_t                      gain_x_q;
@@ -86,37 +77,13 @@ module pbd_estim_interp_rot #(
   assign quadrant = angle_i[15:14] + 2'(angle_i[13]);
   assign residual = angle_t'($signed({{2{angle_i[13]}}, angle_i[13:0]})) <<< ANG_FRAC_W;
 
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        sel_x  = x_i;
-        sel_y  = y_i;
-        gain_x = GAIN;
-        gain_y = GAIN;
-      end
-      2'd1: begin
-        sel_x  = y_i;
-        sel_y  = x_i;
-        gain_x = GAIN_NEG;
-        gain_y = GAIN;
-      end
-      2'd2: begin
-        sel_x  = x_i;
-        sel_y  = y_i;
-        gain_x = GAIN_NEG;
-        gain_y = GAIN_NEG;
-      end
-      default: begin
-        sel_x  = y_i;
-        sel_y  = x_i;
-        gain_x = GAIN;
-        gain_y = GAIN_NEG;
-      end
-    endcase
-  end
+  assign sel_x = quadrant[0] ? y_i : x_i;
+  assign sel_y = quadrant[0] ? x_i : y_i;
+  assign gain_x = (quadrant[0] ^ quadrant[1]) ? GAIN_NEG : GAIN;
+  assign gain_y = quadrant[1] ? GAIN_NEG : GAIN;
 
-  assign mul_a   = (phase_i == PH_GAIN_X) ? sel_x : sel_y;
-  assign mul_b   = (phase_i == PH_GAIN_X) ? gain_x : gain_y;
+  assign mul_a = (phase_i == PH_GAIN_X) ? sel_x : sel_y;
+  assign mul_b = (phase_i == PH_GAIN_X) ? gain_x : gain_y;
   assign product = mul_a * mul_b;
 
   always_ff @(posedge clk_i) begin
@@ -134,14 +101,21 @@ module pbd_estim_interp_rot #(
 
   // Stage s runs rotations 4 s to 4 s + 3 in the four cycles from PH_LOAD,
   // the first on the output of the stage before
-  logic [1:0] step;
-  word_t      x_q    [STAGES];
-  word_t      y_q    [STAGES];
-  angle_t     z_q    [STAGES];
+  logic   [1:0] step;
+  word_t        x_q  [STAGES];
+  word_t        y_q  [STAGES];
+  angle_t       z_q  [STAGES];
 
   assign step = phase_i - PH_LOAD;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam angle_t [STEPS-1:0] ATAN = {
+      atan_step(STEPS * s + 3),
+      atan_step(STEPS * s + 2),
+      atan_step(STEPS * s + 1),
+      atan_step(STEPS * s)
+    };
+
     word_t  x_in;
     word_t  y_in;
     angle_t z_in;
@@ -168,7 +142,7 @@ module pbd_estim_interp_rot #(
     assign z_src   = (phase_i == PH_LOAD) ? z_in : z_q[s];
     assign x_shift = (x_src >>> (STEPS * s)) >>> step;
     assign y_shift = (y_src >>> (STEPS * s)) >>> step;
-    assign atan    = ATAN[STEPS*s+int'(step)];
+    assign atan    = ATAN[step];
     assign active  = (STEPS * s + int'(step)) < ITER;
 
     always_ff @(posedge clk_i) begin
@@ -196,28 +170,14 @@ module pbd_estim_interp_rot #(
   localparam word_t OUT_MAX = IW'((2 ** (W - 1)) - 1);
   localparam word_t OUT_MIN = -IW'(2 ** (W - 1));
 
-  word_t round_x;
-  word_t round_y;
+  function automatic logic signed [W-1:0] round_word(word_t value);
+    word_t rounded;
+    rounded = (value + HALF) >>> FRAC_W;
+    return (rounded > OUT_MAX) ? OUT_MAX[W-1:0] : ((rounded < OUT_MIN) ? OUT_MIN[W-1:0] : rounded[W-1:0]);
+  endfunction
 
-  assign round_x = (x_q[STAGES-1] + HALF) >>> FRAC_W;
-  assign round_y = (y_q[STAGES-1] + HALF) >>> FRAC_W;
-
-  always_comb begin
-    if (round_x > OUT_MAX) begin
-      x_o = OUT_MAX[W-1:0];
-    end else if (round_x < OUT_MIN) begin
-      x_o = OUT_MIN[W-1:0];
-    end else begin
-      x_o = round_x[W-1:0];
-    end
-    if (round_y > OUT_MAX) begin
-      y_o = OUT_MAX[W-1:0];
-    end else if (round_y < OUT_MIN) begin
-      y_o = OUT_MIN[W-1:0];
-    end else begin
-      y_o = round_y[W-1:0];
-    end
-  end
+  assign x_o = round_word(x_q[STAGES-1]);
+  assign y_o = round_word(y_q[STAGES-1]);
 
   // ==========================================================================
   // Assertions
