@@ -631,9 +631,10 @@ pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
 pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``
-               cycles of the postamble,   unique word, 2,845 to 3,058
+               cycles of the postamble,   unique word, 3,994 to 4,000
                then one symbol per 4      cycles per 1,000 symbols
-               cycles
+               cycles                     4.000 cycles per symbol at the  ``make run-estim_interp``
+                                          full sample rate
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
 pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``

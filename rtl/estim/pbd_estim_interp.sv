@@ -43,8 +43,8 @@ module pbd_estim_interp
   localparam int unsigned FRAMES = 7;
   localparam int unsigned FARROW_FRAME = 2;
 
-  // Frame phases: symbol issue and push at the frame boundary, Farrow
-  // output one cycle before
+  // A symbol issued at the end of frame -1 leaves the Farrow branches in
+  // PH_FARROW of frame 2 and the rotation in PH_PUSH of frame 6
   localparam logic [1:0] PH_ISSUE = 2'd3;
   localparam logic [1:0] PH_FARROW = 2'd2;
   localparam logic [1:0] PH_PUSH = 2'd3;
@@ -64,9 +64,9 @@ module pbd_estim_interp
   // Frame counter
   // ==========================================================================
 
-  // Every symbol takes exactly one 4-cycle frame in each of the Farrow and
-  // CORDIC stages, which share their arithmetic by phase. The counter runs
-  // freely, so a symbol waits at most three cycles for its issue.
+  // Every symbol spends one 4-cycle frame in each Farrow and CORDIC stage,
+  // whose arithmetic is shared by phase. The counter runs freely, so a due
+  // symbol waits at most three cycles for its issue.
   logic [       1:0] phase_q;
   logic [FRAMES-1:0] valid_q;
   logic [FRAMES-1:0] last_q;
