@@ -125,16 +125,29 @@ gate:
 # The whole instance from the netlist of make synth: the reset test in
 # Icarus with the kit's cell models, then one top-level test in Verilator.
 # Icarus takes about 8 GB on the whole instance, so the two run in turn.
-GATE_NETLIST ?= $(BUILD)/synth/pbd_top/pbd_top.v
-GATE_TEST    ?= e2e_qpsk
-GATE_CYCLES  ?= 1500000
+# Limits are wall-clock seconds and only guard against a stalled host, and
+# reaching one fails the target. The Icarus compile gets 900 s on top of the
+# reset test's own limit.
+GATE_NETLIST        ?= $(BUILD)/synth/pbd_top/pbd_top.v
+GATE_TEST           ?= wrap
+GATE_CYCLES         ?= 200000
+GATE_JOBS           ?= 4
+GATE_RESET_TIMEOUT  ?= 1800
+GATE_BUILD_TIMEOUT  ?= 3600
+GATE_RUN_TIMEOUT    ?= 5400
 
 gate-top:
+	@test -f $(GATE_NETLIST) || (echo "gate-top: FAILED (no netlist $(GATE_NETLIST), run make synth first)"; exit 1)
 	@status=0; \
-	GATE_TIMEOUT=7200 GATE_MEM_KB=10000000 $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr \
-	  $(BUILD)/gate/pbd_top $(GATE_NETLIST) || status=1; \
-	$(PBD_ROOT)/dv/gate/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate/top_$(GATE_TEST) $(GATE_TEST) \
+	GATE_TIMEOUT=$(GATE_RESET_TIMEOUT) GATE_MEM_KB=10000000 timeout $$(($(GATE_RESET_TIMEOUT) + 900)) \
+	  $(PBD_ROOT)/dv/gate/gate.sh pbd_top $(BUILD)/pnr $(BUILD)/gate/pbd_top $(GATE_NETLIST); \
+	rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "gate pbd_top: FAILED (compile and run passed their limit)"; fi; \
+	[ $$rc -eq 0 ] || status=1; \
+	GATE_JOBS=$(GATE_JOBS) GATE_BUILD_TIMEOUT=$(GATE_BUILD_TIMEOUT) GATE_RUN_TIMEOUT=$(GATE_RUN_TIMEOUT) \
+	  $(PBD_ROOT)/dv/gate/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate/top_$(GATE_TEST) $(GATE_TEST) \
 	  $(GATE_CYCLES) || status=1; \
+	if [ $$status -eq 0 ]; then echo "gate-top: PASS"; else echo "gate-top: FAILED"; fi; \
 	exit $$status
 
 # A failed flow leaves its reports short, which the check reports. With

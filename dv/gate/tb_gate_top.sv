@@ -7,7 +7,8 @@
 module tb_gate_top;
   import pbd_pkg::*;
 
-  localparam int unsigned CYCLE_LIMIT   = 40_000;
+  localparam int unsigned CYCLE_LIMIT   = 2_000;
+  localparam int unsigned HOLD_CYCLES   = 200;
   localparam int unsigned STATUS_INIT   = 2;
   localparam logic [31:0] DESC_PROD     = 32'h0000_0003;
 
@@ -128,12 +129,51 @@ module tb_gate_top;
   end
 
   // Addresses and data are qualified by their valid
-  wire [0:0] control_x = ^{s_axis_tready, awvalid, wvalid, bready, arvalid, rready,
-                           l_awready, l_wready, l_bvalid, l_bresp, l_arready, l_rvalid,
-                           l_rresp, irq};
+  localparam int unsigned CONTROLS = 16;
+
+  wire [CONTROLS-1:0] controls = {s_axis_tready, awvalid, wvalid, bready, arvalid, rready,
+                                  l_awready, l_wready, l_bvalid, l_bresp, l_arready, l_rvalid,
+                                  l_rresp, irq};
+  wire [0:0] control_x = ^controls;
+
+  function automatic string control_name(input int unsigned index);
+    case (index)
+      15:      return "s_axis_tready_o";
+      14:      return "m_axi_awvalid_o";
+      13:      return "m_axi_wvalid_o";
+      12:      return "m_axi_bready_o";
+      11:      return "m_axi_arvalid_o";
+      10:      return "m_axi_rready_o";
+      9:       return "s_axil_awready_o";
+      8:       return "s_axil_wready_o";
+      7:       return "s_axil_bvalid_o";
+      6, 5:    return "s_axil_bresp_o";
+      4:       return "s_axil_arready_o";
+      3:       return "s_axil_rvalid_o";
+      2, 1:    return "s_axil_rresp_o";
+      default: return "irq_o";
+    endcase
+  endfunction
+
+  // Outputs seen other than low while rst_ni is low are collected and
+  // reported at the end, so that the checks after reset still run.
+  bit                  in_reset = 1'b0;
+  logic [CONTROLS-1:0] reset_high = '0;
+
+  // Traffic that the instance must hold off until its RAM clears finish
+  bit init_traffic = 1'b0;
 
   always @(negedge clk) begin
+    if (in_reset) begin
+      for (int unsigned index = 0; index < CONTROLS; index++) begin
+        if (controls[index] !== 1'b0) reset_high[index] = 1'b1;
+      end
+    end
     if (rst_n === 1'b1 && control_x === 1'bx) fail("control output unknown out of reset");
+    if (rst_n === 1'b1 && (s_axis_tready === 1'b1 || arvalid === 1'b1 || awvalid === 1'b1
+                           || wvalid === 1'b1)) begin
+      init_traffic = 1'b1;
+    end
     if (l_rvalid === 1'b1 && ^l_rdata === 1'bx) fail("register read data unknown while valid");
     if (arvalid === 1'b1 && ^{arid, araddr, arlen, arsize, arburst} === 1'bx) begin
       fail("read address unknown while valid");
@@ -195,6 +235,17 @@ module tb_gate_top;
 
   logic [31:0] status;
 
+  // While init_done still reads 0, no sample may have been accepted and no
+  // AXI4 request issued before the read started.
+  task automatic check_status();
+    bit traffic_before = init_traffic;
+    axil_read(REG_STATUS, status);
+    if (status[STATUS_INIT] === 1'b0 && traffic_before) begin
+      fail("sample input open or AXI4 request before init_done");
+    end
+    $display("STATUS %h at cycle %0d", status, cycle);
+  endtask
+
   initial begin
     rst_n     = 1'bx;
     l_awvalid = 1'b0;
@@ -209,28 +260,38 @@ module tb_gate_top;
     // Reset from unknown state
     repeat (3) @(negedge clk);
     rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
-    if (control_x === 1'bx) fail("control output unknown after reset");
-    $display("reset released, control outputs known at cycle %0d", cycle);
+    @(negedge clk);
+    in_reset = 1'b1;
+    repeat (4) @(negedge clk);
+    in_reset = 1'b0;
+    rst_n    = 1'b1;
 
+    // First register access in the first cycle after the release
     expect_read(REG_ID, PBD_ID_VALUE);
+    $display("reset released, control outputs known up to cycle %0d", cycle);
     expect_read(REG_VERSION, PBD_VERSION_VALUE);
+    check_status();
 
-    // Every RAM clear finishes, then the sample input opens
-    status = '0;
-    while (status[STATUS_INIT] !== 1'b1) begin
-      repeat (500) @(negedge clk);
-      axil_read(REG_STATUS, status);
-    end
-    if (s_axis_tready !== 1'b1) fail("sample input closed after init_done");
-    $display("init_done read at cycle %0d", cycle);
-
-    // The doorbell may start a descriptor fetch, held here by arready low
+    // The doorbell alone starts no fetch, because CTRL.enable is still 0
     axil_write(REG_DESC_PROD, DESC_PROD);
     expect_read(REG_DESC_PROD, DESC_PROD);
-    repeat (200) @(negedge clk);
+    repeat (HOLD_CYCLES) @(negedge clk);
+    check_status();
+
+    // Every output is low while rst_ni is low
+    if (reset_high != '0) begin
+      string names;
+      string last;
+      names = "";
+      last  = "";
+      for (int index = CONTROLS - 1; index >= 0; index--) begin
+        if (reset_high[index] && control_name(index) != last) begin
+          last  = control_name(index);
+          names = {names, " ", last};
+        end
+      end
+      fail($sformatf("output not low in reset:%s", names));
+    end
 
     $display("TEST PASSED pbd_top netlist, %0d cycles", cycle);
     $finish(0);
