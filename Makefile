@@ -133,6 +133,7 @@ GATE_TEST           ?= wrap
 GATE_CYCLES         ?= 200000
 GATE_JOBS           ?= 4
 GATE_RESET_TIMEOUT  ?= 1800
+GATE_STEP_TIMEOUT   ?= 600
 GATE_BUILD_TIMEOUT  ?= 3600
 GATE_RUN_TIMEOUT    ?= 5400
 
@@ -144,7 +145,8 @@ gate-top:
 	rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "gate pbd_top: FAILED (compile and run passed their limit)"; fi; \
 	[ $$rc -eq 0 ] || status=1; \
-	GATE_JOBS=$(GATE_JOBS) GATE_BUILD_TIMEOUT=$(GATE_BUILD_TIMEOUT) GATE_RUN_TIMEOUT=$(GATE_RUN_TIMEOUT) \
+	GATE_JOBS=$(GATE_JOBS) GATE_STEP_TIMEOUT=$(GATE_STEP_TIMEOUT) GATE_BUILD_TIMEOUT=$(GATE_BUILD_TIMEOUT) \
+	  GATE_RUN_TIMEOUT=$(GATE_RUN_TIMEOUT) \
 	  $(PBD_ROOT)/dv/gate/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate/top_$(GATE_TEST) $(GATE_TEST) \
 	  $(GATE_CYCLES) || status=1; \
 	if [ $$status -eq 0 ]; then echo "gate-top: PASS"; else echo "gate-top: FAILED"; fi; \
