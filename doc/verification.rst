@@ -729,27 +729,43 @@ not part of CI, because it needs that netlist first::
    make gate-top
 
 The target runs the two simulations below, one after the other, and fails
-when either fails, cannot be built, or reaches its cycle or memory limit.
+when either fails, cannot be built, or reaches its cycle, memory or
+wall-clock limit.
 
 ============== ================================= ==========================================
 Run            Simulator and models              Checks
 ============== ================================= ==========================================
 pbd_top        Icarus with the kit's cell and    ``rst_ni`` unknown for 3 cycles and low for
-               SRAM models and ``-gno-specify``  5, then every valid, ready, response and
-                                                 interrupt output known at every falling
-                                                 edge, and the ID, address, length and
-                                                 strobe fields of the AXI4 channels known
-                                                 while their valid is asserted. The ID and
-                                                 version registers are read, ``init_done``
-                                                 must be set and the sample input open
-                                                 within 40,000 cycles, and a doorbell write
-                                                 is read back and followed by 200 cycles
-                                                 with the descriptor fetch held.
-top_e2e_qpsk   Verilator with the standard       ``top_e2e_qpsk`` of section 3.2 with the
+               SRAM models and ``-gno-specify``  5, with every valid, ready, response and
+                                                 interrupt output low while it is low and
+                                                 known at every falling edge after the
+                                                 release. The ID, address, length and
+                                                 strobe fields of the AXI4 channels must be
+                                                 known while their valid is asserted. The ID
+                                                 register is read from the first cycle
+                                                 after the release, then the version
+                                                 register and ``STATUS``. While
+                                                 ``init_done`` reads 0, no sample may have
+                                                 been accepted and no AXI4 request issued. A
+                                                 doorbell write is read back, and
+                                                 ``STATUS`` is checked again 200 cycles
+                                                 later. The cycle limit is 2,000.
+top_wrap       Verilator with the standard       ``top_wrap`` of section 3.2 with the
                cells written out as logic and    top-level testbench, memory model and
                the kit's SRAM models in their    reference model, from random initial
-               ``FUNCTIONAL`` form               state, at a limit of 1,500,000 cycles
+               ``FUNCTIONAL`` form               state, at a limit of 200,000 cycles
 ============== ================================= ==========================================
+
+The Icarus run does not wait for the RAM clears, which take about 8,500
+cycles, more than an hour at the 2 cycles a second that Icarus reached on the
+whole instance in an earlier run. The
+end of the clears is seen only in the Verilator run, which cannot start its
+first slot before ``init_done``. Note that an unknown value that appears only
+when the clears finish is therefore not caught. ``top_wrap`` is the default
+test because it decodes five bursts in fewer than half the cycles of
+``top_e2e_qpsk``. ``GATE_TEST`` and ``GATE_CYCLES`` select another top-level
+test that injects nothing, for example ``GATE_TEST=e2e_qpsk
+GATE_CYCLES=1500000``.
 
 Verilator reads no UDP, so ``dv/gate/cells.py`` rewrites every standard cell
 of the netlist as an assignment or a flip-flop process, taken from the pin
@@ -758,42 +774,57 @@ build folder. That netlist is two-state, so unknown values are checked by the
 Icarus run alone. Error injection reaches RAM arrays by their RTL names,
 which the netlist does not keep. ``dv/gate/gate_inject.sv`` takes the place
 of the injection module and fails any test that asks for an injection.
-``GATE_TEST`` and ``GATE_CYCLES`` select another top-level test that injects
-nothing.
 
 Icarus needs close to 8 GB to compile the whole instance, so the two runs
 never overlap, and ``GATE_MEM_KB`` limits the address space of the Icarus run
-(10,000,000 kB in ``make gate-top``).
+(10,000,000 kB in ``make gate-top``). The C++ of the netlist is compiled at
+-O0 in four jobs (``GATE_JOBS``), because -O1 took about four times as long
+to compile on the whole instance for a run that is shorter by less than that.
+Every step has a wall-clock limit, listed below. The limits only guard against a stalled host,
+and reaching one fails the target.
 
-The steps of ``make gate-top`` were run one at a time on a netlist of
-``make synth`` made before the last RTL changes (780,771 cells, 109,119
-flip-flops, 193 SRAM macros), on a shared machine where each job got about a
-third of a core. The times below are wall-clock times under that load. The
-Icarus run was ``dv/gate/gate.sh`` as ``make gate-top`` calls it. Its
-control outputs were known from cycle 13, the first check after reset, and
-``init_done`` was read at cycle 8,551. The C++ build and the run of
-``top_e2e_qpsk`` were started by hand with the commands of
-``dv/gate/gate_sim.sh``, on the C++ that Verilator had written for the same
-netlist.
+======================================= ========= =====================================
+Step                                    Limit     Setting
+======================================= ========= =====================================
+Icarus compile and reset test together  2,700 s   ``GATE_RESET_TIMEOUT`` plus 900 s
+Icarus reset test (``vvp``)             1,800 s   ``GATE_RESET_TIMEOUT``
+Stimulus generation, cell rewrite       600 s     ``GATE_STEP_TIMEOUT``, each
+Verilator, C++ compile                  3,600 s   ``GATE_BUILD_TIMEOUT``, each
+Test run                                5,400 s   ``GATE_RUN_TIMEOUT``
+======================================= ========= =====================================
 
-====================================== ============ ============ ==========================
-Step                                   Wall time    Peak memory  Result
-====================================== ============ ============ ==========================
-Icarus compile (``iverilog``)          100 s        7.9 GB       built
-Icarus reset test (``vvp``)            4,112 s      2.9 GB       passed, 8,756 cycles
-Cell rewrite (``cells.py``)            103 s        not measured 780,578 cells, 29 types
-Verilator                              about 29 min 5.8 GB       360 MB of C++
-C++ compile, -O0, 2 jobs               1,955 s      3.3 GB       built
-``top_e2e_qpsk`` run                   2,984 s      55 MB        passed, 10 reports good
-====================================== ============ ============ ==========================
+The figures below were measured by one ``make gate-top`` on the netlist of
+``make synth`` from the released RTL (805,756 cells, 112,228 flip-flops, 202
+SRAM macros). The machine was shared, with a load average near 30 on eight
+cores, and the static timing of ``make synth`` was still running during the
+Icarus steps and the cell rewrite. Times are wall-clock times under that load.
 
-The Icarus run simulates about 2 cycles a second and the Verilator run about
-57 under that load. In ``top_e2e_qpsk`` the reference model checked all ten
-reports and payloads, eight slots at 8 Msym/s and two at 1 Msym/s, without
-an error. Each report came within 56 cycles of its cycle in the RTL run, and
-the Es/N0, timing and frequency fields were the same as there. The exit code
-of that run was not recorded, because its wall-clock guard was removed by
-hand to let it finish, so the pass rests on its log.
+======================================= ========== ============ ===============================
+Step                                    Wall time  Peak memory  Result
+======================================= ========== ============ ===============================
+Icarus compile (``iverilog``)           346 s      8.1 GB       built
+Icarus reset test (``vvp``)             319 s      3.0 GB       failed at cycle 224, see below
+Stimulus generation                     5 s        43 MB        five slots
+Cell rewrite (``cells.py``)             88 s       0.25 GB      805,554 cells, 30 types
+Verilator                               1,083 s    6.1 GB       350 MB of C++
+C++ compile, -O0, 4 jobs                1,176 s    2.2 GB       built
+``top_wrap`` run                        685 s      59 MB        passed, 5 reports good
+``make gate-top`` as a whole            3,703 s    8.1 GB       failed (reset test)
+======================================= ========== ============ ===============================
+
+In the reset test every control output was low in reset except
+``m_axi_bready_o``, which pbd_out ties high, so the test fails against the
+reset rule of section 9.6 of the Pawcatuck-BDM Interface Specification. Every
+other check passed. The control outputs were known at every falling edge from
+the release to the end at cycle 224, the ID and version registers read back
+their reset values, ``STATUS`` read 0x00000001 (``init_done`` 0) at cycles 17
+and 224 with no sample accepted and no AXI4 request before either read, and
+the doorbell write read back.
+
+In ``top_wrap`` the reference model checked all five reports and payloads
+across the sample-counter wrap without an error, and every slot was good. The
+last report came at cycle 62,838. The target as a whole failed only through
+the reset test above.
 
 7 Formal proofs
 ===============
