@@ -30,9 +30,10 @@ module pbd_track_anchor
 );
 
   // Offset from the anchor centre to the first symbol of its segment, in
-  // half symbols: 17 behind the preamble block, 5 behind a pilot block
-  localparam logic [4:0] OFFSET_PREAMBLE = 5'd17;
-  localparam logic [4:0] OFFSET_PILOT = 5'd5;
+  // half symbols, as 2^shift + 1: 17 behind the preamble block, 5 behind a
+  // pilot block
+  localparam int unsigned OFFSET_SHIFT_PREAMBLE = 4;
+  localparam int unsigned OFFSET_SHIFT_PILOT = 2;
 
   typedef struct packed {
     logic [SEG_W-1:0]   seg;
@@ -45,57 +46,143 @@ module pbd_track_anchor
   // Block phase
   // ==========================================================================
 
-  logic                angle_valid;
-  logic                take;
-  logic [        15:0] angle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the block phase is used
-  logic [        15:0] magnitude;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                centre_valid;
-  logic [CENTRE_W-1:0] centre;
-  logic                centre_in_ready;
-  logic [         1:0] centre_count;
+  // Anchors arrive at least 16 symbols apart, so one CORDIC iteration per
+  // cycle keeps up. The arithmetic is that of pbd_cordic_vec with 14
+  // iterations, without the magnitude.
+  localparam int unsigned VEC_ITER = 14;
+  localparam int unsigned VEC_FRAC = 4;
+  localparam int unsigned VEC_W = 16 + 2 + VEC_FRAC;
+  localparam int unsigned ANGLE_W = 16 + VEC_FRAC;
 
-  pbd_cordic_vec #(
-      .W   (16),
-      .ITER(14)
-  ) u_vec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(anchor_valid_i),
-      .x_i    (anchor_x_i),
-      .y_i    (anchor_y_i),
-      .valid_o(angle_valid),
-      .mag_o  (magnitude),
-      .angle_o(angle)
-  );
+  typedef logic signed [ANGLE_W-1:0] vec_angle_t;
+  typedef vec_angle_t [VEC_ITER-1:0] atan_table_t;
+
+  typedef struct packed {
+    logic signed [15:0]  x;
+    logic signed [15:0]  y;
+    logic [CENTRE_W-1:0] centre;
+  } anchor_t;
+
+  function automatic atan_table_t build_atan_table();
+    atan_table_t table_value;
+    for (int i = 0; i < VEC_ITER; i++) begin
+      table_value[i] = ANGLE_W'($rtoi(
+          $atan(2.0 ** (-1.0 * i)) / 3.141592653589793 * (2.0 ** (15 + VEC_FRAC)) + 0.5));
+    end
+    return table_value;
+  endfunction
+
+  localparam atan_table_t ATAN = build_atan_table();
+
+  // The start angle carries half an output LSB, so the final truncation rounds
+  localparam vec_angle_t ANGLE_PI = vec_angle_t'(1) <<< (ANGLE_W - 1);
+  localparam vec_angle_t ANGLE_HALF = vec_angle_t'(1) <<< (VEC_FRAC - 1);
+
+  logic                      pending_valid;
+  logic                      pending_in_ready;
+  logic                      vec_start;
+  anchor_t                   pending;
+  logic        [        1:0] pending_count;
+  logic                      vec_busy_q;
+  logic        [        3:0] vec_step_q;
+  logic signed [  VEC_W-1:0] vec_x_q;
+  logic signed [  VEC_W-1:0] vec_y_q;
+  vec_angle_t                vec_z_q;
+  logic        [CENTRE_W-1:0] vec_centre_q;
+  logic signed [  VEC_W-1:0] x_wide;
+  logic signed [  VEC_W-1:0] y_wide;
+  logic signed [  VEC_W-1:0] x_shift;
+  logic signed [  VEC_W-1:0] y_shift;
+  logic                      angle_valid;
+  logic                      take;
+  logic        [       15:0] angle;
+  logic        [CENTRE_W-1:0] centre;
 
   pbd_fifo #(
-      .T    (logic [CENTRE_W-1:0]),
+      .T    (anchor_t),
       .DEPTH(2)
-  ) u_centre (
+  ) u_pending (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .in_valid_i (anchor_valid_i),
-      .in_ready_o (centre_in_ready),
-      .in_data_i  (anchor_centre_i),
-      .out_valid_o(centre_valid),
-      .out_ready_i(take),
-      .out_data_o (centre),
-      .count_o    (centre_count)
+      .in_ready_o (pending_in_ready),
+      .in_data_i  ('{x: anchor_x_i, y: anchor_y_i, centre: anchor_centre_i}),
+      .out_valid_o(pending_valid),
+      .out_ready_i(vec_start),
+      .out_data_o (pending),
+      .count_o    (pending_count)
   );
+
+  assign vec_start = pending_valid && !vec_busy_q && !clear_i;
+  assign x_wide    = VEC_W'(pending.x) <<< VEC_FRAC;
+  assign y_wide    = VEC_W'(pending.y) <<< VEC_FRAC;
+  assign x_shift   = vec_x_q >>> vec_step_q;
+  assign y_shift   = vec_y_q >>> vec_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_busy_q <= 1'b0;
+      vec_step_q <= '0;
+    end else if (clear_i) begin
+      vec_busy_q <= 1'b0;
+      vec_step_q <= '0;
+    end else if (vec_start) begin
+      vec_busy_q <= 1'b1;
+      vec_step_q <= '0;
+    end else if (vec_busy_q) begin
+      vec_step_q <= vec_step_q + 1'b1;
+      if (vec_step_q == 4'(VEC_ITER - 1)) begin
+        vec_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Half-plane fold, then micro-rotations toward the x axis
+  always_ff @(posedge clk_i) begin
+    if (vec_start) begin
+      vec_centre_q <= pending.centre;
+      if (pending.x[15]) begin
+        vec_x_q <= -x_wide;
+        vec_y_q <= -y_wide;
+        vec_z_q <= ANGLE_PI + ANGLE_HALF;
+      end else begin
+        vec_x_q <= x_wide;
+        vec_y_q <= y_wide;
+        vec_z_q <= ANGLE_HALF;
+      end
+    end else if (vec_busy_q) begin
+      if (vec_y_q[VEC_W-1]) begin
+        vec_x_q <= vec_x_q - y_shift;
+        vec_y_q <= vec_y_q + x_shift;
+        vec_z_q <= vec_z_q - ATAN[vec_step_q];
+      end else begin
+        vec_x_q <= vec_x_q + y_shift;
+        vec_y_q <= vec_y_q - x_shift;
+        vec_z_q <= vec_z_q + ATAN[vec_step_q];
+      end
+    end
+  end
+
+  logic vec_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_done_q <= 1'b0;
+    end else begin
+      vec_done_q <= vec_busy_q && (vec_step_q == 4'(VEC_ITER - 1)) && !clear_i;
+    end
+  end
+
+  assign angle_valid = vec_done_q;
+  assign angle       = vec_z_q[ANGLE_W-1-:16];
+  assign centre      = vec_centre_q;
+  assign take        = angle_valid && !clear_i;
 
   // ==========================================================================
   // Chained phases
   // ==========================================================================
 
-  // Anchors of a cleared slot still leave the CORDIC, so they are counted
-  // out before the next slot's anchors are taken.
-  logic        [         4:0] stale_q;
-  logic        [         4:0] inflight_q;
-  logic        [         4:0] inflight_d;
   logic                       have_prev_q;
   logic        [        15:0] prev_angle_q;
   logic        [CENTRE_W-1:0] prev_centre_q;
@@ -105,7 +192,7 @@ module pbd_track_anchor
   logic        [        15:0] calc_base_q   [3];
   logic signed [        15:0] delta_q;
   logic        [  DIST_W-1:0] dist_q;
-  logic        [         4:0] offset_q      [2];
+  logic                       preamble_q    [2];
   logic signed [        33:0] slope_q;
   logic signed [ SLOPE_W-1:0] acc_q;
   logic signed [ SLOPE_W-1:0] step_q;
@@ -121,36 +208,21 @@ module pbd_track_anchor
   logic        [CENTRE_W-1:0] dist_full;
   logic        [        16:0] recip;
 
-  assign take       = angle_valid && (stale_q == '0) && !clear_i;
-  assign inflight_d = inflight_q + 5'(anchor_valid_i) - 5'(angle_valid);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_d;
-    end
-  end
   assign dist_full = centre - prev_centre_q;
   assign recip     = (dist_q == DIST_W'(1)) ? 17'h10000 : {1'b0, RECIP_TABLE[dist_q]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q      <= '0;
       have_prev_q  <= 1'b0;
       seg_q        <= '0;
       calc_valid_q <= '0;
       direct_q     <= 1'b0;
     end else if (clear_i) begin
-      stale_q      <= inflight_d;
       have_prev_q  <= 1'b0;
       seg_q        <= '0;
       calc_valid_q <= '0;
       direct_q     <= 1'b0;
     end else begin
-      if (angle_valid && (stale_q != '0)) begin
-        stale_q <= stale_q - 1'b1;
-      end
       calc_valid_q <= {calc_valid_q[1:0], take && have_prev_q && pilots_i};
       direct_q     <= take && !have_prev_q && !pilots_i;
       if (take) begin
@@ -172,16 +244,17 @@ module pbd_track_anchor
     calc_base_q[0] <= prev_angle_q;
     delta_q        <= $signed(angle - prev_angle_q);
     dist_q         <= DIST_W'(dist_full);
-    offset_q[0]    <= (seg_q == '0) ? OFFSET_PREAMBLE : OFFSET_PILOT;
+    preamble_q[0]  <= (seg_q == '0);
 
     calc_seg_q[1]  <= calc_seg_q[0];
     calc_base_q[1] <= calc_base_q[0];
-    offset_q[1]    <= offset_q[0];
+    preamble_q[1]  <= preamble_q[0];
     slope_q        <= delta_q * $signed({1'b0, recip});
 
     calc_seg_q[2]  <= calc_seg_q[1];
     calc_base_q[2] <= calc_base_q[1];
-    acc_q          <= SLOPE_W'(slope_q * $signed({1'b0, offset_q[1]}));
+    acc_q          <= SLOPE_W'((slope_q <<< (preamble_q[1] ? OFFSET_SHIFT_PREAMBLE
+                                                           : OFFSET_SHIFT_PILOT)) + slope_q);
     step_q         <= SLOPE_W'(slope_q <<< 1);
   end
 
@@ -217,10 +290,10 @@ module pbd_track_anchor
   assign par_base_o = par_out.base;
   assign par_acc_o  = par_out.acc;
   assign par_step_o = par_out.step;
-  assign idle_o     = (centre_count == '0) && (calc_valid_q == '0) && !direct_q;
+  assign idle_o     = (pending_count == '0) && !vec_busy_q && !vec_done_q
+                    && (calc_valid_q == '0) && !direct_q;
 
-  `PBD_ASSERT(centre_present, take |-> centre_valid)
-  `PBD_ASSERT(centre_no_overflow, anchor_valid_i |-> centre_in_ready)
+  `PBD_ASSERT(pending_no_overflow, anchor_valid_i |-> pending_in_ready)
   `PBD_ASSERT(param_no_overflow, push |-> par_in_ready)
   `PBD_ASSERT(anchor_distance,
               (take && have_prev_q && pilots_i) |-> (dist_full < CENTRE_W'(DIST_SIZE)))

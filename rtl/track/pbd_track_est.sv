@@ -36,6 +36,8 @@ module pbd_track_est
   localparam logic [18:0] INV_3 = 19'd349525;
   localparam int unsigned XW = 19;
   localparam int unsigned DBW = XW + 17;
+  localparam int unsigned MUL_A_W = ACC_W + 1;
+  localparam int unsigned MUL_B_W = 20;
 
   // log2(16/15) in Q.10, and 10 log10(2) / 4 in Q0.16 (Q.10 log2 to Q7.8 dB)
   localparam logic signed [XW-1:0] LOG_16_15 = XW'(95);
@@ -111,8 +113,9 @@ module pbd_track_est
 
   state_e                           state_q;
   logic        [               3:0] step_q;
-  logic        [ACC_W+INV_FRAC-1:0] prod_a_q;
-  logic        [  ACC_W+INV_FRAC:0] prod_b_q;
+  logic signed [        MUL_A_W-1:0] mul_a;
+  logic signed [        MUL_B_W-1:0] mul_b;
+  logic signed [MUL_A_W+MUL_B_W-1:0] prod_q;
   logic signed [         ACC_W+1:0] signal_q;
   logic        [           ACC_W:0] noise_q;
   logic        [           ACC_W:0] dof_q;
@@ -123,7 +126,7 @@ module pbd_track_est
   logic signed [            XW-1:0] x_nvar_q;
   logic signed [            XW-1:0] sum_a_q;
   logic signed [            XW-1:0] sum_b_q;
-  logic signed [           DBW-1:0] db_q;
+  logic signed [           DBW-1:0] db;
   logic        [        GAIN_W-1:0] gain_mant_q;
   logic        [       SHIFT_W-1:0] gain_shift_q;
   logic        [              15:0] nvar_q;
@@ -230,12 +233,12 @@ module pbd_track_est
         ST_END_SCALE: state_q <= ST_END_OUT;
         ST_END_OUT: begin
           state_q <= ST_END_DONE;
-          if (!valid_q || (db_q < (DBW'(ESN0_FLOOR) <<< 16))) begin
+          if (!valid_q || (db < (DBW'(ESN0_FLOOR) <<< 16))) begin
             esn0_q <= ESN0_FLOOR;
-          end else if (db_q >= (DBW'(16'sh7FFF) <<< 16)) begin
+          end else if (db >= (DBW'(16'sh7FFF) <<< 16)) begin
             esn0_q <= 16'sh7FFF;
           end else begin
-            esn0_q <= 16'((db_q + DBW'(32768)) >>> 16);
+            esn0_q <= 16'((db + DBW'(32768)) >>> 16);
           end
         end
         default: begin
@@ -248,21 +251,42 @@ module pbd_track_est
   // Arithmetic
   // ==========================================================================
 
+  // One multiplier serves the three products, each in its own state
+  always_comb begin
+    unique case (state_q)
+      ST_END_SUB1: begin
+        mul_a = MUL_A_W'(noise_short_i);
+        mul_b = MUL_B_W'(INV_3);
+      end
+      ST_END_SCALE: begin
+        mul_a = MUL_A_W'(sum_a_q);
+        mul_b = MUL_B_W'(DB_SCALE);
+      end
+      default: begin
+        mul_a = MUL_A_W'(noise_long_i);
+        mul_b = MUL_B_W'(INV_15);
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
+    if (state_q == ST_PRE_MUL || state_q == ST_END_MUL || state_q == ST_END_SUB1
+        || state_q == ST_END_SCALE) begin
+      prod_q <= mul_a * mul_b;
+    end
+
     unique case (state_q)
       ST_PRE_MUL, ST_END_MUL: begin
-        prod_a_q <= noise_long_i * INV_15;
-        prod_b_q <= noise_short_i * INV_3;
         dof_q    <= (ACC_W + 1)'({blocks_long_i, 4'd0} - blocks_long_i)
                   + (ACC_W + 1)'({blocks_short_i, 2'd0} - blocks_short_i);
         count_q <= (ACC_W + 1)'({blocks_long_i, 4'd0}) + (ACC_W + 1)'({blocks_short_i, 2'd0});
       end
       ST_PRE_SUB, ST_END_SUB1: begin
-        signal_q <= $signed((ACC_W + 2)'(coherent_i)) - $signed((ACC_W + 2)'(prod_a_q >> INV_FRAC));
+        signal_q <= $signed((ACC_W + 2)'(coherent_i)) - $signed((ACC_W + 2)'(prod_q >>> INV_FRAC));
         noise_q <= (ACC_W + 1)'(noise_long_i) + (ACC_W + 1)'(noise_short_i);
       end
       ST_END_SUB2: begin
-        signal_q <= signal_q - $signed((ACC_W + 2)'(prod_b_q >> INV_FRAC));
+        signal_q <= signal_q - $signed((ACC_W + 2)'(prod_q >>> INV_FRAC));
       end
       default: begin
       end
@@ -301,10 +325,9 @@ module pbd_track_est
     if (state_q == ST_END_SUM2) begin
       sum_a_q <= sum_a_q + sum_b_q;
     end
-    if (state_q == ST_END_SCALE) begin
-      db_q <= sum_a_q * $signed({1'b0, DB_SCALE});
-    end
   end
+
+  assign db = DBW'(prod_q);
 
   assign pre_done_o   = (state_q == ST_PRE_DONE) || (state_q >= ST_END_MUL);
   assign end_done_o   = (state_q == ST_END_DONE);

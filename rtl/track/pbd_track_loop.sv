@@ -46,8 +46,7 @@ module pbd_track_loop
 );
 
   localparam int unsigned SKID_DEPTH = 4;
-  localparam int unsigned GAIN_STAGES = 3;
-  localparam int unsigned LOOP_STAGES = 9;
+  localparam int unsigned LOOP_STAGES = 10;
 
   typedef struct packed {
     pbd_symbol_t      symbol;
@@ -57,33 +56,38 @@ module pbd_track_loop
     logic [SEG_W-1:0] seg;
   } entry_t;
 
+  typedef struct packed {
+    pbd_trk_kind_e kind;
+    logic [1:0]    ref_bits;
+    logic          odd;
+  } info_t;
+
   // ==========================================================================
-  // Gain normalization
+  // Cycle schedule
   // ==========================================================================
 
-  logic        [GAIN_STAGES-1:0] gain_valid_q;
-  entry_t                        gain_entry_q   [GAIN_STAGES];
-  logic signed [           33:0] gain_prod_i_q;
-  logic signed [           33:0] gain_prod_q_q;
-  logic                          skid_in_ready;
-  logic                          skid_out_valid;
-  logic                          skid_out_ready;
-  entry_t                        skid_out;
-  logic        [            2:0] skid_count;
-  logic        [            2:0] gain_inflight;
-  logic                          ent_take;
+  // A symbol issues only in phase 0 of a four-cycle frame, and every step of
+  // it has a fixed phase, so each multiplier serves one step per phase:
+  //   phase 0: issue, rotated Q sum, error products
+  //   phase 1: trig tables, output, squares, loop error times kp, gain Q sum
+  //   phase 2: first rotation products, |y|^2, loop error times ki, gain intake
+  //   phase 3: second rotation products, rotated I sum, loop update, gain I
+  typedef enum logic [1:0] {
+    PH_ISSUE  = 2'd0,
+    PH_OUTPUT = 2'd1,
+    PH_ROT_A  = 2'd2,
+    PH_ROT_B  = 2'd3
+  } phase_e;
 
-  always_comb begin
-    gain_inflight = '0;
-    for (int s = 0; s < GAIN_STAGES; s++) begin
-      gain_inflight = gain_inflight + 3'(gain_valid_q[s]);
+  phase_e phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PH_ISSUE;
+    end else begin
+      phase_q <= phase_e'(phase_q + 2'd1);
     end
   end
-
-  // Entries wait for run_i because the gain of the slot is known only then,
-  // and a symbol scaled earlier would carry the previous slot's gain.
-  assign ent_ready_o = (32'(skid_count) + 32'(gain_inflight) < SKID_DEPTH) && run_i && !clear_i;
-  assign ent_take    = ent_valid_i && ent_ready_o;
 
   function automatic logic signed [15:0] saturate16(input logic signed [33:0] value);
     if (value > 34'sd32767) begin
@@ -94,30 +98,61 @@ module pbd_track_loop
     return value[15:0];
   endfunction
 
+  // ==========================================================================
+  // Gain normalization
+  // ==========================================================================
+
+  logic                     gain_busy_q;
+  entry_t                   gain_entry_q;
+  logic signed [      15:0] gain_i_q;
+  logic signed [      33:0] gain_prod_q;
+  logic                     gain_push;
+  entry_t                   gain_out;
+  logic                     skid_in_ready;
+  logic                     skid_out_valid;
+  logic                     skid_out_ready;
+  entry_t                   skid_out;
+  logic        [       2:0] skid_count;
+  logic                     ent_take;
+
+  // Entries wait for run_i because the gain of the slot is known only then,
+  // and a symbol scaled earlier would carry the previous slot's gain.
+  assign ent_ready_o = (phase_q == PH_ROT_A) && !gain_busy_q && (32'(skid_count) < SKID_DEPTH)
+                     && run_i && !clear_i;
+  assign ent_take = ent_valid_i && ent_ready_o;
+  assign gain_push = gain_busy_q && (phase_q == PH_OUTPUT) && !clear_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_valid_q <= '0;
+      gain_busy_q <= 1'b0;
     end else if (clear_i) begin
-      gain_valid_q <= '0;
-    end else begin
-      gain_valid_q <= {gain_valid_q[GAIN_STAGES-2:0], ent_take};
+      gain_busy_q <= 1'b0;
+    end else if (ent_take) begin
+      gain_busy_q <= 1'b1;
+    end else if (gain_push) begin
+      gain_busy_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    gain_entry_q[0].symbol   <= ent_symbol_i;
-    gain_entry_q[0].kind     <= ent_kind_i;
-    gain_entry_q[0].ref_bits <= ent_ref_i;
-    gain_entry_q[0].odd      <= ent_odd_i;
-    gain_entry_q[0].seg      <= ent_seg_i;
+    if (ent_take) begin
+      gain_entry_q <= '{
+          symbol: ent_symbol_i,
+          kind: ent_kind_i,
+          ref_bits: ent_ref_i,
+          odd: ent_odd_i,
+          seg: ent_seg_i
+      };
+    end
+    if (phase_q == PH_ISSUE) begin
+      gain_i_q <= saturate16(gain_prod_q >>> gain_shift_i);
+    end
+  end
 
-    gain_prod_i_q            <= $signed(gain_entry_q[0].symbol.i) * $signed({1'b0, gain_mant_i});
-    gain_prod_q_q            <= $signed(gain_entry_q[0].symbol.q) * $signed({1'b0, gain_mant_i});
-    gain_entry_q[1]          <= gain_entry_q[0];
-
-    gain_entry_q[2]          <= gain_entry_q[1];
-    gain_entry_q[2].symbol.i <= saturate16(gain_prod_i_q >>> gain_shift_i);
-    gain_entry_q[2].symbol.q <= saturate16(gain_prod_q_q >>> gain_shift_i);
+  always_comb begin
+    gain_out          = gain_entry_q;
+    gain_out.symbol.i = gain_i_q;
+    gain_out.symbol.q = saturate16(gain_prod_q >>> gain_shift_i);
   end
 
   pbd_fifo #(
@@ -127,9 +162,9 @@ module pbd_track_loop
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (gain_valid_q[GAIN_STAGES-1]),
+      .in_valid_i (gain_push),
       .in_ready_o (skid_in_ready),
-      .in_data_i  (gain_entry_q[GAIN_STAGES-1]),
+      .in_data_i  (gain_out),
       .out_valid_o(skid_out_valid),
       .out_ready_i(skid_out_ready),
       .out_data_o (skid_out),
@@ -178,7 +213,6 @@ module pbd_track_loop
   // The loop state folds in the error of symbol m - LOOP_LAG when symbol m
   // issues, so the error of a symbol corrects the symbol LOOP_LAG + 1 later.
   logic        [LOOP_STAGES-1:0] loop_valid_q;
-  logic        [            2:0] update_q;
   logic        [     NSYM_W-1:0] issued_q;
   logic                          err_valid;
   logic                          err_pop;
@@ -194,26 +228,27 @@ module pbd_track_loop
 
   always_comb begin
     out_inflight = '0;
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < 5; s++) begin
       out_inflight = out_inflight + 3'(loop_valid_q[s]);
     end
   end
 
   assign lag_reached = (32'(issued_q) >= LOOP_LAG);
-  assign issue          = skid_out_valid && seg_match && run_i && !clear_i && (update_q == '0)
-                        && (!lag_reached || err_valid) && (4'(out_inflight) < out_free_i);
+  assign issue          = skid_out_valid && seg_match && run_i && !clear_i
+                        && (phase_q == PH_ISSUE) && (!lag_reached || err_valid)
+                        && (4'(out_inflight) < out_free_i);
   assign skid_out_ready = issue;
   assign err_pop = issue && lag_reached;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q <= '0;
-      update_q <= '0;
+      issued_q     <= '0;
+      loop_valid_q <= '0;
     end else if (clear_i) begin
-      issued_q <= '0;
-      update_q <= '0;
+      issued_q     <= '0;
+      loop_valid_q <= '0;
     end else begin
-      update_q <= {update_q[1:0], issue};
+      loop_valid_q <= {loop_valid_q[LOOP_STAGES-2:0], issue};
       if (issue) begin
         issued_q <= issued_q + 1'b1;
       end
@@ -221,52 +256,115 @@ module pbd_track_loop
   end
 
   // ==========================================================================
+  // Shared multipliers
+  // ==========================================================================
+
+  // The pair forms the rotation, the squares and the error products, and
+  // one adder sums its two products. The third multiplier takes the loop
+  // gains and the symbol gain.
+  logic signed [15:0] pair_a_x;
+  logic signed [15:0] pair_a_y;
+  logic signed [15:0] pair_b_x;
+  logic signed [15:0] pair_b_y;
+  logic signed [31:0] prod_a_q;
+  logic signed [31:0] prod_b_q;
+  logic signed [33:0] pair_sum;
+  logic signed [15:0] gain_x;
+  logic signed [16:0] gain_y;
+
+  pbd_symbol_t        entry_symbol_q;
+  info_t              entry_info_q;
+  logic signed [15:0] cos_q;
+  logic signed [15:0] sin_q;
+  logic signed [15:0] rot_i_q;
+  logic signed [15:0] rot_q_q;
+  logic signed [15:0] dec_i_q;
+  logic signed [15:0] dec_q_q;
+  logic signed [15:0] ref_i_q;
+  logic signed [15:0] ref_q_q;
+  logic        [15:0] kp_q;
+  logic        [15:0] ki_q;
+
+  always_comb begin
+    unique case (phase_q)
+      PH_ISSUE: begin
+        pair_a_x = dec_q_q;
+        pair_a_y = ref_i_q;
+        pair_b_x = dec_i_q;
+        pair_b_y = -ref_q_q;
+        gain_x   = gain_entry_q.symbol.q;
+        gain_y   = {1'b0, gain_mant_i};
+      end
+      PH_OUTPUT: begin
+        pair_a_x = rot_i_q;
+        pair_a_y = rot_i_q;
+        pair_b_x = rot_q_q;
+        pair_b_y = rot_q_q;
+        gain_x   = err_q;
+        gain_y   = {1'b0, kp_q};
+      end
+      PH_ROT_A: begin
+        pair_a_x = entry_symbol_q.i;
+        pair_a_y = cos_q;
+        pair_b_x = entry_symbol_q.q;
+        pair_b_y = sin_q;
+        gain_x   = err_q;
+        gain_y   = {1'b0, ki_q};
+      end
+      default: begin
+        pair_a_x = entry_symbol_q.q;
+        pair_a_y = cos_q;
+        pair_b_x = entry_symbol_q.i;
+        pair_b_y = -sin_q;
+        gain_x   = gain_entry_q.symbol.i;
+        gain_y   = {1'b0, gain_mant_i};
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    prod_a_q    <= pair_a_x * pair_a_y;
+    prod_b_q    <= pair_b_x * pair_b_y;
+    gain_prod_q <= gain_x * gain_y;
+  end
+
+  assign pair_sum = 34'(prod_a_q) + 34'(prod_b_q);
+
+  // ==========================================================================
   // Loop filter
   // ==========================================================================
 
-  logic signed [LOOP_W-1:0] phase_q;
+  logic signed [LOOP_W-1:0] phase_acc_q;
   logic signed [LOOP_W-1:0] integ_q;
   logic signed [LOOP_W-1:0] step_sum_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The loop state wraps at 32 bits, so the product sign bit is dropped
-  logic signed [      32:0] prop_q;
-  logic signed [      32:0] int_in_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic        [      15:0] kp_q;
-  logic        [      15:0] ki_q;
 
   // The bank gains are held for the slot, so they are registered here to
   // keep the bank select out of the multiplier path.
   always_ff @(posedge clk_i) begin
     kp_q <= kp_i;
     ki_q <= ki_i;
-  end
-
-  always_ff @(posedge clk_i) begin
     if (issue) begin
       err_q <= lag_reached ? err_value : 16'sd0;
     end
-    prop_q   <= $signed(err_q) * $signed({1'b0, kp_q});
-    int_in_q <= $signed(err_q) * $signed({1'b0, ki_q});
   end
 
+  // The loop state wraps at 32 bits, so the product sign bit is dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q    <= '0;
-      integ_q    <= '0;
-      step_sum_q <= '0;
+      phase_acc_q <= '0;
+      integ_q     <= '0;
+      step_sum_q  <= '0;
     end else if (clear_i) begin
-      phase_q    <= '0;
-      integ_q    <= '0;
-      step_sum_q <= '0;
+      phase_acc_q <= '0;
+      integ_q     <= '0;
+      step_sum_q  <= '0;
     end else begin
-      if (update_q[1]) begin
-        step_sum_q <= integ_q + prop_q[LOOP_W-1:0];
-        integ_q    <= integ_q + int_in_q[LOOP_W-1:0];
+      if (loop_valid_q[1]) begin
+        step_sum_q <= integ_q + gain_prod_q[LOOP_W-1:0];
       end
-      if (update_q[2]) begin
-        phase_q <= phase_q + step_sum_q;
+      if (loop_valid_q[2]) begin
+        integ_q     <= integ_q + gain_prod_q[LOOP_W-1:0];
+        phase_acc_q <= phase_acc_q + step_sum_q;
       end
     end
   end
@@ -275,16 +373,7 @@ module pbd_track_loop
   // Rotation
   // ==========================================================================
 
-  entry_t                       stage_entry_q [LOOP_STAGES];
   logic        [   PHASE_W-1:0] total_phase_q;
-  logic signed [          15:0] cos_q;
-  logic signed [          15:0] sin_q;
-  logic signed [          31:0] prod_ic_q;
-  logic signed [          31:0] prod_qs_q;
-  logic signed [          31:0] prod_qc_q;
-  logic signed [          31:0] prod_is_q;
-  logic signed [          15:0] rot_i_q;
-  logic signed [          15:0] rot_q_q;
   logic        [           9:0] trig_index;
   logic        [TRIG_IDX_W-1:0] trig_fine;
   logic                         trig_upper;
@@ -294,16 +383,8 @@ module pbd_track_loop
   logic signed [          15:0] oct_sin;
   logic signed [          15:0] cos_base;
   logic signed [          15:0] sin_base;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loop_valid_q <= '0;
-    end else if (clear_i) begin
-      loop_valid_q <= '0;
-    end else begin
-      loop_valid_q <= {loop_valid_q[LOOP_STAGES-2:0], issue};
-    end
-  end
+  logic signed [          15:0] rot_sum;
+  info_t                        info_q;
 
   assign trig_index = 10'((total_phase_q + 16'd32) >> 6);
   assign trig_fine  = trig_index[TRIG_IDX_W-1:0];
@@ -318,71 +399,72 @@ module pbd_track_loop
   assign cos_base   = trig_upper ? oct_sin : oct_cos;
   assign sin_base   = trig_upper ? oct_cos : oct_sin;
 
+  // Truncated rather than rounded, which keeps one two-input add in the
+  // stage. The half-LSB bias lies far below the symbol noise.
+  assign rot_sum    = saturate16(pair_sum >>> 14);
+
   always_ff @(posedge clk_i) begin
-    stage_entry_q[0] <= skid_out;
-    total_phase_q    <= base_q + interp_q[SLOPE_W-1-:PHASE_W] + phase_q[LOOP_W-1-:PHASE_W];
+    if (phase_q == PH_ISSUE) begin
+      entry_symbol_q <= skid_out.symbol;
+      entry_info_q  <= '{kind: skid_out.kind, ref_bits: skid_out.ref_bits, odd: skid_out.odd};
+      total_phase_q <= base_q + interp_q[SLOPE_W-1-:PHASE_W] + phase_acc_q[LOOP_W-1-:PHASE_W];
+      rot_q_q       <= rot_sum;
+      info_q        <= entry_info_q;
+    end
 
-    stage_entry_q[1] <= stage_entry_q[0];
-    unique case (trig_index[9:8])
-      2'd0: begin
-        cos_q <= cos_base;
-        sin_q <= sin_base;
-      end
-      2'd1: begin
-        cos_q <= -sin_base;
-        sin_q <= cos_base;
-      end
-      2'd2: begin
-        cos_q <= -cos_base;
-        sin_q <= -sin_base;
-      end
-      default: begin
-        cos_q <= sin_base;
-        sin_q <= -cos_base;
-      end
-    endcase
+    if (phase_q == PH_OUTPUT) begin
+      unique case (trig_index[9:8])
+        2'd0: begin
+          cos_q <= cos_base;
+          sin_q <= sin_base;
+        end
+        2'd1: begin
+          cos_q <= -sin_base;
+          sin_q <= cos_base;
+        end
+        2'd2: begin
+          cos_q <= -cos_base;
+          sin_q <= -sin_base;
+        end
+        default: begin
+          cos_q <= sin_base;
+          sin_q <= -cos_base;
+        end
+      endcase
+    end
 
-    stage_entry_q[2] <= stage_entry_q[1];
-    prod_ic_q <= stage_entry_q[1].symbol.i * cos_q;
-    prod_qs_q <= stage_entry_q[1].symbol.q * sin_q;
-    prod_qc_q <= stage_entry_q[1].symbol.q * cos_q;
-    prod_is_q <= stage_entry_q[1].symbol.i * sin_q;
-
-    // Truncated rather than rounded, which keeps one two-input add in the
-    // stage. The half-LSB bias lies far below the symbol noise.
-    stage_entry_q[3] <= stage_entry_q[2];
-    rot_i_q <= saturate16((34'(prod_ic_q) + 34'(prod_qs_q)) >>> 14);
-    rot_q_q <= saturate16((34'(prod_qc_q) - 34'(prod_is_q)) >>> 14);
+    if (phase_q == PH_ROT_B) begin
+      rot_i_q <= rot_sum;
+    end
   end
 
   // ==========================================================================
   // Output and unique word
   // ==========================================================================
 
-  assign out_valid_o = loop_valid_q[3] && (stage_entry_q[3].kind == KIND_DATA);
+  assign out_valid_o = loop_valid_q[4] && (info_q.kind == KIND_DATA);
   assign out_symbol_o.i = rot_i_q;
   assign out_symbol_o.q = rot_q_q;
-  assign uw_valid_o = loop_valid_q[3] && (stage_entry_q[3].kind == KIND_UW);
-  assign uw_error_o        = (rot_i_q[15] != stage_entry_q[3].ref_bits[0])
-                           || (rot_q_q[15] != stage_entry_q[3].ref_bits[1]);
+  assign uw_valid_o = loop_valid_q[4] && (info_q.kind == KIND_UW);
+  assign uw_error_o        = (rot_i_q[15] != info_q.ref_bits[0])
+                           || (rot_q_q[15] != info_q.ref_bits[1]);
 
   // ==========================================================================
   // Decision
   // ==========================================================================
 
-  logic signed [15:0] dec_i_q     [4:6];
-  logic signed [15:0] dec_q_q     [4:6];
-  logic        [15:0] abs_i_q     [4:5];
-  logic        [15:0] abs_q_q     [4:5];
+  logic        [15:0] abs_i_q;
+  logic        [15:0] abs_q_q;
+  logic        [15:0] abs_in;
   /* verilator lint_off UNUSEDSIGNAL */
   // Sector tests compare the integer part of the products
-  logic        [31:0] i_t22_q;
-  logic        [31:0] q_t22_q;
-  logic        [31:0] i_t30_q;
-  logic        [31:0] q_t30_q;
+  logic        [31:0] t22_prod;
+  logic        [31:0] t30_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [31:0] sq_i_q;
-  logic        [31:0] sq_q_q;
+  logic        [15:0] i_t22_q;
+  logic        [15:0] q_t22_q;
+  logic        [15:0] i_t30_q;
+  logic        [15:0] q_t30_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the sign decides the pi/2-BPSK point
   logic signed [16:0] sum_iq_q;
@@ -396,10 +478,6 @@ module pbd_track_loop
   logic               bpsk_pos_q;
   logic        [15:0] ring_half_q;
   logic        [31:0] ring_thr_q;
-  logic signed [15:0] ref_i_q;
-  logic signed [15:0] ref_q_q;
-  logic signed [31:0] err_a_q;
-  logic signed [31:0] err_b_q;
   logic signed [15:0] err_out_q;
 
   function automatic logic [15:0] magnitude(input logic signed [15:0] value);
@@ -417,80 +495,78 @@ module pbd_track_loop
     ring_thr_q  <= ring_half_q * ring_half_q;
   end
 
+  // The I magnitude is ready a cycle ahead of the Q magnitude, so one
+  // multiplier per sector tangent serves both.
+  assign abs_in   = (phase_q == PH_OUTPUT) ? abs_i_q : abs_q_q;
+  assign t22_prod = abs_in * TAN_22P5;
+  assign t30_prod = abs_in * TAN_30;
+
   // Sector tests
-  assign axis   = abs_q_q[5] < i_t22_q[31:16];
-  assign vert   = abs_i_q[5] < q_t22_q[31:16];
-  assign near15 = abs_q_q[5] < i_t30_q[31:16];
-  assign near75 = abs_i_q[5] < q_t30_q[31:16];
+  assign axis     = abs_q_q < i_t22_q;
+  assign vert     = abs_i_q < q_t22_q;
+  assign near15   = abs_q_q < i_t30_q;
+  assign near75   = abs_i_q < q_t30_q;
 
   always_ff @(posedge clk_i) begin
-    dec_i_q[4]       <= rot_i_q;
-    dec_q_q[4]       <= rot_q_q;
-    stage_entry_q[4] <= stage_entry_q[3];
-    abs_i_q[4]       <= magnitude(rot_i_q);
-    abs_q_q[4]       <= magnitude(rot_q_q);
-    sq_i_q           <= rot_i_q * rot_i_q;
-    sq_q_q           <= rot_q_q * rot_q_q;
-    sum_iq_q         <= 17'(rot_i_q) + 17'(rot_q_q);
-    dif_qi_q         <= 17'(rot_q_q) - 17'(rot_i_q);
-
-    dec_i_q[5]       <= dec_i_q[4];
-    dec_q_q[5]       <= dec_q_q[4];
-    stage_entry_q[5] <= stage_entry_q[4];
-    abs_i_q[5]       <= abs_i_q[4];
-    abs_q_q[5]       <= abs_q_q[4];
-    i_t22_q          <= abs_i_q[4] * TAN_22P5;
-    q_t22_q          <= abs_q_q[4] * TAN_22P5;
-    i_t30_q          <= abs_i_q[4] * TAN_30;
-    q_t30_q          <= abs_q_q[4] * TAN_30;
-    mag2_q           <= 33'(sq_i_q) + 33'(sq_q_q);
-    bpsk_pos_q       <= stage_entry_q[4].odd ? !dif_qi_q[16] : !sum_iq_q[16];
-
-    dec_i_q[6]       <= dec_i_q[5];
-    dec_q_q[6]       <= dec_q_q[5];
-    stage_entry_q[6] <= stage_entry_q[5];
-    ref_i_q          <= signed_ref(dec_i_q[5][15], REF_DIAG);
-    ref_q_q          <= signed_ref(dec_q_q[5][15], REF_DIAG);
-    if (stage_entry_q[5].kind != KIND_DATA) begin
-      ref_i_q <= signed_ref(stage_entry_q[5].ref_bits[0], REF_DIAG);
-      ref_q_q <= signed_ref(stage_entry_q[5].ref_bits[1], REF_DIAG);
-    end else begin
-      unique case (mod_i)
-        MOD_PI2BPSK: begin
-          ref_i_q <= signed_ref(stage_entry_q[5].odd ? bpsk_pos_q : !bpsk_pos_q, REF_DIAG);
-          ref_q_q <= signed_ref(!bpsk_pos_q, REF_DIAG);
-        end
-        MOD_8PSK: begin
-          if (axis) begin
-            ref_i_q <= signed_ref(dec_i_q[5][15], REF_MAG);
-            ref_q_q <= '0;
-          end else if (vert) begin
-            ref_i_q <= '0;
-            ref_q_q <= signed_ref(dec_q_q[5][15], REF_MAG);
-          end
-        end
-        MOD_16APSK: begin
-          if (mag2_q > 33'(ring_thr_q)) begin
-            if (near15) begin
-              ref_i_q <= signed_ref(dec_i_q[5][15], REF_C15);
-              ref_q_q <= signed_ref(dec_q_q[5][15], REF_S15);
-            end else if (near75) begin
-              ref_i_q <= signed_ref(dec_i_q[5][15], REF_S15);
-              ref_q_q <= signed_ref(dec_q_q[5][15], REF_C15);
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
+    if (phase_q == PH_ISSUE) begin
+      abs_i_q <= magnitude(rot_i_q);
     end
 
-    stage_entry_q[7] <= stage_entry_q[6];
-    err_a_q <= dec_q_q[6] * ref_i_q;
-    err_b_q <= dec_i_q[6] * ref_q_q;
+    if (phase_q == PH_OUTPUT) begin
+      dec_i_q  <= rot_i_q;
+      dec_q_q  <= rot_q_q;
+      abs_q_q  <= magnitude(rot_q_q);
+      sum_iq_q <= 17'(rot_i_q) + 17'(rot_q_q);
+      dif_qi_q <= 17'(rot_q_q) - 17'(rot_i_q);
+      i_t22_q  <= t22_prod[31:16];
+      i_t30_q  <= t30_prod[31:16];
+      err_out_q <= saturate16(pair_sum >>> OUT_AMP_LOG2);
+    end
 
-    stage_entry_q[8] <= stage_entry_q[7];
-    err_out_q <= saturate16((34'(err_a_q) - 34'(err_b_q)) >>> OUT_AMP_LOG2);
+    if (phase_q == PH_ROT_A) begin
+      q_t22_q    <= t22_prod[31:16];
+      q_t30_q    <= t30_prod[31:16];
+      mag2_q     <= 33'(pair_sum);
+      bpsk_pos_q <= info_q.odd ? !dif_qi_q[16] : !sum_iq_q[16];
+    end
+
+    if (phase_q == PH_ROT_B) begin
+      ref_i_q <= signed_ref(dec_i_q[15], REF_DIAG);
+      ref_q_q <= signed_ref(dec_q_q[15], REF_DIAG);
+      if (info_q.kind != KIND_DATA) begin
+        ref_i_q <= signed_ref(info_q.ref_bits[0], REF_DIAG);
+        ref_q_q <= signed_ref(info_q.ref_bits[1], REF_DIAG);
+      end else begin
+        unique case (mod_i)
+          MOD_PI2BPSK: begin
+            ref_i_q <= signed_ref(info_q.odd ? bpsk_pos_q : !bpsk_pos_q, REF_DIAG);
+            ref_q_q <= signed_ref(!bpsk_pos_q, REF_DIAG);
+          end
+          MOD_8PSK: begin
+            if (axis) begin
+              ref_i_q <= signed_ref(dec_i_q[15], REF_MAG);
+              ref_q_q <= '0;
+            end else if (vert) begin
+              ref_i_q <= '0;
+              ref_q_q <= signed_ref(dec_q_q[15], REF_MAG);
+            end
+          end
+          MOD_16APSK: begin
+            if (mag2_q > 33'(ring_thr_q)) begin
+              if (near15) begin
+                ref_i_q <= signed_ref(dec_i_q[15], REF_C15);
+                ref_q_q <= signed_ref(dec_q_q[15], REF_S15);
+              end else if (near75) begin
+                ref_i_q <= signed_ref(dec_i_q[15], REF_S15);
+                ref_q_q <= signed_ref(dec_q_q[15], REF_C15);
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
   end
 
   // Phase errors waiting to be folded in
@@ -510,16 +586,16 @@ module pbd_track_loop
       .count_o    (err_count)
   );
 
-  assign idle_o = (gain_valid_q == '0) && !skid_out_valid && (loop_valid_q == '0)
-                && (update_q == '0);
+  assign idle_o = !gain_busy_q && !skid_out_valid && (loop_valid_q == '0);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(skid_no_overflow, gain_valid_q[GAIN_STAGES-1] |-> skid_in_ready)
+  `PBD_ASSERT(skid_no_overflow, gain_push |-> skid_in_ready)
   `PBD_ASSERT(err_no_overflow, loop_valid_q[LOOP_STAGES-1] |-> err_in_ready)
   `PBD_ASSERT(param_in_order, (par_valid_i && par_ready_o) |-> (par_seg_i == skid_out.seg))
+  `PBD_ASSERT(issue_in_frame, issue |-> (phase_q == PH_ISSUE))
   `PBD_ASSERT_KNOWN(issue_known, issue)
 
 endmodule

@@ -113,13 +113,19 @@ module pbd_track_stats
 
   logic signed [     18:0] sum_i_q;
   logic signed [     18:0] sum_q_q;
+  logic signed [     18:0] sum_q_hold_q;
   logic        [     32:0] block_energy_q;
+  logic signed [     18:0] square_in;
+  logic signed [     37:0] square_q;
   logic signed [     37:0] sq_sum_i_q;
-  logic signed [     37:0] sq_sum_q_q;
-  logic        [     32:0] energy_blk_q   [4:5];
+  logic        [     32:0] energy_blk_q   [4:6];
   logic        [     38:0] power_q;
   logic        [ACC_W-1:0] coherent_blk_q;
   logic        [ACC_W-1:0] noise_blk_q;
+
+  // Block ends are at least two cycles apart, so one multiplier squares the
+  // I sum and then the held Q sum.
+  assign square_in = tag_q[4].last && valid_q[4] ? sum_q_hold_q : sum_i_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
@@ -128,16 +134,19 @@ module pbd_track_stats
       block_energy_q <= tag_q[2].first ? 33'(energy_q) : block_energy_q + 33'(energy_q);
     end
 
-    sq_sum_i_q      <= sum_i_q * sum_i_q;
-    sq_sum_q_q      <= sum_q_q * sum_q_q;
+    sum_q_hold_q    <= sum_q_q;
+    square_q        <= square_in * square_in;
     energy_blk_q[4] <= block_energy_q;
 
-    power_q         <= 39'(sq_sum_i_q) + 39'(sq_sum_q_q);
+    sq_sum_i_q      <= square_q;
     energy_blk_q[5] <= energy_blk_q[4];
 
+    power_q         <= 39'(sq_sum_i_q) + 39'(square_q);
+    energy_blk_q[6] <= energy_blk_q[5];
+
     // Coherent power |S|^2 / (2 B) for blocks of 16 and 4 symbols
-    coherent_blk_q  <= ACC_W'(power_q >> (tag_q[5].long_block ? 5 : 3));
-    noise_blk_q     <= ACC_W'(energy_blk_q[5]) - ACC_W'(power_q >> (tag_q[5].long_block ? 5 : 3));
+    coherent_blk_q  <= ACC_W'(power_q >> (tag_q[6].long_block ? 5 : 3));
+    noise_blk_q     <= ACC_W'(energy_blk_q[6]) - ACC_W'(power_q >> (tag_q[6].long_block ? 5 : 3));
   end
 
   // ==========================================================================
@@ -151,7 +160,7 @@ module pbd_track_stats
   logic [      8:0] blocks_short_q;
   logic             total_en;
 
-  assign total_en = valid_q[6] && tag_q[6].last && tag_q[6].full;
+  assign total_en = valid_q[7] && tag_q[7].last && tag_q[7].full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +177,7 @@ module pbd_track_stats
       blocks_short_q <= '0;
     end else if (total_en) begin
       coherent_q <= coherent_q + coherent_blk_q;
-      if (tag_q[6].long_block) begin
+      if (tag_q[7].long_block) begin
         noise_long_q  <= noise_long_q + noise_blk_q;
         blocks_long_q <= blocks_long_q + 1'b1;
       end else begin
@@ -212,6 +221,6 @@ module pbd_track_stats
     anchor_centre_o <= tag_q[3].centre;
   end
 
-  `PBD_ASSERT(block_rate, (valid_q[6] && tag_q[6].last) |-> !(valid_q[5] && tag_q[5].last))
+  `PBD_ASSERT(block_rate, (valid_q[4] && tag_q[4].last) |-> !(valid_q[3] && tag_q[3].last))
 
 endmodule

@@ -130,6 +130,8 @@ def scenario(name, rng):
                        freq=sign * rng.uniform(1e-4, 3e-4 if pilots else 1e-4), check=1)
     elif name == "rate":
         yield dict(group=0, nsym=4096, pre=3, pilots=0, mod=1, esn0=20.0, freq=1e-4, check=1)
+    elif name == "rate_pilots":
+        yield dict(group=0, nsym=4096, pre=3, pilots=1, mod=1, esn0=20.0, freq=1e-3, check=1)
     else:
         raise SystemExit(f"unknown scenario {name}")
 

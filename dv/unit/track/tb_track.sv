@@ -320,6 +320,7 @@ module tb_track;
   // ==========================================================================
 
   int flush_drops = 0;
+  int trace_fd = 0;
   real group_sum[int];
   int group_count[int];
   longint last_out_cycle, first_out_cycle;
@@ -341,6 +342,16 @@ module tb_track;
       beat_seen.push_back(sym_o);
       beat_cycle.push_back(cycle);
     end
+  end
+
+  // Every output value in order, for comparing two builds of the unit
+  always @(negedge clk) begin
+    if (trace_fd != 0 && rst_n && ctx_valid_o && ctx_ready_i)
+      $fdisplay(trace_fd, "C %0d %0d %0d %0d", ctx_o.seq, ctx_o.reason, ctx_o.trk.amp,
+                ctx_o.trk.nvar);
+    if (trace_fd != 0 && rst_n && sym_valid_o && sym_ready_i)
+      $fdisplay(trace_fd, "S %0d %0d %0d %0d %h", sym_o.index, $signed(sym_o.symbol.i),
+                $signed(sym_o.symbol.q), sym_o.last, sym_o.fin);
   end
 
   task automatic monitor();
@@ -475,11 +486,14 @@ module tb_track;
   // ==========================================================================
 
   initial begin
-    string path;
+    string path, trace_path;
     int bias_check;
+    real budget, per_symbol;
     if (!$value$plusargs("stim=%s", path)) path = "track_stim.txt";
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
     if (!$value$plusargs("bias=%d", bias_check)) bias_check = 0;
+    if (!$value$plusargs("budget=%f", budget)) budget = 0.0;
+    if ($value$plusargs("trace=%s", trace_path)) trace_fd = $fopen(trace_path, "w");
     load(path);
     bank = '0;
     for (int e = 0; e < 2; e++) begin
@@ -517,6 +531,11 @@ module tb_track;
     if (flush_drops != 0) $display("streams ended by a flush drop: %0d", flush_drops);
     $display("cycles: first input %0d, first output %0d, last output %0d, symbols in %0d",
              first_in_cycle, first_out_cycle, last_out_cycle, in_i.size());
+    per_symbol = real'(last_out_cycle - first_in_cycle) / real'(in_i.size());
+    $display("cycles per symbol: %0.3f", per_symbol);
+    if (budget > 0.0 && per_symbol > budget)
+      fail($sformatf("%0.3f cycles per symbol against a budget of %0.2f", per_symbol, budget));
+    if (trace_fd != 0) $fclose(trace_fd);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -537,7 +556,7 @@ module tb_track;
           dut.u_est.log_value_q[2],
           dut.u_est.log_value_q[3],
           dut.u_est.sum_a_q,
-          dut.u_est.db_q
+          dut.u_est.db
       );
   end
 

@@ -575,7 +575,7 @@ module tb_track_ctx;
           dut.u_est.log_value_q[2],
           dut.u_est.log_value_q[3],
           dut.u_est.sum_a_q,
-          dut.u_est.db_q
+          dut.u_est.db
       );
   end
 

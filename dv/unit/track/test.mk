@@ -18,6 +18,7 @@ run-track_uw: $(BUILD)/gen_track/uw.txt
 run-track_drop_bp: $(BUILD)/gen_track/drop.txt
 run-track_mods_bp: $(BUILD)/gen_track/mods.txt
 run-track_rate: $(BUILD)/gen_track/rate.txt
+run-track_rate_pilots: $(BUILD)/gen_track/rate_pilots.txt
 run-track_apsk: $(BUILD)/gen_track/apsk.txt
 run-track_apsk_dd: $(BUILD)/gen_track/apsk_dd.txt
 run-track_demap_chain: $(BUILD)/gen_track/chain.txt
@@ -32,7 +33,8 @@ $(eval $(call vl_run,track_pilots,track_sim,+stim=$(BUILD)/gen_track/pilots.txt)
 $(eval $(call vl_run,track_uw,track_sim,+stim=$(BUILD)/gen_track/uw.txt))
 $(eval $(call vl_run,track_drop_bp,track_sim,+stim=$(BUILD)/gen_track/drop.txt +bp=1))
 $(eval $(call vl_run,track_mods_bp,track_sim,+stim=$(BUILD)/gen_track/mods.txt +bp=1))
-$(eval $(call vl_run,track_rate,track_sim,+stim=$(BUILD)/gen_track/rate.txt))
+$(eval $(call vl_run,track_rate,track_sim,+stim=$(BUILD)/gen_track/rate.txt +budget=4.0))
+$(eval $(call vl_run,track_rate_pilots,track_sim,+stim=$(BUILD)/gen_track/rate_pilots.txt +budget=4.0))
 $(eval $(call vl_run,track_apsk,track_sim,+stim=$(BUILD)/gen_track/apsk.txt))
 $(eval $(call vl_run,track_apsk_dd,track_sim,+stim=$(BUILD)/gen_track/apsk_dd.txt))
 $(eval $(call vl_run,track_flush,track_sim,+stim=$(BUILD)/gen_track/flush.txt))
