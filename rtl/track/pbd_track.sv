@@ -274,8 +274,11 @@ module pbd_track
   // Slot control
   // ==========================================================================
 
-  pbd_ctx_t                   ctx_out_q;
   logic                       ctx_out_valid_q;
+  pbd_reason_e                out_reason_q;
+  logic                       out_ecc_corrected_q;
+  logic                       out_ecc_uncorrectable_q;
+  pbd_trk_res_t               out_trk_q;
   logic                       ctx_loaded_q;
   logic                       drain_q;
   pbd_end_t                   fin_q;
@@ -298,7 +301,16 @@ module pbd_track
   assign ctx_take = ctx_valid_i && ctx_ready_o;
   assign ctx_give = ctx_valid_o && ctx_ready_i;
   assign ctx_valid_o = ctx_out_valid_q;
-  assign ctx_o = ctx_out_q;
+
+  // The outgoing context is the held slot with the fields that this stage
+  // sets. The slot register changes only while no context is presented.
+  always_comb begin
+    ctx_o                   = slot_q;
+    ctx_o.reason            = out_reason_q;
+    ctx_o.ecc_corrected     = out_ecc_corrected_q;
+    ctx_o.ecc_uncorrectable = out_ecc_uncorrectable_q;
+    ctx_o.trk               = out_trk_q;
+  end
   assign loop_last = (out_index_q == slot_q.code.data_syms - 1'b1);
 
   assign flush_fin = '{
@@ -326,10 +338,13 @@ module pbd_track
   // context, so the link carries no data for that slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= ST_IDLE;
-      slot_q          <= '0;
-      ctx_out_q       <= '0;
-      ctx_out_valid_q <= 1'b0;
+      state_q                 <= ST_IDLE;
+      slot_q                  <= '0;
+      ctx_out_valid_q         <= 1'b0;
+      out_reason_q            <= RSN_NONE;
+      out_ecc_corrected_q     <= 1'b0;
+      out_ecc_uncorrectable_q <= 1'b0;
+      out_trk_q               <= '0;
       ctx_loaded_q    <= 1'b0;
       ctx_sent_q      <= 1'b0;
       drain_q         <= 1'b0;
@@ -352,12 +367,15 @@ module pbd_track
             input_done_q <= 1'b0;
             pre_started_q <= 1'b0;
             end_started_q <= 1'b0;
+            out_reason_q            <= ctx_i.reason;
+            out_ecc_corrected_q     <= ctx_i.ecc_corrected;
+            out_ecc_uncorrectable_q <= ctx_i.ecc_uncorrectable;
+            out_trk_q               <= ctx_i.trk;
             if (ctx_i.reason != RSN_NONE || flushing) begin
-              ctx_out_q       <= ctx_i;
               ctx_out_valid_q <= 1'b1;
               if (flushing && ctx_i.reason == RSN_NONE) begin
-                ctx_out_q.reason <= RSN_FLUSH;
-                state_q          <= ST_DRAIN;
+                out_reason_q <= RSN_FLUSH;
+                state_q      <= ST_DRAIN;
               end
             end else begin
               state_q <= ST_RUN;
@@ -377,11 +395,9 @@ module pbd_track
             fin_q        <= sym_i.fin;
           end
           if (pre_done && !ctx_loaded_q && !abort) begin
-            ctx_loaded_q       <= 1'b1;
-            ctx_out_q          <= slot_q;
-            ctx_out_q.trk.amp  <= OUT_AMP;
-            ctx_out_q.trk.nvar <= nvar;
-            ctx_out_valid_q    <= 1'b1;
+            ctx_loaded_q    <= 1'b1;
+            out_trk_q       <= '{amp: OUT_AMP, nvar: nvar};
+            ctx_out_valid_q <= 1'b1;
           end
           if (abort) begin
             fin_q   <= flushing ? flush_fin : sym_i.fin;
@@ -389,12 +405,11 @@ module pbd_track
             if (ctx_loaded_q) begin
               state_q <= ST_ABORT;
             end else begin
-              ctx_out_q <= slot_q;
-              ctx_out_q.reason <= flushing ? RSN_FLUSH : sym_i.fin.reason;
-              ctx_out_q.ecc_corrected     <= slot_q.ecc_corrected
-                                           || (!flushing && sym_i.fin.ecc_corrected);
-              ctx_out_q.ecc_uncorrectable <= slot_q.ecc_uncorrectable
-                                           || (!flushing && sym_i.fin.ecc_uncorrectable);
+              out_reason_q <= flushing ? RSN_FLUSH : sym_i.fin.reason;
+              out_ecc_corrected_q <= slot_q.ecc_corrected
+                                   || (!flushing && sym_i.fin.ecc_corrected);
+              out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable
+                                       || (!flushing && sym_i.fin.ecc_uncorrectable);
               ctx_out_valid_q <= 1'b1;
               state_q <= (flushing && !sym_end && !input_done_q) ? ST_DRAIN : ST_IDLE;
             end

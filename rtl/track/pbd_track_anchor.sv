@@ -35,11 +35,13 @@ module pbd_track_anchor
   localparam int unsigned OFFSET_SHIFT_PREAMBLE = 4;
   localparam int unsigned OFFSET_SHIFT_PILOT = 2;
 
+  // The queue holds the slope, and the start offset and step are formed
+  // from it at the output.
   typedef struct packed {
     logic [SEG_W-1:0]   seg;
     logic [PHASE_W-1:0] base;
-    logic [SLOPE_W-1:0] acc;
-    logic [SLOPE_W-1:0] step;
+    logic [SLOPE_W-1:0] slope;
+    logic               preamble;
   } param_t;
 
   // ==========================================================================
@@ -187,15 +189,13 @@ module pbd_track_anchor
   logic        [        15:0] prev_angle_q;
   logic        [CENTRE_W-1:0] prev_centre_q;
   logic        [   SEG_W-1:0] seg_q;
-  logic        [         2:0] calc_valid_q;
-  logic        [   SEG_W-1:0] calc_seg_q    [3];
-  logic        [        15:0] calc_base_q   [3];
+  logic        [         1:0] calc_valid_q;
+  logic        [   SEG_W-1:0] calc_seg_q    [2];
+  logic        [        15:0] calc_base_q   [2];
   logic signed [        15:0] delta_q;
   logic        [  DIST_W-1:0] dist_q;
   logic                       preamble_q    [2];
-  logic signed [        33:0] slope_q;
-  logic signed [ SLOPE_W-1:0] acc_q;
-  logic signed [ SLOPE_W-1:0] step_q;
+  logic signed [ SLOPE_W-1:0] slope_q;
   logic                       push;
   logic                       par_in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,7 +223,7 @@ module pbd_track_anchor
       calc_valid_q <= '0;
       direct_q     <= 1'b0;
     end else begin
-      calc_valid_q <= {calc_valid_q[1:0], take && have_prev_q && pilots_i};
+      calc_valid_q <= {calc_valid_q[0], take && have_prev_q && pilots_i};
       direct_q     <= take && !have_prev_q && !pilots_i;
       if (take) begin
         have_prev_q <= 1'b1;
@@ -249,13 +249,7 @@ module pbd_track_anchor
     calc_seg_q[1]  <= calc_seg_q[0];
     calc_base_q[1] <= calc_base_q[0];
     preamble_q[1]  <= preamble_q[0];
-    slope_q        <= delta_q * $signed({1'b0, recip});
-
-    calc_seg_q[2]  <= calc_seg_q[1];
-    calc_base_q[2] <= calc_base_q[1];
-    acc_q          <= SLOPE_W'((slope_q <<< (preamble_q[1] ? OFFSET_SHIFT_PREAMBLE
-                                                           : OFFSET_SHIFT_PILOT)) + slope_q);
-    step_q         <= SLOPE_W'(slope_q <<< 1);
+    slope_q        <= SLOPE_W'(delta_q * $signed({1'b0, recip}));
   end
 
   // ==========================================================================
@@ -263,10 +257,15 @@ module pbd_track_anchor
   // ==========================================================================
 
   always_comb begin
-    push   = calc_valid_q[2] || direct_q;
-    par_in = '{seg: calc_seg_q[2], base: calc_base_q[2], acc: acc_q, step: step_q};
+    push   = calc_valid_q[1] || direct_q;
+    par_in = '{
+        seg: calc_seg_q[1],
+        base: calc_base_q[1],
+        slope: slope_q,
+        preamble: preamble_q[1]
+    };
     if (direct_q) begin
-      par_in = '{seg: '0, base: prev_angle_q, acc: '0, step: '0};
+      par_in = '{seg: '0, base: prev_angle_q, slope: '0, preamble: 1'b0};
     end
   end
 
@@ -288,8 +287,9 @@ module pbd_track_anchor
 
   assign par_seg_o  = par_out.seg;
   assign par_base_o = par_out.base;
-  assign par_acc_o  = par_out.acc;
-  assign par_step_o = par_out.step;
+  assign par_acc_o  = (par_out.slope << (par_out.preamble ? OFFSET_SHIFT_PREAMBLE
+                                                          : OFFSET_SHIFT_PILOT)) + par_out.slope;
+  assign par_step_o = par_out.slope << 1;
   assign idle_o     = (pending_count == '0) && !vec_busy_q && !vec_done_q
                     && (calc_valid_q == '0) && !direct_q;
 

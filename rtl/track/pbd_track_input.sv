@@ -45,17 +45,9 @@ module pbd_track_input
     output logic          [SEG_W-1:0] ent_seg_o
 );
 
-  localparam int unsigned SYM_DEPTH = 96;
-
-  // The segment number is counted again behind the lookahead queue, which
-  // keeps the queue within the flop array limit.
-  typedef struct packed {
-    pbd_symbol_t   symbol;
-    pbd_trk_kind_e kind;
-    logic [1:0]    ref_bits;
-    logic          odd;
-    logic          seg_end;
-  } entry_t;
+  // The queue holds the longest segment that waits for its closing anchor,
+  // 59 data symbols and the unique word, plus the anchor latency.
+  localparam int unsigned SYM_DEPTH = 80;
 
   // ==========================================================================
   // Slot geometry
@@ -80,7 +72,6 @@ module pbd_track_input
   logic                         blk_full;
   logic                         blk_anchor;
   logic          [CENTRE_W-1:0] blk_centre;
-  pbd_trk_kind_e                kind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,7 +93,6 @@ module pbd_track_input
   assign known    = in_pre || in_uw || is_pilot;
 
   always_comb begin
-    kind       = KIND_DATA;
     ref_bits   = '0;
     blk_first  = 1'b0;
     blk_end    = 1'b0;
@@ -116,13 +106,11 @@ module pbd_track_input
       blk_end    = (k_q[3:0] == 4'd15);
       blk_anchor = (k_q == pre_len_q - 1'b1);
     end else if (in_uw) begin
-      kind       = KIND_UW;
       ref_bits   = UW_BITS[{u_q, 1'b0}+:2];
       blk_first  = (u_q == 4'd0);
       blk_end    = (u_q == 4'd15);
       blk_anchor = 1'b1;
     end else if (is_pilot) begin
-      kind       = KIND_PILOT;
       ref_bits   = PILOT_BITS[{j_q[1:0], 1'b0}+:2];
       blk_first  = (j_q[1:0] == 2'd0);
       blk_end    = (j_q[1:0] == 2'd3) || (j_q == data_len_q - 1'b1);
@@ -141,8 +129,6 @@ module pbd_track_input
   logic                             sym_end;
   logic                             fifo_in_ready;
   logic                             fifo_push;
-  entry_t                           fifo_in;
-  entry_t                           fifo_out;
   /* verilator lint_off UNUSEDSIGNAL */
   // Flow control uses the ready output only
   logic   [$clog2(SYM_DEPTH+1)-1:0] fifo_count;
@@ -154,13 +140,6 @@ module pbd_track_input
   assign sym_take = sym_valid_i && sym_ready_o && run_i;
   assign sym_end = sym_take && (sym_i.last || (k_q == last_k_q));
   assign fifo_push = sym_take && !sym_i.fin.drop && !in_pre && !flushing_i;
-  assign fifo_in = '{
-          symbol: sym_i.symbol,
-          kind: kind,
-          ref_bits: ref_bits,
-          odd: k_q[0],
-          seg_end: is_pilot && blk_end
-      };
 
   assign take_o = sym_take;
   assign end_o = sym_end;
@@ -202,7 +181,7 @@ module pbd_track_input
   // ==========================================================================
 
   pbd_fifo #(
-      .T    (entry_t),
+      .T    (pbd_symbol_t),
       .DEPTH(SYM_DEPTH)
   ) u_lookahead (
       .clk_i      (clk_i),
@@ -210,29 +189,65 @@ module pbd_track_input
       .clear_i    (clear_i),
       .in_valid_i (fifo_push),
       .in_ready_o (fifo_in_ready),
-      .in_data_i  (fifo_in),
+      .in_data_i  (sym_i.symbol),
       .out_valid_o(ent_valid_o),
       .out_ready_i(ent_ready_i),
-      .out_data_o (fifo_out),
+      .out_data_o (ent_symbol_o),
       .count_o    (fifo_count)
   );
 
-  // Segment of the queue head
+  // ==========================================================================
+  // Queue head marks
+  // ==========================================================================
+
+  // Every symbol after the preamble enters the queue in order, so the marks
+  // of the head are counted again here rather than stored with each symbol.
+  logic [NSYM_W-1:0] head_q;
+  logic [       3:0] head_uw_q;
+  logic              head_in_uw;
+  logic              head_pilot;
+  logic              head_seg_end;
+
+  assign head_in_uw   = (head_q >= data_len_q);
+  assign head_pilot   = pilots_i && !head_in_uw && (head_q[5:2] == 4'hF);
+  assign head_seg_end = head_pilot && ((head_q[1:0] == 2'd3) || (head_q == data_len_q - 1'b1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seg_q <= '0;
+      head_q    <= '0;
+      head_uw_q <= '0;
+      seg_q     <= '0;
     end else if (clear_i) begin
-      seg_q <= '0;
-    end else if (ent_valid_o && ent_ready_i && fifo_out.seg_end) begin
-      seg_q <= seg_q + 1'b1;
+      head_q    <= '0;
+      head_uw_q <= '0;
+      seg_q     <= '0;
+    end else if (ent_valid_o && ent_ready_i) begin
+      head_q <= head_q + 1'b1;
+      if (head_in_uw) begin
+        head_uw_q <= head_uw_q + 1'b1;
+      end
+      if (head_seg_end) begin
+        seg_q <= seg_q + 1'b1;
+      end
     end
   end
 
-  assign ent_symbol_o = fifo_out.symbol;
-  assign ent_kind_o   = fifo_out.kind;
-  assign ent_ref_o    = fifo_out.ref_bits;
-  assign ent_odd_o    = fifo_out.odd;
-  assign ent_seg_o    = seg_q;
+  always_comb begin
+    ent_kind_o = KIND_DATA;
+    ent_ref_o  = '0;
+    if (head_in_uw) begin
+      ent_kind_o = KIND_UW;
+      ent_ref_o  = UW_BITS[{head_uw_q, 1'b0}+:2];
+    end else if (head_pilot) begin
+      ent_kind_o = KIND_PILOT;
+      ent_ref_o  = PILOT_BITS[{head_q[1:0], 1'b0}+:2];
+    end
+  end
+
+  // The preamble length is a multiple of 32, so the parity of the data index
+  // is that of the burst index.
+  assign ent_odd_o = head_q[0];
+  assign ent_seg_o = seg_q;
 
   // ==========================================================================
   // Assertions

@@ -346,12 +346,15 @@ module tb_track;
 
   // Every output value in order, for comparing two builds of the unit
   always @(negedge clk) begin
+    logic signed [15:0] trace_i, trace_q;
+    trace_i = sym_o.symbol.i;
+    trace_q = sym_o.symbol.q;
     if (trace_fd != 0 && rst_n && ctx_valid_o && ctx_ready_i)
       $fdisplay(trace_fd, "C %0d %0d %0d %0d", ctx_o.seq, ctx_o.reason, ctx_o.trk.amp,
                 ctx_o.trk.nvar);
     if (trace_fd != 0 && rst_n && sym_valid_o && sym_ready_i)
-      $fdisplay(trace_fd, "S %0d %0d %0d %0d %h", sym_o.index, $signed(sym_o.symbol.i),
-                $signed(sym_o.symbol.q), sym_o.last, sym_o.fin);
+      $fdisplay(trace_fd, "S %0d %0d %0d %0d %h", sym_o.index, trace_i, trace_q, sym_o.last,
+                sym_o.fin);
   end
 
   task automatic monitor();
