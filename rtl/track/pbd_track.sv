@@ -36,7 +36,7 @@ module pbd_track
     output pbd_stage_stat_t stat_o
 );
 
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 4;
 
   typedef enum logic [2:0] {
     ST_IDLE,

@@ -45,7 +45,7 @@ module pbd_track_loop
     output logic idle_o
 );
 
-  localparam int unsigned SKID_DEPTH = 4;
+  localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned LOOP_STAGES = 10;
 
   typedef struct packed {
@@ -112,7 +112,7 @@ module pbd_track_loop
   logic                     skid_out_valid;
   logic                     skid_out_ready;
   entry_t                   skid_out;
-  logic        [       2:0] skid_count;
+  logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
   logic                     ent_take;
 
   // Entries wait for run_i because the gain of the slot is known only then,
@@ -284,6 +284,7 @@ module pbd_track_loop
   logic signed [15:0] ref_q_q;
   logic        [15:0] kp_q;
   logic        [15:0] ki_q;
+  logic signed [15:0] ring_half_q;
 
   always_comb begin
     unique case (phase_q)
@@ -300,6 +301,12 @@ module pbd_track_loop
         pair_a_y = rot_i_q;
         pair_b_x = rot_q_q;
         pair_b_y = rot_q_q;
+        if (!run_i) begin
+          pair_a_x = ring_half_q;
+          pair_a_y = ring_half_q;
+          pair_b_x = '0;
+          pair_b_y = '0;
+        end
         gain_x   = err_q;
         gain_y   = {1'b0, kp_q};
       end
@@ -476,7 +483,6 @@ module pbd_track_loop
   logic               near15;
   logic               near75;
   logic               bpsk_pos_q;
-  logic        [15:0] ring_half_q;
   logic        [31:0] ring_thr_q;
   logic signed [15:0] err_out_q;
 
@@ -489,10 +495,14 @@ module pbd_track_loop
     return negative ? -value : value;
   endfunction
 
-  // APSK ring threshold, the squared mean radius at OUT_AMP
+  // APSK ring threshold, the squared mean radius at OUT_AMP. The pair
+  // squares it while the loop waits for the preamble estimate, since the
+  // bank of the slot is fixed from its first cycle.
   always_ff @(posedge clk_i) begin
     ring_half_q <= 16'((17'(apsk_r1_i) + 17'(apsk_r2_i)) >> (14 - OUT_AMP_LOG2 + 1));
-    ring_thr_q  <= ring_half_q * ring_half_q;
+    if (phase_q == PH_ROT_A && !run_i) begin
+      ring_thr_q <= 32'(pair_sum);
+    end
   end
 
   // The I magnitude is ready a cycle ahead of the Q magnitude, so one
