@@ -98,6 +98,27 @@ module pbd_track_loop
     return value[15:0];
   endfunction
 
+  // Rounds half up a value that carries one fraction bit, and saturates.
+  // The fraction is added after the clip, which keeps the wide sum in front
+  // of it the only add above 16 bits in the stage.
+  localparam logic signed [16:0] HALF_MAX = 17'sh0FFFF;
+  localparam logic signed [16:0] HALF_MIN = 17'sh10000;
+
+  function automatic logic signed [15:0] round16(input logic signed [33:0] half);
+    logic signed [16:0] clipped;
+    if (half > 34'(HALF_MAX)) begin
+      clipped = HALF_MAX;
+    end else if (half < 34'(HALF_MIN)) begin
+      clipped = HALF_MIN;
+    end else begin
+      clipped = half[16:0];
+    end
+    if (clipped == HALF_MAX) begin
+      return 16'sh7FFF;
+    end
+    return clipped[16:1] + 16'(clipped[0]);
+  endfunction
+
   // ==========================================================================
   // Gain normalization
   // ==========================================================================
@@ -406,9 +427,7 @@ module pbd_track_loop
   assign cos_base   = trig_upper ? oct_sin : oct_cos;
   assign sin_base   = trig_upper ? oct_cos : oct_sin;
 
-  // Truncated rather than rounded, which keeps one two-input add in the
-  // stage. The half-LSB bias lies far below the symbol noise.
-  assign rot_sum    = saturate16(pair_sum >>> 14);
+  assign rot_sum    = round16(pair_sum >>> 13);
 
   always_ff @(posedge clk_i) begin
     if (phase_q == PH_ISSUE) begin
@@ -530,7 +549,7 @@ module pbd_track_loop
       dif_qi_q <= 17'(rot_q_q) - 17'(rot_i_q);
       i_t22_q  <= t22_prod[31:16];
       i_t30_q  <= t30_prod[31:16];
-      err_out_q <= saturate16(pair_sum >>> OUT_AMP_LOG2);
+      err_out_q <= round16(pair_sum >>> (OUT_AMP_LOG2 - 1));
     end
 
     if (phase_q == PH_ROT_A) begin
