@@ -48,9 +48,10 @@ module pbd_track_anchor
   // Block phase
   // ==========================================================================
 
-  // Anchors arrive at least 16 symbols apart, so one CORDIC iteration per
-  // cycle keeps up. The arithmetic is that of pbd_cordic_vec with 14
-  // iterations, without the magnitude.
+  // Anchors arrive at least 16 symbols apart and the CORDIC takes 15 cycles,
+  // so one iteration per cycle keeps up without a queue in front. The
+  // arithmetic is that of pbd_cordic_vec with 14 iterations, without the
+  // magnitude.
   localparam int unsigned VEC_ITER = 14;
   localparam int unsigned VEC_FRAC = 4;
   localparam int unsigned VEC_W = 16 + 2 + VEC_FRAC;
@@ -58,12 +59,6 @@ module pbd_track_anchor
 
   typedef logic signed [ANGLE_W-1:0] vec_angle_t;
   typedef vec_angle_t [VEC_ITER-1:0] atan_table_t;
-
-  typedef struct packed {
-    logic signed [15:0]  x;
-    logic signed [15:0]  y;
-    logic [CENTRE_W-1:0] centre;
-  } anchor_t;
 
   function automatic atan_table_t build_atan_table();
     atan_table_t table_value;
@@ -80,45 +75,25 @@ module pbd_track_anchor
   localparam vec_angle_t ANGLE_PI = vec_angle_t'(1) <<< (ANGLE_W - 1);
   localparam vec_angle_t ANGLE_HALF = vec_angle_t'(1) <<< (VEC_FRAC - 1);
 
-  logic                      pending_valid;
-  logic                      pending_in_ready;
-  logic                      vec_start;
-  anchor_t                   pending;
-  logic        [        1:0] pending_count;
-  logic                      vec_busy_q;
-  logic        [        3:0] vec_step_q;
-  logic signed [  VEC_W-1:0] vec_x_q;
-  logic signed [  VEC_W-1:0] vec_y_q;
-  vec_angle_t                vec_z_q;
+  logic                       vec_start;
+  logic                       vec_busy_q;
+  logic        [         3:0] vec_step_q;
+  logic signed [   VEC_W-1:0] vec_x_q;
+  logic signed [   VEC_W-1:0] vec_y_q;
+  vec_angle_t                 vec_z_q;
   logic        [CENTRE_W-1:0] vec_centre_q;
-  logic signed [  VEC_W-1:0] x_wide;
-  logic signed [  VEC_W-1:0] y_wide;
-  logic signed [  VEC_W-1:0] x_shift;
-  logic signed [  VEC_W-1:0] y_shift;
-  logic                      angle_valid;
-  logic                      take;
-  logic        [       15:0] angle;
+  logic signed [   VEC_W-1:0] x_wide;
+  logic signed [   VEC_W-1:0] y_wide;
+  logic signed [   VEC_W-1:0] x_shift;
+  logic signed [   VEC_W-1:0] y_shift;
+  logic                       angle_valid;
+  logic                       take;
+  logic        [        15:0] angle;
   logic        [CENTRE_W-1:0] centre;
 
-  pbd_fifo #(
-      .T    (anchor_t),
-      .DEPTH(2)
-  ) u_pending (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (anchor_valid_i),
-      .in_ready_o (pending_in_ready),
-      .in_data_i  ('{x: anchor_x_i, y: anchor_y_i, centre: anchor_centre_i}),
-      .out_valid_o(pending_valid),
-      .out_ready_i(vec_start),
-      .out_data_o (pending),
-      .count_o    (pending_count)
-  );
-
-  assign vec_start = pending_valid && !vec_busy_q && !clear_i;
-  assign x_wide    = VEC_W'(pending.x) <<< VEC_FRAC;
-  assign y_wide    = VEC_W'(pending.y) <<< VEC_FRAC;
+  assign vec_start = anchor_valid_i && !clear_i;
+  assign x_wide    = VEC_W'(anchor_x_i) <<< VEC_FRAC;
+  assign y_wide    = VEC_W'(anchor_y_i) <<< VEC_FRAC;
   assign x_shift   = vec_x_q >>> vec_step_q;
   assign y_shift   = vec_y_q >>> vec_step_q;
 
@@ -143,8 +118,8 @@ module pbd_track_anchor
   // Half-plane fold, then micro-rotations toward the x axis
   always_ff @(posedge clk_i) begin
     if (vec_start) begin
-      vec_centre_q <= pending.centre;
-      if (pending.x[15]) begin
+      vec_centre_q <= anchor_centre_i;
+      if (anchor_x_i[15]) begin
         vec_x_q <= -x_wide;
         vec_y_q <= -y_wide;
         vec_z_q <= ANGLE_PI + ANGLE_HALF;
@@ -290,10 +265,9 @@ module pbd_track_anchor
   assign par_acc_o  = (par_out.slope << (par_out.preamble ? OFFSET_SHIFT_PREAMBLE
                                                           : OFFSET_SHIFT_PILOT)) + par_out.slope;
   assign par_step_o = par_out.slope << 1;
-  assign idle_o     = (pending_count == '0) && !vec_busy_q && !vec_done_q
-                    && (calc_valid_q == '0) && !direct_q;
+  assign idle_o     = !vec_busy_q && !vec_done_q && (calc_valid_q == '0) && !direct_q;
 
-  `PBD_ASSERT(pending_no_overflow, anchor_valid_i |-> pending_in_ready)
+  `PBD_ASSERT(anchor_spacing, anchor_valid_i |-> !vec_busy_q)
   `PBD_ASSERT(param_no_overflow, push |-> par_in_ready)
   `PBD_ASSERT(anchor_distance,
               (take && have_prev_q && pilots_i) |-> (dist_full < CENTRE_W'(DIST_SIZE)))

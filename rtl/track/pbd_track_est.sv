@@ -37,7 +37,8 @@ module pbd_track_est
   localparam int unsigned XW = 19;
   localparam int unsigned DBW = XW + 17;
   localparam int unsigned MUL_A_W = ACC_W + 1;
-  localparam int unsigned MUL_B_W = 20;
+  localparam int unsigned MUL_B_W = 19;
+  localparam int unsigned MUL_HI_W = MUL_A_W + 1;
 
   // log2(16/15) in Q.10, and 10 log10(2) / 4 in Q0.16 (Q.10 log2 to Q7.8 dB)
   localparam logic signed [XW-1:0] LOG_16_15 = XW'(95);
@@ -67,6 +68,7 @@ module pbd_track_est
     ST_PRE_DONE,
     ST_END_MUL,
     ST_END_SUB1,
+    ST_END_MUL2,
     ST_END_SUB2,
     ST_END_LOG,
     ST_END_SUM1,
@@ -113,9 +115,16 @@ module pbd_track_est
 
   state_e                           state_q;
   logic        [               3:0] step_q;
-  logic signed [        MUL_A_W-1:0] mul_a;
-  logic signed [        MUL_B_W-1:0] mul_b;
-  logic signed [MUL_A_W+MUL_B_W-1:0] prod_q;
+  logic signed [         MUL_A_W-1:0] mul_a;
+  logic        [         MUL_B_W-1:0] mul_b;
+  logic signed [MUL_HI_W+MUL_B_W-1:0] prod_q;
+  logic signed [        MUL_HI_W-1:0] prod_hi;
+  logic                               mul_state;
+  logic                               mul_busy_q;
+  logic        [                 4:0] mul_count_q;
+  logic                               mul_done;
+  logic signed [              XW-1:0] exp_x;
+  logic        [                15:0] exp_value;
   logic signed [         ACC_W+1:0] signal_q;
   logic        [           ACC_W:0] noise_q;
   logic        [           ACC_W:0] dof_q;
@@ -177,7 +186,11 @@ module pbd_track_est
         end
 
         // Preamble: a^2 and sigma^2 / a^2
-        ST_PRE_MUL: state_q <= ST_PRE_SUB;
+        ST_PRE_MUL: begin
+          if (mul_done) begin
+            state_q <= ST_PRE_SUB;
+          end
+        end
         ST_PRE_SUB: state_q <= ST_PRE_CLAMP;
         ST_PRE_CLAMP: state_q <= ST_PRE_LOG;
         ST_PRE_LOG: begin
@@ -194,10 +207,10 @@ module pbd_track_est
             gain_mant_q  <= 16'hFFFF;
             gain_shift_q <= '0;
           end else if (exp_int(x_gain_q) < -9'sd16) begin
-            gain_mant_q  <= exp_mant(x_gain_q);
+            gain_mant_q  <= exp_value;
             gain_shift_q <= 5'd31;
           end else begin
-            gain_mant_q  <= exp_mant(x_gain_q);
+            gain_mant_q  <= exp_value;
             gain_shift_q <= 5'(9'sd15 - exp_int(x_gain_q));
           end
         end
@@ -208,7 +221,7 @@ module pbd_track_est
           end else if (exp_int(x_nvar_q) < -9'sd1) begin
             nvar_q <= 16'd1;
           end else begin
-            nvar_q <= 16'(exp_mant(x_nvar_q) >> (9'sd15 - exp_int(x_nvar_q)));
+            nvar_q <= 16'(exp_value >> (9'sd15 - exp_int(x_nvar_q)));
           end
         end
         ST_PRE_DONE: begin
@@ -219,8 +232,17 @@ module pbd_track_est
         end
 
         // Slot end: Es/N0 over every full known block
-        ST_END_MUL:   state_q <= ST_END_SUB1;
-        ST_END_SUB1:  state_q <= ST_END_SUB2;
+        ST_END_MUL: begin
+          if (mul_done) begin
+            state_q <= ST_END_SUB1;
+          end
+        end
+        ST_END_SUB1:  state_q <= ST_END_MUL2;
+        ST_END_MUL2: begin
+          if (mul_done) begin
+            state_q <= ST_END_SUB2;
+          end
+        end
         ST_END_SUB2:  state_q <= ST_END_LOG;
         ST_END_LOG: begin
           step_q <= step_q + 1'b1;
@@ -230,7 +252,11 @@ module pbd_track_est
         end
         ST_END_SUM1:  state_q <= ST_END_SUM2;
         ST_END_SUM2:  state_q <= ST_END_SCALE;
-        ST_END_SCALE: state_q <= ST_END_OUT;
+        ST_END_SCALE: begin
+          if (mul_done) begin
+            state_q <= ST_END_OUT;
+          end
+        end
         ST_END_OUT: begin
           state_q <= ST_END_DONE;
           if (!valid_q || (db < (DBW'(ESN0_FLOOR) <<< 16))) begin
@@ -251,12 +277,14 @@ module pbd_track_est
   // Arithmetic
   // ==========================================================================
 
-  // One multiplier serves the three products, each in its own state
+  // One shift-and-add multiplier serves the three products, one multiplier
+  // bit per cycle. The totals it reads stay fixed meanwhile, because the next
+  // long block lands at least 32 symbols after the preamble.
   always_comb begin
     unique case (state_q)
-      ST_END_SUB1: begin
+      ST_END_MUL2: begin
         mul_a = MUL_A_W'(noise_short_i);
-        mul_b = MUL_B_W'(INV_3);
+        mul_b = INV_3;
       end
       ST_END_SCALE: begin
         mul_a = MUL_A_W'(sum_a_q);
@@ -269,10 +297,34 @@ module pbd_track_est
     endcase
   end
 
+  assign mul_state = (state_q == ST_PRE_MUL) || (state_q == ST_END_MUL)
+                  || (state_q == ST_END_MUL2) || (state_q == ST_END_SCALE);
+  assign mul_done  = mul_busy_q && (mul_count_q == 5'(MUL_B_W - 1));
+  assign prod_hi   = prod_q[0] ? prod_q[MUL_HI_W+MUL_B_W-1-:MUL_HI_W] + MUL_HI_W'(mul_a)
+                              : prod_q[MUL_HI_W+MUL_B_W-1-:MUL_HI_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_busy_q  <= 1'b0;
+      mul_count_q <= '0;
+    end else if (clear_i || !mul_state) begin
+      mul_busy_q  <= 1'b0;
+      mul_count_q <= '0;
+    end else if (!mul_busy_q) begin
+      mul_busy_q  <= 1'b1;
+      mul_count_q <= '0;
+    end else if (mul_done) begin
+      mul_busy_q <= 1'b0;
+    end else begin
+      mul_count_q <= mul_count_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_PRE_MUL || state_q == ST_END_MUL || state_q == ST_END_SUB1
-        || state_q == ST_END_SCALE) begin
-      prod_q <= mul_a * mul_b;
+    if (mul_state && !mul_busy_q) begin
+      prod_q <= {MUL_HI_W'(0), mul_b};
+    end else if (mul_busy_q) begin
+      prod_q <= {prod_hi[MUL_HI_W-1], prod_hi, prod_q[MUL_B_W-1:1]};
     end
 
     unique case (state_q)
@@ -328,6 +380,10 @@ module pbd_track_est
   end
 
   assign db = DBW'(prod_q);
+
+  // One exponent table serves the gain and then the noise variance
+  assign exp_x     = (state_q == ST_PRE_EXP) ? x_gain_q : x_nvar_q;
+  assign exp_value = exp_mant(exp_x);
 
   assign pre_done_o   = (state_q == ST_PRE_DONE) || (state_q >= ST_END_MUL);
   assign end_done_o   = (state_q == ST_END_DONE);
