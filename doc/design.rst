@@ -370,29 +370,62 @@ last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
 -------------
 
 pbd_track handles one slot at a time (idle, run, abort, drain), and
-phase-corrected data symbols leave through an eight-entry output queue. It
+phase-corrected data symbols leave through a four-entry output queue. It
 contains five submodules.
 
 * ``pbd_track_input`` counts the burst symbols, marks the known ones
   (preamble, pilots, unique word) with their block boundaries and anchor
-  centres, and holds every symbol after the preamble in a 96-entry look-ahead
-  queue.
+  centres, and holds every symbol after the preamble in an 80-entry look-ahead
+  queue. The queue stores symbols only. The marks of its head are counted
+  again at the output, because every symbol after the preamble enters the
+  queue in order. 80 entries hold the longest segment that waits for its
+  closing anchor (59 data symbols and the unique word) with room for the
+  anchor latency.
 * ``pbd_track_stats`` removes the known symbols and sums blocks of 16 symbols
   (preamble and unique word) and of 4 (pilots), with the coherent power of
-  each block and the totals.
+  each block and the totals. Block ends are at least two cycles apart, so one
+  multiplier squares the I and then the Q sum of a block.
 * ``pbd_track_est`` works in the log domain with 128-entry logarithm and
   power tables, without a divider. From the preamble it sets the gain that
   puts a unit-energy point at 4,096 and the normalized noise variance
   (``ctx.trk.nvar``, noise variance over squared amplitude, Q2.14). At the
   slot end it forms Es/N0 in Q7.8 over every full known block, floored at
-  -30 dB.
+  -30 dB. Its three products come from one shift-and-add multiplier at one
+  bit per cycle, 20 cycles each, which adds 20 cycles before the first data
+  symbol and 60 at the slot end.
 * ``pbd_track_anchor`` takes the block phases of the preamble end, every
   pilot block and the unique word from a vectoring CORDIC, chains them, and
-  queues the interpolation segments between neighbouring anchors.
+  queues the interpolation segments between neighbouring anchors. The CORDIC
+  runs one of its 14 iterations per cycle, because anchors arrive at least 16
+  symbols apart. The segment queue holds the slope, and the start offset and
+  step are formed from it by shift and add.
 * ``pbd_track_loop`` applies the gain, interpolates the phase between anchors
   and runs the decision-directed second-order loop with the gains of
   ``SH_LOOP_GAIN``. The error of a symbol is folded in when the symbol three
   later issues. The loop also makes the unique-word decisions.
+
+The loop recursion takes four cycles per symbol, so a symbol issues only in
+the first cycle of a four-cycle frame and every step has a fixed phase. Three
+multipliers and one wide adder serve all steps, as the table below shows. The
+pair also squares the APSK ring threshold while the loop waits for the
+preamble estimate.
+
+======= ================================== =============================== ======================
+Phase   Multiplier pair and adder          Third multiplier                Other steps
+======= ================================== =============================== ======================
+0       error products, rotated Q sum      gain of the Q component         issue, I magnitude
+1       squares of the rotated symbol,     loop error times kp             sine and cosine,
+        error sum                                                          output, I sector
+                                                                           products
+2       first rotation products,           loop error times ki             gain intake, Q sector
+        squared magnitude                                                  products, loop step
+3       second rotation products, rotated  gain of the I component         decision, loop update
+        I sum
+======= ================================== =============================== ======================
+
+The rotated symbols and the phase error are rounded half up. The wide sum is
+clipped with one fraction bit kept, and a 16-bit increment adds the fraction,
+so no stage holds more than one add above 16 bits.
 
 The context leaves once the preamble estimate is done, ahead of the first data
 symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and
@@ -624,7 +657,9 @@ pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make
                cycles of the postamble,   unique word, 2,845 to 3,058
                then one symbol per 4      cycles per 1,000 symbols
                cycles
-pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
+pbd_track      one symbol per 4 cycles    3.92 cycles per symbol, pilots  ``make run-track_rate``,
+                                          off, 3.93 with pilots, on       ``make run-track_rate_pilots``
+                                          4,096-symbol bursts
 pbd_demap      one symbol per 4 cycles    6,815 beats in 7,372 cycles     ``make run-demap_llr``
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
                (Zc of 8 or more)          data, 1.080 from context to
@@ -637,8 +672,9 @@ pbd_out        report and payload within  not measured                    none
                300 cycles
 ============== ========================== =============================== =========================
 
-The decoder test fails if either decoder budget is exceeded. No test measures
-the pbd_out budget yet.
+The decoder test fails if either decoder budget is exceeded, and the two
+pbd_track rate tests fail above 4 cycles per symbol. No test measures the
+pbd_out budget yet.
 
 6 Timing and word widths
 ========================

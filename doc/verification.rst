@@ -116,6 +116,8 @@ track_flush       pbd_track      flushes at every phase of a slot and at each
                                  cycle after the last input symbol
 track_flush_bp    pbd_track      the same with backpressure
 track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
+                                 against the budget of 4, pilots off
+track_rate_pilots pbd_track      the same with pilots on
 track_apsk        pbd_track      16APSK tracking at the reset loop gains,
                                  pilots on, residual frequency of either sign
 track_apsk_dd     pbd_track      the same with pilots off
