@@ -391,8 +391,8 @@ contains five submodules.
   (``ctx.trk.nvar``, noise variance over squared amplitude, Q2.14). At the
   slot end it forms Es/N0 in Q7.8 over every full known block, floored at
   -30 dB. Its three products come from one shift-and-add multiplier at one
-  bit per cycle, 20 cycles each, which adds 20 cycles before the first data
-  symbol and 60 at the slot end.
+  bit per cycle, 20 cycles each, which adds about 20 cycles before the first
+  data symbol and about 60 at the slot end.
 * ``pbd_track_anchor`` takes the block phases of the preamble end, every
   pilot block and the unique word from a vectoring CORDIC, chains them, and
   queues the interpolation segments between neighbouring anchors. The CORDIC
