@@ -35,8 +35,8 @@ module pbd_detect
     output pbd_stage_stat_t stat_o
 );
 
-  localparam int unsigned LANE_W = $clog2(SEARCH_HYP);
-  localparam int unsigned DIFF_W = 44;
+  localparam int unsigned UNIT_W = $clog2(SEARCH_HYP / 3);
+  localparam int unsigned DIFF_W = 40;
   localparam int unsigned ENERGY_W = 36;
   localparam pbd_cnt_t WINDOW_LEAD = pbd_cnt_t'(SEARCH_HALF) + pbd_cnt_t'(MF_HALF);
 
@@ -105,7 +105,8 @@ module pbd_detect
   // Correlation and peak search
   // ==========================================================================
 
-  logic         [  LANE_W-1:0] rd_lane;
+  logic         [  UNIT_W-1:0] rd_unit;
+  logic         [         1:0] rd_phase;
   logic signed  [  DIFF_W-1:0] rd_diff_re;
   logic signed  [  DIFF_W-1:0] rd_diff_im;
   logic         [ENERGY_W-1:0] rd_energy;
@@ -132,7 +133,8 @@ module pbd_detect
       .sample_ready_o(sample_ready),
       .sample_i      (fs_i.sample),
       .busy_o        (corr_busy),
-      .rd_lane_i     (rd_lane),
+      .rd_unit_i     (rd_unit),
+      .rd_phase_o    (rd_phase),
       .rd_diff_re_o  (rd_diff_re),
       .rd_diff_im_o  (rd_diff_im),
       .rd_energy_o   (rd_energy)
@@ -146,7 +148,8 @@ module pbd_detect
       .thr_i       (bank.det_thr[ctx_q.desc.pre]),
       .coll_ratio_i(bank.coll_ratio),
       .contention_i(ctx_q.desc.contention),
-      .rd_lane_o   (rd_lane),
+      .rd_unit_o   (rd_unit),
+      .rd_phase_i  (rd_phase),
       .rd_diff_re_i(rd_diff_re),
       .rd_diff_im_i(rd_diff_im),
       .rd_energy_i (rd_energy),

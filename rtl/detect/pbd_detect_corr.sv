@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_detect_corr.sv : segment correlation lanes for 33 hypotheses
+// pbd_detect_corr.sv : segment correlation on eleven shared lane units
 // ============================================================================
 
 `include "pbd_assert.svh"
@@ -7,12 +7,11 @@
 module pbd_detect_corr
   import pbd_pkg::*;
 #(
-    localparam int unsigned LANES_N = SEARCH_HYP,
-    localparam int unsigned LANE_W = $clog2(LANES_N),
-    localparam int unsigned POS_W = 9,
-    localparam int unsigned SUM_W = 19,
-    localparam int unsigned PROD_W = 2 * SUM_W,
-    localparam int unsigned DIFF_W = 44,
+    localparam int unsigned LANES_N  = SEARCH_HYP,
+    localparam int unsigned RING_N   = 3,
+    localparam int unsigned UNITS_N  = LANES_N / RING_N,
+    localparam int unsigned UNIT_W   = $clog2(UNITS_N),
+    localparam int unsigned DIFF_W   = 40,
     localparam int unsigned ENERGY_W = 36
 ) (
     input logic clk_i,
@@ -26,48 +25,59 @@ module pbd_detect_corr
     input  pbd_fsample_t sample_i,
     output logic         busy_o,
 
-    input  logic        [  LANE_W-1:0] rd_lane_i,
+    input  logic        [  UNIT_W-1:0] rd_unit_i,
+    output logic        [         1:0] rd_phase_o,
     output logic signed [  DIFF_W-1:0] rd_diff_re_o,
     output logic signed [  DIFF_W-1:0] rd_diff_im_o,
     output logic        [ENERGY_W-1:0] rd_energy_o
 );
 
-  localparam int unsigned SLOTS = 3;
+  localparam int unsigned POS_W = 9;
+  localparam int unsigned SUM_W = 19;
+  localparam int unsigned PROD_W = 2 * SUM_W;
+  localparam int unsigned SQUARE_W = 2 * FSAMP_W;
+  localparam int unsigned POWER_W = SQUARE_W + 1;
+  localparam logic [2:0] DRAIN_CYCLES = 3'd6;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Hypothesis state, one entry per lane
   typedef struct packed {
-    logic [LANE_W-1:0] lane;
-    sum_t              new_re;
-    sum_t              new_im;
-    sum_t              old_re;
-    sum_t              old_im;
-  } stage_t;
+    sum_t                     acc_re;
+    sum_t                     acc_im;
+    sum_t                     prev_re;
+    sum_t                     prev_im;
+    logic signed [DIFF_W-1:0] diff_re;
+    logic signed [DIFF_W-1:0] diff_im;
+    logic [ENERGY_W-1:0]      energy;
+  } lane_t;
 
   // ==========================================================================
   // Sample phase
   // ==========================================================================
 
-  // One sample every three cycles leaves one cycle per segment that can close
+  // A sample is taken every third cycle, and each unit visits its three
+  // lanes once in the three cycles after it.
   logic [      1:0] phase_q;
   logic [POS_W-1:0] count_q;
   logic [POS_W-1:0] last_pos;
   logic             accept;
+  logic             step;
 
   assign last_pos       = POS_W'(64 * (int'(pre_i) + 1) - 2);
   assign sample_ready_o = (phase_q == 2'd0);
   assign accept         = sample_valid_i && sample_ready_o;
+  assign step           = accept && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
       count_q <= '0;
-    end else if (clear_i) begin
-      phase_q <= '0;
-      count_q <= '0;
     end else begin
       phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 2'd1;
-      if (accept) begin
+      if (clear_i) begin
+        count_q <= '0;
+      end else if (accept) begin
         count_q <= count_q + POS_W'(1);
       end
     end
@@ -77,159 +87,153 @@ module pbd_detect_corr
   // Sample stage: sign sums and power
   // ==========================================================================
 
-  logic                        lane_step_q;
-  logic        [    POS_W-1:0] lane_pos_q;
-  logic signed [    FSAMP_W:0] sum_iq_q;
-  logic signed [    FSAMP_W:0] diff_iq_q;
-  logic        [2*FSAMP_W-1:0] power_i_q;
-  logic        [2*FSAMP_W-1:0] power_q_q;
-  logic                        power_step_q;
-  logic        [    POS_W-1:0] power_pos_q;
-  logic        [  2*FSAMP_W:0] power_q2;
-  logic                        energy_step_q;
-  logic        [    POS_W-1:0] energy_pos_q;
+  logic                       seg_live_q;
+  logic        [   POS_W-1:0] seg_pos_q;
+  logic signed [   FSAMP_W:0] sum_iq_q;
+  logic signed [   FSAMP_W:0] diff_iq_q;
+  logic signed [ FSAMP_W-1:0] sample_i_q;
+  logic signed [ FSAMP_W-1:0] sample_q_q;
+  logic signed [ FSAMP_W-1:0] square_in;
+  logic        [SQUARE_W-1:0] square_q;
+  logic        [SQUARE_W-1:0] square_i_q;
+  logic        [ POWER_W-1:0] power_q;
+  logic        [         2:0] drain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_step_q   <= 1'b0;
-      power_step_q  <= 1'b0;
-      energy_step_q <= 1'b0;
+      seg_live_q <= 1'b0;
+      drain_q    <= '0;
+    end else if (clear_i) begin
+      seg_live_q <= 1'b0;
+      drain_q    <= '0;
     end else begin
-      lane_step_q   <= accept && !clear_i;
-      power_step_q  <= lane_step_q && !clear_i;
-      energy_step_q <= power_step_q && !clear_i;
+      seg_live_q <= step || (seg_live_q && phase_q != 2'd0);
+      if (step) begin
+        drain_q <= DRAIN_CYCLES;
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 3'd1;
+      end
     end
   end
+
+  // One multiplier squares I in phase 1 and Q in phase 2. The power is
+  // formed in phase 0 and holds through the three lane visits that follow.
+  assign square_in = (phase_q == 2'd1) ? sample_i_q : sample_q_q;
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      lane_pos_q <= count_q;
+    if (step) begin
+      seg_pos_q  <= count_q;
       sum_iq_q   <= (FSAMP_W + 1)'(sample_i.i) + (FSAMP_W + 1)'(sample_i.q);
       diff_iq_q  <= (FSAMP_W + 1)'(sample_i.i) - (FSAMP_W + 1)'(sample_i.q);
-      power_i_q  <= $unsigned((2 * FSAMP_W)'(sample_i.i) * (2 * FSAMP_W)'(sample_i.i));
-      power_q_q  <= $unsigned((2 * FSAMP_W)'(sample_i.q) * (2 * FSAMP_W)'(sample_i.q));
+      sample_i_q <= sample_i.i;
+      sample_q_q <= sample_i.q;
     end
-    power_pos_q  <= lane_pos_q;
-    power_q2     <= (2 * FSAMP_W + 1)'(power_i_q) + (2 * FSAMP_W + 1)'(power_q_q);
-    energy_pos_q <= power_pos_q;
+    square_q <= $unsigned(SQUARE_W'(square_in) * SQUARE_W'(square_in));
+    if (phase_q == 2'd2) begin
+      square_i_q <= square_q;
+    end
+    if (phase_q == 2'd0) begin
+      power_q <= POWER_W'(square_i_q) + POWER_W'(square_q);
+    end
   end
 
   // ==========================================================================
-  // Hypothesis lanes
+  // Lane units
   // ==========================================================================
 
-  // Lane i holds hypothesis h = i - 16; window position n carries its
-  // preamble symbol k = (n - i) / 2.
-  function automatic logic lane_match(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] lane,
-                                      input logic [POS_W-1:0] last);
-    logic [POS_W-1:0] offset;
-    offset = pos - lane;
-    return (pos >= lane) && !offset[0] && (offset <= last);
-  endfunction
+  // Unit u holds lanes 3u to 3u + 2 in a ring that turns every cycle, so
+  // the entry at its head is lane 3u + phase. Each visit adds the sample to
+  // the segment sum, adds the power of the previous visit's sample to the
+  // energy and adds a differential term that left the multiplier three
+  // cycles after its segment closed here.
+  logic        [UNITS_N-1:0] closes;
+  logic        [UNITS_N-1:0] first_product;
+  sum_t                      next_re       [UNITS_N];
+  sum_t                      next_im       [UNITS_N];
+  lane_t                     heads         [UNITS_N];
 
-  sum_t                  acc_re_q     [LANES_N];
-  sum_t                  acc_im_q     [LANES_N];
-  sum_t                  prev_re_q    [LANES_N];
-  sum_t                  prev_im_q    [LANES_N];
-  logic   [ LANES_N-1:0] has_prev_q;
-  logic   [ENERGY_W-1:0] energy_q     [LANES_N];
-  sum_t                  next_re      [LANES_N];
-  sum_t                  next_im      [LANES_N];
-  stage_t [   SLOTS-1:0] slot_q;
-  logic   [   SLOTS-1:0] slot_valid_q;
-  logic   [   SLOTS-1:0] slot_take;
+  logic                      term_valid_q;
+  logic        [ UNIT_W-1:0] term_unit_q;
+  logic                      term_first_q;
+  logic signed [   PROD_W:0] term_re_q;
+  logic signed [   PROD_W:0] term_im_q;
 
-  for (genvar lane = 0; lane < LANES_N; lane++) begin : g_lane
-    logic [6:0] symbol;
-    logic       bit_i;
-    logic       bit_q;
-    logic       hit;
-    logic       seg_end;
-    sum_t       term_re;
-    sum_t       term_im;
+  for (genvar unit = 0; unit < UNITS_N; unit++) begin : g_unit
+    lane_t              ring_q         [RING_N];
+    logic  [RING_N-1:0] energy_due_q;
+    logic  [RING_N-1:0] energy_first_q;
+    lane_t              head;
+    lane_t              next;
+    logic  [ POS_W-1:0] lane;
+    logic  [ POS_W-1:0] offset;
+    logic  [       6:0] symbol;
+    logic               hit;
+    logic               bit_i;
+    logic               bit_q;
+    logic               seg_end;
+    logic               diff_hit;
+    sum_t               term_re;
+    sum_t               term_im;
+    sum_t               base_re;
+    sum_t               base_im;
 
-    assign symbol        = 7'((lane_pos_q - POS_W'(lane)) >> 1);
-    assign bit_i         = PREAMBLE_BITS[{symbol, 1'b0}];
-    assign bit_q         = PREAMBLE_BITS[{symbol, 1'b1}];
-    assign hit           = lane_step_q && lane_match(lane_pos_q, POS_W'(lane), last_pos);
-    assign seg_end       = (symbol[2:0] == 3'd7);
+    assign head = ring_q[RING_N-1];
+    assign lane = POS_W'(RING_N * unit) + POS_W'(phase_q);
+    assign offset = seg_pos_q - lane;
+    assign symbol = offset[7:1];
+    assign hit = seg_live_q && (seg_pos_q >= lane) && !offset[0] && (offset <= last_pos);
+    assign bit_i = PREAMBLE_BITS[{symbol, 1'b0}];
+    assign bit_q = PREAMBLE_BITS[{symbol, 1'b1}];
 
     // r * conj(p) for p = (1 - 2 bit_i) + j (1 - 2 bit_q): each part adds or
     // subtracts I + Q or I - Q, so one adder per part
-    assign term_re       = (bit_i ^ bit_q) ? SUM_W'(diff_iq_q) : SUM_W'(sum_iq_q);
-    assign term_im       = (bit_i ^ bit_q) ? SUM_W'(sum_iq_q) : SUM_W'(diff_iq_q);
-    assign next_re[lane] = bit_i ? acc_re_q[lane] - term_re : acc_re_q[lane] + term_re;
-    assign next_im[lane] = bit_q ? acc_im_q[lane] + term_im : acc_im_q[lane] - term_im;
+    assign term_re = (bit_i ^ bit_q) ? SUM_W'(diff_iq_q) : SUM_W'(sum_iq_q);
+    assign term_im = (bit_i ^ bit_q) ? SUM_W'(sum_iq_q) : SUM_W'(diff_iq_q);
+    assign base_re = (symbol[2:0] == 3'd0) ? '0 : head.acc_re;
+    assign base_im = (symbol[2:0] == 3'd0) ? '0 : head.acc_im;
+    assign next_re[unit] = bit_i ? base_re - term_re : base_re + term_re;
+    assign next_im[unit] = bit_q ? base_im + term_im : base_im - term_im;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        has_prev_q[lane] <= 1'b0;
-      end else if (clear_i) begin
-        has_prev_q[lane] <= 1'b0;
-      end else if (hit && seg_end) begin
-        has_prev_q[lane] <= 1'b1;
+    // Closed segments
+    assign seg_end = (symbol[2:0] == 3'd7);
+    assign closes[unit] = hit && seg_end && (symbol[6:3] != 4'd0);
+    assign first_product[unit] = (symbol[6:3] == 4'd1);
+    assign heads[unit] = head;
+    assign diff_hit = term_valid_q && (term_unit_q == UNIT_W'(unit));
+
+    always_comb begin
+      next = head;
+      if (hit) begin
+        next.acc_re = next_re[unit];
+        next.acc_im = next_im[unit];
+        if (seg_end) begin
+          next.prev_re = next_re[unit];
+          next.prev_im = next_im[unit];
+        end
+      end
+      if (diff_hit) begin
+        next.diff_re = (term_first_q ? '0 : head.diff_re) + DIFF_W'(term_re_q);
+        next.diff_im = (term_first_q ? '0 : head.diff_im) + DIFF_W'(term_im_q);
+      end
+      if (energy_due_q[RING_N-1]) begin
+        next.energy = (energy_first_q[RING_N-1] ? '0 : head.energy) + ENERGY_W'(power_q);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (clear_i) begin
-        acc_re_q[lane] <= '0;
-        acc_im_q[lane] <= '0;
-        energy_q[lane] <= '0;
+      ring_q[0] <= next;
+      for (int entry = 1; entry < RING_N; entry++) begin
+        ring_q[entry] <= ring_q[entry-1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        energy_due_q   <= '0;
+        energy_first_q <= '0;
       end else begin
-        if (hit) begin
-          if (seg_end) begin
-            acc_re_q[lane]  <= '0;
-            acc_im_q[lane]  <= '0;
-            prev_re_q[lane] <= next_re[lane];
-            prev_im_q[lane] <= next_im[lane];
-          end else begin
-            acc_re_q[lane] <= next_re[lane];
-            acc_im_q[lane] <= next_im[lane];
-          end
-        end
-        if (energy_step_q && lane_match(energy_pos_q, POS_W'(lane), last_pos)) begin
-          energy_q[lane] <= energy_q[lane] + ENERGY_W'(power_q2);
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Closed segments
-  // ==========================================================================
-
-  // Segments close on lanes i, i + 16 and i + 32 with i = (n - 14) mod 16,
-  // one per slot, so no slot is written twice by one sample.
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic [LANE_W-1:0] lane;
-    logic              closes;
-
-    assign lane = LANE_W'({2'(slot), 4'(lane_pos_q - POS_W'(14))});
-
-    assign closes = lane_step_q && (lane <= LANE_W'(LANES_N - 1)) && has_prev_q[lane] && lane_match(
-        lane_pos_q, POS_W'(lane), last_pos
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_valid_q[slot] <= 1'b0;
-      end else if (clear_i) begin
-        slot_valid_q[slot] <= 1'b0;
-      end else if (closes) begin
-        slot_valid_q[slot] <= 1'b1;
-      end else if (slot_take[slot]) begin
-        slot_valid_q[slot] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (closes) begin
-        slot_q[slot].lane   <= lane;
-        slot_q[slot].new_re <= next_re[lane];
-        slot_q[slot].new_im <= next_im[lane];
-        slot_q[slot].old_re <= prev_re_q[lane];
-        slot_q[slot].old_im <= prev_im_q[lane];
+        energy_due_q   <= {energy_due_q[RING_N-2:0], hit};
+        energy_first_q <= {energy_first_q[RING_N-2:0], symbol == '0};
       end
     end
   end
@@ -238,36 +242,43 @@ module pbd_detect_corr
   // Differential products
   // ==========================================================================
 
+  // The three lanes whose segments close on one sample sit at different
+  // ring phases, so at most one unit closes a segment per cycle.
+  logic        [UNIT_W-1:0] close_unit;
+  sum_t                     close_new_re;
+  sum_t                     close_new_im;
+  sum_t                     close_old_re;
+  sum_t                     close_old_im;
   logic                     mul_valid_q;
-  logic        [LANE_W-1:0] mul_lane_q;
+  logic        [UNIT_W-1:0] mul_unit_q;
+  logic                     mul_first_q;
   sum_t                     a_re_q;
   sum_t                     a_im_q;
   sum_t                     b_re_q;
   sum_t                     b_im_q;
   logic                     prod_valid_q;
-  logic        [LANE_W-1:0] prod_lane_q;
+  logic        [UNIT_W-1:0] prod_unit_q;
+  logic                     prod_first_q;
   logic signed [PROD_W-1:0] prod_rr_q;
   logic signed [PROD_W-1:0] prod_ii_q;
   logic signed [PROD_W-1:0] prod_ir_q;
   logic signed [PROD_W-1:0] prod_ri_q;
-  logic                     term_valid_q;
-  logic        [LANE_W-1:0] term_lane_q;
-  logic signed [  PROD_W:0] term_re_q;
-  logic signed [  PROD_W:0] term_im_q;
-  logic signed [DIFF_W-1:0] diff_re_q    [LANES_N];
-  logic signed [DIFF_W-1:0] diff_im_q    [LANES_N];
-  logic        [       1:0] take_slot;
 
-  // Slot 2 is read in the cycle of the next lane update, before that update
-  // can overwrite it.
   always_comb begin
-    unique case (phase_q)
-      2'd2:    take_slot = 2'd0;
-      2'd0:    take_slot = 2'd1;
-      default: take_slot = 2'd2;
-    endcase
-    slot_take            = '0;
-    slot_take[take_slot] = slot_valid_q[take_slot];
+    close_unit   = '0;
+    close_new_re = '0;
+    close_new_im = '0;
+    close_old_re = '0;
+    close_old_im = '0;
+    for (int unit = 0; unit < UNITS_N; unit++) begin
+      if (closes[unit]) begin
+        close_unit   = close_unit | UNIT_W'(unit);
+        close_new_re = close_new_re | next_re[unit];
+        close_new_im = close_new_im | next_im[unit];
+        close_old_re = close_old_re | heads[unit].prev_re;
+        close_old_im = close_old_im | heads[unit].prev_im;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,49 +287,49 @@ module pbd_detect_corr
       prod_valid_q <= 1'b0;
       term_valid_q <= 1'b0;
     end else begin
-      mul_valid_q  <= |slot_take && !clear_i;
+      mul_valid_q  <= |closes && !clear_i;
       prod_valid_q <= mul_valid_q && !clear_i;
       term_valid_q <= prod_valid_q && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mul_lane_q  <= slot_q[take_slot].lane;
-    a_re_q      <= slot_q[take_slot].new_re;
-    a_im_q      <= slot_q[take_slot].new_im;
-    b_re_q      <= slot_q[take_slot].old_re;
-    b_im_q      <= slot_q[take_slot].old_im;
-    prod_lane_q <= mul_lane_q;
-    prod_rr_q   <= a_re_q * b_re_q;
-    prod_ii_q   <= a_im_q * b_im_q;
-    prod_ir_q   <= a_im_q * b_re_q;
-    prod_ri_q   <= a_re_q * b_im_q;
-    term_lane_q <= prod_lane_q;
-    term_re_q   <= (PROD_W + 1)'(prod_rr_q) + (PROD_W + 1)'(prod_ii_q);
-    term_im_q   <= (PROD_W + 1)'(prod_ir_q) - (PROD_W + 1)'(prod_ri_q);
+    mul_unit_q   <= close_unit;
+    mul_first_q  <= |(closes & first_product);
+    a_re_q       <= close_new_re;
+    a_im_q       <= close_new_im;
+    b_re_q       <= close_old_re;
+    b_im_q       <= close_old_im;
+    prod_unit_q  <= mul_unit_q;
+    prod_first_q <= mul_first_q;
+    prod_rr_q    <= a_re_q * b_re_q;
+    prod_ii_q    <= a_im_q * b_im_q;
+    prod_ir_q    <= a_im_q * b_re_q;
+    prod_ri_q    <= a_re_q * b_im_q;
+    term_unit_q  <= prod_unit_q;
+    term_first_q <= prod_first_q;
+    term_re_q    <= (PROD_W + 1)'(prod_rr_q) + (PROD_W + 1)'(prod_ii_q);
+    term_im_q    <= (PROD_W + 1)'(prod_ir_q) - (PROD_W + 1)'(prod_ri_q);
   end
 
-  for (genvar lane = 0; lane < LANES_N; lane++) begin : g_diff
-    always_ff @(posedge clk_i) begin
-      if (clear_i) begin
-        diff_re_q[lane] <= '0;
-        diff_im_q[lane] <= '0;
-      end else if (term_valid_q && term_lane_q == LANE_W'(lane)) begin
-        diff_re_q[lane] <= diff_re_q[lane] + DIFF_W'(term_re_q);
-        diff_im_q[lane] <= diff_im_q[lane] + DIFF_W'(term_im_q);
-      end
-    end
-  end
-
-  assign busy_o = lane_step_q || power_step_q || energy_step_q || (|slot_valid_q) || mul_valid_q || prod_valid_q
-                  || term_valid_q;
+  // The last sample's energy and differential term land six cycles after it
+  assign busy_o = (drain_q != '0);
 
   // ==========================================================================
   // Result read port
   // ==========================================================================
 
-  assign rd_diff_re_o = diff_re_q[rd_lane_i];
-  assign rd_diff_im_o = diff_im_q[rd_lane_i];
-  assign rd_energy_o = energy_q[rd_lane_i];
+  assign rd_phase_o = phase_q;
+  assign rd_diff_re_o = heads[rd_unit_i].diff_re;
+  assign rd_diff_im_o = heads[rd_unit_i].diff_im;
+  assign rd_energy_o = heads[rd_unit_i].energy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `PBD_ASSERT(one_close, $onehot0(closes))
+  `PBD_ASSERT(accept_phase, accept |-> phase_q == 2'd0)
+  `PBD_ASSERT(read_in_range, rd_unit_i < UNIT_W'(UNITS_N))
 
 endmodule

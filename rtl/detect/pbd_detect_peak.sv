@@ -9,7 +9,10 @@ module pbd_detect_peak
 #(
     localparam int unsigned LANES_N  = SEARCH_HYP,
     localparam int unsigned LANE_W   = $clog2(LANES_N),
-    localparam int unsigned DIFF_W   = 44,
+    localparam int unsigned RING_N   = 3,
+    localparam int unsigned UNITS_N  = LANES_N / RING_N,
+    localparam int unsigned UNIT_W   = $clog2(UNITS_N),
+    localparam int unsigned DIFF_W   = 40,
     localparam int unsigned ENERGY_W = 36
 ) (
     input logic clk_i,
@@ -21,7 +24,8 @@ module pbd_detect_peak
     input logic [15:0] coll_ratio_i,
     input logic        contention_i,
 
-    output logic        [  LANE_W-1:0] rd_lane_o,
+    output logic        [  UNIT_W-1:0] rd_unit_o,
+    input  logic        [         1:0] rd_phase_i,
     input  logic signed [  DIFF_W-1:0] rd_diff_re_i,
     input  logic signed [  DIFF_W-1:0] rd_diff_im_i,
     input  logic        [ENERGY_W-1:0] rd_energy_i,
@@ -34,324 +38,327 @@ module pbd_detect_peak
   localparam int unsigned DEN_W = 14;
   localparam int unsigned CORDIC_W = 16;
   localparam int unsigned QUOT_W = 16;
+  localparam int unsigned COARSE_SHIFT = 4;
+  localparam int unsigned FAR_LANES = 4;
+  localparam int unsigned DIV_STEPS = QUOT_W;
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES_N - 1);
 
   typedef enum logic [2:0] {
-    PK_IDLE,
-    PK_ISSUE,
-    PK_WAIT,
-    PK_DIVIDE,
-    PK_SCAN,
-    PK_SETTLE,
-    PK_DECIDE,
-    PK_DONE
-  } peak_state_e;
+    FR_IDLE,
+    FR_FETCH,
+    FR_NORM,
+    FR_VECTOR,
+    FR_HAND
+  } front_state_e;
 
-  peak_state_e                state_q;
-  logic        [  LANE_W-1:0] issue_q;
-  logic        [  LANE_W-1:0] collect_q;
-  logic        [  LANE_W-1:0] index_q;
+  typedef enum logic [2:0] {
+    BK_IDLE,
+    BK_DIVIDE,
+    BK_TRACK,
+    BK_LEVEL,
+    BK_DECIDE,
+    BK_DONE
+  } back_state_e;
+
+  front_state_e                front_q;
+  back_state_e                 back_q;
 
   // ==========================================================================
-  // Block normalization
+  // Front: fetch, normalization and CORDIC, one lane at a time
   // ==========================================================================
 
-  // Both |D| and 16 E are shifted until 16 E sits in [2^13, 2^14), which
-  // keeps |D| below 2^14 because |D| never exceeds 16 E.
-  logic                       norm_valid_q;
-  logic signed [  DIFF_W-1:0] norm_re_q;
-  logic signed [  DIFF_W-1:0] norm_im_q;
-  logic        [  NORM_W-1:0] norm_den_q;
-  logic        [         5:0] norm_shift_q;
-  logic        [  LANE_W-1:0] norm_lane_q;
-  logic        [         5:0] shift;
-  logic        [  NORM_W-1:0] den_full;
-  logic                       cordic_in_valid_q;
-  logic signed [CORDIC_W-1:0] cordic_x_q;
-  logic signed [CORDIC_W-1:0] cordic_y_q;
-  logic        [   DEN_W-1:0] den_q             [LANES_N];
-  logic        [ LANES_N-1:0] zero_q;
-  logic                       cordic_valid;
-  logic        [CORDIC_W-1:0] cordic_mag;
-  logic        [        15:0] cordic_angle;
-  logic        [CORDIC_W-1:0] mag_q             [LANES_N];
-  logic        [        15:0] angle_q           [LANES_N];
+  logic         [  LANE_W-1:0] lane_q;
+  logic         [  UNIT_W-1:0] unit_q;
+  logic         [         1:0] member_q;
+  logic signed  [  DIFF_W-1:0] norm_re_q;
+  logic signed  [  DIFF_W-1:0] norm_im_q;
+  logic         [  NORM_W-1:0] norm_den_q;
+  logic                        norm_zero_q;
+  logic                        fetch;
+  logic                        coarse;
+  logic                        fine;
+  logic                        hand;
+  logic                        cordic_start;
+  logic                        cordic_done;
+  logic         [CORDIC_W-1:0] cordic_mag;
+  logic         [        15:0] cordic_angle;
 
-  assign rd_lane_o = (state_q == PK_ISSUE) ? issue_q : index_q;
-  assign den_full  = {rd_energy_i, 4'b0000};
+  // A lane can be read only while it sits at the head of its unit's ring
+  assign rd_unit_o    = unit_q;
+  assign fetch        = (front_q == FR_FETCH) && (rd_phase_i == member_q);
 
-  always_comb begin
-    shift = '0;
-    for (int b = DEN_W; b < NORM_W; b++) begin
-      if (den_full[b]) begin
-        shift = 6'(b - DEN_W + 1);
-      end
-    end
-  end
+  // Both |D| and 16 E are shifted until 16 E sits below 2^14, four bits a
+  // cycle while that cannot pass it. |D| never exceeds 16 E, so it ends
+  // below 2^14 too.
+  assign coarse       = |norm_den_q[NORM_W-1:DEN_W+COARSE_SHIFT-1];
+  assign fine         = |norm_den_q[NORM_W-1:DEN_W];
+  assign cordic_start = (front_q == FR_NORM) && !fine;
+  assign hand         = (front_q == FR_HAND) && (back_q == BK_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      norm_valid_q      <= 1'b0;
-      cordic_in_valid_q <= 1'b0;
-    end else begin
-      norm_valid_q      <= (state_q == PK_ISSUE) && !clear_i;
-      cordic_in_valid_q <= norm_valid_q && !clear_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PK_ISSUE) begin
-      norm_re_q    <= rd_diff_re_i;
-      norm_im_q    <= rd_diff_im_i;
-      norm_den_q   <= den_full;
-      norm_shift_q <= shift;
-      norm_lane_q  <= issue_q;
-    end
-    cordic_x_q <= CORDIC_W'(norm_re_q >>> norm_shift_q);
-    cordic_y_q <= CORDIC_W'(norm_im_q >>> norm_shift_q);
-    if (norm_valid_q) begin
-      den_q[norm_lane_q]  <= DEN_W'(norm_den_q >> norm_shift_q);
-      zero_q[norm_lane_q] <= (norm_den_q == '0);
-    end
-    if (cordic_valid) begin
-      mag_q[collect_q]   <= cordic_mag;
-      angle_q[collect_q] <= cordic_angle;
-    end
-  end
-
-  pbd_cordic_vec #(
-      .W   (CORDIC_W),
-      .ITER(14)
-  ) u_vec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(cordic_in_valid_q),
-      .x_i    (cordic_x_q),
-      .y_i    (cordic_y_q),
-      .valid_o(cordic_valid),
-      .mag_o  (cordic_mag),
-      .angle_o(cordic_angle)
-  );
-
-  // ==========================================================================
-  // Restoring division, 16 quotient bits per hypothesis
-  // ==========================================================================
-
-  logic [         4:0] div_step_q;
-  logic [   DEN_W+1:0] rem_q;
-  logic [  QUOT_W-2:0] quot_acc_q;
-  logic [  QUOT_W-1:0] quot_q       [LANES_N];
-  logic [   DEN_W+2:0] rem_shift;
-  logic [   DEN_W-1:0] div_den;
-  logic [  LANE_W-1:0] best_q;
-  logic [  QUOT_W-1:0] best_val_q;
-  logic [  QUOT_W-1:0] second_val_q;
-  logic [  QUOT_W-1:0] next_quot;
-  logic [  LANE_W-1:0] fetch_q;
-  logic [   DEN_W-1:0] fetch_den_q;
-  logic [   DEN_W-1:0] lane_den_q;
-  logic [CORDIC_W-1:0] fetch_mag_q;
-  logic [  QUOT_W-1:0] div_result;
-  logic                div_finish;
-  logic                div_bit;
-
-  // The lane read one cycle ahead keeps the 33-way read muxes and their select
-  // fanout off the divider. fetch_q names the lane that starts next.
-  always_ff @(posedge clk_i) begin
-    fetch_den_q <= den_q[fetch_q];
-    fetch_mag_q <= mag_q[fetch_q];
-    if (div_step_q == 5'd0) begin
-      lane_den_q <= fetch_den_q;
-    end
-  end
-
-  assign div_den   = (div_step_q == 5'd0) ? fetch_den_q : lane_den_q;
-  assign rem_shift = {rem_q, 1'b0};
-  assign div_bit   = (rem_shift >= (DEN_W + 3)'(div_den));
-  assign next_quot = {quot_acc_q, div_bit};
-
-  // A zero denominator gives a zero metric, a numerator at or above it
-  // saturates, anything else takes 16 steps.
-  always_comb begin
-    div_finish = 1'b0;
-    div_result = next_quot;
-    if (div_step_q == 5'd0) begin
-      if (div_den == '0) begin
-        div_finish = 1'b1;
-        div_result = '0;
-      end else if ((DEN_W + 3)'(fetch_mag_q) >= (DEN_W + 3)'(div_den)) begin
-        div_finish = 1'b1;
-        div_result = '1;
-      end
-    end else if (div_step_q == 5'd16) begin
-      div_finish = 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Sequencer
-  // ==========================================================================
-
-  logic                        far;
-  logic         [  LANE_W-1:0] distance;
-  logic         [2*QUOT_W-1:0] coll_level_q;
-  logic                        scan_valid_q;
-  logic                        scan_far_q;
-  logic         [  QUOT_W-1:0] scan_val_q;
-  pbd_det_res_t                result_q;
-
-  assign distance = (index_q > best_q) ? index_q - best_q : best_q - index_q;
-  assign far      = (distance >= LANE_W'(4));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q      <= PK_IDLE;
-      issue_q      <= '0;
-      collect_q    <= '0;
-      fetch_q      <= '0;
-      scan_valid_q <= 1'b0;
+      front_q  <= FR_IDLE;
+      lane_q   <= '0;
+      unit_q   <= '0;
+      member_q <= '0;
     end else if (clear_i) begin
-      state_q      <= PK_IDLE;
-      issue_q      <= '0;
-      collect_q    <= '0;
-      fetch_q      <= '0;
-      scan_valid_q <= 1'b0;
+      front_q  <= FR_IDLE;
+      lane_q   <= '0;
+      unit_q   <= '0;
+      member_q <= '0;
     end else begin
-      scan_valid_q <= (state_q == PK_SCAN);
-      if (cordic_valid) begin
-        collect_q <= collect_q + LANE_W'(1);
-      end
-      unique case (state_q)
-        PK_IDLE: begin
+      unique case (front_q)
+        FR_IDLE: begin
           if (start_i) begin
-            state_q   <= PK_ISSUE;
-            issue_q   <= '0;
-            collect_q <= '0;
+            front_q  <= FR_FETCH;
+            lane_q   <= '0;
+            unit_q   <= '0;
+            member_q <= '0;
           end
         end
-        PK_ISSUE: begin
-          issue_q <= issue_q + LANE_W'(1);
-          if (issue_q == LAST_LANE) begin
-            state_q <= PK_WAIT;
+        FR_FETCH: begin
+          if (fetch) begin
+            front_q <= FR_NORM;
           end
         end
-        PK_WAIT: begin
-          if (cordic_valid && collect_q == LAST_LANE) begin
-            state_q <= PK_DIVIDE;
-            fetch_q <= LANE_W'(1);
+        FR_NORM: begin
+          if (!fine) begin
+            front_q <= FR_VECTOR;
           end
         end
-        PK_DIVIDE: begin
-          if (div_finish) begin
-            if (index_q == LAST_LANE) begin
-              state_q <= PK_SCAN;
-              fetch_q <= '0;
-            end else if (fetch_q != LAST_LANE) begin
-              fetch_q <= fetch_q + LANE_W'(1);
+        FR_VECTOR: begin
+          if (cordic_done) begin
+            front_q <= FR_HAND;
+          end
+        end
+        FR_HAND: begin
+          if (back_q == BK_IDLE && lane_q == LAST_LANE) begin
+            front_q  <= FR_IDLE;
+            lane_q   <= '0;
+            unit_q   <= '0;
+            member_q <= '0;
+          end else if (back_q == BK_IDLE) begin
+            front_q <= FR_FETCH;
+            lane_q  <= lane_q + LANE_W'(1);
+            if (member_q == 2'(RING_N - 1)) begin
+              member_q <= '0;
+              unit_q   <= unit_q + UNIT_W'(1);
+            end else begin
+              member_q <= member_q + 2'd1;
             end
           end
         end
-        PK_SCAN: begin
-          if (index_q == LAST_LANE) begin
-            state_q <= PK_SETTLE;
-          end
-        end
-        PK_SETTLE: begin
-          state_q <= PK_DECIDE;
-        end
-        PK_DECIDE: begin
-          state_q <= PK_DONE;
-        end
-        PK_DONE: begin
-          state_q <= PK_IDLE;
-        end
         default: begin
-          state_q <= PK_IDLE;
+          front_q <= FR_IDLE;
         end
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    unique case (state_q)
-      PK_WAIT: begin
-        if (cordic_valid && collect_q == LAST_LANE) begin
-          index_q    <= '0;
-          div_step_q <= '0;
-          best_q     <= '0;
-          best_val_q <= '0;
-        end
+    if (fetch) begin
+      norm_re_q   <= rd_diff_re_i;
+      norm_im_q   <= rd_diff_im_i;
+      norm_den_q  <= {rd_energy_i, 4'b0000};
+      norm_zero_q <= (rd_energy_i == '0);
+    end else if (front_q == FR_NORM) begin
+      if (coarse) begin
+        norm_re_q  <= norm_re_q >>> COARSE_SHIFT;
+        norm_im_q  <= norm_im_q >>> COARSE_SHIFT;
+        norm_den_q <= norm_den_q >> COARSE_SHIFT;
+      end else if (fine) begin
+        norm_re_q  <= norm_re_q >>> 1;
+        norm_im_q  <= norm_im_q >>> 1;
+        norm_den_q <= norm_den_q >> 1;
       end
-      PK_DIVIDE: begin
-        if (div_step_q == 5'd0) begin
-          rem_q      <= (DEN_W + 2)'(fetch_mag_q);
-          quot_acc_q <= '0;
-        end else begin
-          rem_q      <= (DEN_W + 2)'(div_bit ? rem_shift - (DEN_W + 3)'(div_den) : rem_shift);
-          quot_acc_q <= next_quot[QUOT_W-2:0];
-        end
-        div_step_q <= div_step_q + 5'd1;
-        if (div_finish) begin
-          quot_q[index_q] <= div_result;
-          div_step_q      <= '0;
-          index_q         <= (index_q == LAST_LANE) ? '0 : index_q + LANE_W'(1);
-          second_val_q    <= '0;
-          if (div_result > best_val_q || index_q == '0) begin
-            best_q     <= index_q;
-            best_val_q <= div_result;
+    end
+  end
+
+  pbd_detect_cordic #(
+      .W   (CORDIC_W),
+      .ITER(14)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(cordic_start),
+      .x_i    (CORDIC_W'(norm_re_q)),
+      .y_i    (CORDIC_W'(norm_im_q)),
+      .done_o (cordic_done),
+      .mag_o  (cordic_mag),
+      .angle_o(cordic_angle)
+  );
+
+  // ==========================================================================
+  // Back: restoring division, 16 quotient bits per hypothesis
+  // ==========================================================================
+
+  logic [LANE_W-1:0] div_lane_q;
+  logic [ DEN_W-1:0] div_den_q;
+  logic              div_zero_q;
+  logic [      15:0] div_angle_q;
+  logic [ DEN_W+1:0] rem_q;
+  logic [QUOT_W-1:0] quot_q;
+  logic [       4:0] div_step_q;
+  logic [ DEN_W+2:0] rem_shift;
+  logic              div_bit;
+
+  assign rem_shift = {rem_q, 1'b0};
+  assign div_bit   = (rem_shift >= (DEN_W + 3)'(div_den_q));
+
+  // ==========================================================================
+  // Peak and second peak
+  // ==========================================================================
+
+  // The second peak is the larger of the best quotient at least four lanes
+  // below the peak and the best at least four lanes above it. The first is
+  // the running maximum as it stood four lanes before the peak was taken,
+  // the second is gathered after it.
+  logic                                     is_best;
+  logic         [   LANE_W-1:0]             best_lane_q;
+  logic         [   QUOT_W-1:0]             best_val_q;
+  logic         [         15:0]             best_angle_q;
+  logic                                     best_zero_q;
+  logic         [   QUOT_W-1:0]             below_max_q;
+  logic         [   QUOT_W-1:0]             above_max_q;
+  logic         [FAR_LANES-1:0][QUOT_W-1:0] running_max_q;
+  logic         [   QUOT_W-1:0]             running_max;
+  logic         [   QUOT_W-1:0]             second_q;
+  logic         [ 2*QUOT_W-1:0]             coll_level_q;
+  pbd_det_res_t                             result_q;
+
+  assign is_best     = (div_lane_q == '0) || (quot_q > best_val_q);
+  assign running_max = (quot_q > running_max_q[0]) ? quot_q : running_max_q[0];
+
+  // ==========================================================================
+  // Back sequencer
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q <= BK_IDLE;
+    end else if (clear_i) begin
+      back_q <= BK_IDLE;
+    end else begin
+      unique case (back_q)
+        BK_IDLE: begin
+          if (hand) begin
+            back_q <= BK_DIVIDE;
           end
         end
+        BK_DIVIDE: begin
+          if (div_step_q == 5'd0) begin
+            if (div_den_q == '0 || rem_q >= (DEN_W + 2)'(div_den_q)) begin
+              back_q <= BK_TRACK;
+            end
+          end else if (div_step_q == 5'(DIV_STEPS)) begin
+            back_q <= BK_TRACK;
+          end
+        end
+        BK_TRACK: begin
+          back_q <= (div_lane_q == LAST_LANE) ? BK_LEVEL : BK_IDLE;
+        end
+        BK_LEVEL: begin
+          back_q <= BK_DECIDE;
+        end
+        BK_DECIDE: begin
+          back_q <= BK_DONE;
+        end
+        BK_DONE: begin
+          back_q <= BK_IDLE;
+        end
+        default: begin
+          back_q <= BK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      running_max_q <= '0;
+    end
+
+    unique case (back_q)
+      BK_IDLE: begin
+        if (hand) begin
+          div_lane_q  <= lane_q;
+          div_den_q   <= norm_den_q[DEN_W-1:0];
+          div_zero_q  <= norm_zero_q;
+          div_angle_q <= cordic_angle;
+          rem_q       <= (DEN_W + 2)'(cordic_mag);
+          div_step_q  <= '0;
+        end
       end
-      PK_SCAN: begin
-        index_q      <= index_q + LANE_W'(1);
+
+      // A zero denominator gives a zero metric and a numerator at or above
+      // it saturates. Anything else takes 16 steps.
+      BK_DIVIDE: begin
+        div_step_q <= div_step_q + 5'd1;
+        if (div_step_q == 5'd0) begin
+          if (div_den_q == '0) begin
+            quot_q <= '0;
+          end else if (rem_q >= (DEN_W + 2)'(div_den_q)) begin
+            quot_q <= '1;
+          end
+        end else begin
+          rem_q  <= (DEN_W + 2)'(div_bit ? rem_shift - (DEN_W + 3)'(div_den_q) : rem_shift);
+          quot_q <= {quot_q[QUOT_W-2:0], div_bit};
+        end
+      end
+
+      BK_TRACK: begin
+        running_max_q <= {running_max_q[FAR_LANES-2:0], running_max};
+        if (is_best) begin
+          best_lane_q  <= div_lane_q;
+          best_val_q   <= quot_q;
+          best_angle_q <= div_angle_q;
+          best_zero_q  <= div_zero_q;
+          below_max_q  <= running_max_q[FAR_LANES-1];
+          above_max_q  <= '0;
+        end else if (div_lane_q >= best_lane_q + LANE_W'(FAR_LANES) && quot_q > above_max_q) begin
+          above_max_q <= quot_q;
+        end
+      end
+
+      BK_LEVEL: begin
         coll_level_q <= coll_ratio_i * best_val_q;
+        second_q     <= (below_max_q > above_max_q) ? below_max_q : above_max_q;
       end
+
+      // ======================================================================
+      // Decision
+      // ======================================================================
+
+      BK_DECIDE: begin
+        result_q.timing <= 6'(signed'({1'b0, best_lane_q}) - 7'sd16);
+        result_q.peak   <= best_val_q;
+        result_q.second <= second_q;
+        result_q.freq   <= $signed(best_angle_q) >>> 3;
+        if (best_val_q == '0 || best_zero_q || best_val_q < thr_i) begin
+          result_q.decision <= DET_EMPTY;
+        end else if (contention_i && second_q >= thr_i
+                     && {second_q, 16'h0000} >= coll_level_q) begin
+          result_q.decision <= DET_COLLISION;
+        end else begin
+          result_q.decision <= DET_SINGLE;
+        end
+      end
+
       default: begin
       end
     endcase
-
-    // Second peak, compared one cycle after the lane is read
-    if (scan_valid_q && scan_far_q && scan_val_q > second_val_q) begin
-      second_val_q <= scan_val_q;
-    end
   end
 
-  always_ff @(posedge clk_i) begin
-    scan_val_q <= quot_q[index_q];
-    scan_far_q <= far;
-  end
-
-  // ==========================================================================
-  // Decision
-  // ==========================================================================
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PK_DECIDE) begin
-      result_q.timing <= 6'(signed'({1'b0, best_q}) - 7'sd16);
-      result_q.peak   <= best_val_q;
-      result_q.second <= second_val_q;
-      result_q.freq   <= $signed(angle_q[best_q]) >>> 3;
-      if (best_val_q == '0 || zero_q[best_q] || best_val_q < thr_i) begin
-        result_q.decision <= DET_EMPTY;
-      end else if (contention_i && second_val_q >= thr_i
-                   && {second_val_q, 16'h0000} >= coll_level_q) begin
-        result_q.decision <= DET_COLLISION;
-      end else begin
-        result_q.decision <= DET_SINGLE;
-      end
-    end
-  end
-
-  assign done_o   = (state_q == PK_DONE);
+  assign done_o   = (back_q == BK_DONE);
   assign result_o = result_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(start_when_idle, start_i |-> state_q == PK_IDLE)
-  `PBD_ASSERT(fetch_ahead,
-              state_q == PK_DIVIDE && index_q != LAST_LANE |-> fetch_q == index_q + LANE_W'(1))
+  `PBD_ASSERT(start_when_idle, start_i |-> front_q == FR_IDLE && back_q == BK_IDLE)
+  `PBD_ASSERT(cordic_done_expected, cordic_done |-> front_q == FR_VECTOR)
+  `PBD_ASSERT(lane_order, hand |-> back_q == BK_IDLE)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -274,6 +274,9 @@ module tb_detect;
       end
       if (want_reason == int'(RSN_NONE) || want_reason == int'(RSN_NOT_DETECTED)) begin
         int tol_peak;
+        $display("slot %0d: decision %0d timing %0d peak %0d second %0d freq %0d", s,
+                 int'(ctx_out.det.decision), int'(ctx_out.det.timing), int'(ctx_out.det.peak),
+                 int'(ctx_out.det.second), int'(ctx_out.det.freq));
         tol_peak = 64 + exp_peak[s] / 100;
         if ((flags[s] & F_LOOSE) == 0 && int'(ctx_out.det.decision) != exp_dec[s]) begin
           fail($sformatf("slot %0d: decision %0d expected %0d", s, ctx_out.det.decision,
