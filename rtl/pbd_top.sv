@@ -313,6 +313,8 @@ module pbd_top
     .rd_req_ready_i (rd_req_ready[REQ_DETECT]),
     .rd_req_o       (rd_req[REQ_DETECT]),
     .rd_cancel_o    (rd_cancel[REQ_DETECT]),
+    .wr_cnt_i       (wr_cnt),
+    .wr_cnt_valid_i (wr_cnt_valid),
     .fs_valid_i     (fs_valid[REQ_DETECT]),
     .fs_ready_o     (fs_ready[REQ_DETECT]),
     .fs_i           (fs),

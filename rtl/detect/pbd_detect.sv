@@ -23,6 +23,9 @@ module pbd_detect
     output pbd_rd_req_t rd_req_o,
     output logic        rd_cancel_o,
 
+    input pbd_cnt_t wr_cnt_i,
+    input logic     wr_cnt_valid_i,
+
     input  logic         fs_valid_i,
     output logic         fs_ready_o,
     input  pbd_fs_beat_t fs_i,
@@ -40,6 +43,10 @@ module pbd_detect
   localparam int unsigned ENERGY_W = 36;
   localparam pbd_cnt_t WINDOW_LEAD = pbd_cnt_t'(SEARCH_HALF) + pbd_cnt_t'(MF_HALF);
 
+  function automatic logic [RD_LEN_W-1:0] window_len(input pbd_pre_e pre);
+    return RD_LEN_W'(64 * (int'(pre) + 1) + 2 * SEARCH_HALF);
+  endfunction
+
   typedef enum logic [2:0] {
     DT_IDLE,
     DT_REQUEST,
@@ -56,6 +63,7 @@ module pbd_detect
   logic          abort_q;
   pbd_reason_e   abort_reason_q;
   pbd_cnt_t      read_start_q;
+  pbd_cnt_t      read_end_q;
   pbd_cnt_t      guard_q;
 
   // ==========================================================================
@@ -113,6 +121,7 @@ module pbd_detect
   logic                        slot_clear;
   logic                        search_start;
   logic                        search_done;
+  logic                        search_step;
   pbd_det_res_t                search_result;
   pbd_shadow_t                 bank;
 
@@ -153,6 +162,7 @@ module pbd_detect
       .rd_diff_re_i(rd_diff_re),
       .rd_diff_im_i(rd_diff_im),
       .rd_energy_i (rd_energy),
+      .step_o      (search_step),
       .done_o      (search_done),
       .result_o    (search_result)
   );
@@ -172,15 +182,19 @@ module pbd_detect
       abort_q        <= 1'b0;
       abort_reason_q <= RSN_NONE;
       read_start_q   <= '0;
+      read_end_q     <= '0;
       guard_q        <= '0;
     end else begin
       unique case (state_q)
         DT_IDLE: begin
           abort_q <= 1'b0;
           if (ctx_valid_i) begin
-            ctx_q        <= ctx_i;
+            ctx_q <= ctx_i;
             read_start_q <= ctx_i.desc.start - pbd_cnt_t'(SEARCH_HALF);
-            guard_q      <= ctx_i.desc.start - WINDOW_LEAD;
+            read_end_q <= ctx_i.desc.start + pbd_cnt_t'(window_len(
+                ctx_i.desc.pre
+            )) + pbd_cnt_t'(MF_HALF) - pbd_cnt_t'(SEARCH_HALF);
+            guard_q <= ctx_i.desc.start - WINDOW_LEAD;
             if (real_slot) begin
               state_q <= DT_REQUEST;
             end else begin
@@ -292,7 +306,7 @@ module pbd_detect
   always_comb begin
     rd_req_o.tag   = tag;
     rd_req_o.start = read_start_q;
-    rd_req_o.len   = RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 2 * SEARCH_HALF);
+    rd_req_o.len   = window_len(ctx_q.desc.pre);
   end
 
   assign protect_o.valid = (state_q != DT_IDLE) && (state_q != DT_OUTPUT)
@@ -300,8 +314,37 @@ module pbd_detect
   assign protect_o.seq = ctx_q.seq;
   assign protect_o.start = guard_q;
 
-  assign stat_o.busy = protect_o.valid;
-  assign stat_o.progress = sample_valid && sample_ready;
+  // ==========================================================================
+  // Watchdog progress
+  // ==========================================================================
+
+  // While the open read waits for samples not yet written, each written
+  // sample counts as progress, so a slow carrier never trips the watchdog
+  // and a held stream still does. A slot waiting at the output is not held
+  // by this stage.
+  pbd_cnt_t unwritten;
+  pbd_cnt_t last_wr_cnt_q;
+  logic     waiting_q;
+  logic     written_q;
+  logic     write_progress;
+
+  assign unwritten = read_end_q - wr_cnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_wr_cnt_q <= '0;
+      waiting_q     <= 1'b0;
+      written_q     <= 1'b0;
+    end else begin
+      last_wr_cnt_q <= wr_cnt_i;
+      waiting_q     <= !unwritten[CNT_W-1] && (unwritten != '0);
+      written_q     <= wr_cnt_valid_i && (wr_cnt_i != last_wr_cnt_q);
+    end
+  end
+
+  assign write_progress  = (state_q == DT_RECEIVE) && waiting_q && written_q;
+  assign stat_o.busy     = !(state_q inside {DT_IDLE, DT_OUTPUT});
+  assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step;
 
   // ==========================================================================
   // Assertions

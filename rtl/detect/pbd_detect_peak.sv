@@ -30,6 +30,7 @@ module pbd_detect_peak
     input  logic signed [  DIFF_W-1:0] rd_diff_im_i,
     input  logic        [ENERGY_W-1:0] rd_energy_i,
 
+    output logic         step_o,
     output logic         done_o,
     output pbd_det_res_t result_o
 );
@@ -349,6 +350,7 @@ module pbd_detect_peak
     endcase
   end
 
+  assign step_o   = hand;
   assign done_o   = (back_q == BK_DONE);
   assign result_o = result_q;
 

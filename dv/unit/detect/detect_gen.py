@@ -19,8 +19,10 @@ FIRST = 600
 THR = [0.25, 0.20, 0.17, 0.15]
 COLL_RATIO = 0.5
 
-# flags: 1 contention, 2 gap, 4 ecc, 8 drop, 16 flush, 32 reject, 64 loose
+# flags: 1 contention, 2 gap, 4 ecc, 8 drop, 16 flush, 32 reject, 64 loose,
+# 128 flush after the written stream is held, 256 writes paced at 0.25 Msym/s
 F_CONT, F_GAP, F_ECC, F_DROP, F_FLUSH, F_REJECT, F_LOOSE = 1, 2, 4, 8, 16, 32, 64
+F_HOLD, F_SLOW = 128, 256
 
 
 def main():
@@ -52,6 +54,11 @@ def main():
     cases.append(dict(kind="burst", h=3.0, pre=3, esn0=10.0, flags=F_DROP))
     cases.append(dict(kind="burst", h=0.5, pre=3, esn0=10.0, flags=F_FLUSH))
     cases.append(dict(kind="burst", h=0.5, pre=0, esn0=10.0, flags=0))
+    # samples written at 0.25 Msym/s, then a stream held inside the window
+    cases.append(dict(kind="burst", h=1.5, pre=1, esn0=10.0, flags=F_SLOW))
+    cases.append(dict(kind="burst", h=-1.0, pre=3, esn0=10.0, flags=F_FLUSH | F_HOLD))
+    cases.append(dict(kind="burst", h=2.0, pre=0, esn0=10.0, flags=0))
+    cases.append(dict(kind="burst", h=-3.5, pre=2, esn0=10.0, flags=0))
 
     total = FIRST + SPACING * len(cases) + 600
     clean = np.zeros(total, complex)

@@ -17,6 +17,15 @@ module tb_detect;
   localparam int F_FLUSH  = 16;
   localparam int F_REJECT = 32;
   localparam int F_LOOSE  = 64;
+  localparam int F_HOLD   = 128;
+  localparam int F_SLOW   = 256;
+
+  // Writes paced at 0.25 Msym/s, and the watchdog model's limits
+  localparam int unsigned PACE        = 192;
+  localparam int unsigned PACE_LEAD   = 64;
+  localparam int unsigned HOLD_AFTER  = 40;
+  localparam longint      STALL_BOUND = 2 * PACE;
+  localparam longint      STALL_LIMIT = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,6 +67,8 @@ module tb_detect;
     .rd_req_ready_i (rd_req_ready),
     .rd_req_o       (rd_req),
     .rd_cancel_o    (rd_cancel),
+    .wr_cnt_i       (u_server.written),
+    .wr_cnt_valid_i (rst_n),
     .fs_valid_i     (fs_valid),
     .fs_ready_o     (fs_ready),
     .fs_i           (fs),
@@ -100,6 +111,8 @@ module tb_detect;
   int          checked;
   longint      cycle;
   longint      last_beat_cycle;
+  longint      max_stall  [MAX_SLOTS];
+  longint      stall;
   longint      max_search [4];
   longint      sum_search [4];
   int          count_search [4];
@@ -176,14 +189,17 @@ module tb_detect;
       sum_search[p]   = 0;
       count_search[p] = 0;
     end
-    u_server.base = BASE;
+    u_server.base    = BASE;
+    u_server.written = BASE + pbd_cnt_t'(u_server.DEPTH);
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      max_stall[s] = 0;
+    end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
     for (int s = 0; s < slots; s++) begin
       pbd_ctx_t ctx;
-      current = s;
       for (int p = 0; p < 4; p++) begin
         if (pre[s] == p) begin
           bank[s % 2].det_thr[p] = 16'(thr[s]);
@@ -207,7 +223,17 @@ module tb_detect;
       if ((flags[s] & F_REJECT) != 0) begin
         ctx.reason = RSN_LATE;
       end
+      while (!ctx_in_ready) @(posedge clk);
       @(negedge clk);
+      current = s;
+      if ((flags[s] & (F_SLOW | F_HOLD)) != 0) begin
+        u_server.written    = BASE + pbd_cnt_t'(start[s] - SEARCH_HALF - PACE_LEAD);
+        u_server.write_hold = 1'b0;
+        u_server.pace       = PACE;
+      end else begin
+        u_server.pace    = 0;
+        u_server.written = BASE + pbd_cnt_t'(u_server.DEPTH);
+      end
       ctx_in       = ctx;
       ctx_in_valid = 1'b1;
       do @(posedge clk); while (!ctx_in_ready);
@@ -217,7 +243,27 @@ module tb_detect;
         repeat (5) @(negedge clk);
         flush.active = 1'b0;
       end
-      if ((flags[s] & (F_DROP | F_FLUSH)) != 0) begin
+      if ((flags[s] & F_HOLD) != 0) begin
+        longint held_at;
+        wait (u_server.written == BASE + pbd_cnt_t'(start[s] - SEARCH_HALF + HOLD_AFTER));
+        @(negedge clk);
+        u_server.write_hold = 1'b1;
+        held_at = cycle;
+        if (max_stall[s] > STALL_BOUND) begin
+          fail($sformatf("slot %0d: %0d cycles without progress before the hold", s,
+                         max_stall[s]));
+        end
+        while (stall < STALL_LIMIT && cycle - held_at < 4 * STALL_LIMIT) @(posedge clk);
+        if (stall < STALL_LIMIT) begin
+          fail($sformatf("slot %0d: held stream left no stall of %0d cycles", s, STALL_LIMIT));
+        end else begin
+          $display("held stream: stall limit reached %0d cycles after the hold", cycle - held_at);
+        end
+        @(negedge clk);
+        flush = '{start: 1'b1, active: 1'b1};
+        @(negedge clk);
+        flush.start = 1'b0;
+      end else if ((flags[s] & (F_DROP | F_FLUSH)) != 0) begin
         do @(posedge clk); while (!(rd_req_valid && rd_req_ready));
         repeat (200) @(posedge clk);
         @(negedge clk);
@@ -324,6 +370,20 @@ module tb_detect;
           end
         end
         $display("server: %0d requests, %0d cancels", u_server.requests, u_server.cancels);
+        begin
+          longint longest;
+          longest = 0;
+          for (int slot = 0; slot < slots; slot++) begin
+            if ((flags[slot] & F_HOLD) == 0 && max_stall[slot] > longest) begin
+              longest = max_stall[slot];
+            end
+          end
+          $display("longest stall without progress: %0d cycles, bound %0d", longest,
+                   STALL_BOUND);
+          if (longest > STALL_BOUND) begin
+            fail($sformatf("%0d cycles without progress, bound %0d", longest, STALL_BOUND));
+          end
+        end
         if (max_search[3] > 2000) begin
           fail($sformatf("search took %0d cycles, budget 2000", max_search[3]));
         end
@@ -334,6 +394,22 @@ module tb_detect;
           $display("TEST FAILED: %0d errors", errors);
           $fatal(1);
         end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Watchdog model
+  // ==========================================================================
+
+  // Cycles the stage has held a slot without progress, kept per slot
+  always @(posedge clk) begin
+    if (!rst_n || !stat.busy || stat.progress) begin
+      stall <= 0;
+    end else begin
+      stall <= stall + 1;
+      if (stall + 1 > max_stall[current]) begin
+        max_stall[current] <= stall + 1;
       end
     end
   end

@@ -20,8 +20,13 @@ module tb_fs_server
   output pbd_fs_beat_t fs_o
 );
 
-  // Test controls, set hierarchically by the testbench
+  // Test controls, set hierarchically by the testbench. With pace set, one
+  // sample is written every pace cycles from written on, unless held, and a
+  // chunk is served only once it and its filter tail are written.
   pbd_cnt_t    base;
+  pbd_cnt_t    written;
+  int unsigned pace;
+  logic        write_hold;
   pbd_cnt_t    gap_cnt;
   pbd_cnt_t    ecc_cnt;
   int unsigned idle_percent;
@@ -34,9 +39,14 @@ module tb_fs_server
   logic        open_q;
   logic        cancel_pending;
   int unsigned sent;
+  int unsigned pace_count;
 
   initial begin
     base            = '0;
+    written         = '0;
+    pace            = 0;
+    write_hold      = 1'b0;
+    pace_count      = 0;
     gap_cnt         = '1;
     ecc_cnt         = '1;
     idle_percent    = 30;
@@ -59,6 +69,28 @@ module tb_fs_server
     beat.last = last;
     return beat;
   endfunction
+
+  function automatic logic chunk_written(pbd_rd_req_t req, int unsigned index);
+    int unsigned chunk_end;
+    pbd_cnt_t    ahead;
+    chunk_end = (index / CHUNK_LEN + 1) * CHUNK_LEN;
+    if (chunk_end > int'(req.len)) begin
+      chunk_end = int'(req.len);
+    end
+    ahead = written - (req.start + pbd_cnt_t'(chunk_end + MF_HALF));
+    return (pace == 0) || !ahead[CNT_W-1];
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (pace != 0 && !write_hold) begin
+      if (pace_count + 1 >= pace) begin
+        written    <= written + 1'b1;
+        pace_count <= 0;
+      end else begin
+        pace_count <= pace_count + 1;
+      end
+    end
+  end
 
   logic ready_draw_q;
 
@@ -109,7 +141,8 @@ module tb_fs_server
           fs_o        <= '0;
           fs_o.tag    <= open_req.tag;
           fs_o.cancel <= 1'b1;
-        end else if (sent < int'(open_req.len) && $urandom_range(0, 99) >= idle_percent) begin
+        end else if (sent < int'(open_req.len) && chunk_written(open_req, sent)
+                     && $urandom_range(0, 99) >= idle_percent) begin
           fs_valid_o <= 1'b1;
           fs_o       <= sample_beat(open_req.tag, open_req.start + pbd_cnt_t'(sent),
                                     sent == int'(open_req.len) - 1);
