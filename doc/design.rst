@@ -219,25 +219,53 @@ receive, cancel, drain, search, output). It reads the search window of section
 5.1 of the Pawcatuck-BDM Interface Specification as one request and correlates
 the samples as they arrive.
 
-``pbd_detect_corr`` holds 33 hypothesis lanes and accepts one sample every
-three cycles. Each sample updates the segment sum of every lane whose
-preamble symbol it carries, using sign sums (I + Q and I - Q), so a lane needs
-one adder per part, and adds the sample power to the lane's window energy. A
-closed segment goes through three holding slots to one shared complex
-multiplier (four multipliers), which forms the product with the lane's
-previous segment and accumulates it into the lane's sum D.
+``pbd_detect_corr`` accepts one sample every three cycles and keeps the 33
+hypotheses in eleven units of three lanes. The lanes of a unit sit in a
+three-entry ring that moves one place every cycle, so every lane passes its
+unit's adders once in the three cycles after a sample, and the lane state
+needs plain flip-flops without enables. A visit adds the sample to the lane's
+segment sum using sign sums (I + Q and I - Q), adds the power of the sample of
+the previous visit to the lane's window energy, and adds the differential term
+of a segment that closed on the previous visit to the lane's sum D. One
+squarer forms I squared and Q squared in the two cycles after a sample.
 
-``pbd_detect_peak`` runs once the last sample is in. Per lane it shifts D
-and the energy into range, takes the magnitude and angle of D from a vectoring
-CORDIC, and divides the magnitude by 16 times the energy with a
-16-step restoring division. With reference symbols of plus or minus 1 per
-component, D is twice C of section 7.2 of the Pawcatuck-BDM Interface
-Specification, so the quotient is the metric L as an unsigned Q0.16 value. A
-zero energy gives a zero metric. The peak, the second peak at least four lanes
-away, the decision and the collision test follow section 7.2 of the
+The segments of one sample close on three lanes that sit at different ring
+phases, so at most one segment closes per cycle. A closed segment goes to one
+shared complex multiplier (four multipliers), which forms the product with the
+lane's previous segment. The term is ready three cycles later, when the lane
+is back at the head of its ring. The first sample of a segment, the first
+power of a window and the first product of a lane replace the sum they would
+add to, so the rings are never cleared.
+
+``pbd_detect_peak`` starts six cycles after the last sample, once its energy
+and differential terms have landed, and reads the lanes in order, each while
+it sits at the head of its ring. For each lane it shifts D and 16 times the
+energy into range, four bits or one bit per cycle, takes the magnitude and
+angle of D from the iterative CORDIC ``pbd_cordic_iter`` in vectoring mode,
+and divides the magnitude by the shifted energy with a 16-step restoring
+division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
+division of one lane overlaps the CORDIC of the next. With reference symbols of plus or minus 1 per component, D is twice C of
+section 7.2 of the Pawcatuck-BDM Interface Specification, so the quotient is
+the metric L as an unsigned Q0.16 value. A zero energy gives a zero metric.
+
+The peak and the second peak at least four lanes away are tracked as the
+quotients arrive. The second peak is the larger of the running maximum as it
+stood four lanes before the peak and the maximum of the lanes from four past
+the peak on. The decision and the collision test follow section 7.2 of the
 Pawcatuck-BDM Interface Specification, with the collision level formed by one
 multiplication. The timing is the peak lane less 16, in half symbols, and the
 coarse frequency is the angle at the peak divided by eight.
+
+The search ends at most 957 cycles after the last window sample, under half of
+its budget. Every hypothesis already passes through one serial CORDIC and one
+serial divider, so a slower search would not save hardware.
+
+The stage reports watchdog progress for every sample it takes and every
+hypothesis the search finishes. While its open read waits for samples that
+are not yet written, every move of the write counter of pbd_ingest counts
+too, as section 9.4 of the Pawcatuck-BDM Interface Specification requires. It
+is busy from the read request to the end of the search, so a slot waiting at
+the output for pbd_estim does not count toward its watchdog.
 
 The metric is computed by division, where section 7.2 of the Pawcatuck-BDM
 Interface Specification calls for comparisons by multiplication, and the
@@ -618,7 +646,7 @@ pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make
                for writes                 4,037 cycles, writes not
                                           measured
 pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
-pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
+pbd_detect     search within 2,000 cycles at most 957 cycles after the    ``make run-detect_unit``
                of the window read         last window sample
 pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``
                cycles of the postamble,   unique word, 2,845 to 3,058

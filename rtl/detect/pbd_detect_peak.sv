@@ -175,18 +175,31 @@ module pbd_detect_peak
     end
   end
 
-  pbd_detect_cordic #(
+  // Vectoring only, so the rotation outputs stay unused
+  logic                       cordic_ready;
+  logic signed [CORDIC_W-1:0] cordic_x;
+  logic signed [CORDIC_W-1:0] cordic_y;
+  logic                       unused_cordic;
+
+  assign unused_cordic = ^{cordic_ready, cordic_x, cordic_y};
+
+  pbd_cordic_iter #(
       .W   (CORDIC_W),
       .ITER(14)
   ) u_cordic (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(cordic_start),
-      .x_i    (CORDIC_W'(norm_re_q)),
-      .y_i    (CORDIC_W'(norm_im_q)),
-      .done_o (cordic_done),
-      .mag_o  (cordic_mag),
-      .angle_o(cordic_angle)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (cordic_start),
+      .vector_i(1'b1),
+      .x_i     (CORDIC_W'(norm_re_q)),
+      .y_i     (CORDIC_W'(norm_im_q)),
+      .angle_i ('0),
+      .ready_o (cordic_ready),
+      .done_o  (cordic_done),
+      .x_o     (cordic_x),
+      .y_o     (cordic_y),
+      .mag_o   (cordic_mag),
+      .angle_o (cordic_angle)
   );
 
   // ==========================================================================
