@@ -263,9 +263,9 @@ serial divider, so a slower search would not save hardware.
 The stage reports watchdog progress for every sample it takes and every
 hypothesis the search finishes. While its open read waits for samples that
 are not yet written, every move of the write counter of pbd_ingest counts
-too, as section 9.4 of the Pawcatuck-BDM Interface Specification requires. It
-is busy from the read request to the end of the search, so a slot waiting at
-the output for pbd_estim does not count toward its watchdog.
+too, as section 9.4 of the Pawcatuck-BDM Interface Specification requires. A
+slot that waits at the output for pbd_estim counts as progress, and it still
+counts as held for ``STATUS.idle``.
 
 The metric is computed by division, where section 7.2 of the Pawcatuck-BDM
 Interface Specification calls for comparisons by multiplication, and the

@@ -320,8 +320,9 @@ module pbd_detect
 
   // While the open read waits for samples not yet written, each written
   // sample counts as progress, so a slow carrier never trips the watchdog
-  // and a held stream still does. A slot waiting at the output is not held
-  // by this stage.
+  // and a held stream still does. A slot waiting at the output stays busy,
+  // because STATUS.idle must see it, but counts as progress, because the
+  // stage that stopped is further down.
   pbd_cnt_t unwritten;
   pbd_cnt_t last_wr_cnt_q;
   logic     waiting_q;
@@ -342,9 +343,10 @@ module pbd_detect
     end
   end
 
-  assign write_progress  = (state_q == DT_RECEIVE) && waiting_q && written_q;
-  assign stat_o.busy     = !(state_q inside {DT_IDLE, DT_OUTPUT});
-  assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step;
+  assign write_progress = (state_q == DT_RECEIVE) && waiting_q && written_q;
+  assign stat_o.busy = protect_o.valid;
+  assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step
+                           || (state_q == DT_OUTPUT);
 
   // ==========================================================================
   // Assertions
