@@ -229,8 +229,8 @@ the previous visit to the lane's window energy, and adds the differential term
 of a segment that closed on the previous visit to the lane's sum D. One
 squarer forms I squared and Q squared in the two cycles after a sample.
 
-The segments of one sample close on three lanes that sit at different ring
-phases, so at most one segment closes per cycle. A closed segment goes to one
+A sample closes segments on at most three lanes, and these sit at different
+ring phases, so at most one segment closes per cycle. A closed segment goes to one
 shared complex multiplier (four multipliers), which forms the product with the
 lane's previous segment. The term is ready three cycles later, when the lane
 is back at the head of its ring. The first sample of a segment, the first
@@ -244,9 +244,10 @@ energy into range, four bits or one bit per cycle, takes the magnitude and
 angle of D from the iterative CORDIC ``pbd_cordic_iter`` in vectoring mode,
 and divides the magnitude by the shifted energy with a 16-step restoring
 division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
-division of one lane overlaps the CORDIC of the next. With reference symbols of plus or minus 1 per component, D is twice C of
-section 7.2 of the Pawcatuck-BDM Interface Specification, so the quotient is
-the metric L as an unsigned Q0.16 value. A zero energy gives a zero metric.
+division of one lane overlaps the CORDIC of the next. With reference symbols
+of plus or minus 1 per component, D is twice C of section 7.2 of the
+Pawcatuck-BDM Interface Specification, so the quotient is the metric L as an
+unsigned Q0.16 value. A zero energy gives a zero metric.
 
 The peak and the second peak at least four lanes away are tracked as the
 quotients arrive. The second peak is the larger of the running maximum as it
