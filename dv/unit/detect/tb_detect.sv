@@ -26,6 +26,7 @@ module tb_detect;
   localparam int unsigned HOLD_AFTER  = 40;
   localparam longint      STALL_BOUND = 2 * PACE;
   localparam longint      STALL_LIMIT = 4000;
+  localparam longint      OUT_HOLD    = 5000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -113,6 +114,7 @@ module tb_detect;
   longint      last_beat_cycle;
   longint      max_stall  [MAX_SLOTS];
   longint      stall;
+  longint      out_held;
   longint      max_search [4];
   longint      sum_search [4];
   int          count_search [4];
@@ -177,6 +179,7 @@ module tb_detect;
 
   initial begin
     cycle         = 0;
+    out_held      = 0;
     errors        = 0;
     checked       = 0;
     flush         = '0;
@@ -283,8 +286,16 @@ module tb_detect;
   // Checks
   // ==========================================================================
 
+  // The slot written at 0.25 Msym/s then waits at the output, which is no
+  // stall of this stage
   always @(posedge clk) begin
     ctx_out_ready <= ($urandom_range(0, 3) != 0);
+    if ((flags[current] & F_SLOW) != 0 && out_held < OUT_HOLD) begin
+      ctx_out_ready <= 1'b0;
+      if (ctx_out_valid) begin
+        out_held <= out_held + 1;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -380,6 +391,9 @@ module tb_detect;
           end
           $display("longest stall without progress: %0d cycles, bound %0d", longest,
                    STALL_BOUND);
+          if (out_held < OUT_HOLD) begin
+            fail($sformatf("output held %0d cycles, %0d planned", out_held, OUT_HOLD));
+          end
           if (longest > STALL_BOUND) begin
             fail($sformatf("%0d cycles without progress, bound %0d", longest, STALL_BOUND));
           end
