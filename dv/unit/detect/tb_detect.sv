@@ -362,7 +362,10 @@ module tb_detect;
                            exp_freq[s]));
           end
         end
-        if (want_reason == int'(RSN_NONE) && ctx_out.reason == RSN_NONE) begin
+        // The slot written at 0.25 Msym/s is held at the output, so it is
+        // left out of the search time
+        if (want_reason == int'(RSN_NONE) && ctx_out.reason == RSN_NONE
+            && (flags[s] & F_SLOW) == 0) begin
           longint search;
           search = cycle - last_beat_cycle;
           sum_search[pre[s]] += search;
