@@ -11,3 +11,4 @@ ${PBD_ROOT}/rtl/common/pbd_ecc_ram_1r1w.sv
 ${PBD_ROOT}/rtl/common/pbd_ecc_ram_sp.sv
 ${PBD_ROOT}/rtl/common/pbd_cordic_rot.sv
 ${PBD_ROOT}/rtl/common/pbd_cordic_vec.sv
+${PBD_ROOT}/rtl/common/pbd_cordic_iter.sv

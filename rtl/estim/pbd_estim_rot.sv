@@ -28,6 +28,14 @@ module pbd_estim_rot
     input logic signed [CW-1:0]                      si_re_i [SEGS],
     input logic signed [CW-1:0]                      si_im_i [SEGS],
 
+    output logic                 cordic_start_o,
+    output logic signed [CW-1:0] cordic_x_o,
+    output logic signed [CW-1:0] cordic_y_o,
+    output logic        [  15:0] cordic_angle_o,
+    input  logic                 cordic_done_i,
+    input  logic signed [CW-1:0] cordic_x_i,
+    input  logic signed [CW-1:0] cordic_y_i,
+
     output logic                     done_o,
     output logic signed [CORR_W-1:0] corr_re_o[3],
     output logic signed [CORR_W-1:0] corr_im_o[3],
@@ -65,36 +73,53 @@ module pbd_estim_rot
   // ==========================================================================
 
   // The on-time segments at the three offsets give three correlations, and
-  // the interpolated segments give one sum for the phase
+  // the interpolated segments give one sum for the phase. One item is in the
+  // shared CORDIC at a time, and its result moves the walk to the next item.
   logic               rot_run_q;
   logic               second_q;
+  logic               load_q;
+  logic               issue_q;
+  logic               wait_q;
   logic        [ 1:0] rot_d_q;
   logic        [ 3:0] rot_m_q;
   logic        [ 1:0] rot_last_d;
+  logic               item_done;
+  logic               item_last;
   logic signed [31:0] rot_phase_q;
-  logic               rot_in_valid_q;
   word_t              rot_x_q;
   word_t              rot_y_q;
   logic        [15:0] rot_angle_q;
 
   assign rot_last_d = second_q ? 2'd0 : 2'd2;
+  assign item_done  = wait_q && cordic_done_i;
+  assign item_last  = rot_m_q == segs_i && rot_d_q == rot_last_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rot_run_q      <= 1'b0;
-      second_q       <= 1'b0;
-      rot_in_valid_q <= 1'b0;
+      rot_run_q <= 1'b0;
+      second_q  <= 1'b0;
+      load_q    <= 1'b0;
+      issue_q   <= 1'b0;
+      wait_q    <= 1'b0;
     end else if (clear_i) begin
-      rot_run_q      <= 1'b0;
-      second_q       <= 1'b0;
-      rot_in_valid_q <= 1'b0;
+      rot_run_q <= 1'b0;
+      second_q  <= 1'b0;
+      load_q    <= 1'b0;
+      issue_q   <= 1'b0;
+      wait_q    <= 1'b0;
     end else begin
-      rot_in_valid_q <= rot_run_q;
+      load_q  <= start_i || (item_done && !item_last);
+      issue_q <= load_q;
       if (start_i) begin
         rot_run_q <= 1'b1;
         second_q  <= second_i;
-      end else if (rot_run_q && rot_m_q == segs_i && rot_d_q == rot_last_d) begin
+      end else if (item_done && item_last) begin
         rot_run_q <= 1'b0;
+      end
+      if (issue_q) begin
+        wait_q <= 1'b1;
+      end else if (cordic_done_i) begin
+        wait_q <= 1'b0;
       end
     end
   end
@@ -104,7 +129,7 @@ module pbd_estim_rot
       rot_d_q     <= '0;
       rot_m_q     <= '0;
       rot_phase_q <= phase_first_q;
-    end else if (rot_run_q) begin
+    end else if (item_done) begin
       if (rot_m_q == segs_i) begin
         rot_m_q     <= '0;
         rot_d_q     <= rot_d_q + 2'd1;
@@ -127,39 +152,22 @@ module pbd_estim_rot
     rot_angle_q <= -rot_phase_q[23:8];
   end
 
+  assign cordic_start_o = issue_q;
+  assign cordic_x_o     = rot_x_q;
+  assign cordic_y_o     = rot_y_q;
+  assign cordic_angle_o = rot_angle_q;
+
   // ==========================================================================
-  // Rotation and sums
+  // Sums
   // ==========================================================================
 
-  logic        rot_valid;
-  word_t       rot_x;
-  word_t       rot_y;
-  logic  [1:0] rot_out_d_q;
-  logic  [3:0] rot_out_m_q;
-  corr_t       corr_re_q   [3];
-  corr_t       corr_im_q   [3];
-  corr_t       sum_re_q;
-  corr_t       sum_im_q;
-
-  pbd_cordic_rot #(
-      .W   (CW),
-      .ITER(14)
-  ) u_rot (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(rot_in_valid_q),
-      .x_i    (rot_x_q),
-      .y_i    (rot_y_q),
-      .angle_i(rot_angle_q),
-      .valid_o(rot_valid),
-      .x_o    (rot_x),
-      .y_o    (rot_y)
-  );
+  corr_t corr_re_q[3];
+  corr_t corr_im_q[3];
+  corr_t sum_re_q;
+  corr_t sum_im_q;
 
   always_ff @(posedge clk_i) begin
     if (clear_i || start_i) begin
-      rot_out_d_q <= '0;
-      rot_out_m_q <= '0;
       for (int d = 0; d < 3; d++) begin
         if (clear_i || !second_i) begin
           corr_re_q[d] <= '0;
@@ -168,24 +176,18 @@ module pbd_estim_rot
       end
       sum_re_q <= '0;
       sum_im_q <= '0;
-    end else if (rot_valid) begin
+    end else if (item_done) begin
       if (second_q) begin
-        sum_re_q <= sum_re_q + CORR_W'(rot_x);
-        sum_im_q <= sum_im_q + CORR_W'(rot_y);
+        sum_re_q <= sum_re_q + CORR_W'(cordic_x_i);
+        sum_im_q <= sum_im_q + CORR_W'(cordic_y_i);
       end else begin
-        corr_re_q[rot_out_d_q] <= corr_re_q[rot_out_d_q] + CORR_W'(rot_x);
-        corr_im_q[rot_out_d_q] <= corr_im_q[rot_out_d_q] + CORR_W'(rot_y);
-      end
-      if (rot_out_m_q == segs_i) begin
-        rot_out_m_q <= '0;
-        rot_out_d_q <= rot_out_d_q + 2'd1;
-      end else begin
-        rot_out_m_q <= rot_out_m_q + 4'd1;
+        corr_re_q[rot_d_q] <= corr_re_q[rot_d_q] + CORR_W'(cordic_x_i);
+        corr_im_q[rot_d_q] <= corr_im_q[rot_d_q] + CORR_W'(cordic_y_i);
       end
     end
   end
 
-  assign done_o    = rot_valid && rot_out_d_q == rot_last_d && rot_out_m_q == segs_i;
+  assign done_o    = item_done && item_last;
   assign corr_re_o = corr_re_q;
   assign corr_im_o = corr_im_q;
   assign sum_re_o  = sum_re_q;
@@ -195,7 +197,8 @@ module pbd_estim_rot
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q && !rot_in_valid_q)
+  `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q && !wait_q)
+  `PBD_ASSERT(one_item, issue_q |-> !wait_q)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -131,23 +131,30 @@ module pbd_estim_solve
   logic                     lag_busy;
   logic                     lag_start;
   logic                     lag2_start;
-  lag_t                     lag_re       [   4];
-  lag_t                     lag_im       [   4];
+  lag_t                     lag_re           [   4];
+  lag_t                     lag_im           [   4];
   logic                     rot_start;
   logic                     rot_done;
   logic signed [FREQ_W-1:0] rot_freq;
-  corr_t                    corr_re      [   3];
-  corr_t                    corr_im      [   3];
+  corr_t                    corr_re          [   3];
+  corr_t                    corr_im          [   3];
   corr_t                    sum_re;
   corr_t                    sum_im;
   logic                     timing_start;
   logic                     timing_done;
-  logic        [    CW-1:0] timing_mag   [   3];
+  logic        [    CW-1:0] timing_mag       [   3];
   logic signed [ TAU_W-1:0] tau;
-  word_t                    si_re        [SEGS];
-  word_t                    si_im        [SEGS];
+  word_t                    si_re            [SEGS];
+  word_t                    si_im            [SEGS];
   corr_t                    uw_sum_re;
   corr_t                    uw_sum_im;
+  logic                     rot_cordic_start;
+  word_t                    rot_cordic_x;
+  word_t                    rot_cordic_y;
+  logic        [      15:0] rot_cordic_angle;
+  logic                     cordic_done;
+  word_t                    cordic_x;
+  word_t                    cordic_y;
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
@@ -175,23 +182,30 @@ module pbd_estim_solve
   );
 
   pbd_estim_rot u_rot (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .start_i  (rot_start),
-      .second_i (state_q == SV_FREQ2),
-      .freq_i   (rot_freq),
-      .segs_i   (segs),
-      .seg_re_i (seg_re_i),
-      .seg_im_i (seg_im_i),
-      .shift_i  (shift_i),
-      .si_re_i  (si_re),
-      .si_im_i  (si_im),
-      .done_o   (rot_done),
-      .corr_re_o(corr_re),
-      .corr_im_o(corr_im),
-      .sum_re_o (sum_re),
-      .sum_im_o (sum_im)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .start_i       (rot_start),
+      .second_i      (state_q == SV_FREQ2),
+      .freq_i        (rot_freq),
+      .segs_i        (segs),
+      .seg_re_i      (seg_re_i),
+      .seg_im_i      (seg_im_i),
+      .shift_i       (shift_i),
+      .si_re_i       (si_re),
+      .si_im_i       (si_im),
+      .cordic_start_o(rot_cordic_start),
+      .cordic_x_o    (rot_cordic_x),
+      .cordic_y_o    (rot_cordic_y),
+      .cordic_angle_o(rot_cordic_angle),
+      .cordic_done_i (cordic_done),
+      .cordic_x_i    (cordic_x),
+      .cordic_y_i    (cordic_y),
+      .done_o        (rot_done),
+      .corr_re_o     (corr_re),
+      .corr_im_o     (corr_im),
+      .sum_re_o      (sum_re),
+      .sum_im_o      (sum_im)
   );
 
   pbd_estim_timing u_timing (
@@ -216,16 +230,19 @@ module pbd_estim_solve
   );
 
   // ==========================================================================
-  // Shared vectoring CORDIC
+  // Shared CORDIC
   // ==========================================================================
 
+  // One iterative CORDIC serves the rotations of pbd_estim_rot and every
+  // vectoring step below, one item at a time
+  logic              vec_started_q;
+  logic              vec_load_q;
   logic              vec_in_valid_q;
   word_t             vec_x_q;
   word_t             vec_y_q;
   logic              vec_valid;
   logic  [   CW-1:0] vec_mag;
   logic  [     15:0] vec_angle;
-  logic  [      1:0] vec_issue_q;
   logic  [      1:0] vec_collect_q;
   logic  [      1:0] vec_items;
   logic              vec_state;
@@ -238,10 +255,12 @@ module pbd_estim_solve
   logic  [     15:0] sum_angle_q;
   logic  [     15:0] base_angle_q;
   logic  [LAG_W-1:0] corr_or;
+  logic              cordic_ready;
 
   assign vec_state = (state_q inside {SV_LAG_VEC, SV_CORR_VEC, SV_LAG2_VEC, SV_PHASE_VEC,
                                       SV_UW_VEC});
   assign vec_items = (state_q inside {SV_LAG_VEC, SV_CORR_VEC}) ? 2'd3 : 2'd1;
+  assign vec_valid = vec_state && vec_started_q && cordic_done;
   assign vec_last = vec_valid && (vec_collect_q == vec_items - 2'd1);
 
   always_comb begin
@@ -258,13 +277,13 @@ module pbd_estim_solve
     vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
     unique case (state_q)
       SV_LAG_VEC: begin
-        vec_src_re = lag_re[vec_issue_q];
-        vec_src_im = lag_im[vec_issue_q];
+        vec_src_re = lag_re[vec_collect_q];
+        vec_src_im = lag_im[vec_collect_q];
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
       end
       SV_CORR_VEC: begin
-        vec_src_re = LAG_W'(corr_re[vec_issue_q]);
-        vec_src_im = LAG_W'(corr_im[vec_issue_q]);
+        vec_src_re = LAG_W'(corr_re[vec_collect_q]);
+        vec_src_im = LAG_W'(corr_im[vec_collect_q]);
         vec_shift  = norm_shift(corr_or);
       end
       SV_UW_VEC: begin
@@ -282,20 +301,22 @@ module pbd_estim_solve
     endcase
   end
 
+  // An item is loaded on entry and after each result, and issued a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vec_started_q  <= 1'b0;
+      vec_load_q     <= 1'b0;
       vec_in_valid_q <= 1'b0;
-      vec_issue_q    <= '0;
       vec_collect_q  <= '0;
     end else if (clear_i || !vec_state) begin
+      vec_started_q  <= 1'b0;
+      vec_load_q     <= 1'b0;
       vec_in_valid_q <= 1'b0;
-      vec_issue_q    <= '0;
       vec_collect_q  <= '0;
     end else begin
-      vec_in_valid_q <= (vec_issue_q < vec_items);
-      if (vec_issue_q < vec_items) begin
-        vec_issue_q <= vec_issue_q + 2'd1;
-      end
+      vec_started_q  <= 1'b1;
+      vec_load_q     <= !vec_started_q || (vec_valid && !vec_last);
+      vec_in_valid_q <= vec_load_q;
       if (vec_valid) begin
         vec_collect_q <= vec_collect_q + 2'd1;
       end
@@ -319,18 +340,23 @@ module pbd_estim_solve
     end
   end
 
-  pbd_cordic_vec #(
+  pbd_cordic_iter #(
       .W   (CW),
       .ITER(14)
-  ) u_vec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(vec_in_valid_q),
-      .x_i    (vec_x_q),
-      .y_i    (vec_y_q),
-      .valid_o(vec_valid),
-      .mag_o  (vec_mag),
-      .angle_o(vec_angle)
+  ) u_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (vec_in_valid_q || rot_cordic_start),
+      .vector_i(vec_in_valid_q),
+      .x_i     (vec_in_valid_q ? vec_x_q : rot_cordic_x),
+      .y_i     (vec_in_valid_q ? vec_y_q : rot_cordic_y),
+      .angle_i (rot_cordic_angle),
+      .ready_o (cordic_ready),
+      .done_o  (cordic_done),
+      .x_o     (cordic_x),
+      .y_o     (cordic_y),
+      .mag_o   (vec_mag),
+      .angle_o (vec_angle)
   );
 
   // The timing starts on the last correlation magnitude
@@ -587,6 +613,8 @@ module pbd_estim_solve
   `PBD_ASSERT(start_when_idle, start_i |-> state_q inside {SV_IDLE, SV_DONE})
   `PBD_ASSERT(lag_when_asked, lag_busy |-> state_q inside {SV_LAG, SV_LAG2})
   `PBD_ASSERT(rot_when_asked, rot_done |-> state_q inside {SV_ROT, SV_ROT2})
+  `PBD_ASSERT(cordic_one_user, !(vec_in_valid_q && rot_cordic_start))
+  `PBD_ASSERT(cordic_free, (vec_in_valid_q || rot_cordic_start) |-> cordic_ready)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -1,0 +1,4 @@
++incdir+${PBD_ROOT}/rtl/common
+${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
+-f ${PBD_ROOT}/rtl/common/common.f
+${PBD_ROOT}/dv/unit/common/tb_cordic_iter.sv
