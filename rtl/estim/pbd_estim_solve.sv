@@ -39,6 +39,9 @@ module pbd_estim_solve
   localparam int unsigned LAG_W = 36;
   localparam int unsigned CORR_W = 21;
   localparam int unsigned ONE_Q14 = 16384;
+  localparam int unsigned MUL_A_W = 27;
+  localparam int unsigned MUL_B_W = 24;
+  localparam int unsigned MUL_W = MUL_A_W + MUL_B_W;
 
   typedef logic signed [CW-1:0] word_t;
   typedef logic signed [LAG_W-1:0] lag_t;
@@ -65,22 +68,27 @@ module pbd_estim_solve
     SV_REFINE
   } solve_state_e;
 
-  solve_state_e              state_q;
-  logic         [       4:0] step_q;
-  logic                      uw_q;
+  solve_state_e               state_q;
+  logic         [        4:0] step_q;
+  logic                       uw_q;
 
   // Results shared across the steps below
-  logic                      gate_start;
-  logic                      gate_done;
-  logic                      fix_start;
-  logic                      fix_done;
-  logic signed  [FREQ_W-1:0] fix_dfreq;
-  logic signed  [      15:0] fix_back;
-  logic signed  [      15:0] fix_drift;
-  logic                      refine;
-  logic signed  [FREQ_W-1:0] dfreq_q;
-  logic signed  [FREQ_W-1:0] dfreq2_q;
-  logic signed  [FREQ_W-1:0] freq_q;
+  logic                       gate_start;
+  logic                       gate_done;
+  logic                       fix_start;
+  logic                       fix_done;
+  logic signed  [ FREQ_W-1:0] fix_dfreq;
+  logic signed  [       15:0] fix_back;
+  logic signed  [       15:0] fix_drift;
+  logic                       refine;
+  logic signed  [ FREQ_W-1:0] dfreq_q;
+  logic signed  [ FREQ_W-1:0] dfreq2_q;
+  logic signed  [ FREQ_W-1:0] freq_q;
+  logic signed  [  MUL_W-1:0] mul_q;
+  logic signed  [MUL_A_W-1:0] timing_mul_a;
+  logic signed  [MUL_B_W-1:0] timing_mul_b;
+  logic signed  [MUL_A_W-1:0] uw_mul_a;
+  logic signed  [MUL_B_W-1:0] uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
   function automatic logic [5:0] norm_shift(input logic [LAG_W-1:0] magnitude);
@@ -158,7 +166,7 @@ module pbd_estim_solve
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
-  assign rot_start  = ((state_q inside {SV_FREQ, SV_FREQ2}) && step_q == 5'd7)
+  assign rot_start  = (state_q == SV_FREQ && step_q == 5'd10) || (state_q == SV_FREQ2 && step_q == 5'd9)
                       || (state_q == SV_UW_SETUP && step_q == 5'd3);
   assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ2, SV_ROT2}) ? dfreq2_q : dfreq_q);
 
@@ -221,6 +229,9 @@ module pbd_estim_solve
       .seg_re_i   (seg_re_i),
       .seg_im_i   (seg_im_i),
       .shift_i    (shift_i),
+      .mul_a_o    (timing_mul_a),
+      .mul_b_o    (timing_mul_b),
+      .mul_i      (mul_q[31:0]),
       .done_o     (timing_done),
       .tau_o      (tau),
       .si_re_o    (si_re),
@@ -374,7 +385,6 @@ module pbd_estim_solve
   logic signed [      19:0] pred_a_q;
   logic signed [      15:0] wrap_a;
   logic signed [      15:0] wrap_b;
-  logic signed [      41:0] dfreq_prod_q;
   logic signed [FREQ_W+3:0] pred2_prod_q;
   logic signed [      19:0] pred2;
   logic signed [      15:0] wrap2;
@@ -416,9 +426,14 @@ module pbd_estim_solve
             step_q  <= '0;
           end
         end
-        SV_FREQ, SV_FREQ2: begin
-          if (step_q == 5'd7) begin
-            state_q <= (state_q == SV_FREQ) ? SV_ROT : SV_ROT2;
+        SV_FREQ: begin
+          if (step_q == 5'd10) begin
+            state_q <= SV_ROT;
+          end
+        end
+        SV_FREQ2: begin
+          if (step_q == 5'd9) begin
+            state_q <= SV_ROT2;
           end
         end
         SV_ROT, SV_ROT2: begin
@@ -443,7 +458,7 @@ module pbd_estim_solve
           end
         end
         SV_PHASE: begin
-          if (step_q == 5'd3) begin
+          if (step_q == 5'd8) begin
             state_q <= uw_q ? SV_DONE : SV_SNR;
             step_q  <= '0;
           end
@@ -505,11 +520,10 @@ module pbd_estim_solve
     // frequency from lags 1, P/32 and P/16 segments, each unwrapped by the last
     if (state_q == SV_FREQ) begin
       unique case (step_q)
-        5'd0: pred_a_q <= 20'(signed'(lag_angle_q[0])) * 20'(signed'({1'b0, lag_a}));
-        5'd1: phi_a_q <= pred_a_q + 20'(wrap_a);
-        5'd2: phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
-        5'd3: dfreq_prod_q <= 42'(phi_b_q) * 42'(signed'({1'b0, recip}));
-        5'd4: dfreq_q <= FREQ_W'(dfreq_prod_q >>> 16);
+        5'd2: pred_a_q <= 20'(mul_q);
+        5'd3: phi_a_q <= pred_a_q + 20'(wrap_a);
+        5'd4: phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
+        5'd7: dfreq_q <= FREQ_W'(mul_q >>> 16);
         default: begin
         end
       endcase
@@ -518,11 +532,10 @@ module pbd_estim_solve
     // refined frequency from the interpolated segments, unwrapped by dfreq
     if (state_q == SV_FREQ2) begin
       unique case (step_q)
-        5'd0: pred2_prod_q <= (FREQ_W + 4)'(dfreq_q) * (FREQ_W + 4)'(signed'({1'b0, lag_a}));
-        5'd1: phi_b_q <= pred2 + 20'(wrap2);
-        5'd2: dfreq_prod_q <= 42'(phi_b_q) * 42'(signed'({1'b0, recip}));
-        5'd3: dfreq2_q <= FREQ_W'(dfreq_prod_q >>> 16);
-        5'd4: freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
+        5'd2: pred2_prod_q <= (FREQ_W + 4)'(mul_q);
+        5'd3: phi_b_q <= pred2 + 20'(wrap2);
+        5'd6: dfreq2_q <= FREQ_W'(mul_q >>> 16);
+        5'd7: freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
         default: begin
         end
       endcase
@@ -553,25 +566,94 @@ module pbd_estim_solve
     // frequency per symbol grows by the drift.
     if (state_q == SV_PHASE) begin
       unique case (step_q)
-        5'd0: drift_prod_q <= 24'(drift_q) * 24'(signed'({1'b0, pre_last}));
-        5'd1: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
-        5'd2: begin
-          phase_prod_q <= (FREQ_W + TAU_W)'(freq_q) * (FREQ_W + TAU_W)'(tau_start_q);
-          freq_drift_q <= (FREQ_W + 16)'(freq_q) * (FREQ_W + 16)'(drift_q);
-        end
-        default: begin
+        5'd2: drift_prod_q <= 24'(mul_q);
+        5'd3: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
+        5'd6: phase_prod_q <= (FREQ_W + TAU_W)'(mul_q);
+        5'd7: freq_drift_q <= (FREQ_W + 16)'(mul_q);
+        5'd8: begin
           phase_q <= signed'(base_angle_q) + 16'(phase_prod_q >>> 23);
           freq_q  <= freq_q + FREQ_W'(freq_drift_q >>> 22);
+        end
+        default: begin
         end
       endcase
     end
   end
 
   // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+
+  // Every product of the estimate, of pbd_estim_timing and of pbd_estim_uw
+  // comes from this multiplier. A step requests a product by its operands,
+  // which are registered, and reads it from mul_q two cycles later.
+  logic signed [MUL_A_W-1:0] own_a;
+  logic signed [MUL_B_W-1:0] own_b;
+  logic signed [MUL_A_W-1:0] mul_a_q;
+  logic signed [MUL_B_W-1:0] mul_b_q;
+
+  always_comb begin
+    own_a = '0;
+    own_b = '0;
+    unique case (state_q)
+      SV_FREQ: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(signed'(lag_angle_q[0]));
+          own_b = MUL_B_W'(signed'({1'b0, lag_a}));
+        end else begin
+          own_a = MUL_A_W'(phi_b_q);
+          own_b = MUL_B_W'(signed'({1'b0, recip}));
+        end
+      end
+      SV_FREQ2: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(dfreq_q);
+          own_b = MUL_B_W'(signed'({1'b0, lag_a}));
+        end else begin
+          own_a = MUL_A_W'(phi_b_q);
+          own_b = MUL_B_W'(signed'({1'b0, recip}));
+        end
+      end
+      SV_PHASE: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(drift_q);
+          own_b = MUL_B_W'(signed'({1'b0, pre_last}));
+        end else if (step_q == 5'd4) begin
+          own_a = MUL_A_W'(freq_q);
+          own_b = MUL_B_W'(tau_start_q);
+        end else begin
+          own_a = MUL_A_W'(freq_q);
+          own_b = MUL_B_W'(drift_q);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      SV_TIMING: begin
+        mul_a_q <= timing_mul_a;
+        mul_b_q <= timing_mul_b;
+      end
+      SV_SNR, SV_REFINE: begin
+        mul_a_q <= uw_mul_a;
+        mul_b_q <= uw_mul_b;
+      end
+      default: begin
+        mul_a_q <= own_a;
+        mul_b_q <= own_b;
+      end
+    endcase
+    mul_q <= MUL_W'(mul_a_q) * MUL_W'(mul_b_q);
+  end
+
+  // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd3) && !uw_q;
+  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd8) && !uw_q;
   assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
@@ -596,7 +678,10 @@ module pbd_estim_solve
       .fix_done_o  (fix_done),
       .dfreq_o     (fix_dfreq),
       .back_o      (fix_back),
-      .drift_o     (fix_drift)
+      .drift_o     (fix_drift),
+      .mul_a_o     (uw_mul_a),
+      .mul_b_o     (uw_mul_b),
+      .mul_i       (mul_q)
   );
 
   assign done_o      = (state_q == SV_DONE);

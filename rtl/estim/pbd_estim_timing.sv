@@ -7,11 +7,13 @@
 module pbd_estim_timing
   import pbd_pkg::*;
 #(
-    localparam int unsigned SEG_W  = 21,
-    localparam int unsigned SEGS   = MAX_PREAMBLE / SEGMENT_LEN,
-    localparam int unsigned CW     = 16,
-    localparam int unsigned CORR_W = 21,
-    localparam int unsigned TAU_W  = 16
+    localparam int unsigned SEG_W   = 21,
+    localparam int unsigned SEGS    = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned CW      = 16,
+    localparam int unsigned CORR_W  = 21,
+    localparam int unsigned TAU_W   = 16,
+    localparam int unsigned MUL_A_W = 27,
+    localparam int unsigned MUL_B_W = 24
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +29,10 @@ module pbd_estim_timing
     input logic [2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
     input logic [2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
     input logic [4:0]                      shift_i,
+
+    output logic signed [MUL_A_W-1:0] mul_a_o,
+    output logic signed [MUL_B_W-1:0] mul_b_o,
+    input  logic signed [       31:0] mul_i,
 
     output logic                     done_o,
     output logic signed [ TAU_W-1:0] tau_o,
@@ -107,13 +113,13 @@ module pbd_estim_timing
           end
         end
         TM_SHAPE: begin
-          if (step_q == 5'd4) begin
+          if (step_q == 5'd5) begin
             state_q <= TM_WEIGHT;
             step_q  <= '0;
           end
         end
         TM_WEIGHT: begin
-          if (step_q == 5'd2) begin
+          if (step_q == 5'd3) begin
             state_q      <= TM_INTERP;
             interp_run_q <= 1'b1;
           end
@@ -192,13 +198,26 @@ module pbd_estim_timing
   logic signed [TAU_W-1:0] shape_base_q;
   logic        [TAU_W-1:0] shape_step_q;
   logic        [      9:0] shape_frac_q;
-  logic        [     25:0] shape_prod_q;
+  logic        [     25:0] shape_prod;
   logic signed [TAU_W-1:0] tau_sum_q;
   logic signed [TAU_W-1:0] tau_q;
-  logic signed [     31:0] square_q;
+  logic signed [     31:0] square;
   logic signed [  TAU_W:0] tau_square_q;
   weight_t                 weight_q     [3];
   logic        [      6:0] shape_index;
+
+  // Products of the shared multiplier, requested two cycles ahead
+  assign shape_prod = 26'(mul_i);
+  assign square     = mul_i;
+
+  always_comb begin
+    mul_a_o = MUL_A_W'(signed'({1'b0, shape_step_q}));
+    mul_b_o = MUL_B_W'(signed'({1'b0, shape_frac_q}));
+    if (state_q == TM_WEIGHT) begin
+      mul_a_o = MUL_A_W'(tau_q);
+      mul_b_o = MUL_B_W'(tau_q);
+    end
+  end
 
   // Entry i of the table of the slot's coefficient set is the offset at
   // ratio -2 + i / 16
@@ -231,9 +250,8 @@ module pbd_estim_timing
           shape_step_q <= TAU_W'(shape_high - shape_low);
           shape_frac_q <= shape_pos_q[9:0];
         end
-        5'd2: shape_prod_q <= 26'(shape_step_q) * 26'(shape_frac_q);
-        5'd3: tau_sum_q <= shape_base_q + TAU_W'(shape_prod_q >> 10);
-        default: begin
+        5'd4: tau_sum_q <= shape_base_q + TAU_W'(shape_prod >> 10);
+        5'd5: begin
           if (!uw_q && tau_sum_q > TAU_ONE) begin
             tau_q <= TAU_ONE;
           end else if (!uw_q && tau_sum_q < -TAU_ONE) begin
@@ -242,18 +260,21 @@ module pbd_estim_timing
             tau_q <= tau_sum_q;
           end
         end
+        default: begin
+        end
       endcase
     end
 
     // quadratic Lagrange weights at tau for offsets -1, 0 and +1
     if (state_q == TM_WEIGHT) begin
       unique case (step_q)
-        5'd0: square_q <= 32'(tau_q) * 32'(tau_q);
-        5'd1: tau_square_q <= (TAU_W + 1)'(square_q >>> 14);
-        default: begin
+        5'd2: tau_square_q <= (TAU_W + 1)'(square >>> 14);
+        5'd3: begin
           weight_q[0] <= WEIGHT_W'((tau_square_q - (TAU_W + 1)'(tau_q)) >>> 1);
           weight_q[1] <= WEIGHT_W'(ONE_Q14) - WEIGHT_W'(tau_square_q);
           weight_q[2] <= WEIGHT_W'((tau_square_q + (TAU_W + 1)'(tau_q)) >>> 1);
+        end
+        default: begin
         end
       endcase
     end

@@ -10,7 +10,10 @@ module pbd_estim_uw
     localparam int unsigned FREQ_W   = 24,
     localparam int unsigned CORR_W   = 21,
     localparam int unsigned ENERGY_W = 40,
-    localparam int unsigned DELTA_W  = 18
+    localparam int unsigned DELTA_W  = 18,
+    localparam int unsigned MUL_A_W  = 27,
+    localparam int unsigned MUL_B_W  = 24,
+    localparam int unsigned MUL_W    = MUL_A_W + MUL_B_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,11 +39,16 @@ module pbd_estim_uw
     output logic                      fix_done_o,
     output logic signed [ FREQ_W-1:0] dfreq_o,
     output logic signed [       15:0] back_o,
-    output logic signed [       15:0] drift_o
+    output logic signed [       15:0] drift_o,
+
+    output logic signed [MUL_A_W-1:0] mul_a_o,
+    output logic signed [MUL_B_W-1:0] mul_b_o,
+    input  logic signed [  MUL_W-1:0] mul_i
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     UW_IDLE,
+    UW_GATE_SQUARE,
     UW_GATE_RATIO,
     UW_GATE_RULE,
     UW_FIX
@@ -50,7 +58,7 @@ module pbd_estim_uw
   localparam int unsigned DRIFT_MAX = 511;
 
   uw_state_e state_q;
-  logic [4:0] step_q;
+  logic [5:0] step_q;
 
   logic signed [FREQ_W-1:0] uw_dfreq_q;
   logic signed [FREQ_W+8:0] uw_back_q;
@@ -67,29 +75,35 @@ module pbd_estim_uw
       state_q <= UW_IDLE;
       step_q  <= '0;
     end else begin
-      step_q <= step_q + 5'd1;
+      step_q <= step_q + 6'd1;
       unique case (state_q)
         UW_IDLE: begin
           step_q <= '0;
           if (gate_start_i) begin
-            state_q <= UW_GATE_RATIO;
+            state_q <= UW_GATE_SQUARE;
           end else if (fix_start_i) begin
             state_q <= UW_FIX;
           end
         end
+        UW_GATE_SQUARE: begin
+          if (step_q == 6'd2) begin
+            state_q <= UW_GATE_RATIO;
+            step_q  <= '0;
+          end
+        end
         UW_GATE_RATIO: begin
-          if (step_q == 5'd20) begin
+          if (step_q == 6'd20) begin
             state_q <= UW_GATE_RULE;
             step_q  <= '0;
           end
         end
         UW_GATE_RULE: begin
-          if (step_q == 5'd4) begin
+          if (step_q == 6'd10) begin
             state_q <= UW_IDLE;
           end
         end
         default: begin
-          if (step_q == 5'd29) begin
+          if (step_q == 6'd32) begin
             state_q <= UW_IDLE;
           end
         end
@@ -97,8 +111,8 @@ module pbd_estim_uw
     end
   end
 
-  assign gate_done_o = (state_q == UW_GATE_RULE) && (step_q == 5'd4);
-  assign fix_done_o  = (state_q == UW_FIX) && (step_q == 5'd29);
+  assign gate_done_o = (state_q == UW_GATE_RULE) && (step_q == 6'd10);
+  assign fix_done_o  = (state_q == UW_FIX) && (step_q == 6'd32);
 
   // ==========================================================================
   // Postamble gate: signal fraction r = |sum|^2 / (2 P E)
@@ -108,6 +122,7 @@ module pbd_estim_uw
   // deviations of the preamble estimate turn the phase across the distance D
   // by less than half a cycle: SNR > 29.2 D^2 / P^3, with r / (1 - r) for SNR.
   logic [43:0] sum_power_q;
+  logic [36:0] gate_lhs_low_q;
   logic [43:0] sum_square_re_q;
   logic [43:0] sum_square_im_q;
   logic [59:0] snr_num_q;
@@ -117,7 +132,6 @@ module pbd_estim_uw
   logic [15:0] ratio_q;
   logic        ratio_sat_q;
   logic [12:0] distance;
-  logic [25:0] distance_square_q;
   logic [14:0] gate_const;
   logic [40:0] gate_q24_q;
   logic [40:0] gate_one_q;
@@ -148,24 +162,36 @@ module pbd_estim_uw
     end
   end
 
+  // Energy times 2P, as 64 times the energy times P / 32
+  logic [59:0] energy_times_p;
+
+  always_comb begin
+    unique case (pre_i)
+      PRE_32:  energy_times_p = 60'(energy_i) << 6;
+      PRE_64:  energy_times_p = 60'(energy_i) << 7;
+      PRE_96:  energy_times_p = (60'(energy_i) << 7) + (60'(energy_i) << 6);
+      default: energy_times_p = 60'(energy_i) << 8;
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
+    if (state_q == UW_GATE_SQUARE && step_q == 6'd2) begin
+      sum_square_re_q <= 44'(mul_i);
+    end
     if (state_q == UW_GATE_RATIO) begin
       unique case (step_q)
-        5'd0: begin
-          sum_square_re_q <= 44'($signed(sum_re_i) * $signed(sum_re_i));
-          sum_square_im_q <= 44'($signed(sum_im_i) * $signed(sum_im_i));
-        end
-        5'd1: sum_power_q <= sum_square_re_q + sum_square_im_q;
-        5'd2: begin
+        6'd0: sum_square_im_q <= 44'(mul_i);
+        6'd1: sum_power_q <= sum_square_re_q + sum_square_im_q;
+        6'd2: begin
           snr_num_q <= 60'(sum_power_q) << {shift_i, 1'b0};
-          snr_den_q <= 60'(energy_i) * 60'(twice_p);
+          snr_den_q <= energy_times_p;
         end
-        5'd3: begin
+        6'd3: begin
           div_rem_q <= 21'(snr_num_q >> snr_shift);
           div_den_q <= 21'(snr_den_q >> snr_shift);
           ratio_q   <= '0;
         end
-        5'd4: begin
+        6'd4: begin
           ratio_sat_q <= (21'(snr_num_q >> snr_shift) >= 21'(snr_den_q >> snr_shift))
                          || (snr_num_q >> snr_shift) > 60'h1F_FFFF;
           if ({div_rem_q, 1'b0} >= {1'b0, div_den_q}) begin
@@ -178,7 +204,7 @@ module pbd_estim_uw
         end
         // Estimates above 20 dB are held at 20 dB, the top of the operating
         // range, because the on-time energy reads low at high Es/N0.
-        5'd20: begin
+        6'd20: begin
           if (div_den_q == '0) begin
             ratio_q <= '0;
           end else if (ratio_sat_q || ratio_q > RATIO_MAX) begin
@@ -198,13 +224,13 @@ module pbd_estim_uw
     end
     if (state_q == UW_GATE_RULE) begin
       unique case (step_q)
-        5'd0: distance_square_q <= 26'(distance) * 26'(distance);
-        5'd1: gate_q24_q <= 41'(distance_square_q) * 41'(gate_const);
-        5'd2: begin
+        6'd4: gate_q24_q <= 41'(mul_i);
+        6'd5: begin
           gate_one_q <= 41'(gate_q24_q) + 41'(1 << 24);
           gate_rhs_q <= 58'(gate_q24_q) << 16;
         end
-        5'd3: gate_lhs_q <= 58'(ratio_q) * 58'(gate_one_q);
+        6'd8: gate_lhs_low_q <= 37'(mul_i);
+        6'd9: gate_lhs_q <= (58'(mul_i) << 21) + 58'(gate_lhs_low_q);
         default: begin
         end
       endcase
@@ -220,7 +246,6 @@ module pbd_estim_uw
   // uw_offset samples off the preamble timing, which the predicted phase
   // includes. The timing difference t over the same D, in Q14 samples, gives
   // the drift t 2^7 / D in 2^-22, by a second division in step with the first.
-  logic signed [38:0] uw_pred_prod_q;
   logic signed [15:0] uw_error_q;
   logic               uw_neg_q;
   logic        [22:0] uw_rem_q;
@@ -247,19 +272,17 @@ module pbd_estim_uw
 
   always_ff @(posedge clk_i) begin
     if (state_q == UW_FIX) begin
-      if (step_q == 5'd0) begin
-        uw_pred_prod_q <= 39'(freq_i) * 39'(signed'({1'b0, uw_span_q}));
-      end else if (step_q == 5'd1) begin
-        uw_error_q  <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(uw_pred_prod_q >>> 9);
+      if (step_q == 6'd2) begin
+        uw_error_q  <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(39'(mul_i) >>> 9);
         uw_rem_q    <= '0;
         uw_quot_q   <= '0;
         drift_rem_q <= '0;
         drift_neg_q <= delta_i[DELTA_W-1];
         drift_quot_q <= {delta_abs, 8'h00};
-      end else if (step_q == 5'd2) begin
+      end else if (step_q == 6'd3) begin
         uw_neg_q  <= uw_error_q[15];
         uw_quot_q <= {(uw_error_q[15] ? 16'(-uw_error_q) : 16'(uw_error_q)), 8'h00};
-      end else if (step_q <= 5'd26) begin
+      end else if (step_q >= 6'd4 && step_q <= 6'd27) begin
         // restoring divisions by D, quotients shifted in from the right
         if ({uw_rem_q, uw_quot_q[23]} >= 24'(distance)) begin
           uw_rem_q  <= 23'({uw_rem_q, uw_quot_q[23]} - 24'(distance));
@@ -275,11 +298,10 @@ module pbd_estim_uw
           drift_rem_q  <= {drift_rem_q[21:0], drift_quot_q[23]};
           drift_quot_q <= {drift_quot_q[22:0], 1'b0};
         end
-      end else if (step_q == 5'd27) begin
+      end else if (step_q == 6'd28) begin
         uw_dfreq_q  <= uw_neg_q ? -FREQ_W'(uw_quot_q) : FREQ_W'(uw_quot_q);
         drift_abs_q <= 23'((drift_quot_q + 24'd1) >> 1);
-      end else if (step_q == 5'd28) begin
-        uw_back_q <= (FREQ_W + 9)'(uw_dfreq_q) * (FREQ_W + 9)'(signed'({1'b0, twice_p}) - 10'sd2);
+      end else if (step_q == 6'd29) begin
         // Held to the report range, which also keeps the interpolator
         // within one sample of its start over the longest burst
         if (drift_abs_q > 23'(DRIFT_MAX)) begin
@@ -287,8 +309,51 @@ module pbd_estim_uw
         end else begin
           drift_q <= drift_neg_q ? -16'(drift_abs_q) : 16'(drift_abs_q);
         end
+      end else if (step_q == 6'd31) begin
+        uw_back_q <= (FREQ_W + 9)'(mul_i);
       end
     end
+  end
+
+  // ==========================================================================
+  // Multiplier requests
+  // ==========================================================================
+
+  // Operands for the shared multiplier of pbd_estim_solve, whose product
+  // returns on mul_i two cycles after the request. The gate product
+  // ratio (1 + G) is taken in two halves of the 41-bit factor.
+  always_comb begin
+    mul_a_o = MUL_A_W'(uw_dfreq_q);
+    mul_b_o = MUL_B_W'(signed'({1'b0, twice_p}) - 10'sd2);
+    unique case (state_q)
+      UW_GATE_SQUARE: begin
+        mul_a_o = MUL_A_W'(step_q == 6'd0 ? sum_re_i : sum_im_i);
+        mul_b_o = MUL_B_W'(step_q == 6'd0 ? sum_re_i : sum_im_i);
+      end
+      UW_GATE_RULE: begin
+        if (step_q == 6'd0) begin
+          mul_a_o = MUL_A_W'(signed'({1'b0, distance}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, distance}));
+        end else if (step_q == 6'd2) begin
+          mul_a_o = MUL_A_W'(signed'({1'b0, mul_i[25:0]}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, gate_const}));
+        end else if (step_q == 6'd6) begin
+          mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[20:0]}));
+        end else begin
+          mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[40:21]}));
+        end
+      end
+      UW_FIX: begin
+        if (step_q == 6'd0) begin
+          mul_a_o = MUL_A_W'(freq_i);
+          mul_b_o = MUL_B_W'(signed'({1'b0, uw_span_q}));
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,7 +361,7 @@ module pbd_estim_uw
       refine_q <= 1'b0;
     end else if (clear_i || gate_start_i) begin
       refine_q <= 1'b0;
-    end else if (state_q == UW_GATE_RULE && step_q == 5'd4) begin
+    end else if (state_q == UW_GATE_RULE && step_q == 6'd10) begin
       refine_q <= (gate_lhs_q > gate_rhs_q);
     end
   end
