@@ -231,7 +231,7 @@ module pbd_estim_solve
       .shift_i    (shift_i),
       .mul_a_o    (timing_mul_a),
       .mul_b_o    (timing_mul_b),
-      .mul_i      (mul_q[31:0]),
+      .mul_i      (mul_q[32:0]),
       .done_o     (timing_done),
       .tau_o      (tau),
       .si_re_o    (si_re),

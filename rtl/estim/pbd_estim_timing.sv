@@ -13,7 +13,8 @@ module pbd_estim_timing
     localparam int unsigned CORR_W  = 21,
     localparam int unsigned TAU_W   = 16,
     localparam int unsigned MUL_A_W = 27,
-    localparam int unsigned MUL_B_W = 24
+    localparam int unsigned MUL_B_W = 24,
+    localparam int unsigned PROD_W  = 33
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +33,7 @@ module pbd_estim_timing
 
     output logic signed [MUL_A_W-1:0] mul_a_o,
     output logic signed [MUL_B_W-1:0] mul_b_o,
-    input  logic signed [       31:0] mul_i,
+    input  logic signed [ PROD_W-1:0] mul_i,
 
     output logic                     done_o,
     output logic signed [ TAU_W-1:0] tau_o,
@@ -79,11 +80,12 @@ module pbd_estim_timing
   logic                uw_q;
   logic                interp_run_q;
   logic          [3:0] interp_m_q;
-  logic                interp2_valid_q;
-  logic          [3:0] interp2_m_q;
+  logic          [2:0] interp_k_q;
+  logic                write_valid_q;
+  logic          [3:0] write_m_q;
   logic                interp_done;
 
-  assign interp_done = interp2_valid_q && interp2_m_q == segs_i;
+  assign interp_done = write_valid_q && write_m_q == segs_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +127,7 @@ module pbd_estim_timing
           end
         end
         default: begin
-          if (interp_run_q && interp_m_q == segs_i) begin
+          if (interp_run_q && interp_m_q == segs_i && interp_k_q == 3'd5) begin
             interp_run_q <= 1'b0;
           end
           if (interp_done) begin
@@ -208,15 +210,35 @@ module pbd_estim_timing
 
   // Products of the shared multiplier, requested two cycles ahead
   assign shape_prod = 26'(mul_i);
-  assign square     = mul_i;
+  assign square     = 32'(mul_i);
+
+  logic  [1:0] interp_d;
+  word_t       interp_seg;
+
+  // Product k of a segment is weight k / 2 times the real part of the
+  // segment at that offset for even k, and its imaginary part for odd k
+  assign interp_d = 2'(interp_k_q >> 1);
+  assign interp_seg = interp_k_q[0] ? seg_word(
+      seg_im_i[interp_d][interp_m_q], shift_i
+  ) : seg_word(
+      seg_re_i[interp_d][interp_m_q], shift_i
+  );
 
   always_comb begin
-    mul_a_o = MUL_A_W'(signed'({1'b0, shape_step_q}));
-    mul_b_o = MUL_B_W'(signed'({1'b0, shape_frac_q}));
-    if (state_q == TM_WEIGHT) begin
-      mul_a_o = MUL_A_W'(tau_q);
-      mul_b_o = MUL_B_W'(tau_q);
-    end
+    unique case (state_q)
+      TM_WEIGHT: begin
+        mul_a_o = MUL_A_W'(tau_q);
+        mul_b_o = MUL_B_W'(tau_q);
+      end
+      TM_INTERP: begin
+        mul_a_o = MUL_A_W'(weight_q[interp_d]);
+        mul_b_o = MUL_B_W'(interp_seg);
+      end
+      default: begin
+        mul_a_o = MUL_A_W'(signed'({1'b0, shape_step_q}));
+        mul_b_o = MUL_B_W'(signed'({1'b0, shape_frac_q}));
+      end
+    endcase
   end
 
   // Entry i of the table of the slot's coefficient set is the offset at
@@ -284,66 +306,87 @@ module pbd_estim_timing
   // Interpolated segments
   // ==========================================================================
 
-  logic                          interp0_valid_q;
-  logic        [            3:0] interp0_m_q;
-  word_t                         interp0_re_q      [   3];
-  word_t                         interp0_im_q      [   3];
-  logic                          interp1_valid_q;
-  logic        [            3:0] interp1_m_q;
-  logic signed [WEIGHT_W+CW-1:0] interp1_re_q      [   3];
-  logic signed [WEIGHT_W+CW-1:0] interp1_im_q      [   3];
-  logic signed [  WEIGHT_W+CW:0] interp2_re_q;
-  logic signed [  WEIGHT_W+CW:0] interp2_im_q;
-  logic signed [WEIGHT_W+CW-1:0] interp2_re_last_q;
-  logic signed [WEIGHT_W+CW-1:0] interp2_im_last_q;
-  logic signed [WEIGHT_W+CW+1:0] interp_sum_re;
-  logic signed [WEIGHT_W+CW+1:0] interp_sum_im;
-  word_t                         si_re_q           [SEGS];
-  word_t                         si_im_q           [SEGS];
-  logic signed [     CORR_W-1:0] uw_sum_re_q;
-  logic signed [     CORR_W-1:0] uw_sum_im_q;
+  // Interpolated segment m is the sum over d of weight d times segment d, m,
+  // formed from six products of the shared multiplier. The unique word also
+  // sums its segments.
+  localparam int unsigned ACC_W = WEIGHT_W + CW + 2;
 
-  assign interp_sum_re = (WEIGHT_W + CW + 2)'(interp2_re_q) + (WEIGHT_W + CW + 2)'(interp2_re_last_q);
-  assign interp_sum_im = (WEIGHT_W + CW + 2)'(interp2_im_q) + (WEIGHT_W + CW + 2)'(interp2_im_last_q);
+  typedef logic signed [ACC_W-1:0] acc_t;
 
-  // Interpolated segment m is the sum over d of weight d times segment d, m.
-  // The unique word also sums its segments. The selected and scaled segments
-  // are registered ahead of the multipliers to keep the select, the shift and
-  // the multiply out of one cycle.
+  logic                     tag1_valid_q;
+  logic        [       3:0] tag1_m_q;
+  logic        [       2:0] tag1_k_q;
+  logic                     tag2_valid_q;
+  logic        [       3:0] tag2_m_q;
+  logic        [       2:0] tag2_k_q;
+  acc_t                     product;
+  acc_t                     acc_re_q;
+  acc_t                     acc_im_q;
+  word_t                    si_re_q      [SEGS];
+  word_t                    si_im_q      [SEGS];
+  word_t                    write_re;
+  word_t                    write_im;
+  logic signed [CORR_W-1:0] uw_sum_re_q;
+  logic signed [CORR_W-1:0] uw_sum_im_q;
+
+  assign product  = ACC_W'(mul_i);
+  assign write_re = saturate(acc_re_q >>> 14);
+  assign write_im = saturate(acc_im_q >>> 14);
+
   always_ff @(posedge clk_i) begin
     if (state_q == TM_WEIGHT) begin
       interp_m_q <= '0;
+      interp_k_q <= '0;
     end else if (interp_run_q) begin
-      interp_m_q <= interp_m_q + 4'd1;
+      if (interp_k_q == 3'd5) begin
+        interp_k_q <= '0;
+        interp_m_q <= interp_m_q + 4'd1;
+      end else begin
+        interp_k_q <= interp_k_q + 3'd1;
+      end
     end
-    interp0_valid_q <= interp_run_q && !clear_i;
-    interp0_m_q     <= interp_m_q;
-    for (int d = 0; d < 3; d++) begin
-      interp0_re_q[d] <= seg_word(seg_re_i[d][interp_m_q], shift_i);
-      interp0_im_q[d] <= seg_word(seg_im_i[d][interp_m_q], shift_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag1_valid_q  <= 1'b0;
+      tag2_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      tag1_valid_q  <= 1'b0;
+      tag2_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else begin
+      tag1_valid_q  <= interp_run_q;
+      tag2_valid_q  <= tag1_valid_q;
+      write_valid_q <= tag2_valid_q && tag2_k_q == 3'd5;
     end
-    interp1_valid_q <= interp0_valid_q && !clear_i;
-    interp1_m_q     <= interp0_m_q;
-    for (int d = 0; d < 3; d++) begin
-      interp1_re_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(interp0_re_q[d]);
-      interp1_im_q[d] <= (WEIGHT_W + CW)'(weight_q[d]) * (WEIGHT_W + CW)'(interp0_im_q[d]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag1_m_q  <= interp_m_q;
+    tag1_k_q  <= interp_k_q;
+    tag2_m_q  <= tag1_m_q;
+    tag2_k_q  <= tag1_k_q;
+    write_m_q <= tag2_m_q;
+    if (tag2_valid_q) begin
+      unique case (tag2_k_q)
+        3'd0:       acc_re_q <= product;
+        3'd1:       acc_im_q <= product;
+        3'd2, 3'd4: acc_re_q <= acc_re_q + product;
+        default:    acc_im_q <= acc_im_q + product;
+      endcase
     end
-    interp2_valid_q <= interp1_valid_q && !clear_i;
-    interp2_m_q <= interp1_m_q;
-    interp2_re_q <= (WEIGHT_W + CW + 1)'(interp1_re_q[0]) + (WEIGHT_W + CW + 1)'(interp1_re_q[1]);
-    interp2_im_q <= (WEIGHT_W + CW + 1)'(interp1_im_q[0]) + (WEIGHT_W + CW + 1)'(interp1_im_q[1]);
-    interp2_re_last_q <= interp1_re_q[2];
-    interp2_im_last_q <= interp1_im_q[2];
-    if (interp2_valid_q) begin
-      si_re_q[interp2_m_q] <= saturate(interp_sum_re >>> 14);
-      si_im_q[interp2_m_q] <= saturate(interp_sum_im >>> 14);
+    if (write_valid_q) begin
+      si_re_q[write_m_q] <= write_re;
+      si_im_q[write_m_q] <= write_im;
     end
     if (state_q == TM_WEIGHT) begin
       uw_sum_re_q <= '0;
       uw_sum_im_q <= '0;
-    end else if (interp2_valid_q && uw_q) begin
-      uw_sum_re_q <= uw_sum_re_q + CORR_W'(saturate(interp_sum_re >>> 14));
-      uw_sum_im_q <= uw_sum_im_q + CORR_W'(saturate(interp_sum_im >>> 14));
+    end else if (write_valid_q && uw_q) begin
+      uw_sum_re_q <= uw_sum_re_q + CORR_W'(write_re);
+      uw_sum_im_q <= uw_sum_im_q + CORR_W'(write_im);
     end
   end
 
