@@ -10,7 +10,9 @@ module pbd_estim_lag
     localparam int unsigned SEG_W = 21,
     localparam int unsigned SEGS  = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned CW    = 16,
-    localparam int unsigned LAG_W = 36
+    localparam int unsigned LAG_W = 36,
+    localparam int unsigned MUL_A_W = 27,
+    localparam int unsigned MUL_B_W = 24
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +29,10 @@ module pbd_estim_lag
     input logic        [     4:0]            shift_i,
     input logic signed [  CW-1:0]            si_re_i [SEGS],
     input logic signed [  CW-1:0]            si_im_i [SEGS],
+
+    output logic signed [MUL_A_W-1:0] mul_a_o,
+    output logic signed [MUL_B_W-1:0] mul_b_o,
+    input  logic signed [   2*CW-1:0] mul_i,
 
     output logic                    busy_o,
     output logic signed [LAG_W-1:0] lag_re_o[4],
@@ -81,97 +87,114 @@ module pbd_estim_lag
   end
 
   // ==========================================================================
-  // Product pipeline
+  // Products
   // ==========================================================================
 
-  logic                   mul_valid_q;
-  logic        [     1:0] mul_sel_q;
-  word_t                  a_re_q;
-  word_t                  a_im_q;
-  word_t                  b_re_q;
-  word_t                  b_im_q;
-  logic                   prod_valid_q;
-  logic        [     1:0] prod_sel_q;
-  logic signed [2*CW-1:0] prod_rr_q;
-  logic signed [2*CW-1:0] prod_ii_q;
-  logic signed [2*CW-1:0] prod_ir_q;
-  logic signed [2*CW-1:0] prod_ri_q;
-  logic                   term_valid_q;
-  logic        [     1:0] term_sel_q;
-  logic signed [  2*CW:0] term_re_q;
-  logic signed [  2*CW:0] term_im_q;
-  lag_t                   lag_re_q     [4];
-  lag_t                   lag_im_q     [4];
+  // Each term lead times conj(back) takes four products of the shared
+  // multiplier, which return two cycles after their request: real times
+  // real and imaginary times imaginary into the real sum, then imaginary
+  // times real and, subtracted, real times imaginary into the imaginary sum.
+  logic [1:0] lag_k_q;
+  logic       tag1_valid_q;
+  logic [1:0] tag1_sel_q;
+  logic [1:0] tag1_k_q;
+  logic       tag2_valid_q;
+  logic [1:0] tag2_sel_q;
+  logic [1:0] tag2_k_q;
+  lag_t       product;
+  lag_t       lag_re_q     [4];
+  lag_t       lag_im_q     [4];
+
+  assign product = LAG_W'(mul_i);
+
+  always_comb begin
+    unique case (lag_k_q)
+      2'd0: begin
+        mul_a_o = MUL_A_W'(lead_re);
+        mul_b_o = MUL_B_W'(back_re);
+      end
+      2'd1: begin
+        mul_a_o = MUL_A_W'(lead_im);
+        mul_b_o = MUL_B_W'(back_im);
+      end
+      2'd2: begin
+        mul_a_o = MUL_A_W'(lead_im);
+        mul_b_o = MUL_B_W'(back_re);
+      end
+      default: begin
+        mul_a_o = MUL_A_W'(lead_re);
+        mul_b_o = MUL_B_W'(back_im);
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_run_q    <= 1'b0;
       lag_sel_q    <= '0;
       lag_m_q      <= '0;
-      mul_valid_q  <= 1'b0;
-      prod_valid_q <= 1'b0;
-      term_valid_q <= 1'b0;
+      lag_k_q      <= '0;
+      tag1_valid_q <= 1'b0;
+      tag2_valid_q <= 1'b0;
     end else if (clear_i) begin
       lag_run_q    <= 1'b0;
       lag_sel_q    <= '0;
       lag_m_q      <= '0;
-      mul_valid_q  <= 1'b0;
-      prod_valid_q <= 1'b0;
-      term_valid_q <= 1'b0;
+      lag_k_q      <= '0;
+      tag1_valid_q <= 1'b0;
+      tag2_valid_q <= 1'b0;
     end else begin
-      mul_valid_q  <= lag_run_q;
-      prod_valid_q <= mul_valid_q;
-      term_valid_q <= prod_valid_q;
+      tag1_valid_q <= lag_run_q;
+      tag2_valid_q <= tag1_valid_q;
       if (start_i) begin
         lag_run_q <= 1'b1;
         lag_sel_q <= 2'd0;
         lag_m_q   <= 4'd1;
+        lag_k_q   <= '0;
       end else if (refine_start_i) begin
         lag_run_q <= 1'b1;
         lag_sel_q <= 2'd3;
         lag_m_q   <= lag_b_i;
+        lag_k_q   <= '0;
       end else if (lag_run_q) begin
-        if (lag_m_q != segs_i) begin
-          lag_m_q <= lag_m_q + 4'd1;
-        end else if (lag_sel_q == 2'd0) begin
-          lag_sel_q <= 2'd1;
-          lag_m_q   <= lag_a_i;
-        end else if (lag_sel_q == 2'd1) begin
-          lag_sel_q <= 2'd2;
-          lag_m_q   <= lag_b_i;
-        end else begin
-          lag_run_q <= 1'b0;
+        lag_k_q <= lag_k_q + 2'd1;
+        if (lag_k_q == 2'd3) begin
+          if (lag_m_q != segs_i) begin
+            lag_m_q <= lag_m_q + 4'd1;
+          end else if (lag_sel_q == 2'd0) begin
+            lag_sel_q <= 2'd1;
+            lag_m_q   <= lag_a_i;
+          end else if (lag_sel_q == 2'd1) begin
+            lag_sel_q <= 2'd2;
+            lag_m_q   <= lag_b_i;
+          end else begin
+            lag_run_q <= 1'b0;
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mul_sel_q  <= lag_sel_q;
-    a_re_q     <= lead_re;
-    a_im_q     <= lead_im;
-    b_re_q     <= back_re;
-    b_im_q     <= back_im;
-    prod_sel_q <= mul_sel_q;
-    prod_rr_q  <= a_re_q * b_re_q;
-    prod_ii_q  <= a_im_q * b_im_q;
-    prod_ir_q  <= a_im_q * b_re_q;
-    prod_ri_q  <= a_re_q * b_im_q;
-    term_sel_q <= prod_sel_q;
-    term_re_q  <= (2 * CW + 1)'(prod_rr_q) + (2 * CW + 1)'(prod_ii_q);
-    term_im_q  <= (2 * CW + 1)'(prod_ir_q) - (2 * CW + 1)'(prod_ri_q);
+    tag1_sel_q <= lag_sel_q;
+    tag1_k_q   <= lag_k_q;
+    tag2_sel_q <= tag1_sel_q;
+    tag2_k_q   <= tag1_k_q;
     if (clear_i) begin
       for (int l = 0; l < 4; l++) begin
         lag_re_q[l] <= '0;
         lag_im_q[l] <= '0;
       end
-    end else if (term_valid_q) begin
-      lag_re_q[term_sel_q] <= lag_re_q[term_sel_q] + LAG_W'(term_re_q);
-      lag_im_q[term_sel_q] <= lag_im_q[term_sel_q] + LAG_W'(term_im_q);
+    end else if (tag2_valid_q) begin
+      unique case (tag2_k_q)
+        2'd0, 2'd1: lag_re_q[tag2_sel_q] <= lag_re_q[tag2_sel_q] + product;
+        2'd2:       lag_im_q[tag2_sel_q] <= lag_im_q[tag2_sel_q] + product;
+        default:    lag_im_q[tag2_sel_q] <= lag_im_q[tag2_sel_q] - product;
+      endcase
     end
   end
 
-  assign busy_o   = lag_run_q || mul_valid_q || prod_valid_q || term_valid_q;
+  assign busy_o   = lag_run_q || tag1_valid_q || tag2_valid_q;
   assign lag_re_o = lag_re_q;
   assign lag_im_o = lag_im_q;
 

@@ -88,6 +88,8 @@ module pbd_estim_solve
   logic signed  [MUL_A_W-1:0] timing_mul_a;
   logic signed  [MUL_B_W-1:0] timing_mul_b;
   logic signed  [MUL_A_W-1:0] uw_mul_a;
+  logic signed  [MUL_A_W-1:0] lag_mul_a;
+  logic signed  [MUL_B_W-1:0] lag_mul_b;
   logic signed  [MUL_B_W-1:0] uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
@@ -184,6 +186,9 @@ module pbd_estim_solve
       .shift_i       (shift_i),
       .si_re_i       (si_re),
       .si_im_i       (si_im),
+      .mul_a_o       (lag_mul_a),
+      .mul_b_o       (lag_mul_b),
+      .mul_i         (mul_q[2*CW-1:0]),
       .busy_o        (lag_busy),
       .lag_re_o      (lag_re),
       .lag_im_o      (lag_im)
@@ -633,6 +638,10 @@ module pbd_estim_solve
 
   always_ff @(posedge clk_i) begin
     unique case (state_q)
+      SV_LAG, SV_LAG2: begin
+        mul_a_q <= lag_mul_a;
+        mul_b_q <= lag_mul_b;
+      end
       SV_TIMING: begin
         mul_a_q <= timing_mul_a;
         mul_b_q <= timing_mul_b;
