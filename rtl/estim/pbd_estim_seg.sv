@@ -204,32 +204,43 @@ module pbd_estim_seg
     end
   end
 
-  // On-time sample energy for the signal-to-noise estimate
-  logic                power_valid_q;
-  logic [    2*CW-1:0] power_x_q;
-  logic [    2*CW-1:0] power_y_q;
-  logic                sum_valid_q;
-  logic [      2*CW:0] power_q;
-  logic [ENERGY_W-1:0] energy_q;
-  logic                on_time;
+  // On-time sample energy for the signal-to-noise estimate. On-time samples
+  // are at least two cycles apart, so one multiplier squares x, then y.
+  logic                 square_y_q;
+  word_t                hold_y_q;
+  logic                 power_valid_q;
+  logic  [    2*CW-1:0] power_x_q;
+  logic  [    2*CW-1:0] power_y_q;
+  logic                 sum_valid_q;
+  logic  [      2*CW:0] power_q;
+  logic  [ENERGY_W-1:0] energy_q;
+  logic                 on_time;
+  word_t                square_in;
 
-  assign on_time = collect && pos_out_q[0] && (pos_out_q < last_pos);
+  assign on_time   = collect && pos_out_q[0] && (pos_out_q < last_pos);
+  assign square_in = square_y_q ? hold_y_q : x_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      square_y_q    <= 1'b0;
       power_valid_q <= 1'b0;
       sum_valid_q   <= 1'b0;
     end else begin
-      power_valid_q <= on_time && !clear_i;
+      square_y_q    <= on_time && !clear_i;
+      power_valid_q <= square_y_q && !clear_i;
       sum_valid_q   <= power_valid_q && !clear_i;
     end
   end
 
   // Position j = 2k + 1 carries offset 0 of symbol k
   always_ff @(posedge clk_i) begin
-    power_x_q <= $unsigned((2 * CW)'(x_q) * (2 * CW)'(x_q));
-    power_y_q <= $unsigned((2 * CW)'(y_q) * (2 * CW)'(y_q));
-    power_q   <= (2 * CW + 1)'(power_x_q) + (2 * CW + 1)'(power_y_q);
+    if (square_y_q) begin
+      power_y_q <= $unsigned((2 * CW)'(square_in) * (2 * CW)'(square_in));
+    end else begin
+      power_x_q <= $unsigned((2 * CW)'(square_in) * (2 * CW)'(square_in));
+      hold_y_q  <= y_q;
+    end
+    power_q <= (2 * CW + 1)'(power_x_q) + (2 * CW + 1)'(power_y_q);
     if (clear_i) begin
       energy_q <= '0;
     end else if (sum_valid_q) begin
