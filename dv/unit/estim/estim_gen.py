@@ -48,6 +48,9 @@ GROUPS = [
     (10.0, 3, 1000, 4, [-0.02, 0.02, 0.02, -0.02], 0, [-7.75, 7.75, -8.0, 8.0]),
     (3.0, 3, 300, 4, [0.02, -0.02, -0.02, 0.02], 0, [8.0, -8.0, 8.0, -8.0]),
     (15.0, 0, 1000, 8, None, 0, None),
+    (16.0, 0, 200, 6, None, 0, None),
+    (16.0, 0, 120, 6, None, 0, None),
+    (15.0, 2, 300, 4, None, 0, None),
 ]
 
 
@@ -161,6 +164,13 @@ def drift_bound(esn0, pre_len, nsym):
     return int(np.floor(5 * sigma * DRIFT_SCALE + 1))
 
 
+def set_rolloff(rolloff):
+    """Shapes the bursts and filters them with the set of this roll-off."""
+    fm.ROLL_OFF = rolloff
+    fm.rrc.__defaults__ = (rolloff,)
+    fm.PULSE_NORM = np.sqrt(np.sum(fm.rrc((np.arange(fm.MF_TAPS) - fm.MF_TAPS // 2) / 2.0) ** 2))
+
+
 def pick(value, index):
     return value[index % len(value)] if isinstance(value, list) else value
 
@@ -169,7 +179,9 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--out", required=True)
     ap.add_argument("--seed", type=int, default=5)
+    ap.add_argument("--rolloff", type=float, default=fm.ROLL_OFF)
     args = ap.parse_args()
+    set_rolloff(args.rolloff)
     rng = np.random.default_rng(args.seed)
 
     cases = []

@@ -6,7 +6,7 @@ module tb_estim;
   import pbd_pkg::*;
 
   localparam int unsigned MAX_SLOTS = 128;
-  localparam int unsigned GROUPS    = 17;
+  localparam int unsigned GROUPS    = 20;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
@@ -17,8 +17,9 @@ module tb_estim;
 
   localparam int END_SYMBOLS = 64;
 
-  // The generator shapes its bursts with roll-off 0.2, coefficient set 2
-  localparam logic [1:0] MF_SET = 2'd2;
+  // The generator shapes its bursts with roll-off 0.2 (coefficient set 2)
+  // unless +MF_SET names another set
+  logic [1:0] mf_set;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -189,8 +190,11 @@ module tb_estim;
     ctx_in_valid = 1'b0;
     ctx_in       = '0;
     bank         = '0;
-    bank[0].mf_sel = MF_SET;
-    bank[1].mf_sel = MF_SET;
+    if (!$value$plusargs("MF_SET=%d", mf_set)) begin
+      mf_set = 2'd2;
+    end
+    bank[0].mf_sel = mf_set;
+    bank[1].mf_sel = mf_set;
     u_server.base = BASE;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -263,6 +267,69 @@ module tb_estim;
   int     diff_count;
   logic   expect_stream [MAX_SLOTS];
 
+  // Errors against the truth per preamble length (index P / 32 - 1), and
+  // the summed Cramer-Rao variances of the bursts, in report steps squared
+  localparam int unsigned QUANTITIES = 3;
+  localparam real PI = 3.14159265358979;
+  real    bias_sum [4][QUANTITIES];
+  real    bias_sq [4][QUANTITIES];
+  real    bias_var [4][QUANTITIES];
+  int     bias_n [4];
+
+  // Count, mean index and spread of the known symbols: the preamble, and
+  // the postamble when it is used
+  task automatic known_spread(int preamble, int symbols, bit postamble, output real count,
+                              output real mean, output real spread);
+    real mean_pre;
+    real mean_post;
+    real spread_pre;
+    real spread_post;
+    mean_pre    = (preamble - 1) / 2.0;
+    spread_pre  = preamble * (real'(preamble) * preamble - 1.0) / 12.0;
+    mean_post   = symbols - UW_LEN + (UW_LEN - 1) / 2.0;
+    spread_post = UW_LEN * (real'(UW_LEN) * UW_LEN - 1.0) / 12.0;
+    if (!postamble) begin
+      count  = preamble;
+      mean   = mean_pre;
+      spread = spread_pre;
+    end else begin
+      count  = preamble + UW_LEN;
+      mean   = (preamble * mean_pre + UW_LEN * mean_post) / count;
+      spread = spread_pre + spread_post + preamble * (mean_pre - mean) * (mean_pre - mean)
+               + UW_LEN * (mean_post - mean) * (mean_post - mean);
+    end
+  endtask
+
+  // Frequency, timing at symbol 0 and phase at symbol 0, each in steps of
+  // its report field
+  task automatic add_bias(int s, int e_t, int e_f, int e_p);
+    int  p;
+    real rho;
+    real alpha;
+    real xi;
+    real count;
+    real mean;
+    real spread;
+    p     = int'(pre[s]);
+    rho   = $pow(10.0, esn0[s] / 10.0);
+    alpha = (mf_set == 2'd3) ? 0.35 : (mf_set == 2'd2) ? 0.2 : (mf_set == 2'd1) ? 0.1 : 0.05;
+    xi    = 1.0 / 12.0 + alpha * alpha * (0.25 - 2.0 / (PI * PI));
+    bias_n[p]++;
+    bias_sum[p][0] += e_f;
+    bias_sq[p][0] += real'(e_f) * e_f;
+    bias_sum[p][1] += e_t;
+    bias_sq[p][1] += real'(e_t) * e_t;
+    bias_sum[p][2] += e_p;
+    bias_sq[p][2] += real'(e_p) * e_p;
+    known_spread(32 * (p + 1), nsym[s], refined[s] != 0, count, mean, spread);
+    bias_var[p][0] += 65536.0 * 65536.0 / (8.0 * PI * PI * rho * spread);
+    bias_var[p][2] += (32768.0 / PI) * (32768.0 / PI) * (1.0 / count + mean * mean / spread)
+                      / (2.0 * rho);
+    known_spread(32 * (p + 1), nsym[s], 1'b1, count, mean, spread);
+    bias_var[p][1] += 256.0 * 256.0 * (1.0 / count + mean * mean / spread)
+                      / (8.0 * PI * PI * xi * rho);
+  endtask
+
   initial begin
     ctx_seen  = 0;
     sym_slot  = 0;
@@ -278,6 +345,14 @@ module tb_estim;
       msq_tim[g] = 0; msq_freq[g] = 0; msq_phase[g] = 0;
       sq_drift[g] = 0; msq_drift[g] = 0;
       group_n[g] = 0;
+    end
+    for (int p = 0; p < 4; p++) begin
+      bias_n[p] = 0;
+      for (int q = 0; q < QUANTITIES; q++) begin
+        bias_sum[p][q] = 0;
+        bias_sq[p][q]  = 0;
+        bias_var[p][q] = 0;
+      end
     end
   end
 
@@ -322,6 +397,9 @@ module tb_estim;
         sq_tim[g] += real'(e_t * e_t);
         sq_freq[g] += real'(e_f * e_f);
         sq_phase[g] += real'(e_p) * real'(e_p);
+        if (esn0[s] >= 0) begin
+          add_bias(s, e_t, e_f, e_p);
+        end
         e_t = mod_tim[s] - true_tim[s];
         e_f = mod_freq[s] - true_freq[s];
         e_p = wrap16(mod_phase[s] - true_phase[s]);
@@ -493,6 +571,36 @@ module tb_estim;
           || rd > 1.25 * md + 2.0) begin
         fail($sformatf("group %s outside the model bound", names[g]));
       end
+    end
+
+    // Mean error against the truth per preamble length. An unbiased
+    // estimator at the Cramer-Rao bound has a mean over n bursts with
+    // standard deviation sqrt(sum of variances) / n, and five of those plus
+    // one report step are allowed.
+    for (int p = 0; p < 4; p++) begin
+      string names [QUANTITIES] = '{"freq", "timing", "phase"};
+      string units [QUANTITIES] = '{"2^-16 cyc/sym", "1/256 sym", "pi/32768"};
+      if (bias_n[p] == 0) begin
+        $display("P=%0d: no bursts at 0 dB or more", 32 * (p + 1));
+        continue;
+      end
+      for (int q = 0; q < QUANTITIES; q++) begin
+        real mean;
+        real rms;
+        real bound;
+        mean  = bias_sum[p][q] / bias_n[p];
+        rms   = $sqrt(bias_sq[p][q] / bias_n[p]);
+        bound = 5.0 * $sqrt(bias_var[p][q]) / bias_n[p] + 1.0;
+        $display("P=%0d n=%0d %-6s mean error %8.2f rms %8.2f %s, mean bound %6.2f", 32 * (p + 1),
+                 bias_n[p], names[q], mean, rms, units[q], bound);
+        if (mean > bound || -mean > bound) begin
+          fail($sformatf("P=%0d: mean %s error %.2f beyond %.2f", 32 * (p + 1), names[q], mean,
+                         bound));
+        end
+      end
+    end
+    if (bias_n[0] + bias_n[1] + bias_n[2] + bias_n[3] == 0) begin
+      fail("no bursts for the mean error check");
     end
 
     // Both round to the report LSB, so the mean difference stays near zero

@@ -9,3 +9,12 @@ $(BUILD)/gen_estim/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)
 build-estim_unit: $(BUILD)/gen_estim/slots.txt
 
 $(eval $(call vl_test,estim_unit,tb_estim,$(PBD_ROOT)/dv/unit/estim/estim.f,+GEN=$(BUILD)/gen_estim +VERBOSE))
+
+# The same cases shaped and filtered at roll-off 0.35, coefficient set 3
+$(BUILD)/gen_estim_set3/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py
+	@mkdir -p $(BUILD)/gen_estim_set3
+	@$(PYTHON) $< --out $(BUILD)/gen_estim_set3 --seed 6 --rolloff 0.35
+
+run-estim_set3: $(BUILD)/gen_estim_set3/slots.txt
+
+$(eval $(call vl_run,estim_set3,estim_unit,+GEN=$(BUILD)/gen_estim_set3 +MF_SET=3 +VERBOSE))
