@@ -162,6 +162,8 @@ module tb_estim;
   // ==========================================================================
 
   longint pre_last_cycle [MAX_SLOTS];
+  longint first_last_cycle;
+  longint preamble_max;
   int     uw_reads;
   longint ctx_cycle      [MAX_SLOTS];
   longint first_sym      [MAX_SLOTS];
@@ -175,15 +177,21 @@ module tb_estim;
     end
     if (fs_valid && fs_ready && fs.last && fs.tag == rd_req.tag && !fs.tag.pass) begin
       pre_last_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+      first_last_cycle <= cycle;
     end
+    // Preamble estimate, from the last preamble sample to the unique-word read
     if (rd_req_valid && rd_req_ready && rd_req.tag.req == 2'd2) begin
       uw_reads++;
+      if (cycle - first_last_cycle > preamble_max) begin
+        preamble_max <= cycle - first_last_cycle;
+      end
     end
   end
 
   initial begin
     cycle        = 0;
     uw_reads     = 0;
+    preamble_max = 0;
     errors       = 0;
     flush        = '0;
     drop         = '0;
@@ -551,7 +559,8 @@ module tb_estim;
         refined_n[group[s]] += refined[s];
       end
     end
-    $display("unique-word reads: %0d", uw_reads);
+    $display("unique-word reads: %0d, preamble estimate at most %0d cycles after the last preamble sample",
+             uw_reads, preamble_max);
     $display("estimation at most %0d cycles after the last unique-word sample, stream at most %4.2f cycles per symbol on bursts of 1000 symbols or more",
              estim_max, stream_max);
     for (int g = 0; g < GROUPS; g++) begin
