@@ -262,19 +262,28 @@ out of its sums, because the data symbols ahead of them leak into the outer
 offsets and move the unique-word timing by about 0.025 sample (RMS) at any
 Es/N0.
 
-``pbd_estim_solve`` sequences the estimate and shares one vectoring CORDIC
-among its steps. It contains three submodules.
+``pbd_estim_solve`` sequences the estimate. Every rotation and vectoring
+after the segment sums runs on one iterative CORDIC (``pbd_cordic_iter``),
+one item at a time, and every product of the estimate comes from one shared
+27 by 24-bit multiplier. A step presents its operands, which are registered,
+and reads the product two cycles later, so the multiply has a stage of its
+own. The submodules below present their operands to ``pbd_estim_solve`` and
+take the product back. Only ``pbd_estim_seg`` keeps a pipelined CORDIC and
+its own multiplier, because it works at the sample rate. The sharing leaves
+the arithmetic unchanged, so every result is bit for bit that of a datapath
+with one unit per step. ``pbd_estim_solve`` contains three submodules.
 
-* ``pbd_estim_lag`` forms the segment lag products. Frequency comes from the
-  lags of 1, P/32 and P/16 segments, each lag unwrapping the next.
+* ``pbd_estim_lag`` forms the segment lag products, four products per term.
+  Frequency comes from the lags of 1, P/32 and P/16 segments, each lag
+  unwrapping the next.
 * ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
   rotation and sums them into the three correlations, or the interpolated
   segments into one sum for the phase.
 * ``pbd_estim_timing`` takes the ratio q = (c - a) / 2b of the correlation
   magnitudes a, b and c at offsets -1, 0 and +1 and maps it to the timing
   offset by a 65-entry table over q from -2 to 2 with linear interpolation.
-  It then forms the segments interpolated at that timing, from which
-  frequency and phase are estimated again.
+  It then forms the segments interpolated at that timing, six products per
+  segment, from which frequency and phase are estimated again.
 
 The ratio replaces the vertex of a parabola through the three magnitudes,
 which grows without bound as the peak reaches an outer offset and timed a
@@ -301,6 +310,7 @@ its start over a 4,096-symbol burst. The timing at symbol 0 is the preamble
 timing less d (P - 1) samples, and the phase refers to that instant.
 
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency.
+Its 41-bit gate factor is multiplied in two halves on the shared multiplier.
 The correction is applied only when the preamble signal-to-noise ratio
 exceeds 29.2 D^2 / P^3, which keeps four standard deviations of the phase
 across D within half a cycle. The phase error at the unique word, sampled at
@@ -330,16 +340,56 @@ of the read (its start, length and filter tail) and its comparison with the
 write counter take three registered steps, because the sum and the difference
 are 48 bits wide, so the first three cycles of a read count no such progress.
 
+The preamble estimate takes at most 1,903 cycles from the last preamble
+sample to the unique-word read, and the estimate is complete at most 322
+cycles after the last unique-word sample, against the budget of 1,500
+(``make run-estim_unit``). The unit stays well inside its budget because
+after the unique word only its own steps remain: six rotations and one
+vectoring on the CORDIC, the timing ratio, and the refinement with its two
+divisions. A slower schedule would save no area, because the estimate
+already runs on one CORDIC and one multiplier. Note that the budget counts
+from the arrival of the postamble, and the unique word is read only after
+the preamble estimate. At 8 Msym/s with P = 128, a burst shorter than the
+preamble plus about 64 symbols delivers its postamble while the preamble
+estimate still runs, and its estimate can come more than 1,500 cycles after
+the postamble. No test measures this case.
+
 The RMS errors below were measured by ``make run-estim_unit`` on six
 1,000-symbol bursts with P = 128 at 15 dB.
 
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         2.27 / 256 symbol
-Frequency      0.58 / 65,536 cycle per symbol
-Phase          113.9 (pi is 32,768)
+Timing         1.91 / 256 symbol
+Frequency      0.41 / 65,536 cycle per symbol
+Phase          96.9 (pi is 32,768)
 ============== ==================================
+
+The testbench also checks that the estimates carry no bias. For every burst
+at 0 dB or more it takes the error of the timing, frequency and phase
+reports against the values sent, and for each preamble length it compares
+the mean error over the n bursts with five times sqrt(sum of sigma_i^2) / n
+plus one step of the field. Here sigma_i is the standard deviation that the
+Cramer-Rao bound gives for burst i, with the formulas and known symbols of
+the Pawcatuck-BDM Interface Specification, section 4.5. The phase at symbol
+0 uses the data-aided variance (1/L + m^2/S) / (2 rho) over the symbols of
+the frequency estimate. For an unbiased estimator at the bound, the mean of
+n independent errors is Gaussian with a standard deviation of
+sqrt(sum of sigma_i^2) / n, so it exceeds five of them on fewer than one run
+in a million. An estimator somewhat worse than the bound still passes, and
+the step covers the rounding of the report and of the value sent. The test
+runs at roll-off 0.2 (``make run-estim_unit``, coefficient set 2) and 0.35
+(``make run-estim_set3``, set 3). The figures of ``make run-estim_unit`` are
+listed below as mean, RMS and allowed mean, in steps of each field.
+
+====== ====== ======================== ===================== ======================
+P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
+====== ====== ======================== ===================== ======================
+32     20     -1.00, 28.35, 18.94      -1.05, 3.01, 4.51     22.4, 495.7, 380.3
+64     38     1.53, 6.59, 6.84         0.39, 3.89, 3.65      -47.6, 255.2, 267.0
+96     4      0.75, 2.06, 4.47         -1.75, 3.28, 6.64     -50.3, 129.6, 422.8
+128    51     -0.04, 3.73, 3.44        0.00, 3.07, 4.37      -9.2, 358.1, 266.5
+====== ====== ======================== ===================== ======================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
 2^-22 units (4.19 is 1 ppm). The floating-point model of the unit test gives
@@ -347,23 +397,23 @@ the same figures within one unit. On short bursts the drift is dominated by
 the timing error of the unique word, of which 14 symbols enter the estimate.
 The test also checks every burst at 0 dB or more against the drift bound of
 the Pawcatuck-BDM Interface Specification, section 4.5, and the largest error
-on the 4,096-symbol bursts at plus and minus 50 ppm was 40 against a bound
+on the 4,096-symbol bursts at plus and minus 50 ppm was 30 against a bound
 of 54.
 
 =========================================== ========== ================
 Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
-4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    10.1
-4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    28.1
-4,096 symbols, P = 128, 20 dB, 3 bursts     0          7.4
-1,000 symbols, P = 128, 15 dB, 6 bursts     0          86.1
-1,000 symbols, P = 32, 15 dB, 8 bursts      0          107.8
-300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    248.9
-300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    382.1
+4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    18.4
+4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    17.2
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          23.8
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          69.7
+1,000 symbols, P = 32, 15 dB, 8 bursts      0          92.2
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    394.2
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    181.2
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
-last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
+last 64 symbols after a common rotation (0.09 to 0.12 at 20 dB, measured by
 ``make run-estim_unit``) is within 0.001 of the model's.
 
 3.7 pbd_track
@@ -535,6 +585,10 @@ pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
                            latency of the iteration count plus two.
+pbd_cordic_iter            Rotation or vectoring with the results of
+                           pbd_cordic_rot and _vec, one iteration per cycle
+                           and one multiplier for the gain. An item takes 19
+                           cycles to rotate and 18 to vector.
 pbd_rst_sync               Asynchronous assert, synchronous release.
 ========================== =====================================================
 
@@ -620,8 +674,8 @@ pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make
 pbd_mf         one output per 2 cycles    2,000 outputs in 2,041 cycles   ``make run-mf_random``
 pbd_detect     search within 2,000 cycles 653 to 655 cycles after the     ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    152 to 155 cycles after the     ``make run-estim_unit``
-               cycles of the postamble,   unique word, 2,845 to 3,058
+pbd_estim      estimation within 1,500    at most 322 cycles after the    ``make run-estim_unit``
+               cycles of the postamble,   unique word, 2,840 to 3,092
                then one symbol per 4      cycles per 1,000 symbols
                cycles
 pbd_track      one symbol per 4 cycles    3.91 cycles per symbol          ``make run-track_rate``
