@@ -39,6 +39,9 @@ module pbd_estim_solve
   localparam int unsigned LAG_W = 36;
   localparam int unsigned CORR_W = 21;
   localparam int unsigned ONE_Q14 = 16384;
+  localparam int unsigned MUL_A_W = 27;
+  localparam int unsigned MUL_B_W = 24;
+  localparam int unsigned MUL_W = MUL_A_W + MUL_B_W;
 
   typedef logic signed [CW-1:0] word_t;
   typedef logic signed [LAG_W-1:0] lag_t;
@@ -65,22 +68,29 @@ module pbd_estim_solve
     SV_REFINE
   } solve_state_e;
 
-  solve_state_e              state_q;
-  logic         [       4:0] step_q;
-  logic                      uw_q;
+  solve_state_e               state_q;
+  logic         [        4:0] step_q;
+  logic                       uw_q;
 
   // Results shared across the steps below
-  logic                      gate_start;
-  logic                      gate_done;
-  logic                      fix_start;
-  logic                      fix_done;
-  logic signed  [FREQ_W-1:0] fix_dfreq;
-  logic signed  [      15:0] fix_back;
-  logic signed  [      15:0] fix_drift;
-  logic                      refine;
-  logic signed  [FREQ_W-1:0] dfreq_q;
-  logic signed  [FREQ_W-1:0] dfreq2_q;
-  logic signed  [FREQ_W-1:0] freq_q;
+  logic                       gate_start;
+  logic                       gate_done;
+  logic                       fix_start;
+  logic                       fix_done;
+  logic signed  [ FREQ_W-1:0] fix_dfreq;
+  logic signed  [       15:0] fix_back;
+  logic signed  [       15:0] fix_drift;
+  logic                       refine;
+  logic signed  [ FREQ_W-1:0] dfreq_q;
+  logic signed  [ FREQ_W-1:0] dfreq2_q;
+  logic signed  [ FREQ_W-1:0] freq_q;
+  logic signed  [  MUL_W-1:0] mul_q;
+  logic signed  [MUL_A_W-1:0] timing_mul_a;
+  logic signed  [MUL_B_W-1:0] timing_mul_b;
+  logic signed  [MUL_A_W-1:0] uw_mul_a;
+  logic signed  [MUL_A_W-1:0] lag_mul_a;
+  logic signed  [MUL_B_W-1:0] lag_mul_b;
+  logic signed  [MUL_B_W-1:0] uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
   function automatic logic [5:0] norm_shift(input logic [LAG_W-1:0] magnitude);
@@ -131,27 +141,34 @@ module pbd_estim_solve
   logic                     lag_busy;
   logic                     lag_start;
   logic                     lag2_start;
-  lag_t                     lag_re       [   4];
-  lag_t                     lag_im       [   4];
+  lag_t                     lag_re           [   4];
+  lag_t                     lag_im           [   4];
   logic                     rot_start;
   logic                     rot_done;
   logic signed [FREQ_W-1:0] rot_freq;
-  corr_t                    corr_re      [   3];
-  corr_t                    corr_im      [   3];
+  corr_t                    corr_re          [   3];
+  corr_t                    corr_im          [   3];
   corr_t                    sum_re;
   corr_t                    sum_im;
   logic                     timing_start;
   logic                     timing_done;
-  logic        [    CW-1:0] timing_mag   [   3];
+  logic        [    CW-1:0] timing_mag       [   3];
   logic signed [ TAU_W-1:0] tau;
-  word_t                    si_re        [SEGS];
-  word_t                    si_im        [SEGS];
+  word_t                    si_re            [SEGS];
+  word_t                    si_im            [SEGS];
   corr_t                    uw_sum_re;
   corr_t                    uw_sum_im;
+  logic                     rot_cordic_start;
+  word_t                    rot_cordic_x;
+  word_t                    rot_cordic_y;
+  logic        [      15:0] rot_cordic_angle;
+  logic                     cordic_done;
+  word_t                    cordic_x;
+  word_t                    cordic_y;
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
-  assign rot_start  = ((state_q inside {SV_FREQ, SV_FREQ2}) && step_q == 5'd7)
+  assign rot_start  = (state_q == SV_FREQ && step_q == 5'd10) || (state_q == SV_FREQ2 && step_q == 5'd9)
                       || (state_q == SV_UW_SETUP && step_q == 5'd3);
   assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ2, SV_ROT2}) ? dfreq2_q : dfreq_q);
 
@@ -169,29 +186,39 @@ module pbd_estim_solve
       .shift_i       (shift_i),
       .si_re_i       (si_re),
       .si_im_i       (si_im),
+      .mul_a_o       (lag_mul_a),
+      .mul_b_o       (lag_mul_b),
+      .mul_i         (mul_q[2*CW-1:0]),
       .busy_o        (lag_busy),
       .lag_re_o      (lag_re),
       .lag_im_o      (lag_im)
   );
 
   pbd_estim_rot u_rot (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .start_i  (rot_start),
-      .second_i (state_q == SV_FREQ2),
-      .freq_i   (rot_freq),
-      .segs_i   (segs),
-      .seg_re_i (seg_re_i),
-      .seg_im_i (seg_im_i),
-      .shift_i  (shift_i),
-      .si_re_i  (si_re),
-      .si_im_i  (si_im),
-      .done_o   (rot_done),
-      .corr_re_o(corr_re),
-      .corr_im_o(corr_im),
-      .sum_re_o (sum_re),
-      .sum_im_o (sum_im)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .start_i       (rot_start),
+      .second_i      (state_q == SV_FREQ2),
+      .freq_i        (rot_freq),
+      .segs_i        (segs),
+      .seg_re_i      (seg_re_i),
+      .seg_im_i      (seg_im_i),
+      .shift_i       (shift_i),
+      .si_re_i       (si_re),
+      .si_im_i       (si_im),
+      .cordic_start_o(rot_cordic_start),
+      .cordic_x_o    (rot_cordic_x),
+      .cordic_y_o    (rot_cordic_y),
+      .cordic_angle_o(rot_cordic_angle),
+      .cordic_done_i (cordic_done),
+      .cordic_x_i    (cordic_x),
+      .cordic_y_i    (cordic_y),
+      .done_o        (rot_done),
+      .corr_re_o     (corr_re),
+      .corr_im_o     (corr_im),
+      .sum_re_o      (sum_re),
+      .sum_im_o      (sum_im)
   );
 
   pbd_estim_timing u_timing (
@@ -207,6 +234,9 @@ module pbd_estim_solve
       .seg_re_i   (seg_re_i),
       .seg_im_i   (seg_im_i),
       .shift_i    (shift_i),
+      .mul_a_o    (timing_mul_a),
+      .mul_b_o    (timing_mul_b),
+      .mul_i      (mul_q[32:0]),
       .done_o     (timing_done),
       .tau_o      (tau),
       .si_re_o    (si_re),
@@ -216,16 +246,19 @@ module pbd_estim_solve
   );
 
   // ==========================================================================
-  // Shared vectoring CORDIC
+  // Shared CORDIC
   // ==========================================================================
 
+  // One iterative CORDIC serves the rotations of pbd_estim_rot and every
+  // vectoring step below, one item at a time
+  logic              vec_started_q;
+  logic              vec_load_q;
   logic              vec_in_valid_q;
   word_t             vec_x_q;
   word_t             vec_y_q;
   logic              vec_valid;
   logic  [   CW-1:0] vec_mag;
   logic  [     15:0] vec_angle;
-  logic  [      1:0] vec_issue_q;
   logic  [      1:0] vec_collect_q;
   logic  [      1:0] vec_items;
   logic              vec_state;
@@ -238,10 +271,12 @@ module pbd_estim_solve
   logic  [     15:0] sum_angle_q;
   logic  [     15:0] base_angle_q;
   logic  [LAG_W-1:0] corr_or;
+  logic              cordic_ready;
 
   assign vec_state = (state_q inside {SV_LAG_VEC, SV_CORR_VEC, SV_LAG2_VEC, SV_PHASE_VEC,
                                       SV_UW_VEC});
   assign vec_items = (state_q inside {SV_LAG_VEC, SV_CORR_VEC}) ? 2'd3 : 2'd1;
+  assign vec_valid = vec_state && vec_started_q && cordic_done;
   assign vec_last = vec_valid && (vec_collect_q == vec_items - 2'd1);
 
   always_comb begin
@@ -258,13 +293,13 @@ module pbd_estim_solve
     vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
     unique case (state_q)
       SV_LAG_VEC: begin
-        vec_src_re = lag_re[vec_issue_q];
-        vec_src_im = lag_im[vec_issue_q];
+        vec_src_re = lag_re[vec_collect_q];
+        vec_src_im = lag_im[vec_collect_q];
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
       end
       SV_CORR_VEC: begin
-        vec_src_re = LAG_W'(corr_re[vec_issue_q]);
-        vec_src_im = LAG_W'(corr_im[vec_issue_q]);
+        vec_src_re = LAG_W'(corr_re[vec_collect_q]);
+        vec_src_im = LAG_W'(corr_im[vec_collect_q]);
         vec_shift  = norm_shift(corr_or);
       end
       SV_UW_VEC: begin
@@ -282,20 +317,22 @@ module pbd_estim_solve
     endcase
   end
 
+  // An item is loaded on entry and after each result, and issued a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vec_started_q  <= 1'b0;
+      vec_load_q     <= 1'b0;
       vec_in_valid_q <= 1'b0;
-      vec_issue_q    <= '0;
       vec_collect_q  <= '0;
     end else if (clear_i || !vec_state) begin
+      vec_started_q  <= 1'b0;
+      vec_load_q     <= 1'b0;
       vec_in_valid_q <= 1'b0;
-      vec_issue_q    <= '0;
       vec_collect_q  <= '0;
     end else begin
-      vec_in_valid_q <= (vec_issue_q < vec_items);
-      if (vec_issue_q < vec_items) begin
-        vec_issue_q <= vec_issue_q + 2'd1;
-      end
+      vec_started_q  <= 1'b1;
+      vec_load_q     <= !vec_started_q || (vec_valid && !vec_last);
+      vec_in_valid_q <= vec_load_q;
       if (vec_valid) begin
         vec_collect_q <= vec_collect_q + 2'd1;
       end
@@ -319,18 +356,23 @@ module pbd_estim_solve
     end
   end
 
-  pbd_cordic_vec #(
+  pbd_cordic_iter #(
       .W   (CW),
       .ITER(14)
-  ) u_vec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(vec_in_valid_q),
-      .x_i    (vec_x_q),
-      .y_i    (vec_y_q),
-      .valid_o(vec_valid),
-      .mag_o  (vec_mag),
-      .angle_o(vec_angle)
+  ) u_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (vec_in_valid_q || rot_cordic_start),
+      .vector_i(vec_in_valid_q),
+      .x_i     (vec_in_valid_q ? vec_x_q : rot_cordic_x),
+      .y_i     (vec_in_valid_q ? vec_y_q : rot_cordic_y),
+      .angle_i (rot_cordic_angle),
+      .ready_o (cordic_ready),
+      .done_o  (cordic_done),
+      .x_o     (cordic_x),
+      .y_o     (cordic_y),
+      .mag_o   (vec_mag),
+      .angle_o (vec_angle)
   );
 
   // The timing starts on the last correlation magnitude
@@ -348,7 +390,6 @@ module pbd_estim_solve
   logic signed [      19:0] pred_a_q;
   logic signed [      15:0] wrap_a;
   logic signed [      15:0] wrap_b;
-  logic signed [      41:0] dfreq_prod_q;
   logic signed [FREQ_W+3:0] pred2_prod_q;
   logic signed [      19:0] pred2;
   logic signed [      15:0] wrap2;
@@ -390,9 +431,14 @@ module pbd_estim_solve
             step_q  <= '0;
           end
         end
-        SV_FREQ, SV_FREQ2: begin
-          if (step_q == 5'd7) begin
-            state_q <= (state_q == SV_FREQ) ? SV_ROT : SV_ROT2;
+        SV_FREQ: begin
+          if (step_q == 5'd10) begin
+            state_q <= SV_ROT;
+          end
+        end
+        SV_FREQ2: begin
+          if (step_q == 5'd9) begin
+            state_q <= SV_ROT2;
           end
         end
         SV_ROT, SV_ROT2: begin
@@ -417,7 +463,7 @@ module pbd_estim_solve
           end
         end
         SV_PHASE: begin
-          if (step_q == 5'd3) begin
+          if (step_q == 5'd8) begin
             state_q <= uw_q ? SV_DONE : SV_SNR;
             step_q  <= '0;
           end
@@ -479,11 +525,10 @@ module pbd_estim_solve
     // frequency from lags 1, P/32 and P/16 segments, each unwrapped by the last
     if (state_q == SV_FREQ) begin
       unique case (step_q)
-        5'd0: pred_a_q <= 20'(signed'(lag_angle_q[0])) * 20'(signed'({1'b0, lag_a}));
-        5'd1: phi_a_q <= pred_a_q + 20'(wrap_a);
-        5'd2: phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
-        5'd3: dfreq_prod_q <= 42'(phi_b_q) * 42'(signed'({1'b0, recip}));
-        5'd4: dfreq_q <= FREQ_W'(dfreq_prod_q >>> 16);
+        5'd2: pred_a_q <= 20'(mul_q);
+        5'd3: phi_a_q <= pred_a_q + 20'(wrap_a);
+        5'd4: phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
+        5'd7: dfreq_q <= FREQ_W'(mul_q >>> 16);
         default: begin
         end
       endcase
@@ -492,11 +537,10 @@ module pbd_estim_solve
     // refined frequency from the interpolated segments, unwrapped by dfreq
     if (state_q == SV_FREQ2) begin
       unique case (step_q)
-        5'd0: pred2_prod_q <= (FREQ_W + 4)'(dfreq_q) * (FREQ_W + 4)'(signed'({1'b0, lag_a}));
-        5'd1: phi_b_q <= pred2 + 20'(wrap2);
-        5'd2: dfreq_prod_q <= 42'(phi_b_q) * 42'(signed'({1'b0, recip}));
-        5'd3: dfreq2_q <= FREQ_W'(dfreq_prod_q >>> 16);
-        5'd4: freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
+        5'd2: pred2_prod_q <= (FREQ_W + 4)'(mul_q);
+        5'd3: phi_b_q <= pred2 + 20'(wrap2);
+        5'd6: dfreq2_q <= FREQ_W'(mul_q >>> 16);
+        5'd7: freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
         default: begin
         end
       endcase
@@ -527,25 +571,98 @@ module pbd_estim_solve
     // frequency per symbol grows by the drift.
     if (state_q == SV_PHASE) begin
       unique case (step_q)
-        5'd0: drift_prod_q <= 24'(drift_q) * 24'(signed'({1'b0, pre_last}));
-        5'd1: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
-        5'd2: begin
-          phase_prod_q <= (FREQ_W + TAU_W)'(freq_q) * (FREQ_W + TAU_W)'(tau_start_q);
-          freq_drift_q <= (FREQ_W + 16)'(freq_q) * (FREQ_W + 16)'(drift_q);
-        end
-        default: begin
+        5'd2: drift_prod_q <= 24'(mul_q);
+        5'd3: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
+        5'd6: phase_prod_q <= (FREQ_W + TAU_W)'(mul_q);
+        5'd7: freq_drift_q <= (FREQ_W + 16)'(mul_q);
+        5'd8: begin
           phase_q <= signed'(base_angle_q) + 16'(phase_prod_q >>> 23);
           freq_q  <= freq_q + FREQ_W'(freq_drift_q >>> 22);
+        end
+        default: begin
         end
       endcase
     end
   end
 
   // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+
+  // Every product of the estimate, of pbd_estim_timing and of pbd_estim_uw
+  // comes from this multiplier. A step requests a product by its operands,
+  // which are registered, and reads it from mul_q two cycles later.
+  logic signed [MUL_A_W-1:0] own_a;
+  logic signed [MUL_B_W-1:0] own_b;
+  logic signed [MUL_A_W-1:0] mul_a_q;
+  logic signed [MUL_B_W-1:0] mul_b_q;
+
+  always_comb begin
+    own_a = '0;
+    own_b = '0;
+    unique case (state_q)
+      SV_FREQ: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(signed'(lag_angle_q[0]));
+          own_b = MUL_B_W'(signed'({1'b0, lag_a}));
+        end else begin
+          own_a = MUL_A_W'(phi_b_q);
+          own_b = MUL_B_W'(signed'({1'b0, recip}));
+        end
+      end
+      SV_FREQ2: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(dfreq_q);
+          own_b = MUL_B_W'(signed'({1'b0, lag_a}));
+        end else begin
+          own_a = MUL_A_W'(phi_b_q);
+          own_b = MUL_B_W'(signed'({1'b0, recip}));
+        end
+      end
+      SV_PHASE: begin
+        if (step_q == 5'd0) begin
+          own_a = MUL_A_W'(drift_q);
+          own_b = MUL_B_W'(signed'({1'b0, pre_last}));
+        end else if (step_q == 5'd4) begin
+          own_a = MUL_A_W'(freq_q);
+          own_b = MUL_B_W'(tau_start_q);
+        end else begin
+          own_a = MUL_A_W'(freq_q);
+          own_b = MUL_B_W'(drift_q);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      SV_LAG, SV_LAG2: begin
+        mul_a_q <= lag_mul_a;
+        mul_b_q <= lag_mul_b;
+      end
+      SV_TIMING: begin
+        mul_a_q <= timing_mul_a;
+        mul_b_q <= timing_mul_b;
+      end
+      SV_SNR, SV_REFINE: begin
+        mul_a_q <= uw_mul_a;
+        mul_b_q <= uw_mul_b;
+      end
+      default: begin
+        mul_a_q <= own_a;
+        mul_b_q <= own_b;
+      end
+    endcase
+    mul_q <= MUL_W'(mul_a_q) * MUL_W'(mul_b_q);
+  end
+
+  // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd3) && !uw_q;
+  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd8) && !uw_q;
   assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
@@ -570,7 +687,10 @@ module pbd_estim_solve
       .fix_done_o  (fix_done),
       .dfreq_o     (fix_dfreq),
       .back_o      (fix_back),
-      .drift_o     (fix_drift)
+      .drift_o     (fix_drift),
+      .mul_a_o     (uw_mul_a),
+      .mul_b_o     (uw_mul_b),
+      .mul_i       (mul_q)
   );
 
   assign done_o      = (state_q == SV_DONE);
@@ -587,6 +707,8 @@ module pbd_estim_solve
   `PBD_ASSERT(start_when_idle, start_i |-> state_q inside {SV_IDLE, SV_DONE})
   `PBD_ASSERT(lag_when_asked, lag_busy |-> state_q inside {SV_LAG, SV_LAG2})
   `PBD_ASSERT(rot_when_asked, rot_done |-> state_q inside {SV_ROT, SV_ROT2})
+  `PBD_ASSERT(cordic_one_user, !(vec_in_valid_q && rot_cordic_start))
+  `PBD_ASSERT(cordic_free, (vec_in_valid_q || rot_cordic_start) |-> cordic_ready)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule
