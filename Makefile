@@ -20,6 +20,9 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Wall and processor seconds of every build and run, for make times
+TIMED := /usr/bin/time -f '%e %U %S'
+
 TESTS :=
 
 # ----------------------------------------------------------------------------
@@ -33,7 +36,7 @@ define vl_build
 .PHONY: build-$(1)
 build-$(1):
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
+	@$(TIMED) -o $(BUILD)/$(1)/build.time $(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
 	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
@@ -43,7 +46,7 @@ TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1): build-$(2)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(TIMED) -o run.time $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 
@@ -58,7 +61,7 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test times elab mutants clean
 
 all: lint test elab
 
@@ -67,6 +70,11 @@ test:
 	@printf '%s\n' $(sort $(TESTS)) > $(BUILD)/tests.txt
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
 	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt $(BUILD)/tests.txt
+
+# Wall and processor seconds of the builds, generators and runs of the last
+# make test, slowest first
+times:
+	@$(PBD_ROOT)/dv/scripts/times.sh $(BUILD)
 
 lint:
 	@$(PBD_ROOT)/syn/lint.sh
