@@ -317,6 +317,23 @@ top_wdog_slow      a 1,000-symbol burst at 0.25 Msym/s with the suggested
                    watchdog limits decoded without an expiry, then the stream
                    held inside the next burst until the pbd_estim watchdog
                    expires, no earlier than its limit, and that burst flushed
+top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the stream
+                   held in the search window of the next slot while a
+                   pi/2-BPSK slot decodes all 42 layers of base graph 2 at
+                   32 iterations, the expiry no earlier than the limit, the
+                   flush ended and ``STATUS.idle`` set within 32,000 cycles of
+                   the expiry, both slots FLUSHED, the next slot good
+top_wdog_detect    0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
+                   pbd_detect: a burst whose search window takes about 60,000
+                   cycles to arrive decoded without an expiry, then the
+                   stream held in the search window of the next burst, the
+                   expiry no earlier than the limit, that burst FLUSHED and
+                   the next one good
+top_cover          one decoded slot for every lifting size of each base graph
+                   that the code rules allow, every pilot layout, QPSK and
+                   16APSK codes whose data symbols lie 1 to 4 symbols on
+                   either side of the non-filler length of the circular
+                   buffer, and a descriptor fetched with an error response
 top_contention     two terminals 2 dB apart in one contention slot, 12 and
                    3 symbols apart, the collision flag and a good payload only
                    from the stronger, one terminal alone, an empty contention
@@ -379,16 +396,40 @@ scrub pointer and write pointer meet about once in several million cycles at
 ---------------------------
 
 The regression runs two instances on one memory model from the dual-instance
-build, with a plan drawn at a fixed seed per test. The plan is a stream of
-slots of 64 to 599 symbols, 8 to 63 symbols apart, with random modulation,
-preamble length, pilots and payload length, so that both base graphs occur.
-K' is kept at or below 0.8 E, because codes closer to rate 1 leave too few
-parity bits to decode at any Es/N0. Eight in ten slots carry a
-burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
-predicted, and one in ten no burst. Between them the plan holds unsupported and
-parity-bad entries, entries that start inside the slot before them (OVERLAP)
-and entries whose window lies 40,000 samples behind their neighbour (LATE).
-Both channelizer models replay the same stream, each at its own pace.
+build, with a plan drawn at a fixed seed per test. The plan is built so that
+every MODCOD-to-MODCOD transition is reached with every outcome on each
+instance. It walks a random Eulerian circuit of the directed multigraph whose
+nodes are the eight MODCODs and whose edges are the 64 transitions, taken
+once for each of the outcomes GOOD, BAD, NOT_DETECTED, REJECTED and DROPPED.
+Each entry of the walk is made to give the outcome of the edge that leads to
+it, as listed below.
+
+============ ==============================================================
+Outcome      Entry
+============ ==============================================================
+GOOD         burst at 15 to 18 dB
+BAD          burst at 15 to 18 dB sent with one CRC24A bit inverted, so it
+             decodes to a code word whose CRC fails
+NOT_DETECTED noise alone
+REJECTED     entry that starts inside the burst before it (OVERLAP) or whose
+             window lies 40,000 samples behind that burst (LATE), posted
+             directly behind it
+DROPPED      burst with 4 to 39 samples skipped in its middle (GAP)
+FLUSHED      burst of the flushed run
+============ ==============================================================
+
+A closed circuit over the 64 transitions with outcome FLUSHED is spliced into
+the middle third of the walk, with 4,000 idle samples before it and 3,000
+after it. While the write counter runs from 200 samples before the first
+search window of that run to 100 samples past its last read span, the
+testbench flushes the instance again and again, 20 to 320 cycles apart, so
+every slot of the run is abandoned at a different point. No flush is made
+outside the run. Codes are kept short: base graph 2 with at most about 80
+data symbols, and base graph 1 with A of 293 to 339 at a rate just above
+0.67, with random preamble length and pilots. K' stays at or below 0.8 E.
+About one slot in 17 is followed by an unsupported or parity-bad entry, which
+lies outside the cross. Both channelizer models replay the same stream, each
+at its own pace.
 
 Each instance runs in episodes. An episode starts with a reset of 1 to 64
 cycles, which also resets the instance's memory port and controller model,
@@ -399,66 +440,19 @@ batch, with at most 12 descriptors outstanding. A slot is posted once its
 window start is 800 to 8,000 samples ahead of the write counter and passed
 over when it is closer. An overlap entry is posted only directly behind the
 slot it overlaps, and a late entry only once its window is more than 15,836
-samples behind the write counter. About one pause in 33 starts a flush. The
-episode ends after 30,000 to 150,000 cycles with the next reset, wherever the
-traffic stands. Descriptors fetched before a reset get no report, and the
-entries among them whose windows are still ahead are posted again in the next
-episode. After 400,000 cycles the instances stop posting, every
-fetched descriptor must be reported within 150,000 cycles, and the model of
-each instance has checked every report. The choices of each instance come
-from its own generator seeded by the test, independent of ``SEED``.
+samples behind the write counter. The episode ends after 60,000 to 300,000
+cycles with the next reset, wherever the traffic stands. Descriptors fetched
+before a reset get no report, and the entries among them whose windows are
+still ahead are posted again in the next episode. After 1,050,000 cycles the
+instances stop posting, every fetched descriptor must be reported within
+150,000 cycles, and the model of each instance has checked every report. The
+choices of each instance come from its own generator seeded by the test,
+independent of ``SEED``.
 
-A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
-the shared build machine. Each instance goes through 4 resets and 7 to 15
-flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
-6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
-was dropped. Both seeds pass since pbd_estim ends each stream once. Seeds 1
-and 3 were also run by hand (generator ``--seed 1`` and
-``--seed 3``) and passed, with no watchdog expiry, on a build of commit daf65ed
-with a trace in the flush sequencer. The RTL of that build differs from the
-current one only in the jump table of pbd_ingest, which the regression does
-not reach because it plays no counter gap.
-
-The transition cross of the two seeds together, read from their coverage
-databases with the report code of ``make coverage``, is given below. Each cell is a transition
-from the MODCOD of the row to that of the column, and its letters are the
-outcomes hit (G good, B bad, N not detected, R rejected, D dropped, F
-flushed). Every dot is a hole.
-
-::
-
-   instance 0: 91 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
-     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
-     BPSK-BG1     ......   ......   ......   G.....   ......   ......   ......   ......
-     BPSK-BG2     .....F   G..R..   G.....   G.NR..   GB....   G.NR.F   GB....   .BNR.F
-     QPSK-BG1     ......   G.N...   ......   G....F   ......   ......   ......   ......
-     QPSK-BG2     ......   G....F   G....F   G..R.F   G.....   G..R.F   G.N..F   G.N..F
-     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R..   ......   G.N...
-     8PSK-BG2     ......   G..R.F   GB....   GB.R.F   G.N...   G.NR..   GB.R.F   G.N...
-     APSK-BG1     ......   G.N...   ......   G....F   G.....   G....F   G.....   G.N...
-     APSK-BG2     ......   G..R..   G.....   G....F   G.....   G....F   G.NR..   GB....
-   instance 1: 90 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
-     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
-     BPSK-BG1     ......   ......   ......   ......   ......   ......   ......   ......
-     BPSK-BG2     ......   G..R..   G.....   G.N..F   GB...F   G.NR.F   .B...F   .BNR.F
-     QPSK-BG1     ......   ..N...   ......   G....F   ......   ......   ......   ......
-     QPSK-BG2     ......   G....F   G.....   G..R.F   G.....   G..R..   G.N..F   G.N..F
-     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R.F   ......   G.N...
-     8PSK-BG2     ......   G..R.F   GB....   GBNR..   G....F   G.NR.F   GB.R.F   G.N..F
-     APSK-BG1     ......   G.N..F   ......   G.....   .....F   G....F   G.....   G.N...
-     APSK-BG2     ......   G....F   G.....   G....F   G.....   G..R.F   G..R..   GB....
-
-The regression leaves these holes:
-
-* DROPPED is never hit, because no slot overflowed and the regression plays no
-  counter gap.
-* pi/2-BPSK with base graph 1 needs a rate above 0.67 with A above 292, which
-  a slot of at most 599 symbols reaches only rarely, so its row and column are
-  nearly empty.
-* BAD comes only from the low-Es/N0 bursts, one slot in ten, and so is missing
-  from most transitions.
-* QPSK and 8PSK with base graph 1 also need the longer slots, so their
-  transitions are fewer and several are not hit at all.
+A reset loses the transition into the first report after it and the entries
+in flight, so a single seed leaves a few bins of its walk unhit. The two seeds
+draw different walks, and ``make coverage`` requires the cross to be full over
+all tests.
 
 4 Requirement targets
 =====================
@@ -579,6 +573,30 @@ pbd_llr_store and pbd_rrec_rmw carry RTL cover properties (a push on a full
 decoder queue, a flush with a buffer queued or in the decoder, forwarding in
 the read-modify-write pipeline). ``make coverage`` lists them with their hit
 counts from the database.
+
+``make coverage`` fails when a bin of a cover point, of the transition cross
+(over all tests) or an RTL cover property is not hit, unless the bin is
+excluded below. It also fails when an excluded bin is hit, because each
+exclusion states that the bin cannot occur. The transition cross has no
+excluded bin.
+
+5.1 Excluded bins
+-----------------
+
+The bins that cannot occur under the code rules of section 6.1 of the
+Pawcatuck-BDM Interface Specification are listed below. ``make coverage``
+reads this table.
+
+============ ======================================== =========================================
+Cover point  Bins                                     Reason
+============ ======================================== =========================================
+Lifting size zc2_x_bg1 zc3_x_bg1 zc4_x_bg1 zc5_x_bg1  Base graph 1 is used only for A above
+             zc6_x_bg1 zc7_x_bg1 zc8_x_bg1 zc9_x_bg1  292, so K' is at least 317 and
+             zc10_x_bg1 zc11_x_bg1 zc12_x_bg1         22 Zc >= K' needs Zc of 15 or more
+             zc13_x_bg1 zc14_x_bg1
+Lifting size zc2_x_bg2 zc3_x_bg2 zc4_x_bg2            K' is at least 25 and Kb at most 6 for
+                                                      K' up to 192, so Zc is at least 5
+============ ======================================== =========================================
 
 6 Sign-off targets
 ==================

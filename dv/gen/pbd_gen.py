@@ -21,7 +21,7 @@ from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 MOD_PI2BPSK, MOD_QPSK, MOD_8PSK, MOD_16APSK = 0, 1, 2, 3
 QM = {MOD_PI2BPSK: 1, MOD_QPSK: 2, MOD_8PSK: 3, MOD_16APSK: 4}
 
-KIND_BURST, KIND_EMPTY, KIND_MUTED, KIND_NONE = 0, 1, 2, 3
+KIND_BURST, KIND_EMPTY, KIND_MUTED, KIND_NONE, KIND_BAD_CRC = 0, 1, 2, 3, 4
 
 UW_LEN       = 16
 PILOT_PERIOD = 64
@@ -372,14 +372,24 @@ def build(name, seed, out_dir, check_py3gpp):
                 zero_mask[lo:hi] = True
             else:
                 noise_var[origin:origin + 2 * slot.nsym] = 10 ** (-slot.esn0_db / 10.0)
-        if slot.kind == KIND_BURST and par["supported"]:
+        if slot.kind in (KIND_BURST, KIND_BAD_CRC) and par["supported"]:
             a = rng.integers(0, 2, slot.a_bits)
             c = np.concatenate([a, crc24a(a)])
             ref_crc = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
             if not np.array_equal(ref_crc, c):
                 raise RuntimeError("CRC24A disagrees with py3gpp")
-            d, _ = ldpc_encode(c, par)
-            if check_py3gpp and not py3gpp_agrees(c, par, d):
+            if slot.kind == KIND_BAD_CRC:
+                c[-1] ^= 1
+            try:
+                d, _ = ldpc_encode(c, par)
+            except RuntimeError:
+                # A slot that must fail may carry any bits where the encoder
+                # cannot make a code word (base graph 1 at Zc 104)
+                if slot.kind != KIND_BAD_CRC:
+                    raise
+                d = rng.integers(0, 2, par["ncb"])
+                d[par["kprime"] - 2 * par["zc"]:par["k"] - 2 * par["zc"]] = -1
+            if check_py3gpp and slot.kind == KIND_BURST and not py3gpp_agrees(c, par, d):
                 mismatches += 1
             e = rate_match(d, par["e"], par["ncb"])
             f = interleave(e, par["qm"])

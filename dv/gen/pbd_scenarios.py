@@ -273,7 +273,7 @@ def idle_overlap(rng):
 # ----------------------------------------------------------------------------
 
 # Roles of the regression entries, held in the group field
-REGRESS_SLOT, REGRESS_REJECT, REGRESS_OVERLAP, REGRESS_LATE = 0, 1, 2, 3
+REGRESS_SLOT, REGRESS_REJECT, REGRESS_OVERLAP, REGRESS_LATE, REGRESS_FLUSH = 0, 1, 2, 3, 4
 
 
 def random_code(rng, nsym):
@@ -318,39 +318,110 @@ def rejected_entry(rng, position):
     return slot
 
 
-def regress(rng, length=110000):
-    slots = []
-    position = 1000
-    while position < length:
-        slot = random_code(rng, int(rng.integers(64, 600)))
-        draw = rng.random()
-        if draw < 0.8:
-            channel(rng, slot, esn0_db=float(rng.uniform(15.0, 18.0)))
-        elif draw < 0.9:
-            channel(rng, slot, esn0_db=float(rng.uniform(-2.0, 4.0)))
+# A short code of one modulation and base graph. Base graph 1 needs A above
+# 292 at a rate above 0.67, so those bursts are the longest of the plan.
+def modcod_code(rng, modulation, bg2):
+    from pbd_gen import QM, code_params, data_symbols
+    qm = QM[modulation]
+    for _ in range(200):
+        pre = int(rng.choice(4, p=(0.7, 0.1, 0.1, 0.1)))
+        pilots = int(rng.integers(0, 2))
+        if bg2:
+            syms = int(rng.integers(max(12, 40 // qm), 60 // qm + 24))
+            a_bits = max(1, int(rng.uniform(0.1, 0.6) * syms * qm) - 24)
         else:
+            a_bits = int(rng.integers(293, 340))
+            syms = -(-int(rng.uniform(1.26, 1.45) * (a_bits + 24)) // qm)
+        nsym = 32 * (pre + 1) + 16 + syms
+        while data_symbols(nsym, pre, pilots)[1] < syms:
+            nsym += 1
+        slot = Slot(0, max(64, nsym), modulation, pre, pilots, a_bits, superframe=1)
+        par = code_params(slot)
+        if (par["supported"] and par["bg2"] == bg2 and par["kprime"] <= 0.8 * par["e"]
+                and (bg2 or par["zc"] != 104)):
+            return slot
+    raise RuntimeError("no code for modulation {} base graph {}".format(modulation, 2 if bg2 else 1))
+
+
+# Random Eulerian circuit through a directed multigraph on the eight MODCODs,
+# by Hierholzer's method. edges[a] holds the labelled edges leaving a.
+def euler_circuit(rng, edges, first):
+    pending = {node: [edges[node][n] for n in rng.permutation(len(edges[node]))] for node in edges}
+    stack = [(first, None)]
+    circuit = []
+    while stack:
+        node, label = stack[-1]
+        if pending[node]:
+            target, next_label = pending[node].pop()
+            stack.append((target, next_label))
+        else:
+            circuit.append(stack.pop())
+    circuit.reverse()
+    return circuit
+
+
+OUTCOME_LABELS = ("good", "bad", "not_detected", "rejected", "dropped")
+
+
+# Every MODCOD-to-MODCOD transition once with every outcome, on each
+# instance. The plan walks a random Eulerian circuit over the transitions of
+# the first five outcomes, each slot made to give its outcome: a burst at 15
+# to 18 dB, a burst sent with its CRC24A inverted, noise alone, an entry that
+# overlaps the slot before it or arrives late, and a burst with skipped
+# counters. A closed circuit of flushed slots, spliced in between two idle
+# stretches, gives the flushed outcome, because the testbench flushes again
+# and again while those slots pass.
+def regress(rng):
+    from pbd_gen import KIND_BAD_CRC
+    modcods = [(modulation, bg2) for modulation in range(4) for bg2 in (0, 1)]
+    edges = {a: [(b, label) for b in modcods for label in OUTCOME_LABELS] for a in modcods}
+    main = euler_circuit(rng, edges, modcods[int(rng.integers(0, 8))])
+    splice = int(rng.integers(len(main) // 3, 2 * len(main) // 3))
+    flush_edges = {a: [(b, "flushed") for b in modcods] for a in modcods}
+    flushed = euler_circuit(rng, flush_edges, main[splice][0])[1:]
+    walk = [(main[0][0], "good")] + main[1:splice + 1] + flushed + main[splice + 1:]
+
+    slots = []
+    events = []
+    position = 1000
+    last_air = None
+    for index, (modcod, label) in enumerate(walk):
+        slot = modcod_code(rng, *modcod)
+        if label == "rejected":
+            # only behind a slot of the air, so that it has one to overlap
+            use_late = last_air is not None and last_air.rel_start > 45000 and rng.random() < 0.5
+            if use_late:
+                slot.rel_start = last_air.rel_start - 40000
+                slot.group = REGRESS_LATE
+            else:
+                slot.rel_start = last_air.rel_start + int(rng.integers(2, 2 * last_air.nsym))
+                slot.group = REGRESS_OVERLAP
+            slot.kind = KIND_NONE
+            slots.append(slot)
+            continue
+
+        if label == "flushed" and walk[index - 1][1] != "flushed":
+            position += 4000
+        if label != "flushed" and index > 0 and walk[index - 1][1] == "flushed":
+            position += 3000
+        channel(rng, slot, esn0_db=float(rng.uniform(15.0, 18.0)))
+        if label == "bad":
+            slot.kind = KIND_BAD_CRC
+        elif label == "not_detected":
             slot.kind = KIND_EMPTY
+        elif label == "dropped":
+            events.append((EVENT_SKIP, position + slot.nsym, int(rng.integers(4, 40))))
+        elif label == "flushed":
+            slot.group = REGRESS_FLUSH
         slot.rel_start = position
         slots.append(slot)
-        position += 2 * (slot.nsym + int(rng.integers(8, 64)))
+        last_air = slot
+        position += 2 * (slot.nsym + int(rng.integers(8, 40)))
 
-        # Entries that must be rejected follow their slot in ring order. An
-        # overlap entry starts inside the slot before it, a late entry far
-        # behind it, and the testbench posts either only when that holds.
-        draw = rng.random()
-        if draw < 0.12:
+        # unsupported and parity-bad entries stay outside the cross
+        if label not in ("flushed",) and rng.random() < 0.06:
             slots.append(rejected_entry(rng, slot.rel_start))
-        elif draw < 0.18:
-            copy = random_code(rng, int(rng.integers(64, 400)))
-            copy.rel_start = slot.rel_start - int(rng.integers(2, 2 * slot.nsym))
-            copy.kind, copy.group = KIND_NONE, REGRESS_OVERLAP
-            slots.append(copy)
-        elif draw < 0.24 and slot.rel_start > 40000:
-            copy = random_code(rng, int(rng.integers(64, 400)))
-            copy.rel_start = slot.rel_start - 40000
-            copy.kind, copy.group = KIND_NONE, REGRESS_LATE
-            slots.append(copy)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], events=events)
 
 
 SCENARIOS = dict(e2e_qpsk=e2e_qpsk, reset=reset, regs=regs, commit=commit, reject=reject, muted=muted,

@@ -50,6 +50,30 @@ def wdog_slow(rng):
                 segments=[(0, SLOW_INTERVAL), (hold_at, 160000), (hold_at + 1, SLOW_INTERVAL)])
 
 
+# A watchdog flush while a long decode runs: the stream stops in the search
+# window of the next slot about 1,800 cycles after the decoding slot's span
+# has been written, and only pbd_detect has a short limit
+def wdog_decode(rng):
+    decoding = channel(rng, Slot(1000, 444, MOD_PI2BPSK, 0, 0, 20, superframe=1, group=0))
+    held = channel(rng, Slot(span_end(decoding) + 300, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=1))
+    after = channel(rng, Slot(span_end(held) + 3000, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=2))
+    hold_at = held.rel_start + 20
+    return dict(slots=[decoding, held, after], segments=[(0, 6), (hold_at, 40000), (hold_at + 1, 6)])
+
+
+# At 0.25 Msym/s with a short limit on pbd_detect: a burst whose search window
+# takes far longer to arrive than the limit, then the stream held inside the
+# search window of the next burst
+def wdog_detect(rng):
+    first = channel(rng, Slot(1000, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=0))
+    held = channel(rng, Slot(span_end(first) + 100, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=1))
+    after = channel(rng, Slot(span_end(held) + 100, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=2))
+    hold_at = held.rel_start + 20
+    return dict(slots=[first, held, after],
+                segments=[(0, 6), (first.rel_start - 300, SLOW_INTERVAL), (hold_at, 40000),
+                          (hold_at + 1, SLOW_INTERVAL)])
+
+
 # ----------------------------------------------------------------------------
 # Contention slots
 # ----------------------------------------------------------------------------
@@ -149,7 +173,95 @@ def scrub(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
-ERR_SCENARIOS = dict(ecc=ecc, wdog=wdog, wdog_slow=wdog_slow, contention=contention, mixed=mixed,
+# ----------------------------------------------------------------------------
+# Cover points that random plans reach only by chance
+# ----------------------------------------------------------------------------
+
+LIFTING = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32, 36, 40, 44, 48,
+           52, 56, 60, 64, 72, 80, 88, 96, 104, 112, 120, 128)
+
+
+# The shortest slot with pilots whose data region is layout modulo 64 and
+# whose code has the given base graph and lifting size
+def lifting_code(bg2, zc, layout):
+    from pbd_gen import lifting_size
+    best = None
+    for modulation in (MOD_16APSK, MOD_8PSK, MOD_QPSK):
+        qm = (1, 2, 3, 4)[modulation]
+        for a_bits in range(1, 2793):
+            kprime = a_bits + 24
+            if bg2:
+                kb = 10 if kprime > 640 else 9 if kprime > 560 else 8 if kprime > 192 else 6
+            else:
+                kb = 22
+            if (bg2 and kprime > 1280) or (not bg2 and a_bits <= 292) or lifting_size(kb, kprime)[0] != zc:
+                continue
+            e_low = -(-5 * kprime // 4)
+            if bg2 and a_bits > 292:
+                e_low = max(e_low, -(-100 * a_bits // 67))
+            e_high = e_low + 64 * qm if bg2 else -(-100 * a_bits // 67) - 1
+            for region in range(layout, 4200, 64):
+                slot = Slot(0, 32 + 16 + region, modulation, 0, 1, a_bits, superframe=1)
+                par = code_params(slot)
+                if par["e"] > e_high:
+                    break
+                if par["e"] < e_low or slot.nsym < 64 or slot.nsym > 4096:
+                    continue
+                if par["supported"] and par["bg2"] == bg2 and par["zc"] == zc:
+                    if best is None or slot.nsym < best.nsym:
+                        best = slot
+                    break
+            if best is not None and best.modulation == modulation:
+                break
+    if best is None:
+        raise RuntimeError("no code for base graph {} and Zc {}".format(2 if bg2 else 1, zc))
+    return best
+
+
+# QPSK and 16APSK codes with small Zc whose data symbols, S, lie a few
+# symbols off the non-filler length of the circular buffer, so that two
+# cursors of rate recovery finish the same buffer row that many symbols apart
+def cursor_code(modulation, offset):
+    for a_bits in range(8, 200):
+        for nsym in range(64, 1200):
+            slot = Slot(0, nsym, modulation, 0, 0, a_bits, superframe=1)
+            par = code_params(slot)
+            if not par["supported"] or par["data_syms"] * par["qm"] != par["e"]:
+                continue
+            span = par["ncb"] - par["filler"]
+            if par["data_syms"] == span + offset:
+                return slot
+            if par["data_syms"] > span + offset:
+                break
+    raise RuntimeError("no code with cursor offset {}".format(offset))
+
+
+def cover(rng):
+    from pbd_gen import KIND_BAD_CRC
+    # entry 0 is fetched with an error response
+    slots = [channel(rng, Slot(0, 200, MOD_QPSK, 0, 0, 60, superframe=1, kind=KIND_NONE))]
+    targets = [(bg2, zc) for bg2 in (0, 1) for zc in LIFTING if zc >= (5 if bg2 else 15)]
+    layouts = list(rng.permutation(64))
+    while len(layouts) < len(targets):
+        layouts.append(int(rng.integers(0, 64)))
+    for index, (bg2, zc) in enumerate(targets):
+        slot = channel(rng, lifting_code(bg2, zc, int(layouts[index])), esn0_db=16.0)
+        # The generator cannot encode base graph 1 at Zc 104, so that slot
+        # carries bits that are no code word and must decode BAD
+        if not bg2 and zc == 104:
+            slot.kind = KIND_BAD_CRC
+        slots.append(slot)
+    for layout in layouts[len(targets):]:
+        slots.append(channel(rng, lifting_code(1, 8, int(layout)), esn0_db=16.0))
+    for modulation in (MOD_QPSK, MOD_16APSK):
+        for offset in (-4, -3, -2, -1, 1, 2, 3, 4):
+            slots.append(channel(rng, cursor_code(modulation, offset), esn0_db=16.0))
+    back_to_back(slots, 1000, guard=24)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+ERR_SCENARIOS = dict(cover=cover, ecc=ecc, wdog=wdog, wdog_slow=wdog_slow, wdog_decode=wdog_decode,
+                     wdog_detect=wdog_detect, contention=contention, mixed=mixed,
                      rolloff=rolloff, flush_random=flush_random, irq=irq, scrub=scrub)
 
 __all__ = ["ERR_SCENARIOS", "KIND_BURST"]

@@ -444,6 +444,12 @@ class pbd_ref_model;
         end else if (report.iterations != max_iter_of(exp.set)) begin
           mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
         end
+      end else if (exp.slot != null && exp.slot.kind == KIND_BAD_CRC && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
+        // sent with one CRC24A bit inverted, so the decode can never be good
+        if (report.outcome != OUT_BAD) mismatch(exp, "outcome (CRC24A inverted)", OUT_BAD, report.outcome);
+        if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
+        if (report.crc_ok) mismatch(exp, "crc_ok (CRC24A inverted)", 0, 1);
+        if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
       end else if (exp.slot == null || exp.slot.kind != KIND_BURST) begin
         if (report.outcome != OUT_NOT_DETECTED) mismatch(exp, "outcome", OUT_NOT_DETECTED, report.outcome);
         if (report.reason != RSN_NOT_DETECTED) mismatch(exp, "reason", RSN_NOT_DETECTED, report.reason);

@@ -151,18 +151,70 @@ def bins_of(points):
     return bins
 
 
-def plan_report(bins, out):
+# The excluded bins are the rows of the first simple table under the title
+# "Excluded bins" in the verification plan. A row continues on lines whose
+# first column is blank.
+def load_bin_exclusions(path):
+    lines = path.read_text().splitlines()
+    try:
+        start = next(n for n, line in enumerate(lines) if line.strip().endswith("Excluded bins"))
+    except StopIteration:
+        raise ParseError(f"{path}: no section of excluded bins")
+    borders = [n for n in range(start, len(lines)) if re.fullmatch(r"=+( +=+)+", lines[n].strip())]
+    if len(borders) < 3:
+        raise ParseError(f"{path}: table of excluded bins not found")
+    spans = [match.span() for match in re.finditer(r"=+", lines[borders[0]])]
+    rows = []
+    for line in lines[borders[1] + 1:borders[2]]:
+        if not line.strip():
+            continue
+        cells = [line[low:high if n + 1 < len(spans) else None].strip() for n, (low, high) in enumerate(spans)]
+        if cells[0]:
+            rows.append(cells)
+        elif rows:
+            rows[-1] = [f"{old} {new}".strip() for old, new in zip(rows[-1], cells)]
+        else:
+            raise ParseError(f"{path}: table of excluded bins starts with a continuation line")
+    titles = {title for title, _ in PLAN_POINTS}
+    excluded = {}
+    for title, names, reason in rows:
+        if title not in titles:
+            raise ParseError(f"{path}: excluded bins of unknown cover point '{title}'")
+        if not reason:
+            raise ParseError(f"{path}: excluded bins of '{title}' without a reason")
+        for name in names.split():
+            excluded.setdefault(title, set()).add(name)
+    return excluded
+
+
+# Returns the number of bins that are neither hit nor excluded, and of
+# excluded bins that were hit
+def plan_report(bins, excluded, out):
+    failures = 0
     for title, prefix in PLAN_POINTS:
         names = sorted(name for name in bins if name.startswith(prefix + "."))
         if not names:
             out.append(f"  {title:18s} not collected (no bins in the database)")
+            failures += 1
             continue
-        holes = [bin_name(prefix, name[len(prefix) + 1:]) for name in names if bins[name] == 0]
-        out.append(f"  {title:18s} {len(names) - len(holes)} of {len(names)} bins hit")
+        readable = {name: bin_name(prefix, name[len(prefix) + 1:]) for name in names}
+        skip = excluded.get(title, set())
+        unknown = skip - set(readable.values())
+        if unknown:
+            raise ParseError(f"excluded bins of '{title}' not in the database: {' '.join(sorted(unknown))}")
+        holes = [readable[name] for name in names if bins[name] == 0 and readable[name] not in skip]
+        wrong = [readable[name] for name in names if bins[name] > 0 and readable[name] in skip]
+        counted = len(names) - len(skip)
+        out.append(f"  {title:18s} {counted - len(holes)} of {counted} bins hit, {len(skip)} excluded")
         if holes:
             out.append("    not hit: " + " ".join(holes))
+        if wrong:
+            out.append("    excluded but hit: " + " ".join(wrong))
+        failures += len(holes) + len(wrong)
+    return failures
 
 
+# Returns the number of bins not hit
 def cross_report(bins, out):
     prefix = "transitions.modcod_transition."
     cells = {}
@@ -189,6 +241,7 @@ def cross_report(bins, out):
                 text = "".join(LETTERS[o] if cells[(inst, prev, cur, o)] > 0 else "." for o in OUTCOMES)
                 row.append(f"{text:8s}")
             out.append(f"    {MOD_NAMES[prev[0]]}-{'BG2' if prev[1] else 'BG1'}     " + " ".join(row))
+    return sum(1 for count in cells.values() if count == 0)
 
 
 def user_report(points, out):
@@ -200,7 +253,8 @@ def user_report(points, out):
     for name, count in sorted(covers.items()):
         out.append(f"  {name:40s} {'hit ' + str(count) if count else 'not hit'}")
     if not covers:
-        out.append("  none in the database")
+        raise ParseError("no RTL cover property in the database")
+    return sum(1 for count in covers.values() if count == 0)
 
 
 def gather(build, out):
@@ -263,11 +317,12 @@ def main():
                    f"{report / 'holes.txt'}, annotated sources in {report / 'annotated'}")
         out.append("Cover points of the verification plan")
         bins = bins_of(points)
-        plan_report(bins, out)
+        excluded = load_bin_exclusions(root / "doc" / "verification.rst")
+        holes = plan_report(bins, excluded, out)
         out.append("RTL cover properties")
-        user_report(points, out)
+        holes += user_report(points, out)
         out.append("MODCOD transition x outcome, all tests")
-        cross_report(bins, out)
+        holes += cross_report(bins, out)
         regress = [dat for test, dat in found if test.startswith("top_regress_")]
         if not regress:
             raise ParseError("no database of the random reset regression")
@@ -276,6 +331,8 @@ def main():
             regress_points += read_points(dat)
         out.append("MODCOD transition x outcome, random reset regression only")
         cross_report(bins_of(regress_points), out)
+        out.append(f"Cover bins not hit and not excluded, or excluded and hit: {holes}")
+        failed |= holes > 0
     except (ParseError, OSError, ValueError, KeyError, IndexError, subprocess.CalledProcessError) as error:
         print("\n".join(out))
         print(f"coverage: FAIL, {error}")
@@ -287,9 +344,9 @@ def main():
     known = [line.split()[0] for line in Path(args.known).read_text().splitlines()
              if line.strip() and not line.startswith("#")]
     if "coverage" in known:
-        print("coverage: known failure, below the limit (listed in doc/known_issues.rst)")
+        print("coverage: known failure, below a limit or with cover holes (listed in the Pawcatuck-BDM Known Issues)")
         return 0
-    print("coverage: FAIL, below the limit")
+    print("coverage: FAIL, below a limit or with cover holes")
     return 1
 
 

@@ -89,6 +89,7 @@ class pbd_err_tests;
   localparam int unsigned SHORT_WDOG  = 8000;
   localparam int unsigned STALL_HOLD  = 14000;
   localparam int unsigned FLUSH_BOUND = 32000;
+  localparam int unsigned DETECT_WDOG = 4000;
   localparam int unsigned SCRUB_STEP  = 256;
 
   // depth of the check record memory, one record per layer
@@ -643,6 +644,185 @@ class pbd_err_tests;
     t.pass_or_fail();
   endtask
 
+  // Polls IRQ_STATUS after the sample stream stopped at cycle stopped, until
+  // flush_done or the bound, and returns the cycles of both events
+  task watch_flush(longint unsigned stopped, int unsigned bound, output longint unsigned watchdog_seen,
+                   output longint unsigned ended);
+    logic [31:0] status;
+    watchdog_seen = 0;
+    ended         = 0;
+    while (cycle_count - stopped < bound + 2000) begin
+      repeat (16) @(posedge e.axil.clk);
+      e.drv.read_ok(REG_IRQ_STATUS, status);
+      if (status[IRQ_WATCHDOG] && watchdog_seen == 0) watchdog_seen = cycle_count;
+      if (status[IRQ_FLUSH]) begin
+        ended = cycle_count;
+        break;
+      end
+    end
+  endtask
+
+  // pbd_detect holds the next slot in its search window while the stream is
+  // held, and its watchdog flushes the slot whose decode is running
+  task wdog_decode_test();
+    pbd_settings_t   set      = default_settings();
+    pbd_slot_info    decoding = slot_of(0);
+    pbd_slot_info    held     = slot_of(1);
+    pbd_slot_info    after    = slot_of(2);
+    longint unsigned hold_at  = held.rel_start + 20;
+    longint unsigned stopped;
+    longint unsigned watchdog_seen;
+    longint unsigned ended;
+    logic [31:0]     status;
+
+    set.early_stop = 0;
+    set.max_iter   = 32;
+    e.ctrl.wdog_limit[0] = DETECT_WDOG;
+    e.port.set_backpressure(80, 4);
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, set, 1);
+    e.chan.running = 1;
+    e.post_slot(decoding);
+    e.post_slot(held);
+    e.post_slot(after);
+    e.ctrl.doorbell();
+
+    e.ctrl.service_on = 0;
+    e.drv.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    wait (e.chan.sent >= hold_at);
+    stopped = cycle_count;
+    if (e.ref_model.reports != 0) tb_error("decoding slot reported before the stream stopped");
+    e.ref_model.note_flush_start(e.chan.next_cnt());
+    watch_flush(stopped, DETECT_WDOG + FLUSH_BOUND, watchdog_seen, ended);
+    if (watchdog_seen == 0) tb_error("no watchdog event while the sample stream was held");
+    if (ended == 0) tb_error("no flush_done event within the bound after the watchdog");
+    if (watchdog_seen != 0 && ended != 0) begin
+      tb_info($sformatf("watchdog seen %0d cycles after the stream stopped, flush ended %0d cycles after that",
+                        watchdog_seen - stopped, ended - watchdog_seen));
+      if (watchdog_seen - stopped < DETECT_WDOG) begin
+        tb_error($sformatf("watchdog expired %0d cycles after the stream stopped, limit %0d",
+                           watchdog_seen - stopped, DETECT_WDOG));
+      end
+      if (ended - stopped > DETECT_WDOG + FLUSH_BOUND) begin
+        tb_error($sformatf("flush ended %0d cycles after the stream stopped, bound %0d", ended - stopped,
+                           DETECT_WDOG + FLUSH_BOUND));
+      end
+    end
+    read_status(status);
+    if (status[1] || !status[0]) tb_error($sformatf("STATUS %h after flush_done: not idle", status));
+    if (e.chan.sent != hold_at) tb_error("sample stream resumed before the flush ended");
+    e.ref_model.note_flush_end(e.chan.next_cnt());
+    e.ctrl.service_on = 1;
+
+    // both slots flushed, and the next one decodes
+    e.wait_reports(2, 100000, "slots around the watchdog flush");
+    t.expect_outcome(e, decoding, OUT_FLUSHED, "slot decoding at the watchdog flush");
+    t.expect_outcome(e, held, OUT_FLUSHED, "slot in detection at the watchdog flush");
+    e.wait_reports(3, 400000, "slot after the watchdog flush");
+    t.expect_outcome(e, after, OUT_GOOD, "slot after the watchdog flush");
+    expect_watchdogs(1, "detection stall during a decode");
+    e.ref_model.tally[CNT_WATCHDOG] = 1;
+    t.pass_or_fail();
+  endtask
+
+  // At 0.25 Msym/s a search window takes far longer to arrive than the
+  // pbd_detect limit. Every sample written is progress, so only the held
+  // stream may trip the watchdog.
+  task wdog_detect_test();
+    pbd_slot_info    first   = slot_of(0);
+    pbd_slot_info    held    = slot_of(1);
+    pbd_slot_info    after   = slot_of(2);
+    longint unsigned hold_at = held.rel_start + 20;
+    longint unsigned stopped;
+    longint unsigned watchdog_seen;
+    longint unsigned ended;
+    logic [31:0]     status;
+
+    e.ctrl.wdog_limit[0] = DETECT_WDOG;
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+    e.post_slot(first);
+    e.post_slot(held);
+    e.ctrl.doorbell();
+    e.wait_reports(1, 800000, "burst at 0.25 Msym/s");
+    t.expect_outcome(e, first, OUT_GOOD, "burst whose search window arrives slowly");
+    expect_watchdogs(0, "search window arriving at 0.25 Msym/s");
+
+    e.ctrl.service_on = 0;
+    e.drv.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    wait (e.chan.sent >= hold_at);
+    stopped = cycle_count;
+    e.ref_model.note_flush_start(e.chan.next_cnt());
+    watch_flush(stopped, DETECT_WDOG + FLUSH_BOUND, watchdog_seen, ended);
+    if (watchdog_seen == 0) tb_error("no watchdog event while the sample stream was held");
+    if (ended == 0) tb_error("no flush_done event within the bound after the stream stopped");
+    if (watchdog_seen != 0 && ended != 0) begin
+      tb_info($sformatf("watchdog seen %0d cycles after the stream stopped, flush ended %0d cycles after that",
+                        watchdog_seen - stopped, ended - watchdog_seen));
+      if (watchdog_seen - stopped < DETECT_WDOG) begin
+        tb_error($sformatf("watchdog expired %0d cycles after the stream stopped, limit %0d",
+                           watchdog_seen - stopped, DETECT_WDOG));
+      end
+      if (ended - stopped > DETECT_WDOG + FLUSH_BOUND) begin
+        tb_error($sformatf("flush ended %0d cycles after the stream stopped, bound %0d", ended - stopped,
+                           DETECT_WDOG + FLUSH_BOUND));
+      end
+    end
+    if (e.chan.sent != hold_at) tb_error("sample stream resumed before the flush ended");
+    e.ref_model.note_flush_end(e.chan.next_cnt());
+    e.ctrl.service_on = 1;
+
+    e.wait_reports(2, 400000, "held burst");
+    t.expect_outcome(e, held, OUT_FLUSHED, "burst held in pbd_detect");
+    e.post_slot(after);
+    e.ctrl.doorbell();
+    e.wait_reports(3, 800000, "burst after the watchdog flush");
+    t.expect_outcome(e, after, OUT_GOOD, "burst after the watchdog flush");
+    expect_watchdogs(1, "stream held at 0.25 Msym/s");
+    e.ref_model.tally[CNT_WATCHDOG] = 1;
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  // Entry 0 is fetched with an error response. Every other slot is a burst
+  // at 16 dB, posted as ring room allows.
+  task cover_test();
+    longint unsigned fetch_addr = e.ctrl.desc_base;
+    int unsigned     total      = plan.slots.size();
+    int unsigned     posted     = 0;
+
+    e.port.set_backpressure(80, 4);
+    e.ref_model.check_arrival = 1;
+    t.bring_up(e, default_settings(), 1);
+    e.chan.running = 1;
+    e.port.err_lo.push_back(fetch_addr);
+    e.port.err_hi.push_back(fetch_addr + 16);
+    e.post_slot(plan.slots[0]);
+    e.ctrl.doorbell();
+    e.wait_reports(1, 100000, "entry fetched with an error response");
+    e.port.err_lo.delete();
+    e.port.err_hi.delete();
+    posted = 1;
+    while (posted < total) begin
+      while (posted < total && posted - e.mon.fetched < e.ctrl.desc_size - 4) begin
+        e.post_slot(plan.slots[posted]);
+        posted++;
+      end
+      e.ctrl.doorbell();
+      repeat (1000) @(posedge e.axil.clk);
+    end
+    e.wait_reports(total, 600000, "cover slots");
+    if (e.ref_model.outcome_count[OUT_REJECTED] != 1) begin
+      tb_error($sformatf("%0d entries rejected, expected the one fetched with an error response",
+                         e.ref_model.outcome_count[OUT_REJECTED]));
+    end
+    t.pass_or_fail();
+  endtask
+
   // --------------------------------------------------------------------------
   // Contention slots
   // --------------------------------------------------------------------------
@@ -881,6 +1061,9 @@ class pbd_err_tests;
       "ecc":          ecc_test();
       "wdog":         wdog_test();
       "wdog_slow":    wdog_slow_test();
+      "wdog_decode":  wdog_decode_test();
+      "wdog_detect":  wdog_detect_test();
+      "cover":        cover_test();
       "contention":   contention_test();
       "irq":          irq_test();
       "mixed":        mixed_test();

@@ -7,11 +7,17 @@
   localparam int unsigned REGRESS_REJECT  = 1;
   localparam int unsigned REGRESS_OVERLAP = 2;
   localparam int unsigned REGRESS_LATE    = 3;
+  localparam int unsigned REGRESS_FLUSH   = 4;
 
   // Posting window ahead of the write counter, in samples
   localparam longint REGRESS_NEAR     = 800;
   localparam longint REGRESS_FAR      = 8000;
   localparam longint REGRESS_LATE_MIN = SBUF_DEPTH - LATE_MARGIN + 1500;
+
+  // Flushes start this many samples before the first window of a flushed run
+  // and go on until the write counter is this far past its last span
+  localparam longint REGRESS_FLUSH_LEAD = 200;
+  localparam longint REGRESS_FLUSH_TAIL = 100;
 
   int unsigned regress_state[];
   int unsigned regress_resets[];
@@ -61,7 +67,7 @@
       longint       lead = regress_lead(e, slot);
       bit           take;
       case (slot.group)
-        REGRESS_SLOT: begin
+        REGRESS_SLOT, REGRESS_FLUSH: begin
           if (lead > REGRESS_FAR) break;
           take = lead >= REGRESS_NEAR;
         end
@@ -82,6 +88,38 @@
     end
     if (posted != 0) e.ctrl.doorbell();
   endtask
+
+  // --------------------------------------------------------------------------
+  // Flushed runs
+  // --------------------------------------------------------------------------
+
+  // Stream positions from the first window to the last span end of each run
+  // of flushed slots
+  longint unsigned flush_run_first[$];
+  longint unsigned flush_run_last[$];
+
+  function void regress_flush_runs();
+    bit in_run = 0;
+    foreach (plan.slots[n]) begin
+      pbd_slot_info slot = plan.slots[n];
+      if (slot.group == REGRESS_FLUSH) begin
+        if (!in_run) flush_run_first.push_back(slot.rel_start - SEARCH_HALF - MF_HALF - REGRESS_FLUSH_LEAD);
+        else void'(flush_run_last.pop_back());
+        flush_run_last.push_back(span_end_of(slot) + REGRESS_FLUSH_TAIL);
+        in_run = 1;
+      end else if (slot.group == REGRESS_SLOT) begin
+        in_run = 0;
+      end
+    end
+  endfunction
+
+  function bit regress_in_flush_run(pbd_env e);
+    longint unsigned position = e.chan.sent;
+    foreach (flush_run_first[n]) begin
+      if (position >= flush_run_first[n] && position <= flush_run_last[n]) return 1;
+    end
+    return 0;
+  endfunction
 
   // --------------------------------------------------------------------------
   // One instance
@@ -111,15 +149,19 @@
                           regress_lead(e, plan.slots[next - 1]) >= REGRESS_NEAR)) begin
         next--;
       end
-      reset_at = cycle_count + 30000 + regress_draw(n, 120000);
+      reset_at = cycle_count + 60000 + regress_draw(n, 240000);
       if (reset_at > stop_at) reset_at = stop_at;
       tb_info($sformatf("%s: episode %0d until cycle %0d, plan entry %0d", e.name, regress_resets[n], reset_at,
                         next));
       while (cycle_count < reset_at && next < plan.slots.size()) begin
         regress_post(n, next, last_posted);
-        if (regress_draw(n, 100) < 3) begin
-          flush_and_wait(e, 0, $sformatf("%s random flush", e.name));
+
+        // back-to-back flushes while a flushed run passes
+        if (regress_in_flush_run(e)) begin
+          flush_and_wait(e, 0, $sformatf("%s flush in a flushed run", e.name));
           regress_flushes[n]++;
+          repeat (20 + regress_draw(n, 300)) @(posedge e.axil.clk);
+          continue;
         end
         repeat (100 + regress_draw(n, 1500)) @(posedge e.axil.clk);
       end
@@ -150,14 +192,28 @@
     regress_posted  = new[env.size()];
     regress_skipped = new[env.size()];
     foreach (env[n]) regress_state[n] = 32'h9E37_79B9 * (seed + 1) ^ (32'h85EB_CA6B * (n + 1));
+    regress_flush_runs();
+    load_events();
 
+    // skipped counters inside the bursts meant to be dropped, on both streams
     foreach (env[n]) begin
       automatic int k = n;
       fork
-        regress_instance(k, cycles, 150000);
+        play_events(env[k]);
       join_none
     end
-    wait fork;
+
+    fork
+      begin
+        foreach (env[n]) begin
+          automatic int k = n;
+          fork
+            regress_instance(k, cycles, 150000);
+          join_none
+        end
+        wait fork;
+      end
+    join
 
     foreach (env[n]) begin
       pbd_ref_model m = env[n].ref_model;

@@ -121,10 +121,11 @@ endfunction
 // Generated plan
 // ----------------------------------------------------------------------------
 
-localparam int KIND_BURST = 0;
-localparam int KIND_EMPTY = 1;
-localparam int KIND_MUTED = 2;
-localparam int KIND_NONE  = 3;
+localparam int KIND_BURST   = 0;
+localparam int KIND_EMPTY   = 1;
+localparam int KIND_MUTED   = 2;
+localparam int KIND_NONE    = 3;
+localparam int KIND_BAD_CRC = 4;
 
 class pbd_slot_info;
   int unsigned     index;

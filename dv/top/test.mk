@@ -44,6 +44,8 @@ $(eval $(call top_test,corner_offset,corner_offset,+max_cycles=600000))
 $(eval $(call top_test,ecc,ecc,+max_cycles=450000))
 $(eval $(call top_test,wdog,wdog,+max_cycles=450000))
 $(eval $(call top_test,wdog_slow,wdog_slow,+max_cycles=1700000))
+$(eval $(call top_test,wdog_decode,wdog_decode,+max_cycles=400000))
+$(eval $(call top_test,wdog_detect,wdog_detect,+max_cycles=700000))
 $(eval $(call top_test,contention,contention,+max_cycles=200000))
 $(eval $(call top_test,irq,irq,+max_cycles=150000))
 $(eval $(call top_test,mixed,mixed,+max_cycles=600000))
@@ -52,6 +54,9 @@ $(eval $(call top_test,flush_random,flush_random,+max_cycles=300000))
 $(eval $(call top_test,scrub,scrub,+max_cycles=200000))
 $(eval $(call top_test,ecc_ldpc,ecc,+max_cycles=450000))
 $(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
+
+# lifting sizes, pilot layouts, rate-recovery cursor offsets and a fetch error
+$(eval $(call top_test,cover,cover,+max_cycles=900000))
 
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
@@ -70,7 +75,7 @@ gen-top_regress_$(1):
 	@mkdir -p $(BUILD)/gen/regress_$(1)
 	@$(TIMED) -o $(BUILD)/gen/regress_$(1)/gen.time $(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
 run-top_regress_$(1): gen-top_regress_$(1)
-$(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=400000 +max_cycles=800000))
+$(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=1050000 +max_cycles=1300000))
 endef
 
 $(eval $(call regress_test,1))
