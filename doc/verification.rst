@@ -298,10 +298,12 @@ top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
                    P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
                    for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
                    pilots off, decoded, ``freq`` within its bound
-top_regress_1      random plans on two instances sharing the memory model, each
-top_regress_2      instance reset at random intervals, random flushes and
-                   backpressure, every report checked by the model of its
-                   instance (seeds 1 and 2, section 3.3)
+top_regress_1      random plans on two instances sharing the memory model, built
+top_regress_2      to reach every MODCOD transition with every outcome, each
+                   instance reset at random intervals, a run of slots flushed
+                   by repeated flushes, random backpressure, every report
+                   checked by the model of its instance (seeds 1 and 2,
+                   section 3.3)
 top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
                    and the check memory while the decoder runs, the
@@ -710,7 +712,8 @@ Branch   5,281 of 5,475    96.5%   90%
 ``make coverage`` also prints the cover points of section 5 and the RTL cover
 properties, each bin that was not hit by name, and the transition cross of
 each instance. A bin that is not hit is listed and never counted as hit. The
-cover points do not decide the pass of the target, only the two totals do.
+target fails on either total below its limit and on every bin that is neither
+hit nor excluded in section 5.1.
 
 ``make test`` always builds with coverage, and ``make coverage`` never
 rebuilds. The choice rests on the measurements below, taken on a shared and

@@ -47,7 +47,8 @@ def wdog_slow(rng):
     after = channel(rng, Slot(span_end(held) + 400, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=2))
     hold_at = held.rel_start + 800
     return dict(slots=[long, held, after],
-                segments=[(0, SLOW_INTERVAL), (hold_at, 160000), (hold_at + 1, SLOW_INTERVAL)])
+                segments=[(0, 6), (long.rel_start - 300, SLOW_INTERVAL), (hold_at, 160000),
+                          (hold_at + 1, SLOW_INTERVAL)])
 
 
 # A watchdog flush while a long decode runs: the stream stops in the search
