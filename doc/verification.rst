@@ -672,8 +672,8 @@ last ``make test`` with ``verilator_coverage``, writes annotated sources and a
 list of every uncovered line and branch into ``build/coverage``, and fails if
 either total is below 90%. A run that fails on a ``$fatal`` writes no
 database, so a failing test adds nothing, and ``make coverage`` names it.
-The random reset regression ends a failed run through ``$finish`` instead,
-so that its transition cross is kept. A
+The random reset regression and ``top_cover`` end a failed run through
+``$finish`` instead, so that the bins they reached are kept. A
 passing test without a database fails the target.
 
 Line and branch are counted as follows:
@@ -941,3 +941,44 @@ idle in time, so it checks the instance's idle bound in every top-level test
 that flushes. The proofs do not cover the instance as one piece: ordering
 through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
 top-level scoreboard, which checks one report per descriptor in ring order.
+
+8 Run time
+==========
+
+CI runs ``.ci/run`` on the submitting machine, which can have as few as two
+cores, and stops a run after 120 minutes. ``make test`` writes the wall and
+processor seconds of every build, generator and simulation into the build
+folder (``build.time``, ``gen.time`` and ``run.time``), and ``make times``
+lists them, slowest first, with their totals.
+
+``make test`` starts the longest runs first (``SLOW_FIRST`` in the
+Makefile), so that the short unit tests fill the cores at the end of the run
+instead of one long top-level run. One Verilator binary serves every
+single-instance top-level test and the campaigns, and one dual-instance
+binary serves ``top_e2e_dual`` and both regression seeds, because those tests
+differ only in their plusargs. The slow-rate watchdog tests switch the stream
+to 0.25 Msym/s only 300 samples before their first burst.
+
+The steps measured so far are listed below. They were taken on a shared
+machine under a load of 30 to 45 processes on 8 cores, so the wall times are
+several times those of an idle machine, and the processor times are higher
+too. The builds were made with ``--coverage-user`` alone, without
+``--coverage-line``.
+
+=================================================== =========== ============
+Step                                                Wall time   CPU time
+=================================================== =========== ============
+Build of the single-instance testbench              707 s       351 s
+Build of the dual-instance testbench                893 s       513 s
+Generator of one regression plan (``regress``)      104 s       25 s
+Generator of ``target_esn0``                        107 s       51 s
+``top_cover``, 344,000 cycles                       528 s       90 s
+``top_wdog_detect``, 346,000 cycles                 524 s       84 s
+``top_wdog_decode``, 104,000 cycles                 139 s       25 s
+=================================================== =========== ============
+
+A build with ``--coverage-line`` takes about 3.4 times the processor time of
+one without it (section 6.1). A complete ``make test`` under
+``taskset -c 0,1`` was started on a clean clone and stopped after 22 minutes
+still in its first two builds, and a second was not attempted, so the wall
+time of ``make test`` and of ``.ci/run`` on two cores has not been measured.

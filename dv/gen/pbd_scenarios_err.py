@@ -51,14 +51,14 @@ def wdog_slow(rng):
                           (hold_at + 1, SLOW_INTERVAL)])
 
 
-# A watchdog flush while a long decode runs: the stream stops in the search
-# window of the next slot about 1,800 cycles after the decoding slot's span
-# has been written, and only pbd_detect has a short limit
+# A watchdog flush while a long decode runs: the stream stops in the data
+# region of the next slot about 10,000 cycles after the decoding slot's span
+# has been written, and only pbd_estim has a short limit
 def wdog_decode(rng):
     decoding = channel(rng, Slot(1000, 444, MOD_PI2BPSK, 0, 0, 20, superframe=1, group=0))
-    held = channel(rng, Slot(span_end(decoding) + 300, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=1))
+    held = channel(rng, Slot(span_end(decoding) + 700, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=1))
     after = channel(rng, Slot(span_end(held) + 3000, 300, MOD_QPSK, 1, 0, 100, superframe=1, group=2))
-    hold_at = held.rel_start + 20
+    hold_at = held.rel_start + 300
     return dict(slots=[decoding, held, after], segments=[(0, 6), (hold_at, 40000), (hold_at + 1, 6)])
 
 
@@ -66,9 +66,9 @@ def wdog_decode(rng):
 # takes far longer to arrive than the limit, then the stream held inside the
 # search window of the next burst
 def wdog_detect(rng):
-    first = channel(rng, Slot(1000, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=0))
-    held = channel(rng, Slot(span_end(first) + 100, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=1))
-    after = channel(rng, Slot(span_end(held) + 100, 200, MOD_QPSK, 3, 0, 100, superframe=1, group=2))
+    first = channel(rng, Slot(1000, 240, MOD_QPSK, 3, 0, 60, superframe=1, group=0))
+    held = channel(rng, Slot(span_end(first) + 100, 240, MOD_QPSK, 3, 0, 60, superframe=1, group=1))
+    after = channel(rng, Slot(span_end(held) + 100, 240, MOD_QPSK, 3, 0, 60, superframe=1, group=2))
     hold_at = held.rel_start + 20
     return dict(slots=[first, held, after],
                 segments=[(0, 6), (first.rel_start - 300, SLOW_INTERVAL), (hold_at, 40000),

@@ -90,6 +90,7 @@ class pbd_err_tests;
   localparam int unsigned STALL_HOLD  = 14000;
   localparam int unsigned FLUSH_BOUND = 32000;
   localparam int unsigned DETECT_WDOG = 4000;
+  localparam int unsigned ESTIM_WDOG  = 4000;
   localparam int unsigned SCRUB_STEP  = 256;
 
   // depth of the check record memory, one record per layer
@@ -662,14 +663,14 @@ class pbd_err_tests;
     end
   endtask
 
-  // pbd_detect holds the next slot in its search window while the stream is
+  // pbd_estim holds the next slot in its data region while the stream is
   // held, and its watchdog flushes the slot whose decode is running
   task wdog_decode_test();
     pbd_settings_t   set      = default_settings();
     pbd_slot_info    decoding = slot_of(0);
     pbd_slot_info    held     = slot_of(1);
     pbd_slot_info    after    = slot_of(2);
-    longint unsigned hold_at  = held.rel_start + 20;
+    longint unsigned hold_at  = held.rel_start + 300;
     longint unsigned stopped;
     longint unsigned watchdog_seen;
     longint unsigned ended;
@@ -677,7 +678,7 @@ class pbd_err_tests;
 
     set.early_stop = 0;
     set.max_iter   = 32;
-    e.ctrl.wdog_limit[0] = DETECT_WDOG;
+    e.ctrl.wdog_limit[1] = ESTIM_WDOG;
     e.port.set_backpressure(80, 4);
     e.ref_model.check_arrival = 1;
     t.bring_up(e, set, 1);
@@ -693,19 +694,19 @@ class pbd_err_tests;
     stopped = cycle_count;
     if (e.ref_model.reports != 0) tb_error("decoding slot reported before the stream stopped");
     e.ref_model.note_flush_start(e.chan.next_cnt());
-    watch_flush(stopped, DETECT_WDOG + FLUSH_BOUND, watchdog_seen, ended);
+    watch_flush(stopped, ESTIM_WDOG + FLUSH_BOUND, watchdog_seen, ended);
     if (watchdog_seen == 0) tb_error("no watchdog event while the sample stream was held");
     if (ended == 0) tb_error("no flush_done event within the bound after the watchdog");
     if (watchdog_seen != 0 && ended != 0) begin
       tb_info($sformatf("watchdog seen %0d cycles after the stream stopped, flush ended %0d cycles after that",
                         watchdog_seen - stopped, ended - watchdog_seen));
-      if (watchdog_seen - stopped < DETECT_WDOG) begin
+      if (watchdog_seen - stopped < ESTIM_WDOG) begin
         tb_error($sformatf("watchdog expired %0d cycles after the stream stopped, limit %0d",
-                           watchdog_seen - stopped, DETECT_WDOG));
+                           watchdog_seen - stopped, ESTIM_WDOG));
       end
-      if (ended - stopped > DETECT_WDOG + FLUSH_BOUND) begin
+      if (ended - stopped > ESTIM_WDOG + FLUSH_BOUND) begin
         tb_error($sformatf("flush ended %0d cycles after the stream stopped, bound %0d", ended - stopped,
-                           DETECT_WDOG + FLUSH_BOUND));
+                           ESTIM_WDOG + FLUSH_BOUND));
       end
     end
     read_status(status);
@@ -717,10 +718,10 @@ class pbd_err_tests;
     // both slots flushed, and the next one decodes
     e.wait_reports(2, 100000, "slots around the watchdog flush");
     t.expect_outcome(e, decoding, OUT_FLUSHED, "slot decoding at the watchdog flush");
-    t.expect_outcome(e, held, OUT_FLUSHED, "slot in detection at the watchdog flush");
+    t.expect_outcome(e, held, OUT_FLUSHED, "slot in pbd_estim at the watchdog flush");
     e.wait_reports(3, 400000, "slot after the watchdog flush");
     t.expect_outcome(e, after, OUT_GOOD, "slot after the watchdog flush");
-    expect_watchdogs(1, "detection stall during a decode");
+    expect_watchdogs(1, "pbd_estim stall during a decode");
     e.ref_model.tally[CNT_WATCHDOG] = 1;
     t.pass_or_fail();
   endtask
@@ -795,6 +796,8 @@ class pbd_err_tests;
     int unsigned     total      = plan.slots.size();
     int unsigned     posted     = 0;
 
+    error_limit = 500;
+
     e.port.set_backpressure(80, 4);
     e.ref_model.check_arrival = 1;
     t.bring_up(e, default_settings(), 1);
@@ -820,7 +823,14 @@ class pbd_err_tests;
       tb_error($sformatf("%0d entries rejected, expected the one fetched with an error response",
                          e.ref_model.outcome_count[OUT_REJECTED]));
     end
-    t.pass_or_fail();
+
+    // A failed run ends through $finish, so that the cover points it reached
+    // are still written to its coverage database
+    e.ref_model.final_check(0);
+    e.check_counters();
+    if (error_count != 0) $display("TEST FAILED %0d errors", error_count);
+    else $display("TEST PASSED");
+    $finish;
   endtask
 
   // --------------------------------------------------------------------------
