@@ -319,12 +319,13 @@ top_wdog_slow      a 1,000-symbol burst at 0.25 Msym/s with the suggested
                    watchdog limits decoded without an expiry, then the stream
                    held inside the next burst until the pbd_estim watchdog
                    expires, no earlier than its limit, and that burst flushed
-top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the stream
-                   held in the search window of the next slot while a
-                   pi/2-BPSK slot decodes all 42 layers of base graph 2 at
-                   32 iterations, the expiry no earlier than the limit, the
-                   flush ended and ``STATUS.idle`` set within 32,000 cycles of
-                   the expiry, both slots FLUSHED, the next slot good
+top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_estim, the stream
+                   held in the data region of the next slot while a pi/2-BPSK
+                   slot decodes all 42 layers of base graph 2 at 32
+                   iterations, write addresses held until the flush is seen,
+                   the expiry no earlier than the limit, the flush ended and
+                   ``STATUS.idle`` set within 32,000 cycles of the expiry,
+                   both slots FLUSHED, the next slot good
 top_wdog_detect    0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
                    pbd_detect: a burst whose search window takes about 60,000
                    cycles to arrive decoded without an expiry, then the

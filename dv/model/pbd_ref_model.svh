@@ -205,6 +205,7 @@ class pbd_ref_model;
     prev_end_valid = 0;
     enabled        = 0;
     last_valid     = 0;
+    held_end.delete();
     bank[0]        = default_settings();
     bank[1]        = default_settings();
   endfunction
@@ -527,10 +528,32 @@ class pbd_ref_model;
   // and the sample path delay put the observed counter a little late
   int unsigned       flush_margin = 64;
 
+  // Skip floor of the interface specification: the last four forward jumps
+  // are held as ranges until the write counter is 16,384 past their end, and
+  // a fifth pushes out the oldest, whose end becomes the floor
+  longint unsigned   held_end[$];
+  longint unsigned   skip_floor[$];
+
   function void note_gap(longint unsigned first, longint unsigned count);
+    longint unsigned last = wrap48(first + count);
     gap_first.push_back(wrap48(first));
     gap_count.push_back(count);
     tally[CNT_GAP]++;
+    while (held_end.size() != 0 && not_before(wrap48(first), wrap48(held_end[0] + SBUF_DEPTH))) begin
+      void'(held_end.pop_front());
+    end
+    if (held_end.size() == 4) skip_floor.push_back(held_end.pop_front());
+    held_end.push_back(last);
+  endfunction
+
+  // Whether a slot's remaining reads started below the floor depends on how
+  // far its reads had come, which the ports do not show, so a GAP drop is
+  // allowed for every slot whose window starts below a floor
+  function bit below_skip_floor(pbd_desc_t desc);
+    foreach (skip_floor[n]) begin
+      if (!not_before(window_of(desc), skip_floor[n])) return 1;
+    end
+    return 0;
   endfunction
 
   function void note_flush_start(longint unsigned written);
@@ -606,6 +629,13 @@ class pbd_ref_model;
       if (report.reason != RSN_GAP && !(report.reason == RSN_OVERFLOW && behind >= SBUF_DEPTH && behind < (64'd1 << 47))) begin
         mismatch(exp, "reason (gap in the read span)", RSN_GAP, report.reason);
       end
+      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
+      dropped_reports.push_back(report);
+      return 1;
+    end
+
+    if (report.outcome == OUT_DROPPED && report.reason == RSN_GAP && below_skip_floor(exp.desc)) begin
       if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       dropped_reports.push_back(report);

@@ -683,6 +683,11 @@ class pbd_err_tests;
     e.ref_model.check_arrival = 1;
     t.bring_up(e, set, 1);
     e.chan.running = 1;
+
+    // Write addresses are held until the flush has been seen, so the reports
+    // of the flushed slots are still owed when the cover monitor places them
+    e.port.hold         = HOLD_AW;
+    e.port.hold_reached = 0;
     e.post_slot(decoding);
     e.post_slot(held);
     e.post_slot(after);
@@ -713,6 +718,7 @@ class pbd_err_tests;
     if (status[1] || !status[0]) tb_error($sformatf("STATUS %h after flush_done: not idle", status));
     if (e.chan.sent != hold_at) tb_error("sample stream resumed before the flush ended");
     e.ref_model.note_flush_end(e.chan.next_cnt());
+    e.port.hold = HOLD_NONE;
     e.ctrl.service_on = 1;
 
     // both slots flushed, and the next one decodes
