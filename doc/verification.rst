@@ -205,7 +205,11 @@ must store exactly the word as it was before the plant.
 A passive monitor per instance feeds one transaction-level reference model per
 instance, which maps every descriptor to its expected report and payload. The
 reference model follows the register writes and the superframe commits, and
-checks the gap, overflow and flush rules against the samples sent. The
+checks the gap, overflow and flush rules against the samples sent. It holds
+the skip ranges and the skip floor of section 2.2 of the Pawcatuck-BDM
+Interface Specification, and accepts a GAP drop of every slot whose window
+starts below a floor, because whether the remaining reads of that slot
+started below the floor is not visible at the ports. The
 scoreboard checks one report per descriptor in ring order, the ring index and
 slot, the descriptor copies, the reject reasons, the fields of stages the slot
 did not reach, and the payload of every report marked good. The generator and
@@ -452,8 +456,11 @@ instances stop posting, every fetched descriptor must be reported within
 choices of each instance come from its own generator seeded by the test,
 independent of ``SEED``.
 
-A reset loses the transition into the first report after it and the entries
-in flight, so a single seed leaves a few bins of its walk unhit. The two seeds
+The skips come about every 2,400 samples, so the skip floor is held for most
+of the run, and a slot left behind it by a slow decode is dropped with GAP
+instead of its planned outcome. A reset loses the transition into the first
+report after it and the entries in flight. A single seed therefore leaves a
+few bins of its walk unhit. The two seeds
 draw different walks, and ``make coverage`` requires the cross to be full over
 all tests.
 
