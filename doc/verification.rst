@@ -590,6 +590,15 @@ excluded below. It also fails when an excluded bin is hit, because each
 exclusion states that the bin cannot occur. The transition cross has no
 excluded bin.
 
+The run of ``top_cover`` alone (the commands of ``make run-top_cover`` on a
+build with ``--coverage-user`` and without ``--coverage-line``) hit all 62
+lifting-size bins that are not excluded, all 64 pilot layouts and the FETCH
+reject reason. It hit ``forward_from_write`` 41 times and
+``forward_from_older`` 16 times, but not ``forward_from_oldest`` of
+pbd_rrec_rmw. Its rate-recovery slots place the cursors 1 to 4 symbols apart
+for Qm of 2 and 4 at Zc = 6, and no other test reaches that property either,
+so it stays a hole of ``make coverage``.
+
 5.1 Excluded bins
 -----------------
 
