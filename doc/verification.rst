@@ -460,7 +460,33 @@ The skips come about every 2,400 samples, so the skip floor is held for most
 of the run, and a slot left behind it by a slow decode is dropped with GAP
 instead of its planned outcome. A reset loses the transition into the first
 report after it and the entries in flight. A single seed therefore leaves a
-few bins of its walk unhit. The two seeds
+few bins of its walk unhit.
+
+Both seeds were run with the commands of ``make run-top_regress_1`` and
+``make run-top_regress_2`` on a build without ``--coverage-line``. Seed 1
+passed. Its instances went through 5 and 7 resets and 423 and 426 flushes and
+wrote 366 and 373 reports, about 60 of each outcome. Seed 2 was run before
+the model held the skip floor and failed on 14 reports of slots that the
+instance dropped with GAP below a floor, where the model expected their
+planned outcome. Every one of those slots has its window below a floor, which
+the model now accepts, and seed 2 had no other error. Its rerun with the
+present model had not finished when this was written. The two runs together
+hit 381 of 384 bins on each instance. The bins that neither hit are listed
+below, as transition, outcome and instance.
+
+======================= ============ ========
+Transition              Outcome      Instance
+======================= ============ ========
+QPSK-BG2 to 16APSK-BG1  REJECTED     0
+16APSK-BG1 to BPSK-BG2  DROPPED      0
+16APSK-BG2 to QPSK-BG2  REJECTED     0
+BPSK-BG2 to BPSK-BG2    BAD          1
+QPSK-BG2 to 8PSK-BG2    REJECTED     1
+16APSK-BG2 to QPSK-BG1  GOOD         1
+======================= ============ ========
+
+The other top-level tests were not run with these two, so whether they hit
+any of the six is not known. The two seeds
 draw different walks, and ``make coverage`` requires the cross to be full over
 all tests.
 
@@ -992,7 +1018,13 @@ Generator of ``target_esn0``                        107 s       51 s
 ``top_cover``, 344,000 cycles                       528 s       90 s
 ``top_wdog_detect``, 346,000 cycles                 524 s       84 s
 ``top_wdog_decode``, 104,000 cycles                 139 s       25 s
+``top_regress_1``, 1,000,000 cycles, two instances  3,077 s     619 s
+``top_regress_2``, 1,000,000 cycles, two instances  3,040 s     587 s
 =================================================== =========== ============
+
+The constructed regression plans run about 1,000,000 cycles of two instances
+against about 460,000 before, so the two seeds cost about 700 more processor
+seconds than the random plans did.
 
 A build with ``--coverage-line`` takes about 3.4 times the processor time of
 one without it (section 6.1). A complete ``make test`` under
