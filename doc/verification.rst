@@ -1023,8 +1023,9 @@ Generator of ``target_esn0``                        107 s       51 s
 =================================================== =========== ============
 
 The constructed regression plans run about 1,000,000 cycles of two instances
-against about 460,000 before, so the two seeds cost about 700 more processor
-seconds than the random plans did.
+against about 460,000 for the random plans they replace, which took 160 to
+180 processor seconds a seed on a less loaded machine. The increase was not
+measured on equal terms.
 
 A build with ``--coverage-line`` takes about 3.4 times the processor time of
 one without it (section 6.1). A complete ``make test`` under
