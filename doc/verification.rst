@@ -429,8 +429,9 @@ A closed circuit over the 64 transitions with outcome FLUSHED is spliced into
 the middle third of the walk, with 4,000 idle samples before it and 3,000
 after it. While the write counter runs from 200 samples before the first
 search window of that run to 100 samples past its last read span, the
-testbench flushes the instance again and again, 20 to 320 cycles apart, so
-every slot of the run is abandoned at a different point. No flush is made
+testbench flushes the instance again and again, each flush written 220 to
+520 cycles after the previous one ended, so every slot of the run is
+abandoned at a different point. No flush is made
 outside the run. Codes are kept short: base graph 2 with at most about 80
 data symbols, and base graph 1 with A of 293 to 339 at a rate just above
 0.67, with random preamble length and pilots. K' stays at or below 0.8 E.
