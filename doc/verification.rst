@@ -464,16 +464,14 @@ report after it and the entries in flight. A single seed therefore leaves a
 few bins of its walk unhit.
 
 Both seeds were run with the commands of ``make run-top_regress_1`` and
-``make run-top_regress_2`` on a build without ``--coverage-line``. Seed 1
-passed. Its instances went through 5 and 7 resets and 423 and 426 flushes and
-wrote 366 and 373 reports, about 60 of each outcome. Seed 2 was run before
-the model held the skip floor and failed on 14 reports of slots that the
-instance dropped with GAP below a floor, where the model expected their
-planned outcome. Every one of those slots has its window below a floor, which
-the model now accepts, and seed 2 had no other error. Its rerun with the
-present model had not finished when this was written. The two runs together
-hit 381 of 384 bins on each instance. The bins that neither hit are listed
-below, as transition, outcome and instance.
+``make run-top_regress_2`` on a build without ``--coverage-line``, and both
+passed. The instances of seed 1 went through 5 and 7 resets and 423 and 426
+flushes and wrote 366 and 373 reports, those of seed 2 went through 5 resets
+each and 434 and 443 flushes and wrote 359 and 391 reports, with 51 to 79
+reports of each outcome. A first run of seed 2, before the model held the
+skip floor, failed on 14 slots that the instance dropped with GAP below a
+floor. The two seeds together hit 381 of 384 bins on each instance. The bins
+that neither hit are listed below, as transition, outcome and instance.
 
 ======================= ============ ========
 Transition              Outcome      Instance
@@ -1020,7 +1018,7 @@ Generator of ``target_esn0``                        107 s       51 s
 ``top_wdog_detect``, 346,000 cycles                 524 s       84 s
 ``top_wdog_decode``, 104,000 cycles                 139 s       25 s
 ``top_regress_1``, 1,000,000 cycles, two instances  3,077 s     619 s
-``top_regress_2``, 1,000,000 cycles, two instances  3,040 s     587 s
+``top_regress_2``, 955,000 cycles, two instances    505 s       489 s
 =================================================== =========== ============
 
 The constructed regression plans run about 1,000,000 cycles of two instances
