@@ -20,8 +20,9 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Wall and processor seconds of every build and run, for make times
-TIMED := /usr/bin/time -f '%e %U %S'
+# Wall and processor seconds of every build and run, for make times. Without
+# GNU time the steps run untimed and make times reports that.
+timed = $(if $(wildcard /usr/bin/time),/usr/bin/time -f '%e %U %S' -o $(1))
 
 TESTS :=
 
@@ -36,7 +37,7 @@ define vl_build
 .PHONY: build-$(1)
 build-$(1):
 	@mkdir -p $(BUILD)/$(1)
-	@$(TIMED) -o $(BUILD)/$(1)/build.time $(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
+	@$(call timed,$(BUILD)/$(1)/build.time) $(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
 	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
@@ -46,7 +47,7 @@ TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1): build-$(2)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(TIMED) -o run.time $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 

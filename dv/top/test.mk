@@ -10,7 +10,7 @@ define top_test
 .PHONY: gen-top_$(1)
 gen-top_$(1):
 	@mkdir -p $(BUILD)/gen/$(1)
-	@$(TIMED) -o $(BUILD)/gen/$(1)/gen.time $(PYTHON) $(TOP_GEN) $(2) --seed $(SEED) --out $(BUILD)/gen/$(1) --check-py3gpp
+	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(2) --seed $(SEED) --out $(BUILD)/gen/$(1) --check-py3gpp
 run-top_$(1): gen-top_$(1)
 $(eval $(call vl_run,top_$(1),top_sim,+test=$(1) +gen=$(BUILD)/gen/$(1) $(3)))
 endef
@@ -62,7 +62,7 @@ $(eval $(call top_test,cover,cover,+max_cycles=900000))
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:
 	@mkdir -p $(BUILD)/gen/e2e_dual
-	@$(TIMED) -o $(BUILD)/gen/e2e_dual/gen.time $(PYTHON) $(TOP_GEN) e2e_qpsk --seed $(SEED) --out $(BUILD)/gen/e2e_dual
+	@$(call timed,$(BUILD)/gen/e2e_dual/gen.time) $(PYTHON) $(TOP_GEN) e2e_qpsk --seed $(SEED) --out $(BUILD)/gen/e2e_dual
 run-top_e2e_dual: gen-top_e2e_dual
 $(eval $(call vl_build,top_dual,pbd_tb_top,$(PBD_ROOT)/dv/top/pbd_tb_dual.f))
 $(eval $(call vl_run,top_e2e_dual,top_dual,+test=e2e_dual +gen=$(BUILD)/gen/e2e_dual +max_cycles=1500000))
@@ -73,7 +73,7 @@ define regress_test
 .PHONY: gen-top_regress_$(1)
 gen-top_regress_$(1):
 	@mkdir -p $(BUILD)/gen/regress_$(1)
-	@$(TIMED) -o $(BUILD)/gen/regress_$(1)/gen.time $(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
+	@$(call timed,$(BUILD)/gen/regress_$(1)/gen.time) $(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
 run-top_regress_$(1): gen-top_regress_$(1)
 $(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=1050000 +max_cycles=1300000))
 endef
@@ -94,10 +94,10 @@ define target_sim
 gen-top_$(1):
 	@mkdir -p $(BUILD)/gen/$(1) $(BUILD)/results
 	@echo FAIL > $(BUILD)/results/$(1)
-	@$(TIMED) -o $(BUILD)/gen/$(1)/gen.time $(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
+	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
 run-top_$(1): gen-top_$(1) build-top_sim
 	@mkdir -p $(BUILD)/top_$(1)
-	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(TIMED) -o run.time $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
+	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
 	  +max_cycles=$(2) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
 endef
