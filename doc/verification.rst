@@ -304,9 +304,9 @@ top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
                    pilots off, decoded, ``freq`` within its bound
 top_regress_1      random plans on two instances sharing the memory model, built
 top_regress_2      to reach every MODCOD transition with every outcome, each
-                   instance reset at random intervals, a run of slots flushed
+top_regress_3      instance reset at random intervals, a run of slots flushed
                    by repeated flushes, random backpressure, every report
-                   checked by the model of its instance (seeds 1 and 2,
+                   checked by the model of its instance (seeds 1, 2 and 3,
                    section 3.3)
 top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
@@ -461,17 +461,17 @@ The skips come about every 2,400 samples, so the skip floor is held for most
 of the run, and a slot left behind it by a slow decode is dropped with GAP
 instead of its planned outcome. A reset loses the transition into the first
 report after it and the entries in flight. A single seed therefore leaves a
-few bins of its walk unhit.
+few bins of its walk unhit, and three seeds are run.
 
-Both seeds were run with the commands of ``make run-top_regress_1`` and
-``make run-top_regress_2`` on a build without ``--coverage-line``, and both
-passed. The instances of seed 1 went through 5 and 7 resets and 423 and 426
-flushes and wrote 366 and 373 reports, those of seed 2 went through 5 resets
-each and 434 and 443 flushes and wrote 359 and 391 reports, with 51 to 79
-reports of each outcome. A first run of seed 2, before the model held the
-skip floor, failed on 14 slots that the instance dropped with GAP below a
-floor. The two seeds together hit 381 of 384 bins on each instance. The bins
-that neither hit are listed below, as transition, outcome and instance.
+The seeds were run with the commands of ``make run-top_regress_1`` to
+``make run-top_regress_3`` on a build without ``--coverage-line``, and all
+three passed. Their instances went through 5 to 7 resets and 423 to 443
+flushes each and wrote 359 to 391 reports, with 51 to 79 reports of each
+outcome. A first run of seed 2, before the model held the skip floor, failed
+on 14 slots that the instance dropped with GAP below a floor. Seeds 1 and 2
+together hit 381 of 384 bins on each instance, and seed 3 hits each of the
+six bins they missed, so the three seeds together hit all 384 bins of each
+instance. The six bins are listed below, as transition, outcome and instance.
 
 ======================= ============ ========
 Transition              Outcome      Instance
@@ -484,10 +484,9 @@ QPSK-BG2 to 8PSK-BG2    REJECTED     1
 16APSK-BG2 to QPSK-BG1  GOOD         1
 ======================= ============ ========
 
-The other top-level tests were not run with these two, so whether they hit
-any of the six is not known. The two seeds
-draw different walks, and ``make coverage`` requires the cross to be full over
-all tests.
+Seed 3 alone hit 367 and 357 bins. The union was read from the databases of
+the three runs, which were made at different times and not merged by
+``make coverage``.
 
 4 Requirement targets
 =====================
@@ -1019,12 +1018,13 @@ Generator of ``target_esn0``                        107 s       51 s
 ``top_wdog_decode``, 104,000 cycles                 139 s       25 s
 ``top_regress_1``, 1,000,000 cycles, two instances  3,077 s     619 s
 ``top_regress_2``, 955,000 cycles, two instances    505 s       489 s
+``top_regress_3``, 967,000 cycles, two instances    497 s       495 s
 =================================================== =========== ============
 
 The constructed regression plans run about 1,000,000 cycles of two instances
 against about 460,000 for the random plans they replace, which took 160 to
-180 processor seconds a seed on a less loaded machine. The increase was not
-measured on equal terms.
+180 processor seconds a seed on a less loaded machine, and a third seed is
+run. The increase was not measured on equal terms.
 
 A build with ``--coverage-line`` takes about 3.4 times the processor time of
 one without it (section 6.1). A complete ``make test`` under

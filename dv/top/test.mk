@@ -80,6 +80,7 @@ endef
 
 $(eval $(call regress_test,1))
 $(eval $(call regress_test,2))
+$(eval $(call regress_test,3))
 
 # ----------------------------------------------------------------------------
 # Target campaigns
