@@ -20,6 +20,10 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Wall and processor seconds of every build and run, for make times. Without
+# GNU time the steps run untimed and make times reports that.
+timed = $(if $(wildcard /usr/bin/time),/usr/bin/time -f '%e %U %S' -o $(1))
+
 TESTS :=
 
 # ----------------------------------------------------------------------------
@@ -33,7 +37,7 @@ define vl_build
 .PHONY: build-$(1)
 build-$(1):
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
+	@$(call timed,$(BUILD)/$(1)/build.time) $(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
 	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
@@ -43,7 +47,7 @@ TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1): build-$(2)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 
@@ -58,15 +62,26 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test times elab mutants clean
 
 all: lint test elab
+
+# The longest runs start first, so that the short unit tests fill the cores
+# at the end of the run instead of one long top-level run
+SLOW_FIRST := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk \
+              top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@printf '%s\n' $(sort $(TESTS)) > $(BUILD)/tests.txt
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter $(TESTS),$(SLOW_FIRST)) \
+	  $(filter-out $(SLOW_FIRST),$(TESTS))) || true
 	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt $(BUILD)/tests.txt
+
+# Wall and processor seconds of the builds, generators and runs of the last
+# make test, slowest first
+times:
+	@$(PBD_ROOT)/dv/scripts/times.sh $(BUILD)
 
 lint:
 	@$(PBD_ROOT)/syn/lint.sh

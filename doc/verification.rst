@@ -209,7 +209,11 @@ must store exactly the word as it was before the plant.
 A passive monitor per instance feeds one transaction-level reference model per
 instance, which maps every descriptor to its expected report and payload. The
 reference model follows the register writes and the superframe commits, and
-checks the gap, overflow and flush rules against the samples sent. The
+checks the gap, overflow and flush rules against the samples sent. It holds
+the skip ranges and the skip floor of section 2.2 of the Pawcatuck-BDM
+Interface Specification, and accepts a GAP drop of every slot whose window
+starts below a floor, because whether the remaining reads of that slot
+started below the floor is not visible at the ports. The
 scoreboard checks one report per descriptor in ring order, the ring index and
 slot, the descriptor copies, the reject reasons, the fields of stages the slot
 did not reach, and the payload of every report marked good. The generator and
@@ -302,10 +306,12 @@ top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
                    P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
                    for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
                    pilots off, decoded, ``freq`` within its bound
-top_regress_1      random plans on two instances sharing the memory model, each
-top_regress_2      instance reset at random intervals, random flushes and
-                   backpressure, every report checked by the model of its
-                   instance (seeds 1 and 2, section 3.3)
+top_regress_1      random plans on two instances sharing the memory model, built
+top_regress_2      to reach every MODCOD transition with every outcome, each
+top_regress_3      instance reset at random intervals, a run of slots flushed
+                   by repeated flushes, random backpressure, every report
+                   checked by the model of its instance (seeds 1, 2 and 3,
+                   section 3.3)
 top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
                    and the check memory while the decoder runs, the
@@ -321,6 +327,24 @@ top_wdog_slow      a 1,000-symbol burst at 0.25 Msym/s with the suggested
                    watchdog limits decoded without an expiry, then the stream
                    held inside the next burst until the pbd_estim watchdog
                    expires, no earlier than its limit, and that burst flushed
+top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_estim, the stream
+                   held in the data region of the next slot while a pi/2-BPSK
+                   slot decodes all 42 layers of base graph 2 at 32
+                   iterations, write addresses held until the flush is seen,
+                   the expiry no earlier than the limit, the flush ended and
+                   ``STATUS.idle`` set within 32,000 cycles of the expiry,
+                   both slots FLUSHED, the next slot good
+top_wdog_detect    0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
+                   pbd_detect: a burst whose search window takes about 60,000
+                   cycles to arrive decoded without an expiry, then the
+                   stream held in the search window of the next burst, the
+                   expiry no earlier than the limit, that burst FLUSHED and
+                   the next one good
+top_cover          one decoded slot for every lifting size of each base graph
+                   that the code rules allow, every pilot layout, QPSK and
+                   16APSK codes whose data symbols lie 1 to 4 symbols on
+                   either side of the non-filler length of the circular
+                   buffer, and a descriptor fetched with an error response
 top_contention     two terminals 2 dB apart in one contention slot, 12 and
                    3 symbols apart, the collision flag and a good payload only
                    from the stronger, one terminal alone, an empty contention
@@ -383,16 +407,41 @@ scrub pointer and write pointer meet about once in several million cycles at
 ---------------------------
 
 The regression runs two instances on one memory model from the dual-instance
-build, with a plan drawn at a fixed seed per test. The plan is a stream of
-slots of 64 to 599 symbols, 8 to 63 symbols apart, with random modulation,
-preamble length, pilots and payload length, so that both base graphs occur.
-K' is kept at or below 0.8 E, because codes closer to rate 1 leave too few
-parity bits to decode at any Es/N0. Eight in ten slots carry a
-burst at 15 to 18 dB, one in ten a burst at -2 to 4 dB whose outcome is not
-predicted, and one in ten no burst. Between them the plan holds unsupported and
-parity-bad entries, entries that start inside the slot before them (OVERLAP)
-and entries whose window lies 40,000 samples behind their neighbour (LATE).
-Both channelizer models replay the same stream, each at its own pace.
+build, with a plan drawn at a fixed seed per test. The plan is built so that
+every MODCOD-to-MODCOD transition is reached with every outcome on each
+instance. It walks a random Eulerian circuit of the directed multigraph whose
+nodes are the eight MODCODs and whose edges are the 64 transitions, taken
+once for each of the outcomes GOOD, BAD, NOT_DETECTED, REJECTED and DROPPED.
+Each entry of the walk is made to give the outcome of the edge that leads to
+it, as listed below.
+
+============ ==============================================================
+Outcome      Entry
+============ ==============================================================
+GOOD         burst at 15 to 18 dB
+BAD          burst at 15 to 18 dB sent with one CRC24A bit inverted, so it
+             decodes to a code word whose CRC fails
+NOT_DETECTED noise alone
+REJECTED     entry that starts inside the burst before it (OVERLAP) or whose
+             window lies 40,000 samples behind that burst (LATE), posted
+             directly behind it
+DROPPED      burst with 4 to 39 samples skipped in its middle (GAP)
+FLUSHED      burst of the flushed run
+============ ==============================================================
+
+A closed circuit over the 64 transitions with outcome FLUSHED is spliced into
+the middle third of the walk, with 4,000 idle samples before it and 3,000
+after it. While the write counter runs from 200 samples before the first
+search window of that run to 100 samples past its last read span, the
+testbench flushes the instance again and again, each flush written 220 to
+520 cycles after the previous one ended, so every slot of the run is
+abandoned at a different point. No flush is made
+outside the run. Codes are kept short: base graph 2 with at most about 80
+data symbols, and base graph 1 with A of 293 to 339 at a rate just above
+0.67, with random preamble length and pilots. K' stays at or below 0.8 E.
+About one slot in 17 is followed by an unsupported or parity-bad entry, which
+lies outside the cross. Both channelizer models replay the same stream, each
+at its own pace.
 
 Each instance runs in episodes. An episode starts with a reset of 1 to 64
 cycles, which also resets the instance's memory port and controller model,
@@ -403,66 +452,45 @@ batch, with at most 12 descriptors outstanding. A slot is posted once its
 window start is 800 to 8,000 samples ahead of the write counter and passed
 over when it is closer. An overlap entry is posted only directly behind the
 slot it overlaps, and a late entry only once its window is more than 15,836
-samples behind the write counter. About one pause in 33 starts a flush. The
-episode ends after 30,000 to 150,000 cycles with the next reset, wherever the
-traffic stands. Descriptors fetched before a reset get no report, and the
-entries among them whose windows are still ahead are posted again in the next
-episode. After 400,000 cycles the instances stop posting, every
-fetched descriptor must be reported within 150,000 cycles, and the model of
-each instance has checked every report. The choices of each instance come
-from its own generator seeded by the test, independent of ``SEED``.
+samples behind the write counter. The episode ends after 60,000 to 300,000
+cycles with the next reset, wherever the traffic stands. Descriptors fetched
+before a reset get no report, and the entries among them whose windows are
+still ahead are posted again in the next episode. After 1,050,000 cycles the
+instances stop posting, every fetched descriptor must be reported within
+150,000 cycles, and the model of each instance has checked every report. The
+choices of each instance come from its own generator seeded by the test,
+independent of ``SEED``.
 
-A run of either seed takes about 460,000 cycles and 160 to 180 CPU seconds on
-the shared build machine. Each instance goes through 4 resets and 7 to 15
-flushes and writes about 100 to 110 reports, of which 46 to 71 are GOOD, 3 to
-6 BAD, 6 to 11 NOT_DETECTED, 16 to 23 REJECTED and 10 to 19 FLUSHED. No slot
-was dropped. Both seeds pass since pbd_estim ends each stream once. Seeds 1
-and 3 were also run by hand (generator ``--seed 1`` and
-``--seed 3``) and passed, with no watchdog expiry, on a build of commit daf65ed
-with a trace in the flush sequencer. The RTL of that build differs from the
-current one only in the jump table of pbd_ingest, which the regression does
-not reach because it plays no counter gap.
+The skips come about every 2,400 samples, so the skip floor is held for most
+of the run, and a slot left behind it by a slow decode is dropped with GAP
+instead of its planned outcome. A reset loses the transition into the first
+report after it and the entries in flight. A single seed therefore leaves a
+few bins of its walk unhit, and three seeds are run.
 
-The transition cross of the two seeds together, read from their coverage
-databases with the report code of ``make coverage``, is given below. Each cell is a transition
-from the MODCOD of the row to that of the column, and its letters are the
-outcomes hit (G good, B bad, N not detected, R rejected, D dropped, F
-flushed). Every dot is a hole.
+The seeds were run with the commands of ``make run-top_regress_1`` to
+``make run-top_regress_3`` on a build without ``--coverage-line``, and all
+three passed. Their instances went through 5 to 7 resets and 423 to 443
+flushes each and wrote 359 to 391 reports, with 51 to 79 reports of each
+outcome. A first run of seed 2, before the model held the skip floor, failed
+on 14 slots that the instance dropped with GAP below a floor. Seeds 1 and 2
+together hit 381 of 384 bins on each instance, and seed 3 hits each of the
+six bins they missed, so the three seeds together hit all 384 bins of each
+instance. The six bins are listed below, as transition, outcome and instance.
 
-::
+======================= ============ ========
+Transition              Outcome      Instance
+======================= ============ ========
+QPSK-BG2 to 16APSK-BG1  REJECTED     0
+16APSK-BG1 to BPSK-BG2  DROPPED      0
+16APSK-BG2 to QPSK-BG2  REJECTED     0
+BPSK-BG2 to BPSK-BG2    BAD          1
+QPSK-BG2 to 8PSK-BG2    REJECTED     1
+16APSK-BG2 to QPSK-BG1  GOOD         1
+======================= ============ ========
 
-   instance 0: 91 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
-     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
-     BPSK-BG1     ......   ......   ......   G.....   ......   ......   ......   ......
-     BPSK-BG2     .....F   G..R..   G.....   G.NR..   GB....   G.NR.F   GB....   .BNR.F
-     QPSK-BG1     ......   G.N...   ......   G....F   ......   ......   ......   ......
-     QPSK-BG2     ......   G....F   G....F   G..R.F   G.....   G..R.F   G.N..F   G.N..F
-     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R..   ......   G.N...
-     8PSK-BG2     ......   G..R.F   GB....   GB.R.F   G.N...   G.NR..   GB.R.F   G.N...
-     APSK-BG1     ......   G.N...   ......   G....F   G.....   G....F   G.....   G.N...
-     APSK-BG2     ......   G..R..   G.....   G....F   G.....   G....F   G.NR..   GB....
-   instance 1: 90 of 384 bins hit (letters are the outcomes hit, G=good B=bad N=not_detected R=rejected D=dropped F=flushed)
-     from \ to  BPSK-BG1 BPSK-BG2 QPSK-BG1 QPSK-BG2 8PSK-BG1 8PSK-BG2 APSK-BG1 APSK-BG2
-     BPSK-BG1     ......   ......   ......   ......   ......   ......   ......   ......
-     BPSK-BG2     ......   G..R..   G.....   G.N..F   GB...F   G.NR.F   .B...F   .BNR.F
-     QPSK-BG1     ......   ..N...   ......   G....F   ......   ......   ......   ......
-     QPSK-BG2     ......   G....F   G.....   G..R.F   G.....   G..R..   G.N..F   G.N..F
-     8PSK-BG1     ......   G.....   ......   ...R..   ......   GB.R.F   ......   G.N...
-     8PSK-BG2     ......   G..R.F   GB....   GBNR..   G....F   G.NR.F   GB.R.F   G.N..F
-     APSK-BG1     ......   G.N..F   ......   G.....   .....F   G....F   G.....   G.N...
-     APSK-BG2     ......   G....F   G.....   G....F   G.....   G..R.F   G..R..   GB....
-
-The regression leaves these holes:
-
-* DROPPED is never hit, because no slot overflowed and the regression plays no
-  counter gap.
-* pi/2-BPSK with base graph 1 needs a rate above 0.67 with A above 292, which
-  a slot of at most 599 symbols reaches only rarely, so its row and column are
-  nearly empty.
-* BAD comes only from the low-Es/N0 bursts, one slot in ten, and so is missing
-  from most transitions.
-* QPSK and 8PSK with base graph 1 also need the longer slots, so their
-  transitions are fewer and several are not hit at all.
+Seed 3 alone hit 367 and 357 bins. The union was read from the databases of
+the three runs, which were made at different times and not merged by
+``make coverage``.
 
 4 Requirement targets
 =====================
@@ -584,6 +612,39 @@ decoder queue, a flush with a buffer queued or in the decoder, forwarding in
 the read-modify-write pipeline). ``make coverage`` lists them with their hit
 counts from the database.
 
+``make coverage`` fails when a bin of a cover point, of the transition cross
+(over all tests) or an RTL cover property is not hit, unless the bin is
+excluded below. It also fails when an excluded bin is hit, because each
+exclusion states that the bin cannot occur. The transition cross has no
+excluded bin.
+
+The run of ``top_cover`` alone (the commands of ``make run-top_cover`` on a
+build with ``--coverage-user`` and without ``--coverage-line``) hit all 62
+lifting-size bins that are not excluded, all 64 pilot layouts and the FETCH
+reject reason. It hit ``forward_from_write`` 41 times and
+``forward_from_older`` 16 times, but not ``forward_from_oldest`` of
+pbd_rrec_rmw. Its rate-recovery slots place the cursors 1 to 4 symbols apart
+for Qm of 2 and 4 at Zc = 6, and no other test reaches that property either,
+so it stays a hole of ``make coverage``.
+
+5.1 Excluded bins
+-----------------
+
+The bins that cannot occur under the code rules of section 6.1 of the
+Pawcatuck-BDM Interface Specification are listed below. ``make coverage``
+reads this table.
+
+============ ======================================== =========================================
+Cover point  Bins                                     Reason
+============ ======================================== =========================================
+Lifting size zc2_x_bg1 zc3_x_bg1 zc4_x_bg1 zc5_x_bg1  Base graph 1 is used only for A above
+             zc6_x_bg1 zc7_x_bg1 zc8_x_bg1 zc9_x_bg1  292, so K' is at least 317 and
+             zc10_x_bg1 zc11_x_bg1 zc12_x_bg1         22 Zc >= K' needs Zc of 15 or more
+             zc13_x_bg1 zc14_x_bg1
+Lifting size zc2_x_bg2 zc3_x_bg2 zc4_x_bg2            K' is at least 25 and Kb at most 6 for
+                                                      K' up to 192, so Zc is at least 5
+============ ======================================== =========================================
+
 6 Sign-off targets
 ==================
 
@@ -656,8 +717,8 @@ last ``make test`` with ``verilator_coverage``, writes annotated sources and a
 list of every uncovered line and branch into ``build/coverage``, and fails if
 either total is below 90%. A run that fails on a ``$fatal`` writes no
 database, so a failing test adds nothing, and ``make coverage`` names it.
-The random reset regression ends a failed run through ``$finish`` instead,
-so that its transition cross is kept. A
+The random reset regression and ``top_cover`` end a failed run through
+``$finish`` instead, so that the bins they reached are kept. A
 passing test without a database fails the target.
 
 Line and branch are counted as follows:
@@ -696,7 +757,8 @@ Branch   5,281 of 5,475    96.5%   90%
 ``make coverage`` also prints the cover points of section 5 and the RTL cover
 properties, each bin that was not hit by name, and the transition cross of
 each instance. A bin that is not hit is listed and never counted as hit. The
-cover points do not decide the pass of the target, only the two totals do.
+target fails on either total below its limit and on every bin that is neither
+hit nor excluded in section 5.1.
 
 ``make test`` always builds with coverage, and ``make coverage`` never
 rebuilds. The choice rests on the measurements below, taken on a shared and
@@ -956,3 +1018,52 @@ idle in time, so it checks the instance's idle bound in every top-level test
 that flushes. The proofs do not cover the instance as one piece: ordering
 through pbd_detect, pbd_estim, pbd_track, pbd_rrec and pbd_ldpc rests on the
 top-level scoreboard, which checks one report per descriptor in ring order.
+
+8 Run time
+==========
+
+CI runs ``.ci/run`` on the submitting machine, which can have as few as two
+cores, and stops a run after 120 minutes. ``make test`` writes the wall and
+processor seconds of every build, generator and simulation into the build
+folder (``build.time``, ``gen.time`` and ``run.time``), and ``make times``
+lists them, slowest first, with their totals.
+
+``make test`` starts the longest runs first (``SLOW_FIRST`` in the
+Makefile), so that the short unit tests fill the cores at the end of the run
+instead of one long top-level run. One Verilator binary serves every
+single-instance top-level test and the campaigns, and one dual-instance
+binary serves ``top_e2e_dual`` and both regression seeds, because those tests
+differ only in their plusargs. The slow-rate watchdog tests switch the stream
+to 0.25 Msym/s only 300 samples before their first burst.
+
+The steps measured so far are listed below. They were taken on a shared
+machine under a load of 30 to 45 processes on 8 cores, so the wall times are
+several times those of an idle machine, and the processor times are higher
+too. The builds were made with ``--coverage-user`` alone, without
+``--coverage-line``.
+
+=================================================== =========== ============
+Step                                                Wall time   CPU time
+=================================================== =========== ============
+Build of the single-instance testbench              707 s       351 s
+Build of the dual-instance testbench                893 s       513 s
+Generator of one regression plan (``regress``)      104 s       25 s
+Generator of ``target_esn0``                        107 s       51 s
+``top_cover``, 344,000 cycles                       528 s       90 s
+``top_wdog_detect``, 346,000 cycles                 524 s       84 s
+``top_wdog_decode``, 104,000 cycles                 139 s       25 s
+``top_regress_1``, 1,000,000 cycles, two instances  3,077 s     619 s
+``top_regress_2``, 955,000 cycles, two instances    505 s       489 s
+``top_regress_3``, 967,000 cycles, two instances    497 s       495 s
+=================================================== =========== ============
+
+The constructed regression plans run about 1,000,000 cycles of two instances
+against about 460,000 for the random plans they replace, which took 160 to
+180 processor seconds a seed on a less loaded machine, and a third seed is
+run. The increase was not measured on equal terms.
+
+A build with ``--coverage-line`` takes about 3.4 times the processor time of
+one without it (section 6.1). A complete ``make test`` under
+``taskset -c 0,1`` was started on a clean clone and stopped after 22 minutes
+still in its first two builds, and a second was not attempted, so the wall
+time of ``make test`` and of ``.ci/run`` on two cores has not been measured.

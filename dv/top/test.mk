@@ -10,7 +10,7 @@ define top_test
 .PHONY: gen-top_$(1)
 gen-top_$(1):
 	@mkdir -p $(BUILD)/gen/$(1)
-	@$(PYTHON) $(TOP_GEN) $(2) --seed $(SEED) --out $(BUILD)/gen/$(1) --check-py3gpp
+	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(2) --seed $(SEED) --out $(BUILD)/gen/$(1) --check-py3gpp
 run-top_$(1): gen-top_$(1)
 $(eval $(call vl_run,top_$(1),top_sim,+test=$(1) +gen=$(BUILD)/gen/$(1) $(3)))
 endef
@@ -44,6 +44,8 @@ $(eval $(call top_test,corner_offset,corner_offset,+max_cycles=600000))
 $(eval $(call top_test,ecc,ecc,+max_cycles=450000))
 $(eval $(call top_test,wdog,wdog,+max_cycles=450000))
 $(eval $(call top_test,wdog_slow,wdog_slow,+max_cycles=1700000))
+$(eval $(call top_test,wdog_decode,wdog_decode,+max_cycles=400000))
+$(eval $(call top_test,wdog_detect,wdog_detect,+max_cycles=700000))
 $(eval $(call top_test,contention,contention,+max_cycles=200000))
 $(eval $(call top_test,irq,irq,+max_cycles=150000))
 $(eval $(call top_test,mixed,mixed,+max_cycles=600000))
@@ -53,11 +55,14 @@ $(eval $(call top_test,scrub,scrub,+max_cycles=200000))
 $(eval $(call top_test,ecc_ldpc,ecc,+max_cycles=450000))
 $(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
 
+# lifting sizes, pilot layouts, rate-recovery cursor offsets and a fetch error
+$(eval $(call top_test,cover,cover,+max_cycles=900000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:
 	@mkdir -p $(BUILD)/gen/e2e_dual
-	@$(PYTHON) $(TOP_GEN) e2e_qpsk --seed $(SEED) --out $(BUILD)/gen/e2e_dual
+	@$(call timed,$(BUILD)/gen/e2e_dual/gen.time) $(PYTHON) $(TOP_GEN) e2e_qpsk --seed $(SEED) --out $(BUILD)/gen/e2e_dual
 run-top_e2e_dual: gen-top_e2e_dual
 $(eval $(call vl_build,top_dual,pbd_tb_top,$(PBD_ROOT)/dv/top/pbd_tb_dual.f))
 $(eval $(call vl_run,top_e2e_dual,top_dual,+test=e2e_dual +gen=$(BUILD)/gen/e2e_dual +max_cycles=1500000))
@@ -68,13 +73,14 @@ define regress_test
 .PHONY: gen-top_regress_$(1)
 gen-top_regress_$(1):
 	@mkdir -p $(BUILD)/gen/regress_$(1)
-	@$(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
+	@$(call timed,$(BUILD)/gen/regress_$(1)/gen.time) $(PYTHON) $(TOP_GEN) regress --seed $(1) --out $(BUILD)/gen/regress_$(1)
 run-top_regress_$(1): gen-top_regress_$(1)
-$(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=400000 +max_cycles=800000))
+$(eval $(call vl_run,top_regress_$(1),top_dual,+test=regress +gen=$(BUILD)/gen/regress_$(1) +regress_seed=$(1) +regress_cycles=1050000 +max_cycles=1300000))
 endef
 
 $(eval $(call regress_test,1))
 $(eval $(call regress_test,2))
+$(eval $(call regress_test,3))
 
 # ----------------------------------------------------------------------------
 # Target campaigns
@@ -89,10 +95,10 @@ define target_sim
 gen-top_$(1):
 	@mkdir -p $(BUILD)/gen/$(1) $(BUILD)/results
 	@echo FAIL > $(BUILD)/results/$(1)
-	@$(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
+	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
 run-top_$(1): gen-top_$(1) build-top_sim
 	@mkdir -p $(BUILD)/top_$(1)
-	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
+	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/top_sim/sim $(SIM_ARGS) +test=$(1) +gen=$(BUILD)/gen/$(1) \
 	  +max_cycles=$(2) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
 endef
