@@ -57,6 +57,7 @@ module pbd_out_writer
   logic      [   WORDS_W-1:0] aw_left_q;
   logic      [   BEATS_W-1:0] aw_beats_q;
   logic      [     OUT_W-1:0] outstanding_q;
+  logic                       b_ready_q;
   logic                       error_q;
 
   logic      [   BEATS_W-1:0] block_beats;
@@ -192,7 +193,16 @@ module pbd_out_writer
   // Responses
   // ==========================================================================
 
-  assign b_ready_o = 1'b1;
+  // Held low in reset, as every output of the instance, then always ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+    end
+  end
+
+  assign b_ready_o = b_ready_q;
   assign b_error_o = b_fire && (b_i.resp != AXI_RESP_OKAY) && (b_i.resp != AXI_RESP_EXOKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
