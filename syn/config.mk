@@ -34,9 +34,8 @@ export CORNERS                = slow fast
 export HOLD_SLACK_MARGIN      = 0.2
 export TNS_END_PERCENT        = 100
 
-# A far-missed clock makes the router stop at DRT-9419 after the incremental
-# repair, so repair stays before global route.
-export SKIP_INCREMENTAL_REPAIR = 1
+# Timing is repaired again after global route, on the routed parasitics
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # Timing repair at floorplan sees the high-fanout nets still unbuffered and
 # took over 10 minutes on pbd_plan for no gain, so the synthesis buffers are
@@ -62,15 +61,26 @@ endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 40 40
 
-# Placement is not timing driven, to keep its run time down. Timing repair
-# after placement and after clock tree synthesis does the work.
-export GPL_TIMING_DRIVEN = 0
+# Pins on Metal2 and Metal3, one pin in four tracks along the die edge at
+# most. floorplan.tcl grows the die of a unit whose pins need more edge
+# than its cell area gives.
+export IO_PLACER_H       = Metal3
+export IO_PLACER_V       = Metal2
+export PBD_PIN_LAYERS    = $(IO_PLACER_H) $(IO_PLACER_V)
+export PBD_PIN_TRACKS    = 4
+export PLACE_PINS_ARGS   = -min_distance 2 -min_distance_in_tracks
+export PRE_FLOORPLAN_TCL = $(PBD_ROOT)/syn/floorplan.tcl
+
+# Every unit laid out so far missed setup after global route with wire-length
+# driven placement, so placement is timing driven for all of them.
+export GPL_TIMING_DRIVEN = 1
 
 # Decap cells break rule M1.b in the kit's DRC deck, so rows are filled with
 # plain fill cells only.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-export NUM_CORES ?= 2
+# Threads of every OpenROAD step, the detailed router included
+export NUM_CORES ?= 4
 
 # ----------------------------------------------------------------------------
 # Reports

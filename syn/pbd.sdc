@@ -14,10 +14,20 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Port delays
 # ----------------------------------------------------------------------------
 
+# Estimated clock tree insertion delay of the instance at each corner
+set insertion_slow 1.3
+set insertion_fast 0.5
+
+# The flops on the far side of every port sit on the same clock tree, so
+# they launch and capture one insertion delay after the ideal edge. The
+# minimum bounds carry that delay, or hold repair would pad every port path
+# by the full insertion. One SDC serves both corners, so each bound takes
+# the corner where its hold check is tightest: the slow one for inputs and
+# the fast one for outputs.
 set in_delay_max   [expr {0.30 * $clk_period}]
-set in_delay_min   0.0
+set in_delay_min   $insertion_slow
 set out_delay_max  [expr {0.30 * $clk_period}]
-set out_delay_min  0.0
+set out_delay_min  [expr {-$insertion_fast}]
 
 set clock_port     [get_ports clk_i]
 set input_ports    [lsearch -inline -all -not -exact [all_inputs] $clock_port]
