@@ -14,9 +14,11 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Port delays
 # ----------------------------------------------------------------------------
 
-# Estimated clock tree insertion delay of the instance at each corner
-set insertion_slow 1.3
-set insertion_fast 0.5
+# Earliest clock tree insertion delay at each corner, and the clock to
+# output time of a flop at the slow corner
+set insertion_slow   1.0
+set insertion_fast   0.5
+set clock_to_q_slow  0.3
 
 # The flops on the far side of every port sit on the same clock tree, so
 # they launch and capture one insertion delay after the ideal edge. The
@@ -25,7 +27,7 @@ set insertion_fast 0.5
 # the corner where its hold check is tightest: the slow one for inputs and
 # the fast one for outputs.
 set in_delay_max   [expr {0.30 * $clk_period}]
-set in_delay_min   $insertion_slow
+set in_delay_min   [expr {$insertion_slow + $clock_to_q_slow}]
 set out_delay_max  [expr {0.30 * $clk_period}]
 set out_delay_min  [expr {-$insertion_fast}]
 
