@@ -759,3 +759,149 @@ APP value               8 bits
 Check message           sign and 5-bit magnitude
 Normalization factor    0.75
 ======================= ===================================
+
+7 Layout
+========
+
+``make pnr`` lays out the instance unit by unit with the OpenROAD flow on
+IHP SG13G2, each unit at full size in its own work folder, from one flow
+setting (``syn/config.mk``) and one constraint file (``syn/pbd.sdc``). The
+clock is 10.417 ns at a slow (1.08 V, 125 C) and a fast (1.32 V, -40 C)
+corner. ``syn/pnr_check.sh`` passes a unit only when every net is routed,
+the detailed router leaves no DRC violation, setup and hold slack are not
+negative at either corner, and every port but the clock has a minimum and a
+maximum delay in the final constraints.
+
+7.1 Floorplan and pins
+----------------------
+
+A unit laid out alone has every bit of its interface as a pin on the die
+edge. The pins are placed by the flow on Metal2 (top and bottom edges,
+0.42 um track pitch) and Metal3 (left and right edges, 0.48 um), at least
+two tracks apart. The die is square with a 20 um margin for the power ring
+and is sized for 40% utilization, unless the pins need more edge. Then
+``syn/floorplan.tcl`` grows the die until the pins take at most one track in
+four along the edge, so that every pin keeps room to leave the edge on its
+own layer. pbd_ingest keeps its fixed 1,900 um die, which holds its two
+sample-buffer banks.
+
+The port counts and the die side of each unit are listed below. Cell area is
+the synthesized area, macros included.
+
+=========== ====== ============ ============= ============= ===========
+Unit        Pins   Cell area    Side for 40%  Side for the  Die side
+                   (um2)        utilization   pins
+=========== ====== ============ ============= ============= ===========
+pbd_ctrl     2,438      270,209        862 um      1,097 um    1,098 um
+pbd_out      2,497      365,535        996 um      1,124 um    1,124 um
+pbd_plan     2,237      920,706      1,557 um      1,007 um    1,557 um
+pbd_ingest   2,048    2,127,136        fixed         922 um    1,900 um
+=========== ====== ============ ============= ============= ===========
+
+pbd_ctrl exports both shadow banks and the static configuration (1,924
+output bits), and pbd_out takes 2,025 input bits. On the die sized for 40%
+utilization the pins of pbd_ctrl took 2,438 of its 3,832 pin slots (64%),
+against 50% of 4,890 on the die sized by the pins.
+
+7.2 Port constraints
+--------------------
+
+Every port but the clock has a maximum delay of 30% of the period. The flops
+on the far side of a port are on the same clock tree as the unit, so they
+launch and capture one insertion delay after the ideal clock edge. The
+minimum bounds include that delay. Without it, hold repair would pad every
+port path by the whole insertion delay. In pbd_ctrl the clock reaches its
+flops 0.98 to 1.22 ns after the edge at the slow corner and about 0.7 ns
+after it at the fast corner. One constraint file serves both corners, so
+each minimum bound takes the corner at which its hold check is tightest.
+The input minimum is the earliest slow-corner insertion (1.0 ns) plus the
+clock-to-output time of the far flop (0.3 ns). The output minimum is the
+earliest fast-corner insertion (0.5 ns), negated. The port delays are given
+below, relative to the ideal edge of ``clk_i``.
+
+========= =========== ===========
+Port      Minimum     Maximum
+========= =========== ===========
+Input     +1.30 ns    3.125 ns
+Output    -0.50 ns    3.125 ns
+========= =========== ===========
+
+The input minimum also applies to ``rst_ni``, whose removal check is timed
+like any input.
+
+7.3 Timing repair
+-----------------
+
+Placement is timing driven, because every unit laid out with wire-length
+driven placement missed setup after global routing (by 0.16 ns in pbd_ctrl
+up to 2.50 ns in pbd_ingest). Timing is repaired after placement, after
+clock tree synthesis and again after global routing on the routed
+parasitics. Every OpenROAD step, the detailed router included, runs on
+``NUM_CORES`` threads (4 by default).
+
+7.4 Results
+-----------
+
+No unit has finished ``make pnr`` with this setup yet, so no unit passes.
+pbd_ctrl has passed global routing with ``make pnr-pbd_ctrl``, and the
+detailed router was still running. Its figures after global routing are
+given below, read from the global-route database by ``syn/pnr_report.tcl``
+(``PBD_STAGE=5_1_grt``) with global-route parasitics. Cells exclude fill.
+
+============================ ==============
+Figure                       pbd_ctrl
+============================ ==============
+Cells                        16,900
+Standard-cell area           294,180 um2
+Die                          1,205,604 um2
+Setup slack, slow corner     +1.03 ns
+Hold slack, slow corner      +0.42 ns
+Setup slack, fast corner     +4.92 ns
+Hold slack, fast corner      +0.21 ns
+Global-route overflow        none
+Hold buffers after CTS       60
+============================ ==============
+
+The same unit missed setup by 0.16 ns after global routing with the earlier
+setup. pbd_out, pbd_plan and pbd_ingest have not been run with this setup.
+
+7.5 Cause of the earlier failures
+---------------------------------
+
+The earlier floorplan of pbd_ctrl was run again to detailed routing with
+the earlier flow setting and constraints. Its global routing has no
+overflow on any layer, which points to local causes of the router
+violations and not to a lack of tracks. The global usage of both floorplans is
+given below.
+
+========= ========================= =========================
+Layer     Usage, 40% utilization    Usage, die sized by pins
+========= ========================= =========================
+Metal2    36.9%                     25.1%
+Metal3    34.0%                     25.1%
+Metal4    2.7%                      0.9%
+Metal5    2.8%                      1.0%
+========= ========================= =========================
+
+Pin access of the standard cells takes most of the early run time. The
+router analyses 1,443 to 1,467 unique cell placements before it routes, once
+in global routing and again in detailed routing. The global-route step of
+pbd_ctrl took 74 minutes on a loaded machine (49% of its four threads), of
+which the routing itself took under a minute. The earlier runs shared the
+machine four flows at a time on two threads each, which is consistent with
+stopping in the first iterations after three hours. The detailed router had
+not finished its first iterations on either floorplan, so the DRC report is
+not yet classified by type, layer and place, and the share of the pins in
+the violations is not yet known.
+
+7.6 Reduced pbd_ldpc
+--------------------
+
+pbd_ldpc (198,547 cells in section 6) is past the size that the flow lays
+out in one run, so it will be laid out at a reduced size. The lane count and
+the largest lifting size (``LANES`` and ``ZC_MAX``, both 128) will be
+reduced to 16, which cuts the check-node array, the rotators and the width
+of the decoder memories to one eighth and leaves the layer schedule and the
+control logic as they are. The two constants are fixed in the package, so
+they must first be made settable from the synthesis command line. The
+reduced build has not been made.
