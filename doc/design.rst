@@ -863,7 +863,12 @@ Hold buffers after CTS       60
 ============================ ==============
 
 The same unit missed setup by 0.16 ns after global routing with the earlier
-setup. pbd_out, pbd_plan and pbd_ingest have not been run with this setup.
+setup. pbd_out, pbd_plan and pbd_ingest have been synthesized by the flow
+but not placed with this setup.
+
+``make gate`` passes on the netlists of the flow's synthesis of pbd_ctrl,
+pbd_plan, pbd_ingest and pbd_out. No routed netlist exists yet, so no routed
+netlist has been simulated.
 
 7.5 Cause of the earlier failures
 ---------------------------------
