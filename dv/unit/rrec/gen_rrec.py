@@ -151,6 +151,18 @@ def offset_cases():
     return cases
 
 
+def cursor_cases():
+    # Small lifting sizes and every bit count from 2 to 4, a few symbols either
+    # side of the span, so that two cursors finish one row close together
+    cases = []
+    for a_bits in (1, 8, 20):
+        for qm in (2, 3, 4):
+            span = span_of(a_bits, qm, 256)
+            for offset in range(-4, 5):
+                cases.append((KIND_DATA, RSN_NONE, a_bits, qm, span + offset, 'random', 0))
+    return cases
+
+
 def mix_cases():
     return [
         (KIND_DATA, RSN_NONE, 100, 1, 600, 'random', 0),
@@ -202,8 +214,8 @@ def owner_cases():
     ]
 
 
-CASES = {'offsets': offset_cases, 'mix': mix_cases, 'flush': flush_cases,
-         'rate': rate_cases, 'owner': owner_cases}
+CASES = {'offsets': offset_cases, 'cursor': cursor_cases, 'mix': mix_cases,
+         'flush': flush_cases, 'rate': rate_cases, 'owner': owner_cases}
 
 
 # ----------------------------------------------------------------------------

@@ -43,6 +43,7 @@ module tb_rrec;
 
   string  data_dir;
   int     src_gap;
+  int     beat_period;
   int     pop_delay;
   int     release_delay;
   int     flush_slot;
@@ -59,6 +60,7 @@ module tb_rrec;
   initial begin
     if (!$value$plusargs("data=%s", data_dir)) data_dir = ".";
     if (!$value$plusargs("src_gap=%d", src_gap)) src_gap = 0;
+    if (!$value$plusargs("beat_period=%d", beat_period)) beat_period = 1;
     if (!$value$plusargs("pop_delay=%d", pop_delay)) pop_delay = 0;
     if (!$value$plusargs("release_delay=%d", release_delay)) release_delay = 0;
     if (!$value$plusargs("flush_slot=%d", flush_slot)) flush_slot = -1;
@@ -379,6 +381,14 @@ module tb_rrec;
     end
   endtask
 
+  // Fixed beat spacing, as pbd_demap gives at a steady symbol rate
+  task automatic space();
+    repeat (beat_period - 1) begin
+      llr_valid <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
   initial begin
     ctx_valid = 1'b0;
     llr_valid = 1'b0;
@@ -401,6 +411,7 @@ module tb_rrec;
       for (int n = 0; n < slots[index].beat_count; n++) begin
         pbd_llr_beat_t beat;
         gap();
+        if (n > 0) space();
         beat       = '0;
         beat.llr   = beats[slots[index].beat_first+n];
         beat.count = slots[index].code.qm;

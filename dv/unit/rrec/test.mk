@@ -14,11 +14,14 @@ $(RREC_DATA)/$(1)/slots.txt: $(RREC_GEN)
 	@$(PYTHON) $(RREC_GEN) --case $(1) --out $(RREC_DATA)/$(1) --seed $(SEED)
 endef
 
-$(foreach case,offsets mix flush rate owner,$(eval $(call rrec_case,$(case))))
+$(foreach case,offsets cursor mix flush rate owner,$(eval $(call rrec_case,$(case))))
 
 $(eval $(call vl_build,rrec_sim,tb_rrec,$(RREC_LIST)))
 $(eval $(call vl_run,rrec_offsets,rrec_sim,+data=$(RREC_DATA)/offsets))
 $(eval $(call vl_run,rrec_offsets_gaps,rrec_sim,+data=$(RREC_DATA)/offsets +src_gap=40 +pop_delay=300 +release_delay=500))
+$(eval $(call vl_run,rrec_cursor,rrec_sim,+data=$(RREC_DATA)/cursor))
+$(eval $(call vl_run,rrec_cursor_spaced,rrec_sim,+data=$(RREC_DATA)/cursor +beat_period=4))
+$(eval $(call vl_run,rrec_cursor_gaps,rrec_sim,+data=$(RREC_DATA)/cursor +src_gap=30))
 $(eval $(call vl_run,rrec_mix,rrec_sim,+data=$(RREC_DATA)/mix +src_gap=25 +pop_delay=2000 +release_delay=3000 +ecc_slot=2))
 $(eval $(call vl_run,rrec_flush,rrec_sim,+data=$(RREC_DATA)/flush +flush_busy +flush_slot=9 +flush_beat=200 +pop_delay=200 +release_delay=4000))
 $(eval $(call vl_run,rrec_rate,rrec_sim,+data=$(RREC_DATA)/rate +rate_check))
@@ -26,6 +29,7 @@ $(eval $(call vl_run,rrec_reset,rrec_sim,+data=$(RREC_DATA)/offsets +pop_delay=3
 $(eval $(call vl_run,rrec_collide,rrec_sim,+data=$(RREC_DATA)/offsets +collide))
 
 run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide: $(RREC_DATA)/offsets/slots.txt
+run-rrec_cursor run-rrec_cursor_spaced run-rrec_cursor_gaps: $(RREC_DATA)/cursor/slots.txt
 run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
 run-rrec_rate: $(RREC_DATA)/rate/slots.txt
