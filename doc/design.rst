@@ -423,15 +423,14 @@ Each of the four cursors (``pbd_rrec_cursor``) serves one interleaver row, so
 Qm of them are used. A cursor steps through the circular buffer, wrapping at
 Zc and Ncb and skipping the filler run, and collects a row segment.
 ``pbd_rrec_rmw`` takes completed segments, lowest cursor first, and adds each
-into its buffer row with a saturating read-modify-write. The sums written in
-the current and the two previous cycles are forwarded to an update of the same
-row, and the ECC flags of a forwarded read are dropped. A segment whose row is
-being written waits one cycle before its read, because the two-port macro
-leaves a read of the row written in the same cycle undefined. A read returns
-two cycles after it is issued, so it misses the writes of its own cycle and of
-the next two. Because of that wait, the write of its own cycle is never to its
-row, and the oldest of the three forwarded sums never matches. Same-row
-updates are forwarded from the write stage or from the sum one cycle older.
+into its buffer row with a saturating read-modify-write. A read returns two
+cycles after it is issued. A segment whose row is being written waits one
+cycle before its read, because the two-port macro leaves a read of the row
+written in the same cycle undefined, so the word read already holds every
+write issued up to the cycle before the read. Only the sums written in the
+two cycles after the read can be missing from it, and these two are
+forwarded to an update of the same row. The ECC flags of a forwarded read are
+dropped.
 When the last beat has drained, pbd_rrec sets ``llr_zero`` if every channel
 LLR was zero and pushes the context with its buffer into the decoder queue. A
 slot that ends with a drop releases the buffer it holds. A flush abandons the

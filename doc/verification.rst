@@ -618,10 +618,8 @@ The run of ``top_cover`` alone (the commands of ``make run-top_cover`` on a
 build with ``--coverage-user`` and without ``--coverage-line``) hit all 62
 lifting-size bins that are not excluded, all 64 pilot layouts and the FETCH
 reject reason. It hit ``forward_from_write`` 41 times and
-``forward_from_older`` 16 times, but not ``forward_from_oldest`` of
-pbd_rrec_rmw. Its rate-recovery slots place the cursors 1 to 4 symbols apart
-for Qm of 2 and 4 at Zc = 6, and no other test reaches that property either,
-so it stays a hole of ``make coverage``.
+``forward_from_older`` 16 times. Its rate-recovery slots place the cursors 1
+to 4 symbols apart for Qm of 2 and 4 at Zc = 6.
 
 5.1 Excluded bins
 -----------------

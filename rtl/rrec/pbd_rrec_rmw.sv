@@ -35,10 +35,11 @@ module pbd_rrec_rmw
     output pbd_ecc_event_t ecc_o
 );
 
-  // A read sees only the writes issued before its own cycle and returns two
-  // cycles later. The sums written in the current and the two previous cycles
-  // are kept and forwarded to an update of the same row.
-  localparam int unsigned HISTORY = LLR_RD_LAT + 1;
+  // A read sees the writes issued before its own cycle and returns two cycles
+  // later. A read is never issued in the cycle that writes its row (the hold
+  // below), so only the sums written in the current and the previous cycle
+  // can be missing from the word read, and only those two are forwarded.
+  localparam int unsigned HISTORY = LLR_RD_LAT;
 
   localparam logic signed [APP_W:0] APP_MAX = (APP_W + 1)'(127);
   localparam logic signed [APP_W:0] APP_MIN = -(APP_W + 1)'(127);
@@ -202,8 +203,5 @@ module pbd_rrec_rmw
   `PBD_COVER(
       forward_from_older,
       stage2_valid_q && valid_q[1] && (row_q[1] == stage2_row_q) && !(valid_q[0] && (row_q[0] == stage2_row_q)))
-  `PBD_COVER(
-      forward_from_oldest,
-      stage2_valid_q && valid_q[2] && (row_q[2] == stage2_row_q) && !(valid_q[1] && (row_q[1] == stage2_row_q)) && !(valid_q[0] && (row_q[0] == stage2_row_q)))
 
 endmodule
