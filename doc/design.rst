@@ -846,7 +846,10 @@ pbd_out        report and payload within  not measured                    none
 ============== ========================== =============================== =========================
 
 The decoder test fails if either decoder budget is exceeded, and the two
-pbd_track rate tests fail above 4 cycles per symbol. No test measures the
+pbd_track rate tests fail above 4 cycles per symbol. pbd_rrec takes a beat
+per cycle, under half of its budget, because it was not part of the
+front-end rework that sized pbd_mf, pbd_detect, pbd_estim, pbd_track and
+pbd_demap to their budgets. No test measures the
 pbd_out budget yet.
 
 6 Timing and word widths
@@ -921,39 +924,47 @@ more than +3 ns. They are driven through the read and write multiplexers of
 the SECDED wrapper and not from one register, and a register per macro group
 would add a cycle of read latency to the decoder pipeline.
 
-The units timed alone are listed below. The figures of pbd_estim and pbd_out
-are from ``make synth TOP=<unit>`` with pre-placement buffering. Those of
-pbd_mf, pbd_track and pbd_ldpc are from an earlier run of each unit with the
-RAM arrays as ideal black boxes and without buffering, and the others from
-``make synth TOP=<unit>`` with plain ``repair_design``. The slack moves by
-about 0.8 ns either way between abc mapping scripts, so a small margin is not
-yet a met path.
+The units synthesized alone are listed below, each by ``make synth
+TOP=<unit>`` with pre-placement buffering on the current RTL. Multipliers are
+the signal multipliers that Yosys maps to Booth arrays. Budget and measured
+cycles repeat section 5, with the make target that measured them, and a unit
+without a budget of its own has none listed.
 
-============== ======== ========== ================== ======
-Unit              Cells Area (um2) Worst setup slack  Macros
-============== ======== ========== ================== ======
-pbd_ingest        7,240    127,909 +0.70 ns                2
-pbd_plan         39,209    636,532 +0.41 ns                0
-pbd_ctrl         12,543    253,378 +2.18 ns                0
-pbd_mf           55,063    841,354 +0.85 ns                0
-pbd_detect      102,635  1,474,170 +0.85 ns                0
-pbd_estim       131,982  1,938,917 +0.92 ns                0
-pbd_track        74,821  1,162,972 +1.66 ns                0
-pbd_demap        54,669    780,271 +0.93 ns                0
-pbd_rrec         62,228  1,014,269 +2.76 ns                0
-pbd_llr_store    70,110  1,613,182 +1.66 ns               72
-pbd_ldpc        198,547  3,155,398 +1.42 ns              119
-pbd_out          13,850    346,808 +2.03 ns                0
-============== ======== ========== ================== ======
+============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
+Unit          Cells   Flops  Mult. Area      Setup    Macros Budget                    Measured                      Cycles measured by
+                                   (um2)     slack
+============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
+pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycle      4,032 samples in 4,037 cycles ``make run-ingest_random``
+pbd_plan       39,289  5,866     5   639,537 +1.59 ns      0 none                      none                          none
+pbd_ctrl       12,502  2,697     0   254,157 +2.14 ns      0 none                      none                          none
+pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
+pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 957 cycles            ``make run-detect_unit``
+pbd_estim      76,134  9,080     8 1,132,603 +1.83 ns      0 1,500 cycles, then 4      at most 322 cycles, then at   ``make run-estim_unit``
+                                                             cycles per symbol         most 4.00 per symbol
+pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
+pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
+pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
+pbd_llr_store  70,142 16,633     0 1,624,819 +1.73 ns     72 none                      none                          none
+pbd_ldpc      192,340 26,024     0 3,395,071 +1.97 ns    128 11,000 cycles for 20      at most 9,452 cycles          ``make run-ldpc_budget``
+                                                             iterations
+pbd_out        14,006  4,031     0   347,185 +2.37 ns      0 300 cycles                not measured                  none
+============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
+
+The front-end units were rebuilt to run at their budgets. Before the rework,
+by the same command, pbd_mf had 54,285 cells and 848,782 um2 with 34
+multipliers, pbd_detect 102,599 cells and 1,473,883 um2 with 8, pbd_estim
+134,989 cells and 1,970,832 um2 with 42, pbd_track 70,559 cells and
+1,119,157 um2 with 27, and pbd_demap 54,494 cells and 777,782 um2 with 22.
+Together they fell from 6,190,436 to 3,396,465 um2, by 45%.
 
 The worst path of pbd_ingest runs from the sample buffer macro to the register
 in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
-buffer macro through the tail-row multiplexer and the SECDED check, which
-leaves 1.66 ns. The standard-cell area of pbd_llr_store includes the 9,216
-flip-flops of the tail rows. The worst path of pbd_estim is now in the
-unique-word check, and the interpolator path to the CORDIC, at +0.42 ns
-before its inputs were registered, is no longer among its ten worst. The worst
-path of pbd_out is a statistics counter increment from ``b_valid_i``.
+buffer macro through the tail-row multiplexer and the SECDED check. The
+standard-cell area of pbd_llr_store includes the 9,216 flip-flops of the tail
+rows. The worst path of pbd_estim runs from the ``drop_i`` input to the read
+cancel, and its worst internal path has +2.79 ns. The worst path of pbd_mf
+runs from the sample counter input through a 48-bit subtract into the output
+queue.
 
 The word widths as built are given below.
 

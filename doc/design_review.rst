@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and rows 18 and 19 from cases found after the RTL was
+of the architecture, and rows 18 to 20 from cases found after the RTL was
 written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
@@ -212,3 +212,12 @@ The faults are listed below.
        pbd_track cancels the burst read, so that context still gets a stream
        that ends.
      - top_regress_2, top_flush_random
+   * - 20
+     - The synthesized instance is held in reset with its AXI4 peers. The
+       payload writer drives ``m_axi_bready_o`` high throughout, so an output
+       of the instance is high while ``rst_ni`` is low, which section 9.6 of
+       the interface specification forbids.
+     - low
+     - The B ready of the payload writer comes from a register that reset
+       clears and that is set one cycle after the release.
+     - make gate-top (reset test), out_unit

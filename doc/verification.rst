@@ -687,8 +687,11 @@ The mutation script draws faults at a fixed seed from a fixed operator list
 and keeps them in one table with the file, line, old text, new text and the
 test that must catch each. ``make mutants`` runs them after ``make test``,
 against passing tests only. A mutant is killed when its test fails through
-its checks or its watchdog, and a build failure is not a kill. The first 30
-faults are in ``dv/mutants/mutants.tsv``. Survivors are proved equivalent by
+its checks or its watchdog, and a build failure is not a kill. The faults
+are in ``dv/mutants/mutants.tsv``. A row leaves the table only when its line
+is gone or it does not build, and a later draw adds as many rows of the same
+kinds. Rows 8, 11 and 27 left when pbd_detect was rebuilt on shared
+correlation units, and rows 31 to 33 were drawn in their place. Survivors are proved equivalent by
 ``make mutants-equiv`` or waived in ``dv/mutants/waivers.tsv`` with a reason,
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description.

@@ -89,10 +89,11 @@ The unit budgets measured by the unit tests are listed below.
 
 | Stage      | Budget                                   | Measured                                   | Make target               |
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
-| pbd_mf     | one output per 2 cycles                  | 1.02 cycles per output                     | `make run-mf_random`      |
-| pbd_detect | 2,000 cycles after the window            | 656 cycles                                 | `make run-detect_unit`    |
-| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | 155 cycles, then 3.06 cycles per symbol    | `make run-estim_unit`     |
-| pbd_track  | 4 cycles per symbol                      | 3.91 cycles per symbol                     | `make run-track_rate`     |
+| pbd_mf     | one output per 2 cycles, first within 64 cycles | 2.000 cycles per output, first after 42 cycles | `make run-mf_random` |
+| pbd_detect | 2,000 cycles after the window            | at most 957 cycles                         | `make run-detect_unit`    |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 322 cycles, then at most 4.00 cycles per symbol | `make run-estim_unit` |
+| pbd_track  | 4 cycles per symbol                      | 3.92 cycles per symbol                     | `make run-track_rate`     |
+| pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
 | pbd_ldpc   | 20 iterations within 11,000 cycles       | at most 9,452 cycles                       | `make run-ldpc_budget`    |
@@ -111,68 +112,62 @@ The sign-off checks give the results below.
 slow-corner Liberty views of IHP SG13G2 (1.08 V, 125 C), buffers the netlist
 in OpenROAD with `repair_design -pre_placement` and times it at 96 MHz
 without wire parasitics. RAM arrays above 4,096 bits become SG13G2 SRAM
-macros, which the RAM wrappers instantiate. The results are listed below.
-Setup is met. The run was made on the RTL as released and took 37 minutes in
-Yosys.
+macros, which the RAM wrappers instantiate. `make synth TOP=<unit>` does the
+same for one unit.
 
-| Result                          | Value                                          | Make target  |
-|---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 805,756, of which 112,228 flip-flops           | `make synth` |
-| Standard-cell area              | 13,362,085 um2 before buffering                | `make synth` |
-| Buffers inserted                | 96,089 on 95,709 nets                          | `make synth` |
-| SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
-| Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
-| Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
+The front-end units were rebuilt to run at their cycle budgets instead of
+several times faster, with bit-exact outputs except the rounded loop sums of
+pbd_track. Their standard-cell area fell by 45%, from 6,190,436 to
+3,396,465 um2. The figures below come from `make synth TOP=<unit>` on the
+RTL before and after the rework, and multipliers are the signal multipliers
+that Yosys maps to Booth arrays.
 
-The SRAM macros used are listed below, with their count and area.
+| Unit       | Cells before | Cells after | Flip-flops after | Multipliers before / after | Area before (um2) | Area after (um2) | Setup slack after |
+|------------|-------------:|------------:|-----------------:|---------------------------:|------------------:|-----------------:|------------------:|
+| pbd_mf     |       54,285 |      31,087 |            3,872 |                    34 / 17 |           848,782 |          500,790 |          +0.89 ns |
+| pbd_detect |      102,599 |      46,700 |            8,144 |                      8 / 7 |         1,473,883 |          789,113 |          +1.41 ns |
+| pbd_estim  |      134,989 |      76,134 |            9,080 |                     42 / 8 |         1,970,832 |        1,132,603 |          +1.83 ns |
+| pbd_track  |       70,559 |      39,678 |            6,125 |                     27 / 9 |         1,119,157 |          662,104 |          +1.44 ns |
+| pbd_demap  |       54,494 |      20,790 |            2,524 |                     22 / 4 |           777,782 |          311,855 |          +2.30 ns |
+| Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
-| Macro                             | Count | Area (um2) | Memories                                   |
-|-----------------------------------|------:|-----------:|--------------------------------------------|
-| `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
-| `RM_IHPSG13_2P_64x32_c2`          |   194 | 10,208,451 | LLR buffers, check records, Q buffer       |
-| `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
+@@SYNTHTOP@@
 
 ## Layout
 
 `make pnr` runs the OpenROAD flow on IHP SG13G2 from `syn/config.mk` and
 `syn/pbd.sdc` at 96 MHz, with a slow (1.08 V, 125 C) and a fast (1.32 V,
 -40 C) corner. The whole instance is far above the size the flow routes in one
-run, so it is laid out unit by unit, each unit at full size in its own work
-folder under `build/pnr`. Units with RAMs above 4,096 bits carry their SG13G2
-SRAM macros, and the macro grid joins VDD!, VDDARRAY! and VSS! to the core
-grid through Metal5 straps over the Metal4 macro pins. `syn/pnr_check.sh`
-prints one line per unit and fails on a missing report, an unrouted net, a
-router DRC violation, negative slack or a port without both delay bounds.
+run, so it is laid out unit by unit, each unit in its own work folder under
+`build/pnr`. The die of a unit is sized for 40% utilization, or larger where
+its pins need more edge, the minimum port delays include the clock insertion
+delay of the neighbouring logic, placement is timing driven, and timing is
+repaired again after global routing. `syn/pnr_check.sh` prints one line per
+unit and fails on a missing report, an unrouted net, a router DRC violation,
+negative slack at either corner or a port without both delay bounds. The
+Pawcatuck-BDM Design Description, section 7, gives the setup and its
+reasons.
 
-No unit has finished the flow, so no unit passes `make pnr`. pbd_ctrl,
-pbd_plan, pbd_ingest and pbd_out were run a second time on the current RTL
-and reached detailed routing, where the router had not converged (thousands
-of violations in its first iterations) when the runs were stopped. The slack
-at the end of clock tree synthesis and after global routing is listed below,
-as the worst over both corners with the parasitics of that stage. Cells
-exclude fill, and area includes the macros.
+No unit has finished the flow, so no unit passes `make pnr`. @@PNR@@ Its
+figures after global routing, with global-route parasitics, are listed below.
 
-| Unit       | Cells  | Area (um2) | Setup, CTS | Hold, CTS  | Setup, global route | Hold, global route | Router DRC |
-|------------|--------|------------|------------|------------|---------------------|--------------------|------------|
-| pbd_ctrl   | 17,691 | 304,435    | +0.03 ns   | +0.20 ns   | -0.16 ns            | +0.20 ns           | not routed |
-| pbd_plan   | 43,257 | 750,245    | +0.01 ns   | +0.20 ns   | -0.50 ns            | +0.12 ns           | not routed |
-| pbd_ingest | 11,453 | 2,066,870  | +0.03 ns   | -0.08 ns   | -2.50 ns            | -1.35 ns           | not routed |
-| pbd_out    | 22,400 | 425,252    | +0.00 ns   | +0.20 ns   | -0.88 ns            | +0.15 ns           | not routed |
+| Unit     | Cells  | Cell area (um2) | Setup, slow | Hold, slow | Setup, fast | Hold, fast | Router DRC | Make target         |
+|----------|--------|-----------------|-------------|------------|-------------|------------|------------|---------------------|
+| pbd_ctrl | 16,900 | 294,180         | +1.03 ns    | +0.42 ns   | +4.92 ns    | +0.21 ns   | @@DRC@@    | `make pnr-pbd_ctrl` |
 
-Timing repair stops before global routing (the flow setting says why), so
-the slack lost to routed wires is not recovered. The worst path of
-pbd_ingest runs from the registered read data of a sample bank through its
-SECDED check across the 1.9 mm die. pbd_detect, pbd_demap, pbd_estim,
-pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid
-out.
+pbd_out, pbd_plan and pbd_ingest were synthesized by the flow with this
+setup but not placed, and the other units have not been laid out. pbd_ldpc
+and pbd_plan are above the 40,000 cells up to which the flow lays a unit out
+at full size, and their reduced builds do not exist yet.
 
-`make gate` tests the synthesized netlists of pbd_ctrl, pbd_plan and
-pbd_ingest in Icarus from unknown state, with one register or data transfer
-each, and they pass. Routed netlists do not exist yet. `make gate-top` runs
-the reset test of the whole instance in Icarus and `top_e2e_qpsk` on its
-netlist in Verilator. Both passed on a netlist from before the last RTL
-changes, with the steps run one at a time. The netlist of the current RTL
-has not been simulated.
+`make gate` tests the flow's synthesized netlists of pbd_ctrl, pbd_plan,
+pbd_ingest and pbd_out in Icarus from unknown state, with one register or
+data transfer each, and they pass. No routed netlist exists yet.
+`make gate-top` runs, as one target, a reset test of the whole instance in
+Icarus and `top_wrap` in Verilator on the netlist of `make synth`. It ran in
+62 minutes on the netlist of the released RTL: `top_wrap` passed, and the
+reset test failed because `m_axi_bready_o` was high in reset. The ready is
+now held low in reset. @@GATE@@
 
 ## Build and test
 
@@ -187,7 +182,7 @@ has not been simulated.
 | `make synth`     | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 | `make pnr`       | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
 | `make gate`      | Icarus tests of the synthesized unit netlists, started from unknown state |
-| `make gate-top`  | reset test in Icarus and `top_e2e_qpsk` in Verilator on the netlist of `make synth` |
+| `make gate-top`  | reset test in Icarus and `top_wrap` in Verilator on the netlist of `make synth` |
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`.
