@@ -131,7 +131,26 @@ that Yosys maps to Booth arrays.
 | pbd_demap  |       54,494 |      20,790 |            2,524 |                     22 / 4 |           777,782 |          311,855 |          +2.30 ns |
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
-@@SYNTHTOP@@
+The whole instance was last synthesized on the RTL before the front-end
+rework, with the results below. Setup was met, and Yosys took 57 minutes on
+a shared machine.
+
+| Result                          | Value                                          | Make target  |
+|---------------------------------|------------------------------------------------|--------------|
+| Standard cells                  | 805,756, of which 112,228 flip-flops           | `make synth` |
+| Standard-cell area              | 13,362,085 um2 before buffering                | `make synth` |
+| Buffers inserted                | 96,089 on 95,709 nets                          | `make synth` |
+| SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
+| Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
+| Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
+
+The SRAM macros used are listed below, with their count and area.
+
+| Macro                             | Count | Area (um2) | Memories                                   |
+|-----------------------------------|------:|-----------:|--------------------------------------------|
+| `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
+| `RM_IHPSG13_2P_64x32_c2`          |   194 | 10,208,451 | LLR buffers, check records, Q buffer       |
+| `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
 
 ## Layout
 
@@ -148,12 +167,13 @@ negative slack at either corner or a port without both delay bounds. The
 Pawcatuck-BDM Design Description, section 7, gives the setup and its
 reasons.
 
-No unit has finished the flow, so no unit passes `make pnr`. @@PNR@@ Its
-figures after global routing, with global-route parasitics, are listed below.
+No unit has finished the flow, so no unit passes `make pnr`. pbd_ctrl has passed
+global routing with this setup, and its detailed routing has not finished.
+Its figures after global routing, with global-route parasitics, are listed below.
 
 | Unit     | Cells  | Cell area (um2) | Setup, slow | Hold, slow | Setup, fast | Hold, fast | Router DRC | Make target         |
 |----------|--------|-----------------|-------------|------------|-------------|------------|------------|---------------------|
-| pbd_ctrl | 16,900 | 294,180         | +1.03 ns    | +0.42 ns   | +4.92 ns    | +0.21 ns   | @@DRC@@    | `make pnr-pbd_ctrl` |
+| pbd_ctrl | 16,900 | 294,180         | +1.03 ns    | +0.42 ns   | +4.92 ns    | +0.21 ns   | not routed | `make pnr-pbd_ctrl` |
 
 pbd_out, pbd_plan and pbd_ingest were synthesized by the flow with this
 setup but not placed, and the other units have not been laid out. pbd_ldpc
@@ -167,7 +187,8 @@ data transfer each, and they pass. No routed netlist exists yet.
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. It ran in
 62 minutes on the netlist of the released RTL: `top_wrap` passed, and the
 reset test failed because `m_axi_bready_o` was high in reset. The ready is
-now held low in reset. @@GATE@@
+now held low in reset. The netlist of the
+current RTL has not been simulated.
 
 ## Build and test
 
