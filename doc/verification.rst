@@ -705,6 +705,60 @@ only when eqy reports a partition that is not equivalent, and its run stops
 there. ``make mutants-equiv`` is not part of CI, because one setup runs for
 up to an hour.
 
+The last run of each setup is listed below. Each ran on a copy of ``rtl/`` at
+the commit named, on a shared machine, and the time is the wall time of the
+eqy run with the number of eqy jobs given.
+
+=========== ================================ ======== ===============================
+Setup       Proof                            Commit   Result
+=========== ================================ ======== ===============================
+mutant 15   pbd_demap_core                   a5fbc67  equivalent, 74 partitions,
+                                                      7 minutes
+mutant 21   pbd_demap_core                   a5fbc67  equivalent, 74 partitions,
+                                                      6 minutes
+control c1  pbd_demap_core                   a5fbc67  refuted at ``tree_q``
+mutant 22   pbd_demap, core black box        9046222  equivalent, 856 partitions,
+                                                      21 minutes
+control 24  pbd_demap, core black box        9046222  refuted at ``amp_nvar_q``
+mutant 19   pbd_track_loop                   238e900  equivalent, 340 partitions,
+                                                      4 minutes with 2 jobs
+control 17  pbd_track_est                    238e900  refuted at ``valid_q`` after
+                                                      133 of 136 partitions,
+                                                      1.5 minutes with 2 jobs
+mutant 33   pbd_estim, merged reset          238e900  equivalent, 1,130 partitions,
+            partition, solver units black             14 minutes with 2 jobs
+            boxes
+control c2  same setup as mutant 33          238e900  refuted at the merged
+                                                      partition, which alone was
+                                                      run
+=========== ================================ ======== ===============================
+
+pbd_demap and pbd_demap_core have changed since a5fbc67 and 9046222, and the
+setups of mutants 15, 21 and 22 and of controls c1 and 24 have not been run
+on the current RTL. Mutant 19 still sits in the saturation of the gain stage
+after the multipliers of pbd_track_loop were shared, and its setup needed no
+change. The line moved from 89 to 93, and the script takes the nearest line
+with the drawn text.
+
+Mutant 33 sets the reset value of ``load_q`` in pbd_estim_rot. That flag is
+read only by ``issue_q``, and on the first edge after reset pbd_estim is in
+``ES_IDLE``, where the solver clear is asserted and ``issue_q`` stays low, so
+no test can see the fault. A proof of pbd_estim_rot alone would fail, because
+the clear is then a free input. The setup therefore takes pbd_estim as the top,
+leaves ``load_q`` unmatched and proves ``state_q``, ``pre_clear``,
+``ctx_ready_o`` and ``issue_q`` as one partition. ``ctx_ready_o`` belongs to
+it because the clear shares its ``ES_IDLE`` decode, and a first run without it
+was refuted on a trace in which that output was a free input held low after
+reset. Control c2 sets ``load_q`` in the clear branch instead, so a spurious
+rotation starts when the clear drops. estim_unit kills it through the
+``start_when_ready`` assertion of the shared CORDIC. Control c2 was run in
+full on the first setup, where it was refuted at the merged partition after
+735 others had passed. On the final setup only the merged partition was run.
+
+Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
+pbd_estim_solve when it reads the design for the mutant 33 setup. They are
+the same in both trees and are not in the merged partition.
+
 6.1 Code coverage
 -----------------
 
