@@ -713,14 +713,14 @@ eqy run with the number of eqy jobs given.
 =========== ================================ ======== ===============================
 Setup       Proof                            Commit   Result
 =========== ================================ ======== ===============================
-mutant 15   pbd_demap_core                   a5fbc67  equivalent, 74 partitions,
-                                                      7 minutes
-mutant 21   pbd_demap_core                   a5fbc67  equivalent, 74 partitions,
-                                                      6 minutes
-control c1  pbd_demap_core                   a5fbc67  refuted at ``tree_q``
-mutant 22   pbd_demap, core black box        9046222  equivalent, 856 partitions,
-                                                      21 minutes
-control 24  pbd_demap, core black box        9046222  refuted at ``amp_nvar_q``
+mutant 15   pbd_demap_core                   5e486dc  equivalent, 268 partitions,
+                                                      4 minutes
+mutant 21   pbd_demap_core                   5e486dc  equivalent, 268 partitions,
+                                                      4 minutes
+control c1  pbd_demap_core                   5e486dc  refuted at ``acc_q``
+mutant 22   pbd_demap, core black box        5e486dc  equivalent, 948 partitions,
+                                                      24 minutes
+control 24  pbd_demap, core black box        5e486dc  refuted at ``amp_nvar_q``
 mutant 19   pbd_track_loop                   238e900  equivalent, 340 partitions,
                                                       4 minutes with 2 jobs
 control 17  pbd_track_est                    238e900  refuted at ``valid_q`` after
@@ -734,12 +734,15 @@ control c2  same setup as mutant 33          238e900  refuted at the merged
                                                       run
 =========== ================================ ======== ===============================
 
-pbd_demap and pbd_demap_core have changed since a5fbc67 and 9046222, and the
-setups of mutants 15, 21 and 22 and of controls c1 and 24 have not been run
-on the current RTL. Mutant 19 still sits in the saturation of the gain stage
-after the multipliers of pbd_track_loop were shared, and its setup needed no
-change. The line moved from 89 to 93, and the script takes the nearest line
-with the drawn text.
+The setups of mutants 15, 21 and 22 and of controls c1 and 24 ran on the
+rebuilt pbd_demap (commit 5e486dc, whose demap RTL is the current one). The
+core no longer has the packed max-log tree register, so no partition is
+merged and every partition is proved by k-induction of depth 5.
+
+Mutant 19 still sits in the saturation of the gain stage after the
+multipliers of pbd_track_loop were shared, and its setup needed no change.
+The line moved from 89 to 93, and the script takes the nearest line with the
+drawn text.
 
 Mutant 33 sets the reset value of ``load_q`` in pbd_estim_rot. That flag is
 read only by ``issue_q``, and on the first edge after reset pbd_estim is in

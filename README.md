@@ -131,15 +131,17 @@ that Yosys maps to Booth arrays.
 | pbd_demap  |       54,494 |      20,790 |            2,524 |                     22 / 4 |           777,782 |          311,855 |          +2.30 ns |
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
-The whole instance was last synthesized on the RTL before the front-end
-rework, with the results below. Setup was met, and Yosys took 57 minutes on
-a shared machine.
+The whole instance after the front-end rework gives the results below. The
+run was made on the merged RTL before the last change to pbd_rrec_rmw, which
+removed one unused forwarding stage. Setup is met, and Yosys took 43 minutes
+on a shared machine. Before the rework the instance had 805,756 cells and
+13,362,085 um2 of standard-cell area.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 805,756, of which 112,228 flip-flops           | `make synth` |
-| Standard-cell area              | 13,362,085 um2 before buffering                | `make synth` |
-| Buffers inserted                | 96,089 on 95,709 nets                          | `make synth` |
+| Standard cells                  | 606,707, of which 96,273 flip-flops            | `make synth` |
+| Standard-cell area              | 10,671,538 um2 before buffering                | `make synth` |
+| Buffers inserted                | 75,960 on 74,855 nets                          | `make synth` |
 | SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
 | Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
