@@ -80,6 +80,8 @@ module pbd_detect_peak
   logic                        fine;
   logic                        hand;
   logic                        cordic_start;
+  logic                        cordic_ready;
+  logic                        cordic_own_q;
   logic                        cordic_done;
   logic         [CORDIC_W-1:0] cordic_mag;
   logic         [        15:0] cordic_angle;
@@ -93,7 +95,7 @@ module pbd_detect_peak
   // below 2^14 too.
   assign coarse       = |norm_den_q[NORM_W-1:DEN_W+COARSE_SHIFT-1];
   assign fine         = |norm_den_q[NORM_W-1:DEN_W];
-  assign cordic_start = (front_q == FR_NORM) && !fine;
+  assign cordic_start = (front_q == FR_NORM) && !fine && cordic_ready;
   assign hand         = (front_q == FR_HAND) && (back_q == BK_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,7 +125,7 @@ module pbd_detect_peak
           end
         end
         FR_NORM: begin
-          if (!fine) begin
+          if (!fine && cordic_ready) begin
             front_q <= FR_VECTOR;
           end
         end
@@ -176,12 +178,25 @@ module pbd_detect_peak
   end
 
   // Vectoring only, so the rotation outputs stay unused
-  logic                       cordic_ready;
   logic signed [CORDIC_W-1:0] cordic_x;
   logic signed [CORDIC_W-1:0] cordic_y;
   logic                       unused_cordic;
 
-  assign unused_cordic = ^{cordic_ready, cordic_x, cordic_y};
+  assign unused_cordic = ^{cordic_x, cordic_y};
+
+  // A clear leaves the CORDIC running to its end, so a new search starts it
+  // only once it is idle again and ignores the done of the abandoned one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cordic_own_q <= 1'b0;
+    end else if (clear_i) begin
+      cordic_own_q <= 1'b0;
+    end else if (cordic_start) begin
+      cordic_own_q <= 1'b1;
+    end else if (cordic_done) begin
+      cordic_own_q <= 1'b0;
+    end
+  end
 
   pbd_cordic_iter #(
       .W   (CORDIC_W),
@@ -372,7 +387,7 @@ module pbd_detect_peak
   // ==========================================================================
 
   `PBD_ASSERT(start_when_idle, start_i |-> front_q == FR_IDLE && back_q == BK_IDLE)
-  `PBD_ASSERT(cordic_done_expected, cordic_done |-> front_q == FR_VECTOR)
+  `PBD_ASSERT(cordic_done_expected, cordic_done |-> (front_q == FR_VECTOR) == cordic_own_q)
   `PBD_ASSERT(lane_order, hand |-> back_q == BK_IDLE)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
