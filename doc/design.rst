@@ -1114,12 +1114,36 @@ Pin access of the standard cells takes most of the early run time. The
 router analyses 1,443 to 1,467 unique cell placements before it routes, once
 in global routing and again in detailed routing. The global-route step of
 pbd_ctrl took 74 minutes on a loaded machine (49% of its four threads), of
-which the routing itself took under a minute. The earlier runs shared the
-machine four flows at a time on two threads each, which is consistent with
-stopping in the first iterations after three hours. The detailed router had
-not finished its first iterations on either floorplan, so the DRC report is
-not yet classified by type, layer and place, and the share of the pins in
-the violations is not yet known.
+which the routing itself took under a minute.
+
+The detailed router of the current setup was restarted from the
+global-route database of pbd_ctrl after its first run had been stopped. Its
+summaries after the first two iterations classify the violations by type
+and layer, as listed below. Nearly all are shorts and spacing violations on
+Metal2, with the rest on Metal3.
+
+=============== ====== ====== ====== ====== ====== ======
+Iteration 0     Metal1 Via1   Metal2 Via2   Metal3 Metal4
+=============== ====== ====== ====== ====== ====== ======
+Short                0     14  9,579     12  1,346      9
+Metal spacing      213      0  8,842      0    173      4
+Recheck             24      0  2,316      0    502     32
+Cut spacing          0      5      0      1      0      0
+=============== ====== ====== ====== ====== ====== ======
+
+After iteration 1, 12,983 violations were left (6,473 shorts and 5,951
+spacing violations on Metal2, 356 shorts and 121 spacing violations on
+Metal3). The routed wire lies almost entirely on the two lowest routing
+layers: 635 mm on Metal2 and 579 mm on Metal3, against 44 mm on Metal4 and
+23 mm on Metal5, and global routing had put only about 1% of the capacity of
+Metal4 and Metal5 to use. The global router sees no overflow on Metal2 and
+Metal3 at 25% use, while the detailed router cannot fit the same wires
+beside the standard-cell pins there. So the cause lies in the global
+router's picture of Metal2 and Metal3 capacity and not in the IO pins or the
+power grid, which account for few violations. The next attempt raises the
+global-route capacity adjustment of Metal2 and Metal3, so that wires move to
+Metal4 and Metal5, and places with less density. The places of the
+violations have not been classified.
 
 7.6 Reduced pbd_ldpc
 --------------------

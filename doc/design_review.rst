@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and rows 18 to 20 from cases found after the RTL was
+of the architecture, and rows 18 to 21 from cases found after the RTL was
 written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
@@ -221,3 +221,12 @@ The faults are listed below.
      - The B ready of the payload writer comes from a register that reset
        clears and that is set one cycle after the release.
      - make gate-top (reset test), out_unit
+   * - 21
+     - A flush arrives while the peak search of pbd_detect has its shared
+       iterative CORDIC running. The CORDIC has no clear and finishes the
+       abandoned vectoring, so a new search that reached the CORDIC before it
+       finished could start it while busy and take the old result.
+     - medium
+     - The search starts the CORDIC only while it is idle, and a done that
+       belongs to an abandoned search is ignored and checked by an assertion.
+     - top_flush_random, detect_unit

@@ -10,9 +10,23 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-No test of ``make test`` fails on the current design, so
-``dv/known_failures.txt`` lists none. A test that fails is kept in the suite,
-named there and listed here with its reason.
+The tests below fail on the current design. Each is kept in the suite and
+named in ``dv/known_failures.txt``, so that ``make test`` reports it as a
+known failure and not as a pass.
+
+* ``top_cover`` fails on one slot. Slot 79 (16APSK, N = 323, P = 32, pilots
+  off, A = 8, Zc = 6, E = 1,100) is expected GOOD at 16 dB and decodes BAD
+  after 20 iterations. Its LLRs already disagree before rate recovery: 170 of
+  its 1,100 coded bits have a sign against the sum of their copies, and the
+  count grows through the burst (14, 39, 51 and 66 in its four quarters),
+  which points to a growing phase error. The slot reports a frequency of -54
+  (2^-16 cycle per symbol), while the floating-point receiver estimates -21
+  on the same samples against a channel offset of about -23, and decodes the
+  slot GOOD. The RTL error is inside the accuracy bound of section 4.5 of the
+  Pawcatuck-BDM Interface Specification, but far from the floating-point
+  estimate. Rate recovery was checked on this slot against the model of the
+  rate-recovery unit test and adds the LLRs exactly. The cause in pbd_estim
+  or pbd_track has not been found.
 
 2 Requirement targets
 =====================
@@ -23,19 +37,23 @@ forms use fewer bursts per point than the requirements ask for, so their
 figures carry more statistical noise. The full campaigns are run by
 ``make targets-full``.
 
-* The full campaigns ran once, at seed 1, on the merged design before the
-  fixes of the ECC flag path, interrupt coalescing, the registered ring
-  settings and protect pointer, and the LLR read hold, none of which is on the
-  demodulation path. Each met its target: detection over the whole timing
-  window 1 of 500 missed and no false alarm in 2,000 noise-only slots
-  (``make run-target_detect_full``), Es/N0 worst bias -0.20 dB at P = 64 and
-  128 and +0.45 dB at P = 32 (``make run-target_esn0_full``), and
-  implementation loss -0.04 dB for QPSK rate 1/3 and 0.01 dB for 16APSK rate
-  3/4 (``make run-target_loss_qpsk_full``, ``make run-target_loss_apsk_full``).
-  The Es/N0 campaign ran again, at seed 1, with the ratio timing of pbd_estim,
-  and gave a worst bias of -0.19 dB at P = 64 and 128 and +0.43 dB at P = 32
-  (``make run-target_esn0_full``). The other full campaigns have not been
-  repeated on it.
+* The full campaigns have not been run on the current RTL. They ran once, at
+  seed 1, on an earlier design and met every target: detection over the
+  whole timing window 1 of 500 missed and no false alarm in 2,000 noise-only
+  slots (``make run-target_detect_full``) and implementation loss -0.04 dB
+  for QPSK rate 1/3 and 0.01 dB for 16APSK rate 3/4
+  (``make run-target_loss_qpsk_full``, ``make run-target_loss_apsk_full``),
+  before pbd_estim took its timing from the ratio tables. The Es/N0 campaign
+  ran on the ratio timing and gave a worst bias of -0.19 dB at P = 64 and
+  128 and +0.43 dB at P = 32 (``make run-target_esn0_full``). The front-end
+  units were rebuilt for area since. pbd_mf, pbd_demap, pbd_detect and
+  pbd_estim give the same outputs as before, checked slot by slot in their
+  unit tests, but pbd_track rounds its loop sums now, so every figure can
+  move. The four full campaigns were started on the merged design and
+  stopped unfinished, because the simulation reached about 2,000 cycles a
+  second on the loaded machine and the loss campaigns take 32 million
+  cycles each. The reduced campaigns of ``make test`` pass on the current
+  RTL.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
@@ -54,48 +72,68 @@ The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
   ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
-  buffer macro of pbd_ingest to its SECDED check register), 805,756 standard
-  cells with 13,362,085 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2. The timing has no wire parasitics, so it is not a sign-off
-  figure.
-* The worst hold slack of ``make synth`` is -0.52 ns, into the data inputs of
-  the check-sign macros of pbd_ldpc with an ideal clock. Hold is repaired by
-  the layout flow after clock tree synthesis and is not checked before.
+  buffer macro of pbd_ingest to its SECDED check register), 606,707 standard
+  cells with 10,671,538 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2. It ran on the merged RTL before the last change to
+  pbd_rrec_rmw, which removed an unused forwarding stage. The timing has no
+  wire parasitics, so it is not a sign-off figure, and the worst hold slack
+  of -0.52 ns with an ideal clock is left to the layout flow.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
-  rely on buffering (+3.14 ns into any macro input in ``make synth``). A
-  register per macro group would add a read cycle to the decoder pipeline and
-  has not been built.
-* ``make pnr`` has not finished on any unit, after two attempts. In the
-  second, pbd_ctrl, pbd_plan, pbd_ingest and pbd_out ran on the current RTL,
-  four flows at a time on a shared machine, and reached detailed routing,
-  whose first iterations still left thousands of violations when the runs
-  were stopped after about three hours. Setup was met after clock tree
-  synthesis in every unit (+0.00 to +0.03 ns), and the estimate after global
-  routing misses it by 0.16 ns (pbd_ctrl), 0.50 ns (pbd_plan), 2.50 ns
-  (pbd_ingest) and 0.88 ns (pbd_out), because timing repair stops before
-  global routing. pbd_ingest also misses hold by 1.35 ns after global
-  routing, into the address pins of a sample-buffer macro, and its worst
-  setup path runs from the registered read data of a bank through the SECDED
-  check. No unit has routed results, so no DRC count, routed slack or final
-  area exists. pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
-  pbd_llr_store and pbd_ldpc have not been laid out.
-* Every input port has a minimum delay of 0 against a propagated clock that
-  reaches the registers 1.3 to 1.6 ns late, so hold repair pads each input
-  path. The constraint has been left as it is.
-* ``make gate`` has run on the synthesized netlists of pbd_ctrl, pbd_plan and
-  pbd_ingest, not on routed ones, and pbd_out has no netlist yet, so its test
-  fails.
-* ``make gate-top`` has not been run as one command. Its steps were run one
-  at a time on a netlist of ``make synth`` (780,771 cells) made before the
-  last RTL changes, and the netlist of the current RTL has not been
-  simulated. The Icarus reset test passed on it in 8,756 cycles. It drives
-  no samples and completes no AXI4 transfer, so unknown values that only
-  traffic would expose are not checked, and the Verilator run is two-state.
-  The Verilator run of ``top_e2e_qpsk`` on it passed, with all ten slots
-  good (Pawcatuck-BDM Verification Plan, section 6.2).
-  The steps took more than three hours on a shared machine, most of it in
-  the Icarus run, Verilator, the C++ build and the top-level run.
+  rely on buffering. A register per macro group would add a read cycle to the
+  decoder pipeline and has not been built.
+* ``make pnr`` has not finished on any unit. The third attempt changed the
+  setup: the die of a unit is sized from its pin count, the minimum port
+  delays include the clock insertion delay, placement is timing driven, and
+  timing is repaired again after global routing. pbd_ctrl meets setup and
+  hold at both corners after global routing (+1.03 and +0.42 ns at the slow
+  corner, +4.92 and +0.21 ns at the fast one), with no routing overflow, and
+  its detailed routing has not finished. pbd_out,
+  pbd_plan and pbd_ingest were synthesized by the flow but not placed.
+  pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
+  pbd_llr_store and pbd_ldpc have not been laid out with either setup.
+* The detailed router of pbd_ctrl left 23,076 violations after its first
+  iteration and 12,983 after its second, nearly all shorts and spacing
+  violations on Metal2 and a few hundred on Metal3, while it routed 635 mm
+  of wire on Metal2 and 579 mm on Metal3 against 67 mm on Metal4 and
+  Metal5 together. Global routing sees no overflow at 25% use of Metal2 and
+  Metal3, so its capacity model of those layers is the likely cause, and a
+  larger capacity adjustment on them is the next step. The places of the
+  violations have not been classified (section 7.5 of the Pawcatuck-BDM
+  Design Description).
+* Pin access of the standard cells took most of an hour of the global-route
+  step of pbd_ctrl on a loaded machine and runs again at the start of
+  detailed routing.
+* The minimum input delay takes the earliest slow-corner clock insertion
+  (1.0 ns) plus a clock-to-output time, and the fast corner uses the same
+  value, where the insertion is about 0.7 ns. The fast-corner hold check of
+  input paths is therefore optimistic by up to 0.6 ns, and holds only if the
+  chip keeps the skew between neighbouring units within that.
+* The flow synthesizes pbd_plan to 70,974 cells, above the 40,000 cells up to
+  which the requirements accept a full-size layout, and pbd_ldpc has no
+  reduced build yet. Its reduction (16 lanes) is described in section 7.6 of
+  the Pawcatuck-BDM Design Description.
+* ``make gate`` passes on the flow's synthesized netlists of pbd_ctrl,
+  pbd_plan, pbd_ingest and pbd_out. No routed netlist exists, so none has
+  been simulated.
+* ``make gate-top`` passes as one command on the netlist of the reworked RTL
+  (24 minutes, peak memory 6.2 GB), which predates the last change to
+  pbd_rrec_rmw. Its first run, on the netlist of the released RTL, found
+  ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
+  the Pawcatuck-BDM Interface Specification, and the ready is now held low
+  in reset.
+* The Icarus reset test of ``make gate-top`` stops at cycle 224, before the
+  RAM clears end, so an unknown value that appears only when they finish is
+  not checked. The Verilator run is two-state.
+* ``top_flush_random`` failed in the first complete ``make test`` of the
+  merged RTL. A flush that came while the peak search of pbd_detect had its
+  shared CORDIC running left the CORDIC to finish, and its done arrived with
+  the search already idle, which the assertion ``cordic_done_expected``
+  caught. The search now starts the CORDIC only while it is idle and ignores
+  the done of an abandoned search. ``make run-detect_unit``,
+  ``make run-top_flush_random``, ``make run-top_e2e_qpsk`` and
+  ``make run-target_detect`` were run on the fix, but the complete
+  ``make test`` and ``make coverage`` have not been run again since.
 * The link rule is proved on pbd_demap only, and its concurrent checker is
   bound into pbd_demap in the demap unit tests only. The other stages rely on
   the top-level scoreboard for order and exactly-once delivery.
@@ -104,10 +142,14 @@ The sign-off targets below exist but are not met, or run with limits.
 * A scrub write that meets a functional write of the same word cannot be aimed
   at from the ports of the instance. ``make run-top_scrub_meet`` reaches it
   by planting an error before scrub reads under traffic, in the two LLR
-  buffers and the four decoder memories only. It measured 29 meetings in
-  133,901 cycles at seed 1, all in the LLR buffers, the check signs and the Q
-  buffer. The sample buffer is not reached, and its case rests on
-  ``make run-common_ecc_ram``.
+  buffers and the four decoder memories only. The sample buffer is not
+  reached, and its case rests on ``make run-common_ecc_ram``.
+* The wall time of ``.ci/run`` on two cores has not been measured. On eight
+  shared cores ``make lint`` and ``make test`` took 46 minutes of wall time
+  and 8,098 processor seconds, so on two cores they alone would take at
+  least 68 minutes, and the constructed regression seeds have made
+  ``make test`` heavier than before. The 90-minute bound of CI on two cores
+  is therefore at risk and has not been shown to hold.
 
 4 Design limitations
 ====================
@@ -123,23 +165,25 @@ The limitations below are known in the design as it stands.
   therefore exceed the bound now and then. On bursts below about 1,000
   symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
   50 ppm, and the interpolator follows a line through two noisy timings.
-* Bursts with P = 32 report a carrier offset about 40 to 58 LSB above the
-  channel's in the random reset regression (pi/2-BPSK, 8PSK and QPSK at 15 to
-  17 dB), with no such offset at P = 64 and 128. This lies inside the bound of
-  section 4.5 of the interface specification (about 126 LSB). The unit test
-  shows no such offset at roll-off 0.2 (8 bursts of 1,000 symbols at 15 dB,
-  errors of -42 to +41 LSB with mixed signs, ``make run-estim_unit``), and the
-  cause at the top level has not been found.
+* pbd_estim reads the unique word only after its preamble estimate, which
+  takes up to 1,903 cycles after the last preamble sample with P = 128 on the
+  shared CORDIC and multiplier (``make run-estim_unit``). At 8 Msym/s a burst
+  shorter than the preamble plus about 64 symbols can therefore get its
+  estimate more than 1,500 cycles after its postamble. No test measures this
+  case.
+* The busy flag of pbd_estim leaves out a slot that waits at its output
+  without a stream, so ``STATUS.idle`` can read 1 while pbd_estim holds a
+  slot. This was found by reading and is not tested.
 * The timing tables of pbd_estim hold for the root-raised-cosine coefficient
   sets of section 3.3 of the interface specification. Other coefficients in
   a set bias the timing and drift estimates.
-* pbd_mf computes one output per cycle with 34 multipliers, twice the rate the
-  budget asks for. A folded filter at one output per two cycles with 17
-  multipliers was built and measured (30,738 cells and 522,530 um2 against
-  55,063 and 841,354, ``make synth TOP=pbd_mf``), but it is not part of the
-  design, because ``make run-mf_random`` counts the 32-sample warm-up and the
-  pipeline fill against the budget of two cycles per output, which a filter
-  at exactly that rate cannot meet (4,041 cycles for 2,000 outputs).
+* pbd_track issues a symbol only in the first cycle of a four-cycle frame, so
+  short bursts pay a few cycles at every restart. ``make run-track_pilots``
+  (64 back-to-back bursts of about 60 to 240 symbols) measures 4.01 cycles per
+  symbol over the run, against the budget of 4, while the budget tests on
+  4,096-symbol bursts pass at 3.92 and 3.93. The shared anchor CORDIC of
+  pbd_track relies on anchors at least 16 symbols apart, which the assertion
+  ``anchor_spacing`` checks in every test.
 * The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
   macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
   4,608 flip-flops. The supported codes should need no more than 52 rows. The
@@ -153,19 +197,12 @@ The limitations below are known in the design as it stands.
   macros, in every test, and the scrub of the SECDED wrappers waits for a
   cycle without a functional access to its word. The assertion covers the
   tests that ran, not every reachable state.
-* The rotation and phase-error sums of the pbd_track loop truncate instead of
-  rounding, which adds a bias of half an LSB.
 * With the reset loop gains and pilots off, a residual frequency of 1e-4
   cycle per symbol leaves 16APSK with a 64-symbol mean phase error of about
   8 degrees while the loop pulls in. ``make run-track_apsk_dd`` passes with
   7.6 degrees at worst against its limit of 8, and another draw of the same
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
-* pbd_detect counts only the samples it takes as progress, not the samples
-  written while it waits for its search window, which section 9.4 of the
-  Pawcatuck-BDM Interface Specification counts. The wait is about 65,000
-  cycles at 0.25 Msym/s, so only a limit below that would trip pbd_detect on
-  a stream that still flows. No test runs such a limit.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.
@@ -177,8 +214,8 @@ The limitations below are known in the design as it stands.
 * pbd_ingest holds four forward jumps. After a fifth within one buffer length,
   a slot that starts below the end of the oldest jump is dropped with GAP even
   where its read span meets no skipped counter (section 2.2 of the interface
-  specification). The reference model keeps every jump and does not model
-  this floor, so only ``make run-ingest_random`` tests it.
+  specification). The reference model accepts such a GAP drop, but whether
+  the slot's later reads started below the floor is not visible at the ports.
 * pbd_rrec handles one slot at a time, so the clear of the next slot cannot
   overlap a push that waits on a full decoder queue.
 * A drop or flush can change the reason of a context that pbd_plan or
@@ -188,6 +225,9 @@ The limitations below are known in the design as it stands.
 * Simultaneous ECC events from several RAMs of one unit are merged into one
   event, so the ECC counters can count low.
 * The 300-cycle budget of pbd_out is not measured by any test.
+* The budget check of ``make run-detect_unit`` compares only the slots with
+  P = 128 against 2,000 cycles. Every preamble length measures at most 957
+  cycles.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
@@ -195,62 +235,34 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI, and
-24 of them are killed by their tests. Of the six survivors, mutants 15, 19, 21
-and 22 are proved equivalent by ``make mutants-equiv`` (listed in
-``dv/mutants/equivalent.tsv``), and mutants 7 and 18 are waived in
-``dv/mutants/waivers.tsv``, each with its reason. No survivor is open.
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI. When
+pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
+11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
+drawn in their place (two data faults and one control fault, as the rows
+that left). A run of the mutation script on the merged RTL killed 23 of the
+30. Of the seven survivors, mutants 15, 19, 21, 22 and 33 are proved
+equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``), and
+mutants 7 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its
+reason. No survivor is open. The last run of each proof and its control is
+given in section 6 of the Pawcatuck-BDM Verification Plan.
 
-The last run of each setup is given below, with the wall time on one core of
-a shared machine. Each ran on a copy of ``rtl/`` at the commit named, and the
-RTL is the same in both commits.
-
-=========== ============================= =========== ============================
-Setup       Proof                         Commit      Result
-=========== ============================= =========== ============================
-mutant 15   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
-                                                      7 minutes
-mutant 21   pbd_demap_core, merged tree   a5fbc67     equivalent, 74 partitions,
-                                                      6 minutes
-control c1  pbd_demap_core, merged tree   a5fbc67     refuted at ``tree_q``
-mutant 22   pbd_demap, core black box     9046222     equivalent, 856 partitions,
-                                                      21 minutes
-control 24  pbd_demap, core black box     9046222     refuted at ``amp_nvar_q``,
-                                                      the first partition
-mutant 19   pbd_track_loop                9046222     equivalent, 262 partitions,
-                                                      7 minutes
-control 17  pbd_track_est                 9046222     refuted at ``valid_q``
-=========== ============================= =========== ============================
-
-Mutant 22 moves the leading-one search of pbd_demap up to bit 32 of a 32-bit
-product. That bit is out of range and reads as X, so the added branch is never
-taken in simulation and Yosys removes it, which is why no test can kill it.
-Its proof keeps pbd_demap_core, whose text is the same in both trees, as a
-black box. This leaves 856 partitions instead of about 4,300. Control 24 runs
-the same setup on mutant 24, which demap_llr kills, to show that the black box
-does not hide a fault of pbd_demap.
-
-Mutant 15 runs the last loop of pbd_demap_core to a fifth LLR lane that does
-not exist, and mutant 21 saturates an LLR that equals the limit to the limit.
-Both change the last pipeline stage only. eqy splits the packed max-log tree
-register of pbd_demap_core into about 3,100 of the 3,200 partitions, and at
-about 1.5 s a partition each proof needs over an hour. Their setups merge
-those partitions into one and prove it by k-induction of depth 2, which
-suffices because every tree register is an output of the merged partition. Control c1 is a deliberate
-test bug inside the merged partition (the tree keeps the smaller metric), and
-it must be refuted there. The sat strategy of eqy was tried first on the
-merged partition and reported neither a proof nor a counterexample for
-control c1 within five steps, where smtbmc refutes it in the first. The sat
-strategy is therefore not used, and the proofs of mutants 15 and 21 that it
-gave in that trial are not counted.
+* Control c2 of the mutant 33 setup was run in full on an earlier form of
+  the setup and refuted. On the final setup only its merged partition was
+  run, and it was refuted there.
+* Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
+  pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
+  black boxes. The bits are the same in both trees and outside the proved
+  partition. ``make elab`` reads the whole design and does not report them,
+  and the cause has not been looked at.
 
 6 Out of scope
 ==============
 
-The features below are outside this release, each for the reason given.
+The features below are outside this release candidate, each for the reason
+given.
 
 * Multi-code-block bursts are not supported, so a payload must fit one code
-  block. They are later work.
+  block. They are planned as the first extension and not built.
 * Soft combining of retransmitted bursts across superframes is not supported.
   It is later work.
 * Interference cancellation on contention slots is not supported. It is later
@@ -263,24 +275,25 @@ The features below are outside this release, each for the reason given.
 7 Coverage
 ==========
 
-``make coverage`` meets the limit of 90% on lines and branches (95.8% and
-96.5%, see the Pawcatuck-BDM Verification Plan, section 6.1). The gaps in the
-cover points are listed below.
+``make coverage`` on the complete ``make test`` of the merged RTL gave 95.6%
+of lines (8,593 of 8,991) and 96.5% of branches (5,544 of 5,747) against the
+limit of 90%, with no code exclusion, and every cover bin of the
+verification plan that is not excluded was hit, the transition cross of both
+instances included (384 of 384 each). The 16 lifting-size bins that no
+supported code can select are excluded in section 5.1 of the Pawcatuck-BDM
+Verification Plan. That run included the failing tests of section 1 and the
+pbd_detect fault of section 3, whose test left no database. The limits of
+the cover points are listed below.
 
-* Every bin of the Flush, Reset and Report ring cover points is hit except
-  Flush ``watchdog_x_decode``, because no test lets a watchdog of pbd_rrec,
-  pbd_ldpc or pbd_out expire.
 * The watchdog that started a flush is not visible at the ports, so the Flush
   point crosses the cause with the stage group of the abandoned slot rather
   than naming each watchdog. The Report ring bin for a ring freed in the cycle
   of a check is approximated from the ports.
 * The ECC cover point counts the report flags only, not each RAM, and the
   Superframe change point has no bin for a change held for a busy bank.
-* No test reaches the Collision cover point, nor reason FETCH, in the
-  instance. Contention slots and fetch errors are tested at unit level only.
-  Both bins of the ECC cover point are hit by top_ecc_ldpc.
-* Some bins of the Lifting size cover point cannot be reached. Base graph 1 is
-  used only with A above 292, so K' is at least 317 and its lifting sizes
-  below 15 cannot occur. With K' of at least 25 and Kb of 6, base graph 2
-  cannot use sizes below 5. These bins are still listed as not hit.
-
+* The transition cross is closed by the three seeds of the random reset
+  regression together. Seeds 1 and 2 hit 381 of the 384 bins of each
+  instance, and seed 3 the rest.
+* Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
+  because the test generator's encoder does not produce that code, and
+  ``top_cover`` hits the bin with a slot made BAD on purpose.

@@ -918,37 +918,34 @@ Test run                                5,400 s   ``GATE_RUN_TIMEOUT``
 ======================================= ========= =====================================
 
 The figures below were measured by one ``make gate-top`` on the netlist of
-``make synth`` from the released RTL (805,756 cells, 112,228 flip-flops, 202
-SRAM macros). The machine was shared, with a load average near 30 on eight
-cores, and the static timing of ``make synth`` was still running during the
-Icarus steps and the cell rewrite. Times are wall-clock times under that load.
+``make synth`` from the reworked RTL before the last change to pbd_rrec_rmw
+(606,707 cells, 96,273 flip-flops, 202 SRAM macros). The machine was shared
+with a load average of 11 to 16 on eight cores. Times are wall-clock times
+under that load.
 
 ======================================= ========== ============ ===============================
 Step                                    Wall time  Peak memory  Result
 ======================================= ========== ============ ===============================
-Icarus compile (``iverilog``)           346 s      8.1 GB       built
-Icarus reset test (``vvp``)             319 s      3.0 GB       failed at cycle 224, see below
-Stimulus generation                     5 s        43 MB        five slots
-Cell rewrite (``cells.py``)             88 s       0.25 GB      805,554 cells, 30 types
-Verilator                               1,083 s    6.1 GB       350 MB of C++
-C++ compile, -O0, 4 jobs                1,176 s    2.2 GB       built
-``top_wrap`` run                        685 s      59 MB        passed, 5 reports good
-``make gate-top`` as a whole            3,703 s    8.1 GB       failed (reset test)
+Icarus compile (``iverilog``)           78 s       6.2 GB       built
+Icarus reset test (``vvp``)             99 s       2.3 GB       passed, 224 cycles
+Stimulus generation                     2 s        42 MB        five slots
+Cell rewrite (``cells.py``)             26 s       0.19 GB      606,505 cells, 30 types
+Verilator                               530 s      4.7 GB       built
+C++ compile, -O0, 4 jobs                283 s      1.7 GB       built
+``top_wrap`` run                        448 s      44 MB        passed, 5 reports
+``make gate-top`` as a whole            1,466 s    6.2 GB       passed
 ======================================= ========== ============ ===============================
 
-In the reset test every control output was low in reset except
-``m_axi_bready_o``, which pbd_out ties high, so the test fails against the
-reset rule of section 9.6 of the Pawcatuck-BDM Interface Specification. Every
-other check passed. The control outputs were known at every falling edge from
-the release to the end at cycle 224, the ID and version registers read back
-their reset values, ``STATUS`` read 0x00000001 (``init_done`` 0) at cycles 17
-and 224 with no sample accepted and no AXI4 request before either read, and
-the doorbell write read back.
+In the reset test every control output was low while ``rst_ni`` was low and
+known at every falling edge from the release to the end at cycle 224. In
+``top_wrap`` the reference model checked all five reports and payloads
+across the sample-counter wrap without an error.
 
-In ``top_wrap`` the reference model checked all five reports and payloads
-across the sample-counter wrap without an error, and every slot was good. The
-last report came at cycle 62,838. The target as a whole failed only through
-the reset test above.
+The first run of ``make gate-top``, on the netlist of the released RTL
+(805,756 cells), took 3,703 s under a load near 30 and failed in the reset
+test, because pbd_out drove ``m_axi_bready_o`` high in reset. Every other
+check of that run passed, ``top_wrap`` included. The ready now comes from a
+register that reset clears.
 
 7 Formal proofs
 ===============

@@ -60,14 +60,15 @@ m_axi AW/W/B <- | pbd_out <-------------------------------------- pbd_ldpc      
 
 The requirement targets are measured by `make test` in reduced campaigns, with
 fewer bursts per point than the requirements ask for. The full campaigns run
-with `make targets-full`. The figures below were measured on the design as
-landed, at seed 1. The Pawcatuck-BDM Known Issues list what is reduced,
+with `make targets-full`. The reduced figures below were measured on the
+merged design at seed 1, and the full ones on earlier designs, as the notes
+under the table say. The Pawcatuck-BDM Known Issues list what is reduced,
 failing or not yet run.
 
 | Target              | Requirement                                  | Result                                                        | Make target                    |
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.20 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.03 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.05 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.04 dB (full, 300 bursts per point)         | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point)        | `make run-target_loss_apsk_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
@@ -77,9 +78,10 @@ failing or not yet run.
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The full loss and detection campaigns ran once, at seed 1, before pbd_estim
-took its timing from a bounded ratio with tables per coefficient set, which
-changes the estimates of every burst, so their figures belong to the earlier
-estimator. The full Es/N0 campaign ran on the current estimator.
+took its timing from a bounded ratio with tables per coefficient set, and
+the full Es/N0 campaign ran on that estimator but before the front-end
+rework, in which pbd_track began to round its loop sums. No full campaign
+has run on the current RTL.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
@@ -102,9 +104,12 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.8% of lines, 96.5% of branches, no exclusion (limit 90%)   | `make coverage`  |
+| Line and branch coverage   | 95.6% of lines, 96.5% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
 | Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
-| Mutants                    | 24 killed, 4 proved equivalent, 2 waived                       | `make mutants`   |
+| Mutants                    | 23 killed, 5 proved equivalent, 2 waived, none open            | `make mutants`   |
+
+These were measured on the merged RTL before the last fix to pbd_detect,
+whose own tests were run on it afterwards.
 
 ## Synthesis
 
@@ -186,11 +191,12 @@ at full size, and their reduced builds do not exist yet.
 pbd_ingest and pbd_out in Icarus from unknown state, with one register or
 data transfer each, and they pass. No routed netlist exists yet.
 `make gate-top` runs, as one target, a reset test of the whole instance in
-Icarus and `top_wrap` in Verilator on the netlist of `make synth`. It ran in
-62 minutes on the netlist of the released RTL: `top_wrap` passed, and the
-reset test failed because `m_axi_bready_o` was high in reset. The ready is
-now held low in reset. The netlist of the
-current RTL has not been simulated.
+Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
+netlist of the reworked RTL it passed in 24 minutes (peak memory 6.2 GB):
+every control output was low in reset and known from the release, and the
+reference model checked the five reports and payloads of `top_wrap`. That
+netlist predates the last change to pbd_rrec_rmw. An earlier run on the
+released RTL had found `m_axi_bready_o` high in reset, which is fixed.
 
 ## Build and test
 
