@@ -31,7 +31,11 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 # ----------------------------------------------------------------------------
 
 export CORNERS                = slow fast
-export HOLD_SLACK_MARGIN      = 0.2
+# Hold is repaired after CTS and after global route, not after detailed
+# routing. On pbd_ctrl the fast-corner hold slack at an output port fell by
+# about 0.21 ns from global-route to routed parasitics (+0.21 to -0.004 ns
+# with a margin of 0.2), so the margin covers that change with room to spare.
+export HOLD_SLACK_MARGIN      = 0.4
 export TNS_END_PERCENT        = 100
 
 # Timing is repaired again after global route, on the routed parasitics
@@ -81,6 +85,15 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
 # Threads of every OpenROAD step, the detailed router included
 export NUM_CORES ?= 4
+
+# The platform's global-route script reduces the capacity of every routing
+# layer by only 5%, so the global router packs Metal2 and Metal3 and the
+# detailed router then shorts there (pbd_ctrl: 23,076 violations after the
+# first iteration, 1,214 mm on Metal2/Metal3 against 67 mm on Metal4/Metal5).
+# The flow's default of 50% spreads wire onto Metal4 and Metal5 and brought
+# pbd_ctrl to zero violations in six iterations instead of eight.
+export FASTROUTE_TCL            =
+export ROUTING_LAYER_ADJUSTMENT = 0.5
 
 # ----------------------------------------------------------------------------
 # Reports
