@@ -168,13 +168,15 @@ gate-top:
 	if [ $$status -eq 0 ]; then echo "gate-top: PASS"; else echo "gate-top: FAILED"; fi; \
 	exit $$status
 
-# A failed flow leaves its reports short, which the check reports. With
+# A failed flow leaves its reports short, which the check reports. The flow's
+# own Makefile is not safe to run in parallel (its floorplan copies have no
+# rule of their own), so each flow runs with -j1 under make -j2 pnr. With
 # PNR_RESUME=1 the flow goes on from the last stage it finished.
 pnr-%:
 	@$(if $(PNR_RESUME),rm -f $(BUILD)/pnr/$*/flow.status,rm -rf $(BUILD)/pnr/$*)
 	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: flow log in $(BUILD)/pnr/$*/flow.log"
-	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(BUILD)/pnr/$* >> $(BUILD)/pnr/$*/flow.log 2>&1; \
 	  echo $$? > $(BUILD)/pnr/$*/flow.status
