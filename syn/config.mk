@@ -31,11 +31,16 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 # ----------------------------------------------------------------------------
 
 export CORNERS                = slow fast
-# Hold is repaired after CTS and after global route, not after detailed
-# routing. On pbd_ctrl the fast-corner hold slack at an output port fell by
-# about 0.21 ns from global-route to routed parasitics (+0.21 to -0.004 ns
-# with a margin of 0.2), so the margin covers that change with room to spare.
-export HOLD_SLACK_MARGIN      = 0.4
+export HOLD_SLACK_MARGIN      = 0.2
+
+# Output ports get 0.3 ns more hold margin in the repair after global route,
+# because routed parasitics took 0.21 ns off the fast-corner hold slack of a
+# pbd_ctrl output. A margin of 0.4 on every path instead made CTS pad over
+# 3,000 register paths and stop at the buffer limit. The hooks put the port
+# constraints back before the stage writes its SDC.
+export PBD_OUTPUT_HOLD_MARGIN = 0.0
+export PRE_GLOBAL_ROUTE_TCL   = $(PBD_ROOT)/syn/grt_hold_pre.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(PBD_ROOT)/syn/grt_hold_post.tcl
 export TNS_END_PERCENT        = 100
 
 # Timing is repaired again after global route, on the routed parasitics

@@ -20,6 +20,13 @@ set insertion_slow   1.0
 set insertion_fast   0.5
 set clock_to_q_slow  0.3
 
+# Extra output hold margin, zero except while the layout flow repairs hold
+# on global-route parasitics
+set out_hold_margin 0.0
+if {[info exists ::env(PBD_OUTPUT_HOLD_MARGIN)]} {
+  set out_hold_margin $::env(PBD_OUTPUT_HOLD_MARGIN)
+}
+
 # The flops on the far side of every port sit on the same clock tree, so
 # they launch and capture one insertion delay after the ideal edge. The
 # minimum bounds carry that delay, or hold repair would pad every port path
@@ -29,7 +36,7 @@ set clock_to_q_slow  0.3
 set in_delay_max   [expr {0.30 * $clk_period}]
 set in_delay_min   [expr {$insertion_slow + $clock_to_q_slow}]
 set out_delay_max  [expr {0.30 * $clk_period}]
-set out_delay_min  [expr {-$insertion_fast}]
+set out_delay_min  [expr {-$insertion_fast - $out_hold_margin}]
 
 set clock_port     [get_ports clk_i]
 set input_ports    [lsearch -inline -all -not -exact [all_inputs] $clock_port]
