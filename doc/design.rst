@@ -105,7 +105,11 @@ register ports stay not ready until the first cycle out of reset.
   sequencer pulses ``flush.start`` for one cycle and holds ``flush.active``
   for at least four cycles and until the data path and pbd_plan report idle.
 * ``pbd_ctrl_irq`` holds the interrupt status, the report coalescing with a
-  prescaler of 256 cycles, and the four counters kept in pbd_ctrl.
+  prescaler of 256 cycles, and the four counters kept in pbd_ctrl. ECC events
+  arrive as one corrected and one uncorrectable bit per SECDED RAM, eight
+  RAMs in all (``ECC_RAMS``). Each sum is registered before it is added to
+  its 32-bit counter, so an event reaches the counter two cycles after it
+  leaves its RAM.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -638,7 +642,9 @@ kept in registers so that a flush can edit it in place. A flush returns both
 buffers in one cycle and clears the buffer reference of every queued job.
 Until both RAM clears finish, the owner output shows both buffers taken. A
 double-bit error reads as zero in the lanes of its 64-bit word and is
-repaired by the owner's next write of that row.
+repaired by the owner's next write of that row. The response to either port
+marks each such word in ``erased``, one bit per code word, which the decoder
+uses and rate recovery ignores.
 
 A new slot's clear cannot start while the previous slot's push waits on a full
 decoder queue.
@@ -682,7 +688,22 @@ fails.
   words, checks CRC24A and hands the context and payload to pbd_out.
 
 A column scoreboard stalls a read of a column whose previous write is still
-pending. With early stop on, decoding ends after an iteration that changed no
+pending. An uncorrectable word in an LLR row read for decoding is handled at
+the Q stage. The top module expands the ``erased`` bits of the response to
+lanes and rotates them with the row through a second ``pbd_ldpc_rotate``. At
+the read that finds the word, ``pbd_ldpc_check`` takes the previous message
+as the Q value of those lanes. The top module then keeps the row, the edge of
+that read and the erased words in one entry, and on every later read of the
+row at another edge it marks the same lanes, whose previous messages the
+check unit then treats as zero, as it does for every edge in the first
+iteration. The entry is cleared when the row is read again at its own edge,
+at the end of the decode and by a flush. Because the decoder writes each row
+back after its layer, the word is repaired at that layer, and the entry
+alone carries the erasure further. Zeroing the lanes alone, as the first
+design did, leaves an APP value that goes on subtracting messages it no
+longer holds. After convergence that acts as a channel value of about the
+old APP with the opposite sign, so a decode at high Es/N0 fails.
+With early stop on, decoding ends after an iteration that changed no
 hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.

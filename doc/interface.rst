@@ -399,8 +399,9 @@ Index Stage
 6     pbd_out
 ===== ==================
 
-The statistics counters are 32 bits wide, count up by one per event, wrap
-through zero and are cleared only by reset. They are listed below.
+The statistics counters are 32 bits wide and add one per event, also for
+events in the same cycle. They wrap through zero and are cleared only by
+reset. They are listed below.
 
 ======== ============= ==================================================
 Address  Index         Counts
@@ -415,8 +416,8 @@ Address  Index         Counts
 0x21C    7             Reports with outcome FLUSHED
 0x220    8             AXI write error responses
 0x224    9             Reports with either ECC flag
-0x228    10            Corrected single-bit ECC errors
-0x22C    11            Uncorrectable ECC errors
+0x228    10            Read accesses with a single-bit ECC error (9.5.2)
+0x22C    11            Read accesses with a double-bit ECC error (9.5.2)
 0x230    12            Watchdog expiries
 0x234    13            Sample counter gaps
 ======== ============= ==================================================
@@ -1228,7 +1229,8 @@ Memory                 Effect of a double-bit error
 Sample buffer          The sample reads as zero
 LLR buffer             The lanes of that code word read as zero, and the
                        owner's next write of the row stores them with valid
-                       check bits
+                       check bits. The decoder rebuilds the lost values from
+                       check messages (9.5.1).
 Check memory           The affected check messages read as zero
 Shift table            The shift of that edge reads as zero at every read
                        until the table is written again at the setup of the
@@ -1240,7 +1242,8 @@ Q buffer               The Q values and hard decisions of the lanes in that
 
 The decode runs on to its normal end. A flagged slot is good only if syndrome
 and CRC both pass, as for any slot, so a slot with an uncorrectable error in
-a decoder memory is reported GOOD or BAD unless a flush abandons it. A single-bit error in the
+an LLR buffer or a decoder memory is reported GOOD or BAD unless a flush
+abandons it. A single-bit error in the
 shift table, like one in the check memory, stays in the word until the word
 is written again or scrubbed, so every read of it until then is counted.
 
@@ -1251,10 +1254,58 @@ interval is 256 cycles. A scrub read or write-back never takes the cycle of a
 functional access to the same word, and a write-back is cancelled when a
 functional write reaches the word after the scrub read.
 
-The ECC counters count read accesses that find an error, scrub reads
-included, so a word read twice before it is rewritten counts twice. A read
-access that covers several code words counts once. An error found by a scrub
-read is counted but flags no slot.
+9.5.1 Uncorrectable LLR words in a decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A code word of an LLR buffer row holds 8 lanes. The values of those lanes are
+erased when a decode read finds the word uncorrectable, and the decoder
+rebuilds them from check messages alone, as for bits the channel never
+delivered. At that read, each erased value is replaced by the previous check
+message of the layer being decoded to that bit, which is zero in the first
+iteration. In the layers that follow, up to but not including the next
+decode of the same layer, the decoder adds the new check messages of the
+erased bits without subtracting their previous ones. The rebuilt value is
+then the sum of the bit's check messages. Every later read of the row is
+clean, because the decoder writes the row back after each layer.
+
+The decoder rebuilds one row at a time. An uncorrectable word found in another
+row while a row is being rebuilt, or in the same row at another layer, has
+its values replaced by the layer's previous messages at that read only. A
+read of the final syndrome pass or of the payload collection that finds an
+uncorrectable word uses hard decisions of 0 for its lanes. The outcome then
+follows syndrome and CRC (section 4.4).
+
+9.5.2 Error counting
+~~~~~~~~~~~~~~~~~~~~
+
+The instance has eight SECDED RAMs, and each makes at most one read access
+per cycle, functional or scrub. They are listed below with the code words
+that one read access covers.
+
+==================== ========== ================
+RAM                  Unit       Code words read
+==================== ========== ================
+Sample buffer bank 0 pbd_ingest 1
+Sample buffer bank 1 pbd_ingest 1
+LLR buffer 0         pbd_rrec   16
+LLR buffer 1         pbd_rrec   16
+Check signs          pbd_ldpc   2
+Check records        pbd_ldpc   32
+Shift table          pbd_ldpc   1
+Q buffer             pbd_ldpc   18
+==================== ========== ================
+
+Counter 10 counts the read accesses that find at least one single-bit error,
+and counter 11 those that find at least one double-bit error. Scrub reads are
+included, and an error found by a scrub read is counted but flags no slot. A
+word read twice before it is rewritten counts twice. A read access that
+covers several code words adds at most one to each counter, so an access
+that finds a single-bit error in one word and a double-bit error in another
+adds one to both. Accesses of different RAMs are counted separately, also
+when two RAMs of one unit find errors in the same cycle, so one cycle adds
+up to eight to each counter. The two counters wrap through zero like every
+statistics counter and do not saturate. A count is visible to a register
+read that starts eight cycles or more after the access that found the error.
 
 9.6 Reset
 ---------

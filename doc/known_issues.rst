@@ -203,9 +203,11 @@ The limitations below are known in the design as it stands.
   7.6 degrees at worst against its limit of 8, and another draw of the same
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
-* In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
-  row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
-  specification allows this, and it has not been investigated.
+* pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the
+  Pawcatuck-BDM Interface Specification). A second uncorrectable word in
+  another row within the same iteration is replaced at its read only, and the
+  decoder goes on subtracting messages from it that its value no longer
+  holds. No test reaches two uncorrectable LLR words in one decode.
 * In top_ecc_ldpc a double-bit error in the first shift table entry makes that
   edge's shift read as zero for the whole decode, and the slot decodes BAD at
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
@@ -222,8 +224,6 @@ The limitations below are known in the design as it stands.
   pbd_detect is already offering on its output. The sequence number and the
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
-* Simultaneous ECC events from several RAMs of one unit are merged into one
-  event, so the ECC counters can count low.
 * The 300-cycle budget of pbd_out is not measured by any test.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 957

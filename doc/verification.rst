@@ -50,7 +50,9 @@ common_cordic     CORDIC         rotation and vectoring over the full range
                                  against real arithmetic, within error bounds
 ctrl_unit         pbd_ctrl       access in the first cycle after reset, reset
                                  values, SLVERR cases, the LO/HI latch,
-                                 counters, W1C and the interrupt line,
+                                 counters, ECC events of two RAMs of one unit
+                                 and of all eight RAMs in one cycle, W1C and
+                                 the interrupt line,
                                  coalescing by count and timeout, flush by
                                  register, watchdogs, scrub ticks, commits
                                  before, during and after their superframe
@@ -151,7 +153,9 @@ ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
                                  double-bit error in the check memory
 ldpc_sweep        pbd_ldpc       both base graphs and all eight lifting sets
                                  with random layers and iteration limits,
-                                 with backpressure
+                                 with backpressure, and four uncorrectable
+                                 LLR words after convergence and in the
+                                 first iteration, rebuilt as the model does
 ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 and of
                                  base graph 1 at large and small Zc, against
                                  the decode and iteration budgets

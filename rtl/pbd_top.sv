@@ -102,7 +102,7 @@ module pbd_top
   pbd_epoch_evt_t               retire;
   pbd_stage_stat_t [STAGES-1:0] stage_stat;
   pbd_counters_t                counters;
-  pbd_ecc_event_t [2:0]         ecc_events;
+  pbd_ecc_event_t [ECC_RAMS-1:0] ecc_events;
   logic                         report_event;
   logic                         error_event;
   logic                         gap_event;
@@ -270,7 +270,7 @@ module pbd_top
     .raw_o           (raw),
     .protect_i       (protect),
     .drop_o          (drop),
-    .ecc_o           (ecc_events[0])
+    .ecc_o           (ecc_events[INGEST_ECC_RAMS-1:0])
   );
 
   pbd_mf u_mf (
@@ -426,7 +426,7 @@ module pbd_top
   pbd_llr_wr_t  rrec_wr;
   pbd_release_t rrec_release;
   pbd_llr_rd_t  ldpc_rd;
-  pbd_llr_rsp_t ldpc_rsp;
+  pbd_llr_dec_rsp_t ldpc_rsp;
   pbd_llr_wr_t  ldpc_wr;
   pbd_release_t ldpc_release;
 
@@ -473,7 +473,7 @@ module pbd_top
     .job_o          (dec_job),
     .owner_o        (owner),
     .idle_o         (store_idle),
-    .ecc_o          (ecc_events[1])
+    .ecc_o          (ecc_events[INGEST_ECC_RAMS+:LLR_ECC_RAMS])
   );
 
   logic          ldpc_ctx_valid;
@@ -503,7 +503,7 @@ module pbd_top
     .pay_valid_o  (ldpc_pay_valid),
     .pay_ready_i  (ldpc_pay_ready),
     .pay_o        (ldpc_pay),
-    .ecc_o        (ecc_events[2]),
+    .ecc_o        (ecc_events[ECC_RAMS-1-:LDPC_ECC_RAMS]),
     .stat_o       (stage_stat[STG_LDPC])
   );
 

@@ -23,13 +23,13 @@ module fv_llr_store
 
   logic           init_done;
   pbd_llr_rsp_t   rrec_rsp;
-  pbd_llr_rsp_t   ldpc_rsp;
+  pbd_llr_dec_rsp_t ldpc_rsp;
   logic           job_ready;
   logic           job_valid;
   pbd_dec_job_t   job;
   logic     [1:0] owner;
   logic           idle;
-  pbd_ecc_event_t ecc;
+  pbd_ecc_event_t [LLR_ECC_RAMS-1:0] ecc;
 
   pbd_llr_store u_dut (
       .clk_i         (clk_i),

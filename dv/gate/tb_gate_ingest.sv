@@ -37,7 +37,7 @@ module tb_gate_ingest;
   logic                           raw_valid;
   pbd_raw_beat_t                  raw;
   logic [$bits(pbd_drop_t)-1:0]       drop;
-  logic [$bits(pbd_ecc_event_t)-1:0]  ecc;
+  logic [INGEST_ECC_RAMS*$bits(pbd_ecc_event_t)-1:0] ecc;
 
   pbd_ingest u_dut (
       .clk_i          (clk),

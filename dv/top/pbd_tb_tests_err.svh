@@ -281,6 +281,7 @@ class pbd_err_tests;
     longint unsigned     planted;
     logic [INJECT_W-1:0] original;
     pbd_slot_info        slot[7];
+    pbd_report_t         report;
 
     foreach (slot[n]) slot[n] = slot_of(n);
     e.ref_model.ecc_corr_expected[slot[0].user_tag]   = 1;
@@ -325,9 +326,14 @@ class pbd_err_tests;
       e.wait_reports(n + 1, 200000, $sformatf("report of tag %0d", slot[n].user_tag));
       read_counter(CNT_ECC_CORRECTED, corrected[1]);
       read_counter(CNT_ECC_UNCORRECTABLE, uncorrectable[1]);
-      tb_info($sformatf("tag %0d: %0d corrected and %0d uncorrectable reads counted", slot[n].user_tag,
-                        corrected[1] - corrected[0], uncorrectable[1] - uncorrectable[0]));
+      void'(t.report_of(e, slot[n], report));
+      tb_info($sformatf("tag %0d: outcome %0d after %0d iterations, %0d corrected and %0d uncorrectable reads counted",
+                        slot[n].user_tag, report.outcome, report.iterations, corrected[1] - corrected[0],
+                        uncorrectable[1] - uncorrectable[0]));
     end
+
+    // Eight erased values of one LLR row are rebuilt from check messages
+    t.expect_outcome(e, slot[2], OUT_GOOD, "slot with an uncorrectable LLR word");
     repeat (500) @(posedge e.axil.clk);
     if (!e.ctrl.irq_seen_bits[IRQ_ERROR]) tb_error("IRQ_STATUS.error never set after uncorrectable errors");
     e.ref_model.tally[CNT_ECC_CORRECTED]     = 3;

@@ -50,16 +50,16 @@ module pbd_ctrl
     input  pbd_epoch_evt_t retire_i,
 
     // Status from the data path
-    input pbd_cnt_t                     wr_cnt_i,
-    input logic                         init_done_i,
-    input pbd_stage_stat_t [STAGES-1:0] stage_stat_i,
-    input logic                         idle_i,
-    input pbd_counters_t                counters_i,
-    input pbd_ecc_event_t  [       2:0] ecc_i,
-    input logic                         gap_event_i,
-    input logic                         drop_event_i,
-    input logic                         report_event_i,
-    input logic                         error_event_i
+    input pbd_cnt_t                       wr_cnt_i,
+    input logic                           init_done_i,
+    input pbd_stage_stat_t [  STAGES-1:0] stage_stat_i,
+    input logic                           idle_i,
+    input pbd_counters_t                  counters_i,
+    input pbd_ecc_event_t  [ECC_RAMS-1:0] ecc_i,
+    input logic                           gap_event_i,
+    input logic                           drop_event_i,
+    input logic                           report_event_i,
+    input logic                           error_event_i
 );
 
   // ==========================================================================

@@ -10,13 +10,13 @@ module pbd_ctrl_irq
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                        report_event_i,
-    input logic                        error_event_i,
-    input pbd_ecc_event_t [       2:0] ecc_i,
-    input logic                        gap_event_i,
-    input logic                        drop_event_i,
-    input logic           [STAGES-1:0] trip_i,
-    input logic                        flush_done_i,
+    input logic                          report_event_i,
+    input logic                          error_event_i,
+    input pbd_ecc_event_t [ECC_RAMS-1:0] ecc_i,
+    input logic                          gap_event_i,
+    input logic                          drop_event_i,
+    input logic           [  STAGES-1:0] trip_i,
+    input logic                          flush_done_i,
 
     input logic [IRQ_W-1:0] enable_i,
     input logic [     31:0] coalesce_i,
@@ -29,6 +29,7 @@ module pbd_ctrl_irq
 );
 
   localparam int unsigned PRESCALE_W = 8;
+  localparam int unsigned ECC_CNT_W = $clog2(ECC_RAMS + 1);
 
   // ==========================================================================
   // Report coalescing
@@ -89,23 +90,23 @@ module pbd_ctrl_irq
   // Status
   // ==========================================================================
 
-  logic [IRQ_W-1:0] set;
-  logic [IRQ_W-1:0] status_q;
-  logic             irq_q;
-  logic             uncorrectable;
-  logic [      1:0] corrected_count;
-  logic [      1:0] uncorrectable_count;
-  logic [      2:0] trip_count;
+  logic [    IRQ_W-1:0] set;
+  logic [    IRQ_W-1:0] status_q;
+  logic                 irq_q;
+  logic                 uncorrectable;
+  logic [ECC_CNT_W-1:0] corrected_count;
+  logic [ECC_CNT_W-1:0] uncorrectable_count;
+  logic [          2:0] trip_count;
 
   always_comb begin
     uncorrectable       = 1'b0;
     corrected_count     = '0;
     uncorrectable_count = '0;
     trip_count          = '0;
-    for (int unsigned k = 0; k < 3; k++) begin
-      uncorrectable       = uncorrectable | ecc_i[k].uncorrectable;
-      corrected_count     = corrected_count + 2'(ecc_i[k].corrected);
-      uncorrectable_count = uncorrectable_count + 2'(ecc_i[k].uncorrectable);
+    for (int unsigned ram = 0; ram < ECC_RAMS; ram++) begin
+      uncorrectable       = uncorrectable | ecc_i[ram].uncorrectable;
+      corrected_count     = corrected_count + ECC_CNT_W'(ecc_i[ram].corrected);
+      uncorrectable_count = uncorrectable_count + ECC_CNT_W'(ecc_i[ram].uncorrectable);
     end
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       trip_count = trip_count + 3'(trip_i[stage]);
@@ -140,14 +141,27 @@ module pbd_ctrl_irq
   // ==========================================================================
 
   logic [ALL_COUNTERS-1:OUT_COUNTERS][31:0] counters_q;
+  logic [              ECC_CNT_W-1:0]       corrected_count_q;
+  logic [              ECC_CNT_W-1:0]       uncorrectable_count_q;
+
+  // The event sums are registered ahead of the 32-bit adds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_count_q     <= '0;
+      uncorrectable_count_q <= '0;
+    end else begin
+      corrected_count_q     <= corrected_count;
+      uncorrectable_count_q <= uncorrectable_count;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counters_q <= '0;
     end else begin
-      counters_q[CNT_ECC_CORRECTED] <= counters_q[CNT_ECC_CORRECTED] + 32'(corrected_count);
+      counters_q[CNT_ECC_CORRECTED] <= counters_q[CNT_ECC_CORRECTED] + 32'(corrected_count_q);
       counters_q[CNT_ECC_UNCORRECTABLE] <= counters_q[CNT_ECC_UNCORRECTABLE] +
-                                           32'(uncorrectable_count);
+                                           32'(uncorrectable_count_q);
       counters_q[CNT_WATCHDOG] <= counters_q[CNT_WATCHDOG] + 32'(trip_count);
       counters_q[CNT_GAP] <= counters_q[CNT_GAP] + 32'(gap_event_i);
     end

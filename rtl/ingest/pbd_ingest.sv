@@ -41,7 +41,7 @@ module pbd_ingest
     input  pbd_protect_t [2:0] protect_i,
     output pbd_drop_t          drop_o,
 
-    output pbd_ecc_event_t ecc_o
+    output pbd_ecc_event_t [INGEST_ECC_RAMS-1:0] ecc_o
 );
 
   localparam int unsigned WORD_W = 2 * SAMPLE_W + 1;
@@ -493,16 +493,15 @@ module pbd_ingest
   // Sample buffer, two banks by counter parity
   // ==========================================================================
 
-  logic           [       1:0]                  bank_en;
-  logic           [       1:0]                  bank_we;
-  logic           [       1:0][SBUF_BANK_W-1:0] bank_addr;
-  logic           [       1:0]                  bank_init_done;
-  logic           [       1:0]                  bank_rd_valid;
-  logic           [       1:0][     WORD_W-1:0] bank_rdata;
-  logic           [       1:0]                  bank_unc;
-  logic           [       1:0]                  bank_corr;
-  pbd_ecc_event_t [       1:0]                  bank_ecc;
-  logic           [WORD_W-1:0]                  wr_word;
+  logic [       1:0]                  bank_en;
+  logic [       1:0]                  bank_we;
+  logic [       1:0][SBUF_BANK_W-1:0] bank_addr;
+  logic [       1:0]                  bank_init_done;
+  logic [       1:0]                  bank_rd_valid;
+  logic [       1:0][     WORD_W-1:0] bank_rdata;
+  logic [       1:0]                  bank_unc;
+  logic [       1:0]                  bank_corr;
+  logic [WORD_W-1:0]                  wr_word;
 
   assign wr_word   = {wr_gap_q, wr_sample_q};
   assign init_done = &bank_init_done;
@@ -535,13 +534,11 @@ module pbd_ingest
         .rd_corrected_o    (bank_corr[b]),
         .rd_uncorrectable_o(bank_unc[b]),
         .scrub_tick_i      (scrub_tick_i),
-        .ecc_o             (bank_ecc[b])
+        .ecc_o             (ecc_o[b])
     );
   end
 
-  assign init_done_o         = init_done;
-  assign ecc_o.corrected     = bank_ecc[0].corrected || bank_ecc[1].corrected;
-  assign ecc_o.uncorrectable = bank_ecc[0].uncorrectable || bank_ecc[1].uncorrectable;
+  assign init_done_o = init_done;
 
   // ==========================================================================
   // Read pipeline and output FIFO

@@ -21,9 +21,9 @@ module pbd_ldpc
     input  pbd_dec_job_t job_i,
 
     // LLR store, decoder side
-    output pbd_llr_rd_t  rd_o,
-    input  pbd_llr_rsp_t rsp_i,
-    output pbd_llr_wr_t  wr_o,
+    output pbd_llr_rd_t rd_o,
+    input pbd_llr_dec_rsp_t rsp_i,
+    output pbd_llr_wr_t wr_o,
     output pbd_release_t release_o,
 
     // Context with decode results, then payload beats
@@ -34,7 +34,7 @@ module pbd_ldpc
     input  logic          pay_ready_i,
     output pbd_pay_beat_t pay_o,
 
-    output pbd_ecc_event_t  ecc_o,
+    output pbd_ecc_event_t [LDPC_ECC_RAMS-1:0] ecc_o,
     output pbd_stage_stat_t stat_o
 );
 
@@ -262,6 +262,78 @@ module pbd_ldpc
   end
 
   // ==========================================================================
+  // Erased LLR words
+  // ==========================================================================
+
+  // The lanes of an uncorrectable word take the layer's previous message as
+  // their value, and their old messages are not subtracted until that layer
+  // comes round again, so they are rebuilt from check messages alone. Zero
+  // alone would keep subtracting messages the value no longer holds.
+  localparam int unsigned WORD_LANES = LANES / LLR_WORDS;
+
+  logic                      erase_valid_q;
+  logic [    COL_W-1:0]      erase_col_q;
+  logic [   EDGE_W-1:0]      erase_edge_q;
+  logic [LLR_WORDS-1:0]      erase_words_q;
+  logic                      s3_decode;
+  logic [LLR_WORDS-1:0]      s3_erased;
+  logic                      erase_follow;
+  logic                      erase_return;
+  logic                      erase_start;
+  logic [    LANES-1:0][1:0] s3_marks_row;
+  logic [    LANES-1:0][1:0] s3_marks;
+  logic [    LANES-1:0]      s4_erased_q;
+  logic [    LANES-1:0]      s4_follow_q;
+
+  assign s3_decode    = s3_valid_q && (s3_edge_q.mode == MODE_DECODE);
+  assign s3_erased    = s3_decode ? rsp_i.erased : '0;
+  assign erase_follow = s3_decode && erase_valid_q && (s3_edge_q.col == erase_col_q);
+  assign erase_return = erase_follow && (s3_edge_q.edge_addr == erase_edge_q);
+  assign erase_start  = (s3_erased != '0) && (!erase_valid_q || erase_return);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      s3_marks_row[lane][0] = s3_erased[lane/WORD_LANES];
+      s3_marks_row[lane][1] = erase_follow && !erase_return && erase_words_q[lane/WORD_LANES]
+                            && !s3_erased[lane/WORD_LANES];
+    end
+  end
+
+  pbd_ldpc_rotate #(
+      .W(2)
+  ) u_rotate_marks (
+      .data_i(s3_marks_row),
+      .rot_i (shift_rot),
+      .data_o(s3_marks)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_valid_q <= 1'b0;
+    end else if (kill || accept) begin
+      erase_valid_q <= 1'b0;
+    end else if (erase_start) begin
+      erase_valid_q <= 1'b1;
+    end else if (erase_return) begin
+      erase_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (erase_start) begin
+      erase_col_q   <= s3_edge_q.col;
+      erase_edge_q  <= s3_edge_q.edge_addr;
+      erase_words_q <= s3_erased;
+    end
+    if (s3_valid_q) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        s4_erased_q[lane] <= s3_marks[lane][0];
+        s4_follow_q[lane] <= s3_marks[lane][1];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Check-node and update units
   // ==========================================================================
 
@@ -277,7 +349,7 @@ module pbd_ldpc
   logic                       upd_iter_clean;
   pbd_llr_wr_t                upd_wr;
   pbd_ecc_event_t             check_rd_ecc;
-  pbd_ecc_event_t             check_ecc;
+  pbd_ecc_event_t [      1:0] check_ecc;
   pbd_ecc_event_t             update_rd_ecc;
   pbd_ecc_event_t             update_ecc;
 
@@ -294,6 +366,8 @@ module pbd_ldpc
       .in_edge_i   (s4_edge_q),
       .in_back_i   (s4_back_q),
       .in_app_i    (s4_app_q),
+      .in_erased_i (s4_erased_q),
+      .in_follow_i (s4_follow_q),
       .q_valid_o   (q_valid),
       .q_ctl_o     (q_ctl),
       .q_data_o    (q_data),
@@ -562,9 +636,8 @@ module pbd_ldpc
   assign init_done = shift_init_done && check_init_done && update_init_done;
   assign init_done_o = init_done;
 
-  assign ecc_o.corrected = shift_ecc.corrected || check_ecc.corrected || update_ecc.corrected;
-  assign ecc_o.uncorrectable = shift_ecc.uncorrectable || check_ecc.uncorrectable
-                             || update_ecc.uncorrectable;
+  // Check signs, check records, shift table, Q buffer
+  assign ecc_o = {update_ecc, shift_ecc, check_ecc};
 
   assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS);
   assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last);

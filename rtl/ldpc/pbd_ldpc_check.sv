@@ -20,10 +20,12 @@ module pbd_ldpc_check
     input logic [LAYER_CNT_W-1:0] rd_layer_i,
 
     // Rotated APP row
-    input logic           in_valid_i,
-    input pbd_ldpc_edge_t in_edge_i,
-    input pbd_ldpc_rot_t  in_back_i,
-    input pbd_ldpc_app_t  in_app_i,
+    input logic                       in_valid_i,
+    input pbd_ldpc_edge_t             in_edge_i,
+    input pbd_ldpc_rot_t              in_back_i,
+    input pbd_ldpc_app_t              in_app_i,
+    input logic           [LANES-1:0] in_erased_i,
+    input logic           [LANES-1:0] in_follow_i,
 
     // Q values towards the update unit
     output logic                       q_valid_o,
@@ -35,8 +37,8 @@ module pbd_ldpc_check
     output logic          rec_valid_o,
     output pbd_ldpc_rec_t rec_o,
 
-    output pbd_ecc_event_t rd_ecc_o,
-    output pbd_ecc_event_t ecc_o
+    output pbd_ecc_event_t       rd_ecc_o,
+    output pbd_ecc_event_t [1:0] ecc_o
 );
 
   localparam int unsigned REC_W = LANES * REC_LANE_W;
@@ -51,25 +53,23 @@ module pbd_ldpc_check
   // Message memories
   // ==========================================================================
 
-  logic                             msg_rd;
-  logic                             sign_wr;
-  logic                             rec_wr;
-  logic           [     EDGE_W-1:0] sign_waddr;
-  logic           [LAYER_CNT_W-1:0] rec_waddr;
-  logic           [      LANES-1:0] sign_wdata;
-  logic           [      LANES-1:0] sign_rdata;
-  logic           [      REC_W-1:0] rec_rdata;
-  logic                             sign_rd_valid;
-  logic                             rec_rd_valid;
-  logic           [ SIGN_WORDS-1:0] sign_corrected;
-  logic           [ SIGN_WORDS-1:0] sign_uncorrectable;
-  logic           [  REC_WORDS-1:0] rec_corrected;
-  logic           [  REC_WORDS-1:0] rec_uncorrectable;
-  logic                             sign_init_done;
-  logic                             rec_init_done;
-  pbd_ecc_event_t                   sign_ecc;
-  pbd_ecc_event_t                   rec_ecc;
-  pbd_ldpc_rec_t                    rec_next;
+  logic                            msg_rd;
+  logic                            sign_wr;
+  logic                            rec_wr;
+  logic          [     EDGE_W-1:0] sign_waddr;
+  logic          [LAYER_CNT_W-1:0] rec_waddr;
+  logic          [      LANES-1:0] sign_wdata;
+  logic          [      LANES-1:0] sign_rdata;
+  logic          [      REC_W-1:0] rec_rdata;
+  logic                            sign_rd_valid;
+  logic                            rec_rd_valid;
+  logic          [ SIGN_WORDS-1:0] sign_corrected;
+  logic          [ SIGN_WORDS-1:0] sign_uncorrectable;
+  logic          [  REC_WORDS-1:0] rec_corrected;
+  logic          [  REC_WORDS-1:0] rec_uncorrectable;
+  logic                            sign_init_done;
+  logic                            rec_init_done;
+  pbd_ldpc_rec_t                   rec_next;
 
   assign msg_rd = rd_valid_i;
 
@@ -91,7 +91,7 @@ module pbd_ldpc_check
       .wr_addr_i         (sign_waddr),
       .wr_data_i         (sign_wdata),
       .scrub_tick_i      (scrub_tick_i),
-      .ecc_o             (sign_ecc)
+      .ecc_o             (ecc_o[0])
   );
 
   pbd_ecc_ram_1r1w #(
@@ -112,13 +112,10 @@ module pbd_ldpc_check
       .wr_addr_i         (rec_waddr),
       .wr_data_i         (rec_next),
       .scrub_tick_i      (scrub_tick_i),
-      .ecc_o             (rec_ecc)
+      .ecc_o             (ecc_o[1])
   );
 
   assign init_done_o = sign_init_done && rec_init_done;
-
-  assign ecc_o.corrected = sign_ecc.corrected || rec_ecc.corrected;
-  assign ecc_o.uncorrectable = sign_ecc.uncorrectable || rec_ecc.uncorrectable;
 
   assign rd_ecc_o.corrected     = (sign_rd_valid && (sign_corrected != '0))
                                 || (rec_rd_valid && (rec_corrected != '0));
@@ -149,14 +146,19 @@ module pbd_ldpc_check
       automatic logic signed [DIFF_W-1:0] message;
       automatic logic signed [DIFF_W-1:0] diff;
       mag = (rec_old[lane].pos == in_edge_i.pos) ? rec_old[lane].min2 : rec_old[lane].min1;
-      if (in_edge_i.fresh) begin
+      if (in_edge_i.fresh || in_follow_i[lane]) begin
         message = '0;
       end else if (rec_old[lane].sign ^ sign_rdata[lane]) begin
         message = -DIFF_W'(mag);
       end else begin
         message = DIFF_W'(mag);
       end
-      diff = DIFF_W'(signed'(in_app_i[lane])) - message;
+      // An erased lane takes the previous message as its value
+      if (in_erased_i[lane]) begin
+        diff = message;
+      end else begin
+        diff = DIFF_W'(signed'(in_app_i[lane])) - message;
+      end
       if (diff > APP_HIGH) begin
         diff = APP_HIGH;
       end else if (diff < APP_LOW) begin

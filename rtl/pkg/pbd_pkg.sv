@@ -151,6 +151,7 @@ package pbd_pkg;
   localparam int unsigned PAY_WORD_W    = 64;
   localparam int unsigned PAY_SLOT_BYTES = 512;
   localparam int unsigned LLR_RD_LAT    = 2;
+  localparam int unsigned LLR_WORDS     = LANES * APP_W / 64;
 
   typedef logic [LANES-1:0][APP_W-1:0] pbd_llr_row_t;
 
@@ -400,6 +401,15 @@ package pbd_pkg;
     logic         ecc_uncorrectable;
   } pbd_llr_rsp_t;
 
+  // The decoder's response also marks the code words that read as zero
+  typedef struct packed {
+    logic                 valid;
+    pbd_llr_row_t         data;
+    logic                 ecc_corrected;
+    logic                 ecc_uncorrectable;
+    logic [LLR_WORDS-1:0] erased;
+  } pbd_llr_dec_rsp_t;
+
   typedef struct packed {
     logic valid;
     logic buf_idx;
@@ -591,6 +601,12 @@ package pbd_pkg;
     logic corrected;
     logic uncorrectable;
   } pbd_ecc_event_t;
+
+  // SECDED RAMs per unit, one event each per cycle
+  localparam int unsigned INGEST_ECC_RAMS = 2;
+  localparam int unsigned LLR_ECC_RAMS    = 2;
+  localparam int unsigned LDPC_ECC_RAMS   = 4;
+  localparam int unsigned ECC_RAMS        = INGEST_ECC_RAMS + LLR_ECC_RAMS + LDPC_ECC_RAMS;
 
   // ==========================================================================
   // Report (256 bits, word 0 in bits 63:0)

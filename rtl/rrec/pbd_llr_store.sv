@@ -21,10 +21,10 @@ module pbd_llr_store
     input  pbd_release_t rrec_release_i,
 
     // Decoder port
-    input  pbd_llr_rd_t  ldpc_rd_i,
-    output pbd_llr_rsp_t ldpc_rsp_o,
-    input  pbd_llr_wr_t  ldpc_wr_i,
-    input  pbd_release_t ldpc_release_i,
+    input pbd_llr_rd_t ldpc_rd_i,
+    output pbd_llr_dec_rsp_t ldpc_rsp_o,
+    input pbd_llr_wr_t ldpc_wr_i,
+    input pbd_release_t ldpc_release_i,
 
     // Decoder queue, two entries
     input  logic         job_valid_i,
@@ -35,14 +35,14 @@ module pbd_llr_store
     output pbd_dec_job_t job_o,
 
     // Owner per buffer: 0 rate recovery, 1 decoder
-    output logic           [1:0] owner_o,
-    output logic                 idle_o,
-    output pbd_ecc_event_t       ecc_o
+    output logic           [             1:0] owner_o,
+    output logic                              idle_o,
+    output pbd_ecc_event_t [LLR_ECC_RAMS-1:0] ecc_o
 );
 
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned WORD_W = 64;
-  localparam int unsigned ROW_WORDS = (LANES * APP_W) / WORD_W;
+  localparam int unsigned ROW_WORDS = LLR_WORDS;
   localparam int unsigned QUEUE = 2;
 
   localparam logic OWNER_RREC = 1'b0;
@@ -62,24 +62,23 @@ module pbd_llr_store
   // Access control
   // ==========================================================================
 
-  logic           [BUFFERS-1:0]                ram_rd_en;
-  logic           [BUFFERS-1:0][    ROW_W-1:0] ram_rd_row;
-  logic           [BUFFERS-1:0]                ram_wr_en;
-  logic           [BUFFERS-1:0][    ROW_W-1:0] ram_wr_row;
-  pbd_llr_row_t   [BUFFERS-1:0]                ram_wr_data;
-  logic           [BUFFERS-1:0]                ram_rd_valid;
-  pbd_llr_row_t   [BUFFERS-1:0]                ram_rd_data;
-  logic           [BUFFERS-1:0][ROW_WORDS-1:0] ram_corrected;
-  logic           [BUFFERS-1:0][ROW_WORDS-1:0] ram_uncorrectable;
-  logic           [BUFFERS-1:0]                ram_init_done;
-  pbd_ecc_event_t [BUFFERS-1:0]                ram_ecc;
+  logic         [BUFFERS-1:0]                ram_rd_en;
+  logic         [BUFFERS-1:0][    ROW_W-1:0] ram_rd_row;
+  logic         [BUFFERS-1:0]                ram_wr_en;
+  logic         [BUFFERS-1:0][    ROW_W-1:0] ram_wr_row;
+  pbd_llr_row_t [BUFFERS-1:0]                ram_wr_data;
+  logic         [BUFFERS-1:0]                ram_rd_valid;
+  pbd_llr_row_t [BUFFERS-1:0]                ram_rd_data;
+  logic         [BUFFERS-1:0][ROW_WORDS-1:0] ram_corrected;
+  logic         [BUFFERS-1:0][ROW_WORDS-1:0] ram_uncorrectable;
+  logic         [BUFFERS-1:0]                ram_init_done;
 
-  logic                                        rrec_rd_ok;
-  logic                                        rrec_wr_ok;
-  logic                                        ldpc_rd_ok;
-  logic                                        ldpc_wr_ok;
-  logic                                        rrec_blocked;
-  logic                                        ldpc_blocked;
+  logic                                      rrec_rd_ok;
+  logic                                      rrec_wr_ok;
+  logic                                      ldpc_rd_ok;
+  logic                                      ldpc_wr_ok;
+  logic                                      rrec_blocked;
+  logic                                      ldpc_blocked;
 
   assign rrec_rd_ok   = rrec_rd_i.valid && (owner_q[rrec_rd_i.buf_idx] == OWNER_RREC);
   assign rrec_wr_ok   = rrec_wr_i.valid && (owner_q[rrec_wr_i.buf_idx] == OWNER_RREC);
@@ -131,14 +130,11 @@ module pbd_llr_store
         .wr_addr_i         (ram_wr_row[buffer]),
         .wr_data_i         (ram_wr_data[buffer]),
         .scrub_tick_i      (scrub_tick_i),
-        .ecc_o             (ram_ecc[buffer])
+        .ecc_o             (ecc_o[buffer])
     );
   end
 
-  assign init_done_o         = (ram_init_done == '1);
-
-  assign ecc_o.corrected     = (ram_ecc[0].corrected || ram_ecc[1].corrected);
-  assign ecc_o.uncorrectable = (ram_ecc[0].uncorrectable || ram_ecc[1].uncorrectable);
+  assign init_done_o = (ram_init_done == '1);
 
   // ==========================================================================
   // Read responses
@@ -178,6 +174,7 @@ module pbd_llr_store
   assign ldpc_rsp_o.ecc_corrected = ldpc_tag.valid && (ram_corrected[ldpc_tag.buf_idx] != '0);
   assign ldpc_rsp_o.ecc_uncorrectable = ldpc_tag.valid
                                       && (ram_uncorrectable[ldpc_tag.buf_idx] != '0);
+  assign ldpc_rsp_o.erased = ldpc_tag.valid ? ram_uncorrectable[ldpc_tag.buf_idx] : '0;
 
   // ==========================================================================
   // Decoder queue

@@ -51,7 +51,7 @@ module tb_pbd_ctrl;
   pbd_stage_stat_t [     STAGES-1:0] stage_stat;
   logic                              idle;
   pbd_counters_t                     counters;
-  pbd_ecc_event_t  [            2:0] ecc;
+  pbd_ecc_event_t  [   ECC_RAMS-1:0] ecc;
   logic                              gap_event;
   logic                              drop_event;
   logic                              report_event;
@@ -384,16 +384,37 @@ module tb_pbd_ctrl;
     // Counters
     // ------------------------------------------------------------------------
     for (int i = 0; i < OUT_COUNTERS; i++) expect_read(REG_CNT_BASE + 12'(4 * i), counters[i]);
+    // Both LLR buffers and two decoder RAMs in one cycle, each counted
     @(negedge clk);
     ecc[0].corrected = 1;
-    ecc[2].corrected = 1;
-    ecc[1].uncorrectable = 1;
+    ecc[INGEST_ECC_RAMS].uncorrectable = 1;
+    ecc[INGEST_ECC_RAMS+1].uncorrectable = 1;
+    ecc[ECC_RAMS-1].corrected = 1;
+    ecc[ECC_RAMS-2].corrected = 1;
     gap_event = 1;
     @(negedge clk);
     ecc = '0;
     gap_event = 0;
-    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_CORRECTED), 32'd2);
-    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_UNCORRECTABLE), 32'd1);
+    // ECC events reach their counters two cycles after the event
+    @(negedge clk);
+    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_CORRECTED), 32'd3);
+    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_UNCORRECTABLE), 32'd2);
+
+    // Every RAM with both flags, then the two sample banks in two cycles
+    @(negedge clk);
+    ecc = '1;
+    @(negedge clk);
+    ecc = '0;
+    ecc[0].uncorrectable = 1;
+    ecc[1].uncorrectable = 1;
+    @(negedge clk);
+    ecc[1].uncorrectable = 0;
+    ecc[1].corrected = 1;
+    @(negedge clk);
+    ecc = '0;
+    @(negedge clk);
+    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_CORRECTED), 32'd3 + 32'(ECC_RAMS) + 32'd1);
+    expect_read(REG_CNT_BASE + 12'(4 * CNT_ECC_UNCORRECTABLE), 32'd2 + 32'(ECC_RAMS) + 32'd3);
     expect_read(REG_CNT_BASE + 12'(4 * CNT_GAP), 32'd1);
 
     // ------------------------------------------------------------------------

@@ -59,7 +59,7 @@ module tb_ingest;
   pbd_raw_beat_t         raw;
   pbd_protect_t   [ 2:0] protect;
   pbd_drop_t             drop;
-  pbd_ecc_event_t        ecc;
+  pbd_ecc_event_t        [INGEST_ECC_RAMS-1:0] ecc;
 
   pbd_ingest u_dut (
       .clk_i          (clk),

@@ -28,6 +28,7 @@ LLR_MAX = 31
 FILLER = 127
 LLR_SCALE = 6.0
 ECC_LANES = 4
+LLR_WORD_LANES = 8
 
 KIND_DATA = 0
 KIND_EMPTY = 1
@@ -115,12 +116,25 @@ def rom_order(rom_path):
     return {bg2: layers[:-1] for bg2, layers in order.items()}
 
 
-def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None):
-    """Layered normalized min-sum, bit-true to the decoder specification."""
+def erased_lanes(zc, word):
+    lanes = np.zeros(zc, dtype=bool)
+    lanes[LLR_WORD_LANES * word:LLR_WORD_LANES * (word + 1)] = True
+    return lanes
+
+
+def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, erase=None):
+    """Layered normalized min-sum, bit-true to the decoder specification.
+
+    inject clears the check record words of one layer in one iteration.
+    erase makes one LLR word of a row read as zero at the given decoder read
+    of that row (row, read count from 1, word).
+    """
     matrix = base_graph(bg2, zc)
     app = [np.array(rows[row, :zc], dtype=int) for row in range(ROWS)]
     messages = {}
     iterations = max_iter
+    row_reads = [0] * ROWS
+    followed = None
     for iteration in range(1, max_iter + 1):
         clean = True
         for layer in range(layers):
@@ -134,6 +148,27 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None):
                 if inject and inject[0] == iteration and inject[1] == layer:
                     lanes = slice(ECC_LANES * inject[2], ECC_LANES * (inject[2] + 1))
                     old[:, lanes] = 0
+
+            # Erased lanes take their previous message as value, and the
+            # followed row skips old messages until its layer comes round
+            for edge, (col, shift) in enumerate(zip(cols, shifts)):
+                row_reads[col] += 1
+                now = np.zeros(zc, dtype=bool)
+                if erase and erase[0] == col and erase[1] == row_reads[col]:
+                    now = erased_lanes(zc, erase[2])
+                follow = np.zeros(zc, dtype=bool)
+                returning = followed is not None and followed[:2] == (col, (layer, edge))
+                if followed is not None and followed[0] == col and not returning:
+                    follow = followed[2] & ~now
+                if returning:
+                    followed = None
+                if now.any() and followed is None:
+                    followed = (col, (layer, edge), now)
+                now = np.roll(now, -shift)
+                follow = np.roll(follow, -shift)
+                old[edge, follow] = 0
+                reads[edge, now] = 0
+                old[edge, now] = -old[edge, now]
             q = np.clip(reads - old, -APP_MAX, APP_MAX)
             mags = np.minimum(CHK_MAX, (3 * np.abs(q)) >> 2)
             signs = (q < 0).astype(int)
@@ -196,12 +231,18 @@ def kprime_for(bg2, zc, rng):
     return int(rng.integers(low, high + 1))
 
 
+def first_read(bg2, zc, layers, row, iteration):
+    """Count of the decoder read of a row that opens an iteration."""
+    degree = int(np.sum(base_graph(bg2, zc)[:layers, row] >= 0))
+    return degree * (iteration - 1) + 1
+
+
 def case_list(test, rng):
     cases = []
 
     def add(**fields):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
-                    snr=4.0, crc_good=True, inject=None, kprime=None)
+                    snr=4.0, crc_good=True, inject=None, erase=None, kprime=None)
         base.update(fields)
         cases.append(base)
 
@@ -233,6 +274,16 @@ def case_list(test, rng):
                 early_stop=1)
         add(bg2=0, zc=96, layers=13, snr=4.0, max_iter=5, early_stop=0, inject=(2, 0, 5))
         add(bg2=1, zc=15, layers=4, snr=2.0, max_iter=0, early_stop=1)
+        # One uncorrectable LLR word after convergence, in a parity row and in
+        # a systematic row, and one in the first iteration
+        add(bg2=1, zc=64, layers=30, snr=6.0, max_iter=16, early_stop=0,
+            erase=(20, 9, 2))
+        add(bg2=1, zc=96, layers=35, snr=6.0, max_iter=16, early_stop=0,
+            erase=(13, first_read(1, 96, 35, 13, 10), 3))
+        add(bg2=0, zc=32, layers=12, snr=8.0, max_iter=10, early_stop=0,
+            erase=(5, first_read(0, 32, 12, 5, 6), 1))
+        add(bg2=1, zc=128, layers=20, snr=6.0, max_iter=12, early_stop=1,
+            erase=(4, 1, 15))
     elif test in ("ldpc_flush", "ldpc_reset"):
         for _ in range(24):
             zc = int(rng.choice([6, 10, 16, 24, 32]))
@@ -265,7 +316,7 @@ def main():
     lines = [f"{len(cases)}"]
     for case in cases:
         if case["kind"] != KIND_DATA:
-            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0")
+            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0")
             continue
         bg2, zc = case["bg2"], case["zc"]
         ils = lifting_set(zc)
@@ -274,14 +325,17 @@ def main():
         code = encode(bg2, zc, kprime, rng, case["crc_good"])
         rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng)
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
-                                               case["early_stop"], order, case["inject"])
+                                               case["early_stop"], order, case["inject"],
+                                               case["erase"])
         crc_ok = crc24a_ok(hard[:kprime])
         words = payload_words(hard[:kprime])
         inject = case["inject"] or (0, 0, 0)
+        erase = case["erase"] or (0, 0, 0)
         lines.append(
             f"{KIND_DATA} {bg2} {ils} {zc} {kprime} {case['layers']} {case['max_iter']} "
             f"{case['early_stop']} {1 if case['inject'] else 0} {inject[0]} {inject[1]} "
-            f"{inject[2]} {iterations} {int(syndrome_ok)} {int(crc_ok)}")
+            f"{inject[2]} {iterations} {int(syndrome_ok)} {int(crc_ok)} "
+            f"{erase[0]} {erase[1]} {erase[2]}")
         for row in range(ROWS):
             value = 0
             for lane in range(LANES):
@@ -290,7 +344,8 @@ def main():
         lines.append(f"{len(words)}")
         lines.extend(f"{word:016x}" for word in words)
         print(f"{test}: BG{2 if bg2 else 1} Zc={zc} K'={kprime} layers={case['layers']} "
-              f"iterations={iterations} syndrome_ok={int(syndrome_ok)} crc_ok={int(crc_ok)}")
+              f"iterations={iterations} syndrome_ok={int(syndrome_ok)} crc_ok={int(crc_ok)}"
+              f"{' erase ' + str(case['erase']) if case['erase'] else ''}")
     with open(out_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
 

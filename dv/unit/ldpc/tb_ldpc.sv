@@ -21,6 +21,7 @@ module tb_ldpc;
     pbd_ctx_t    flushed;
     bit          may_flush;
     bit          must_flush;
+    bit          record_fault;
     bit          data;
     int          words;
     logic [63:0] payload[MAX_WORDS];
@@ -30,29 +31,29 @@ module tb_ldpc;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                  clk;
-  logic                  rst_n;
-  pbd_shadow_t     [1:0] bank;
-  pbd_flush_t            flush;
-  logic                  init_done;
-  logic                  job_valid;
-  logic                  job_ready;
-  pbd_dec_job_t          job;
-  pbd_llr_rd_t           rd;
-  pbd_llr_rsp_t          rsp;
-  pbd_llr_wr_t           wr;
-  pbd_release_t          release_buf;
-  logic                  ctx_valid;
-  logic                  ctx_ready;
-  pbd_ctx_t              ctx;
-  logic                  pay_valid;
-  logic                  pay_ready;
-  pbd_pay_beat_t         pay;
-  pbd_ecc_event_t        ecc;
-  pbd_stage_stat_t       stat;
+  logic                                 clk;
+  logic                                 rst_n;
+  pbd_shadow_t      [              1:0] bank;
+  pbd_flush_t                           flush;
+  logic                                 init_done;
+  logic                                 job_valid;
+  logic                                 job_ready;
+  pbd_dec_job_t                         job;
+  pbd_llr_rd_t                          rd;
+  pbd_llr_dec_rsp_t                     rsp;
+  pbd_llr_wr_t                          wr;
+  pbd_release_t                         release_buf;
+  logic                                 ctx_valid;
+  logic                                 ctx_ready;
+  pbd_ctx_t                             ctx;
+  logic                                 pay_valid;
+  logic                                 pay_ready;
+  pbd_pay_beat_t                        pay;
+  pbd_ecc_event_t   [LDPC_ECC_RAMS-1:0] ecc;
+  pbd_stage_stat_t                      stat;
 
-  logic                  scrub_tick;
-  int                    scrub_period;
+  logic                                 scrub_tick;
+  int                                   scrub_period;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -90,14 +91,22 @@ module tb_ldpc;
   // LLR store model
   // ==========================================================================
 
-  pbd_llr_row_t mem            [2] [LLR_ROWS];
-  bit           owned          [2];
-  pbd_llr_rsp_t rsp_stage1;
-  bit           flag_corrected;
-  pbd_llr_rsp_t rsp_stage2;
-  longint       cycle;
+  pbd_llr_row_t     mem            [2] [LLR_ROWS];
+  bit               owned          [2];
+  pbd_llr_dec_rsp_t rsp_stage1;
+  bit               flag_corrected;
+  pbd_llr_dec_rsp_t rsp_stage2;
+  longint           cycle;
+
+  bit               erase_armed;
+  bit               erase_buf;
+  int               erase_row;
+  int               erase_read;
+  int               erase_word;
+  int               erase_reads;
 
   // Plain always: the job source in an initial block also sets flag_corrected
+  // and arms the erasure
   always @(posedge clk) begin
     rsp_stage1.valid         <= rd.valid;
     // One read of some jobs reports a corrected LLR word
@@ -106,8 +115,24 @@ module tb_ldpc;
       flag_corrected <= 1'b0;
     end
     rsp_stage1.ecc_uncorrectable <= 1'b0;
+    rsp_stage1.erased            <= '0;
     if (rd.valid) begin
       rsp_stage1.data <= mem[rd.buf_idx][rd.row];
+    end
+
+    // One read of the chosen row finds an uncorrectable word, which reads as zero
+    if (rd.valid && erase_armed && (rd.buf_idx == erase_buf) && (int'(rd.row) == erase_row)) begin
+      erase_reads = erase_reads + 1;
+      if (erase_reads == erase_read) begin
+        for (int lane = 0; lane < LANES / LLR_WORDS; lane++) begin
+          rsp_stage1.data[erase_word*(LANES/LLR_WORDS)+lane] <= '0;
+        end
+        rsp_stage1.ecc_uncorrectable  <= 1'b1;
+        rsp_stage1.erased[erase_word] <= 1'b1;
+        erase_armed = 1'b0;
+        $display("erased word %0d of row %0d at its read %0d, cycle %0d", erase_word, erase_row,
+                 erase_read, cycle);
+      end
     end
     rsp_stage2 <= rsp_stage1;
     if (wr.valid) begin
@@ -179,7 +204,7 @@ module tb_ldpc;
   initial begin
     string                   path;
     int                      count;
-    int                      fields   [15];
+    int                      fields   [18];
     logic  [LANES*APP_W-1:0] row_bits;
 
     if (!$value$plusargs("cases=%s", path)) begin
@@ -208,6 +233,7 @@ module tb_ldpc;
     cycle         = 0;
     next_buf      = 0;
     inject_active = 0;
+    erase_armed   = 1'b0;
     checked_jobs  = 0;
 
     fd            = $fopen(path, "r");
@@ -226,7 +252,7 @@ module tb_ldpc;
       pbd_ctx_t job_ctx;
       int       words;
 
-      for (int field = 0; field < 15; field++) begin
+      for (int field = 0; field < 18; field++) begin
         void'($fscanf(fd, "%d", fields[field]));
       end
 
@@ -238,6 +264,7 @@ module tb_ldpc;
       job_ctx.reason        = RSN_NONE;
       job_ctx.buf_valid     = 1'b1;
       exp.data              = 1'b0;
+      exp.record_fault      = 1'b0;
       exp.words             = 0;
 
       if (fields[0] == KIND_DATA) begin
@@ -268,7 +295,8 @@ module tb_ldpc;
         exp.ctx.dec.iterations         = ITER_W'(fields[12]);
         exp.ctx.dec.syndrome_ok        = fields[13][0];
         exp.ctx.dec.crc_ok             = fields[14][0];
-        exp.ctx.ecc_uncorrectable      = fields[8][0];
+        exp.ctx.ecc_uncorrectable      = fields[8][0] || (fields[16] != 0);
+        exp.record_fault               = fields[8][0];
         exp.ctx.ecc_corrected          = (index % 4 == 1);
 
         bank[job_ctx.epoch].max_iter   = ITER_W'(fields[6]);
@@ -312,6 +340,12 @@ module tb_ldpc;
         inject_word = fields[11];
         inject_active = fields[8];
         flag_corrected = (index % 4 == 1);
+        erase_buf = job_ctx.buf_idx;
+        erase_row = fields[15];
+        erase_read = fields[16];
+        erase_word = fields[17];
+        erase_reads = 0;
+        erase_armed = (fields[16] != 0);
       end
       if (accepted_in_flush) begin
         $display("job %0d accepted during a flush at cycle %0d", index, cycle);
@@ -454,12 +488,12 @@ module tb_ldpc;
   end
 
   always @(posedge clk) begin
-    if (rst_n && ecc.uncorrectable) begin
+    if (rst_n && (ecc[1].uncorrectable || ecc[0].uncorrectable)) begin
       ecc_event_seen = 1'b1;
     end
     if (rst_n && job_valid && job_ready) begin
       ecc_event_seen     = 1'b0;
-      ecc_event_expected = (expect_q.size() != 0) && expect_q[$].ctx.ecc_uncorrectable;
+      ecc_event_expected = (expect_q.size() != 0) && expect_q[$].record_fault;
       job_start          = cycle;
       last_iter_cycle    = cycle;
       iter_cycles.delete();

@@ -79,32 +79,32 @@ module tb_rrec;
   // Design under test
   // ==========================================================================
 
-  pbd_flush_t            flush = '0;
-  logic                  ctx_valid;
-  logic                  ctx_ready;
-  pbd_ctx_t              ctx;
-  logic                  llr_valid;
-  logic                  llr_ready;
-  pbd_llr_beat_t         llr;
-  logic            [1:0] owner;
-  pbd_llr_rd_t           rrec_rd;
-  pbd_llr_rsp_t          rrec_rsp;
-  pbd_llr_wr_t           rrec_wr;
-  pbd_release_t          rrec_release;
-  logic                  push_valid;
-  logic                  push_ready;
-  pbd_dec_job_t          push_job;
-  logic                  job_valid;
-  logic                  job_ready;
-  pbd_dec_job_t          job;
-  pbd_llr_rd_t           ldpc_rd;
-  pbd_llr_rsp_t          ldpc_rsp;
-  pbd_llr_wr_t           ldpc_wr;
-  pbd_release_t          ldpc_release;
-  logic                  init_done;
-  logic                  idle;
-  pbd_ecc_event_t        ecc;
-  pbd_stage_stat_t       stat;
+  pbd_flush_t                          flush = '0;
+  logic                                ctx_valid;
+  logic                                ctx_ready;
+  pbd_ctx_t                            ctx;
+  logic                                llr_valid;
+  logic                                llr_ready;
+  pbd_llr_beat_t                       llr;
+  logic             [             1:0] owner;
+  pbd_llr_rd_t                         rrec_rd;
+  pbd_llr_rsp_t                        rrec_rsp;
+  pbd_llr_wr_t                         rrec_wr;
+  pbd_release_t                        rrec_release;
+  logic                                push_valid;
+  logic                                push_ready;
+  pbd_dec_job_t                        push_job;
+  logic                                job_valid;
+  logic                                job_ready;
+  pbd_dec_job_t                        job;
+  pbd_llr_rd_t                         ldpc_rd;
+  pbd_llr_dec_rsp_t                    ldpc_rsp;
+  pbd_llr_wr_t                         ldpc_wr;
+  pbd_release_t                        ldpc_release;
+  logic                                init_done;
+  logic                                idle;
+  pbd_ecc_event_t   [LLR_ECC_RAMS-1:0] ecc;
+  pbd_stage_stat_t                     stat;
 
   pbd_rrec u_rrec (
       .clk_i      (clk),
@@ -567,6 +567,9 @@ module tb_rrec;
                 ldpc_rsp.ecc_uncorrectable
                 ));
         end
+        if (ldpc_rsp.erased != (erased ? LLR_WORDS'(1) << ECC_WORD : '0)) begin
+          error($sformatf("slot %0d row %0d: erased words %b", index, received, ldpc_rsp.erased));
+        end
         if (ldpc_rsp.ecc_corrected && (index != ecc_slot)) begin
           error($sformatf("slot %0d row %0d: unexpected corrected flag", index, received));
         end
@@ -700,8 +703,10 @@ module tb_rrec;
   int uncorrectable_events = 0;
 
   always @(posedge clk) begin
-    if (rst_n && ecc.corrected) corrected_events++;
-    if (rst_n && ecc.uncorrectable) uncorrectable_events++;
+    for (int ram = 0; ram < LLR_ECC_RAMS; ram++) begin
+      if (rst_n && ecc[ram].corrected) corrected_events++;
+      if (rst_n && ecc[ram].uncorrectable) uncorrectable_events++;
+    end
   end
 
   task automatic flip(input logic buf_idx, input int row, input int bit_index);
