@@ -642,9 +642,9 @@ kept in registers so that a flush can edit it in place. A flush returns both
 buffers in one cycle and clears the buffer reference of every queued job.
 Until both RAM clears finish, the owner output shows both buffers taken. A
 double-bit error reads as zero in the lanes of its 64-bit word and is
-repaired by the owner's next write of that row. The response to either port
-marks each such word in ``erased``, one bit per code word, which the decoder
-uses and rate recovery ignores.
+repaired by the owner's next write of that row. The decoder's response
+(``pbd_llr_dec_rsp_t``) also marks each such word in ``erased``, one bit per
+code word.
 
 A new slot's clear cannot start while the previous slot's push waits on a full
 decoder queue.
@@ -702,7 +702,7 @@ back after its layer, the word is repaired at that layer, and the entry
 alone carries the erasure further. Zeroing the lanes alone, as the first
 design did, leaves an APP value that goes on subtracting messages it no
 longer holds. After convergence that acts as a channel value of about the
-old APP with the opposite sign, so a decode at high Es/N0 fails.
+old APP with the opposite sign, and a decode at high Es/N0 can fail.
 With early stop on, decoding ends after an iteration that changed no
 hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard

@@ -204,10 +204,11 @@ The limitations below are known in the design as it stands.
   scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
   limit. Every requirement target runs with pilots on.
 * pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the
-  Pawcatuck-BDM Interface Specification). A second uncorrectable word in
-  another row within the same iteration is replaced at its read only, and the
-  decoder goes on subtracting messages from it that its value no longer
-  holds. No test reaches two uncorrectable LLR words in one decode.
+  Pawcatuck-BDM Interface Specification). An uncorrectable word in another
+  row, found before the layer of the first comes round again, is replaced at
+  its read only, and the decoder goes on subtracting messages from its lanes
+  that their values no longer hold. No test reaches two uncorrectable LLR
+  words in one decode.
 * In top_ecc_ldpc a double-bit error in the first shift table entry makes that
   edge's shift read as zero for the whole decode, and the slot decodes BAD at
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit

@@ -320,8 +320,8 @@ top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
                    and the check memory while the decoder runs, the
                    double-bit LLR error just after a decoder write of its
-                   row, report flags and outcome of each slot and the ECC
-                   counters
+                   row, report flags and outcome of each slot, GOOD for the
+                   slot with the double-bit LLR error, and the ECC counters
 top_wdog           detection watchdog flush with the sample stream held and a
                    payload burst held after two beats, the flush bound, the
                    burst completed, every report in ring order, restart at the
