@@ -209,6 +209,9 @@ The limitations below are known in the design as it stands.
   its read only, and the decoder goes on subtracting messages from its lanes
   that their values no longer hold. No test reaches two uncorrectable LLR
   words in one decode.
+* No test reaches an uncorrectable LLR word in a read of the final syndrome
+  pass or of the payload collection of pbd_ldpc, where its lanes give hard
+  decisions of 0. The ldpc_sweep cases and top_ecc place it in decode reads.
 * In top_ecc_ldpc a double-bit error in the first shift table entry makes that
   edge's shift read as zero for the whole decode, and the slot decodes BAD at
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
