@@ -37,7 +37,12 @@ module pbd_detect_corr
   localparam int unsigned PROD_W = 2 * SUM_W;
   localparam int unsigned SQUARE_W = 2 * FSAMP_W;
   localparam int unsigned POWER_W = SQUARE_W + 1;
-  localparam logic [2:0] DRAIN_CYCLES = 3'd6;
+
+  // The squarer has its product registered only, and a differential term
+  // takes one add after the product.
+  localparam int unsigned SQUARE_LATENCY = 1;
+  localparam int unsigned TERM_LATENCY = MUL_LATENCY + 1;
+  localparam int unsigned DRAIN_CYCLES = RING_N + TERM_LATENCY;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -57,24 +62,40 @@ module pbd_detect_corr
   // ==========================================================================
 
   // A sample is taken every third cycle, and each unit visits its three
-  // lanes once in the three cycles after it.
-  logic [      1:0] phase_q;
-  logic [POS_W-1:0] count_q;
-  logic [POS_W-1:0] last_pos;
-  logic             accept;
-  logic             step;
+  // lanes once in the three cycles after it. The squarer takes I and Q of
+  // the sample in the two phases after it.
+  typedef enum logic [1:0] {
+    PH_SAMPLE,
+    PH_SQUARE_I,
+    PH_SQUARE_Q
+  } phase_e;
+
+  localparam phase_e PH_LAST = phase_e'(RING_N - 1);
+
+  function automatic phase_e phase_after(input phase_e phase, input int unsigned cycles);
+    return phase_e'((int'(phase) + cycles) % RING_N);
+  endfunction
+
+  localparam phase_e PH_HOLD_I = phase_after(PH_SQUARE_I, SQUARE_LATENCY);
+  localparam phase_e PH_POWER = phase_after(PH_SQUARE_Q, SQUARE_LATENCY);
+
+  phase_e             phase_q;
+  logic   [POS_W-1:0] count_q;
+  logic   [POS_W-1:0] last_pos;
+  logic               accept;
+  logic               step;
 
   assign last_pos       = POS_W'(64 * (int'(pre_i) + 1) - 2);
-  assign sample_ready_o = (phase_q == 2'd0);
+  assign sample_ready_o = (phase_q == PH_SAMPLE);
   assign accept         = sample_valid_i && sample_ready_o;
   assign step           = accept && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
+      phase_q <= PH_SAMPLE;
       count_q <= '0;
     end else begin
-      phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 2'd1;
+      phase_q <= (phase_q == PH_LAST) ? PH_SAMPLE : phase_e'(phase_q + 2'd1);
       if (clear_i) begin
         count_q <= '0;
       end else if (accept) begin
@@ -98,6 +119,8 @@ module pbd_detect_corr
   logic        [SQUARE_W-1:0] square_i_q;
   logic        [ POWER_W-1:0] power_q;
   logic        [         2:0] drain_q;
+  logic                       square_hold;
+  logic                       power_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,18 +130,20 @@ module pbd_detect_corr
       seg_live_q <= 1'b0;
       drain_q    <= '0;
     end else begin
-      seg_live_q <= step || (seg_live_q && phase_q != 2'd0);
+      seg_live_q <= step || (seg_live_q && phase_q != PH_SAMPLE);
       if (step) begin
-        drain_q <= DRAIN_CYCLES;
+        drain_q <= 3'(DRAIN_CYCLES);
       end else if (drain_q != '0) begin
         drain_q <= drain_q - 3'd1;
       end
     end
   end
 
-  // One multiplier squares I in phase 1 and Q in phase 2. The power is
-  // formed in phase 0 and holds through the three lane visits that follow.
-  assign square_in = (phase_q == 2'd1) ? sample_i_q : sample_q_q;
+  // One multiplier squares I and then Q. The power holds through the three
+  // lane visits that follow.
+  assign square_in   = (phase_q == PH_SQUARE_I) ? sample_i_q : sample_q_q;
+  assign square_hold = (phase_q == PH_HOLD_I);
+  assign power_load  = (phase_q == PH_POWER);
 
   always_ff @(posedge clk_i) begin
     if (step) begin
@@ -129,10 +154,10 @@ module pbd_detect_corr
       sample_q_q <= sample_i.q;
     end
     square_q <= $unsigned(SQUARE_W'(square_in) * SQUARE_W'(square_in));
-    if (phase_q == 2'd2) begin
+    if (square_hold) begin
       square_i_q <= square_q;
     end
-    if (phase_q == 2'd0) begin
+    if (power_load) begin
       power_q <= POWER_W'(square_i_q) + POWER_W'(square_q);
     end
   end
@@ -144,8 +169,8 @@ module pbd_detect_corr
   // Unit u holds lanes 3u to 3u + 2 in a ring that turns every cycle, so
   // the entry at its head is lane 3u + phase. Each visit adds the sample to
   // the segment sum, adds the power of the previous visit's sample to the
-  // energy and adds a differential term that left the multiplier three
-  // cycles after its segment closed here.
+  // energy and adds a differential term that left the multiplier one ring
+  // turn after its segment closed here.
   logic        [UNITS_N-1:0] closes;
   logic        [UNITS_N-1:0] first_product;
   sum_t                      next_re       [UNITS_N];
@@ -312,7 +337,8 @@ module pbd_detect_corr
     term_im_q    <= (PROD_W + 1)'(prod_ir_q) - (PROD_W + 1)'(prod_ri_q);
   end
 
-  // The last sample's energy and differential term land six cycles after it
+  // The last sample's energy and differential term land one visit round and
+  // one term latency after it
   assign busy_o = (drain_q != '0);
 
   // ==========================================================================
@@ -328,8 +354,17 @@ module pbd_detect_corr
   // Assertions
   // ==========================================================================
 
+  // A term must return while its lane sits at the ring head again, and the
+  // power must be complete before the next sample's first visit.
+  if (TERM_LATENCY != RING_N) begin : g_term_latency_check
+    $error("differential term latency must equal the ring length");
+  end
+  if (PH_POWER != PH_SAMPLE) begin : g_power_phase_check
+    $error("power must be formed in the sample phase");
+  end
+
   `PBD_ASSERT(one_close, $onehot0(closes))
-  `PBD_ASSERT(accept_phase, accept |-> phase_q == 2'd0)
+  `PBD_ASSERT(accept_phase, accept |-> phase_q == PH_SAMPLE)
   `PBD_ASSERT(read_in_range, rd_unit_i < UNIT_W'(UNITS_N))
 
 endmodule

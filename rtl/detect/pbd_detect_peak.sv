@@ -42,6 +42,11 @@ module pbd_detect_peak
   localparam int unsigned COARSE_SHIFT = 4;
   localparam int unsigned FAR_LANES = 4;
   localparam int unsigned DIV_STEPS = QUOT_W;
+  localparam int unsigned DIV_STEP_W = $clog2(DIV_STEPS + 1);
+
+  // Step 0 tests the range, and steps 1 to DIV_STEPS each form a quotient bit
+  localparam logic [DIV_STEP_W-1:0] DIV_RANGE = '0;
+  localparam logic [DIV_STEP_W-1:0] DIV_LAST = DIV_STEP_W'(DIV_STEPS);
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES_N - 1);
 
   typedef enum logic [2:0] {
@@ -221,15 +226,15 @@ module pbd_detect_peak
   // Back: restoring division, 16 quotient bits per hypothesis
   // ==========================================================================
 
-  logic [LANE_W-1:0] div_lane_q;
-  logic [ DEN_W-1:0] div_den_q;
-  logic              div_zero_q;
-  logic [      15:0] div_angle_q;
-  logic [ DEN_W+1:0] rem_q;
-  logic [QUOT_W-1:0] quot_q;
-  logic [       4:0] div_step_q;
-  logic [ DEN_W+2:0] rem_shift;
-  logic              div_bit;
+  logic [    LANE_W-1:0] div_lane_q;
+  logic [     DEN_W-1:0] div_den_q;
+  logic                  div_zero_q;
+  logic [          15:0] div_angle_q;
+  logic [     DEN_W+1:0] rem_q;
+  logic [    QUOT_W-1:0] quot_q;
+  logic [DIV_STEP_W-1:0] div_step_q;
+  logic [     DEN_W+2:0] rem_shift;
+  logic                  div_bit;
 
   assign rem_shift = {rem_q, 1'b0};
   assign div_bit   = (rem_shift >= (DEN_W + 3)'(div_den_q));
@@ -275,11 +280,11 @@ module pbd_detect_peak
           end
         end
         BK_DIVIDE: begin
-          if (div_step_q == 5'd0) begin
+          if (div_step_q == DIV_RANGE) begin
             if (div_den_q == '0 || rem_q >= (DEN_W + 2)'(div_den_q)) begin
               back_q <= BK_TRACK;
             end
-          end else if (div_step_q == 5'(DIV_STEPS)) begin
+          end else if (div_step_q == DIV_LAST) begin
             back_q <= BK_TRACK;
           end
         end
@@ -315,15 +320,15 @@ module pbd_detect_peak
           div_zero_q  <= norm_zero_q;
           div_angle_q <= cordic_angle;
           rem_q       <= (DEN_W + 2)'(cordic_mag);
-          div_step_q  <= '0;
+          div_step_q  <= DIV_RANGE;
         end
       end
 
       // A zero denominator gives a zero metric and a numerator at or above
       // it saturates. Anything else takes 16 steps.
       BK_DIVIDE: begin
-        div_step_q <= div_step_q + 5'd1;
-        if (div_step_q == 5'd0) begin
+        div_step_q <= div_step_q + DIV_STEP_W'(1);
+        if (div_step_q == DIV_RANGE) begin
           if (div_den_q == '0) begin
             quot_q <= '0;
           end else if (rem_q >= (DEN_W + 2)'(div_den_q)) begin

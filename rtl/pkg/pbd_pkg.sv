@@ -47,6 +47,14 @@ package pbd_pkg;
   } pbd_fsample_t;
 
   // ==========================================================================
+  // Shared arithmetic
+  // ==========================================================================
+
+  // Cycles from a multiplier's operand select to its product, with the
+  // operands and the product each registered
+  localparam int unsigned MUL_LATENCY   = 2;
+
+  // ==========================================================================
   // Burst format
   // ==========================================================================
 

@@ -55,6 +55,20 @@ module pbd_track_est
     endcase
   endfunction
 
+  // Values through the logarithm, in the order of their steps. The preamble
+  // pass takes the first two, the slot end all four.
+  typedef enum logic [1:0] {
+    LOG_SIGNAL,
+    LOG_NOISE,
+    LOG_DOF,
+    LOG_COUNT
+  } log_value_e;
+
+  localparam int unsigned LOG_LATENCY = 2;
+  localparam int unsigned STEP_W = 4;
+  localparam logic [STEP_W-1:0] PRE_LOG_LAST = STEP_W'(LOG_NOISE + LOG_LATENCY);
+  localparam logic [STEP_W-1:0] END_LOG_LAST = STEP_W'(LOG_COUNT + LOG_LATENCY);
+
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_PRE_MUL,
@@ -103,6 +117,7 @@ module pbd_track_est
 
   assign normalized = log_in << (ACC_W - 32'(lead));
 
+  // LOG_LATENCY stages
   always_ff @(posedge clk_i) begin
     lead_q <= lead;
     frac_q <= normalized[ACC_W-1-:MANT_IDX_W];
@@ -113,8 +128,10 @@ module pbd_track_est
   // Sequencer
   // ==========================================================================
 
-  state_e                           state_q;
-  logic        [               3:0] step_q;
+  state_e                             state_q;
+  logic        [          STEP_W-1:0] step_q;
+  logic                               log_read;
+  log_value_e                         log_slot;
   logic signed [         MUL_A_W-1:0] mul_a;
   logic        [         MUL_B_W-1:0] mul_b;
   logic signed [MUL_HI_W+MUL_B_W-1:0] prod_q;
@@ -125,21 +142,21 @@ module pbd_track_est
   logic                               mul_done;
   logic signed [              XW-1:0] exp_x;
   logic        [                15:0] exp_value;
-  logic signed [         ACC_W+1:0] signal_q;
-  logic        [           ACC_W:0] noise_q;
-  logic        [           ACC_W:0] dof_q;
-  logic        [           ACC_W:0] count_q;
-  logic                             valid_q;
-  logic        [         LOG_W-1:0] log_value_q  [4];
-  logic signed [            XW-1:0] x_gain_q;
-  logic signed [            XW-1:0] x_nvar_q;
-  logic signed [            XW-1:0] sum_a_q;
-  logic signed [            XW-1:0] sum_b_q;
-  logic signed [           DBW-1:0] db;
-  logic        [        GAIN_W-1:0] gain_mant_q;
-  logic        [       SHIFT_W-1:0] gain_shift_q;
-  logic        [              15:0] nvar_q;
-  logic signed [              15:0] esn0_q;
+  logic signed [           ACC_W+1:0] signal_q;
+  logic        [             ACC_W:0] noise_q;
+  logic        [             ACC_W:0] dof_q;
+  logic        [             ACC_W:0] count_q;
+  logic                               valid_q;
+  logic        [           LOG_W-1:0] log_value_q  [4];
+  logic signed [              XW-1:0] x_gain_q;
+  logic signed [              XW-1:0] x_nvar_q;
+  logic signed [              XW-1:0] sum_a_q;
+  logic signed [              XW-1:0] sum_b_q;
+  logic signed [             DBW-1:0] db;
+  logic        [          GAIN_W-1:0] gain_mant_q;
+  logic        [         SHIFT_W-1:0] gain_shift_q;
+  logic        [                15:0] nvar_q;
+  logic signed [                15:0] esn0_q;
 
   // Mantissa of 2^x for x in Q.10, with the integer part returned separately
   /* verilator lint_off UNUSEDSIGNAL */
@@ -155,11 +172,11 @@ module pbd_track_est
   always_comb begin
     log_in = '0;
     unique case (step_q)
-      4'd0:    log_in = signal_q[ACC_W:0];
-      4'd1:    log_in = noise_q;
-      4'd2:    log_in = dof_q;
-      4'd3:    log_in = count_q;
-      default: log_in = '0;
+      STEP_W'(LOG_SIGNAL): log_in = signal_q[ACC_W:0];
+      STEP_W'(LOG_NOISE):  log_in = noise_q;
+      STEP_W'(LOG_DOF):    log_in = dof_q;
+      STEP_W'(LOG_COUNT):  log_in = count_q;
+      default:             log_in = '0;
     endcase
   end
 
@@ -195,7 +212,7 @@ module pbd_track_est
         ST_PRE_CLAMP: state_q <= ST_PRE_LOG;
         ST_PRE_LOG: begin
           step_q <= step_q + 1'b1;
-          if (step_q == 4'd3) begin
+          if (step_q == PRE_LOG_LAST) begin
             state_q <= ST_PRE_X1;
           end
         end
@@ -237,21 +254,21 @@ module pbd_track_est
             state_q <= ST_END_SUB1;
           end
         end
-        ST_END_SUB1:  state_q <= ST_END_MUL2;
+        ST_END_SUB1: state_q <= ST_END_MUL2;
         ST_END_MUL2: begin
           if (mul_done) begin
             state_q <= ST_END_SUB2;
           end
         end
-        ST_END_SUB2:  state_q <= ST_END_LOG;
+        ST_END_SUB2: state_q <= ST_END_LOG;
         ST_END_LOG: begin
           step_q <= step_q + 1'b1;
-          if (step_q == 4'd5) begin
+          if (step_q == END_LOG_LAST) begin
             state_q <= ST_END_SUM1;
           end
         end
-        ST_END_SUM1:  state_q <= ST_END_SUM2;
-        ST_END_SUM2:  state_q <= ST_END_SCALE;
+        ST_END_SUM1: state_q <= ST_END_SUM2;
+        ST_END_SUM2: state_q <= ST_END_SCALE;
         ST_END_SCALE: begin
           if (mul_done) begin
             state_q <= ST_END_OUT;
@@ -299,7 +316,7 @@ module pbd_track_est
 
   assign mul_state = (state_q == ST_PRE_MUL) || (state_q == ST_END_MUL)
                   || (state_q == ST_END_MUL2) || (state_q == ST_END_SCALE);
-  assign mul_done  = mul_busy_q && (mul_count_q == 5'(MUL_B_W - 1));
+  assign mul_done = mul_busy_q && (mul_count_q == 5'(MUL_B_W - 1));
   assign prod_hi   = prod_q[0] ? prod_q[MUL_HI_W+MUL_B_W-1-:MUL_HI_W] + MUL_HI_W'(mul_a)
                               : prod_q[MUL_HI_W+MUL_B_W-1-:MUL_HI_W];
 
@@ -335,7 +352,7 @@ module pbd_track_est
       end
       ST_PRE_SUB, ST_END_SUB1: begin
         signal_q <= $signed((ACC_W + 2)'(coherent_i)) - $signed((ACC_W + 2)'(prod_q >>> INV_FRAC));
-        noise_q <= (ACC_W + 1)'(noise_long_i) + (ACC_W + 1)'(noise_short_i);
+        noise_q  <= (ACC_W + 1)'(noise_long_i) + (ACC_W + 1)'(noise_short_i);
       end
       ST_END_SUB2: begin
         signal_q <= signal_q - $signed((ACC_W + 2)'(prod_q >>> INV_FRAC));
@@ -351,18 +368,18 @@ module pbd_track_est
         signal_q <= $signed((ACC_W + 2)'(coherent_i >> 4)) | (ACC_W + 2)'(1);
       end
     end
-    if (state_q == ST_END_LOG && step_q == 4'd0) begin
+    if (state_q == ST_END_LOG && step_q == STEP_W'(LOG_SIGNAL)) begin
       valid_q <= (signal_q > 0);
     end
 
-    if ((state_q == ST_PRE_LOG || state_q == ST_END_LOG) && (step_q >= 4'd2)) begin
-      log_value_q[step_q[1:0]-2'd2] <= log_q;
+    if (log_read) begin
+      log_value_q[log_slot] <= log_q;
     end
 
     // Preamble exponents: gain 2^(10 - (L(S) - L(P)) / 2), nvar 2^(14 + L(N) - L(S))
     if (state_q == ST_PRE_X1) begin
-      sum_a_q <= ($signed(XW'(log2_preamble(pre_i))) - $signed(XW'(log_value_q[0]))) >>> 1;
-      sum_b_q <= XW'(log_value_q[1]) - XW'(log_value_q[0]);
+      sum_a_q <= ($signed(XW'(log2_preamble(pre_i))) - $signed(XW'(log_value_q[LOG_SIGNAL]))) >>> 1;
+      sum_b_q <= XW'(log_value_q[LOG_NOISE]) - XW'(log_value_q[LOG_SIGNAL]);
     end
     if (state_q == ST_PRE_X2) begin
       x_gain_q <= sum_a_q + XW'(10 << LOG_FRAC);
@@ -371,19 +388,23 @@ module pbd_track_est
 
     // Es/N0 = L(S) + L(dof) - L(count) - L(N)
     if (state_q == ST_END_SUM1) begin
-      sum_a_q <= XW'(log_value_q[0]) - XW'(log_value_q[1]);
-      sum_b_q <= XW'(log_value_q[2]) - XW'(log_value_q[3]);
+      sum_a_q <= XW'(log_value_q[LOG_SIGNAL]) - XW'(log_value_q[LOG_NOISE]);
+      sum_b_q <= XW'(log_value_q[LOG_DOF]) - XW'(log_value_q[LOG_COUNT]);
     end
     if (state_q == ST_END_SUM2) begin
       sum_a_q <= sum_a_q + sum_b_q;
     end
   end
 
-  assign db = DBW'(prod_q);
+  // Each logarithm lands LOG_LATENCY steps after its value was selected
+  assign log_read     = (state_q == ST_PRE_LOG || state_q == ST_END_LOG) && (step_q >= LOG_LATENCY);
+  assign log_slot     = log_value_e'(2'(step_q - STEP_W'(LOG_LATENCY)));
+
+  assign db           = DBW'(prod_q);
 
   // One exponent table serves the gain and then the noise variance
-  assign exp_x     = (state_q == ST_PRE_EXP) ? x_gain_q : x_nvar_q;
-  assign exp_value = exp_mant(exp_x);
+  assign exp_x        = (state_q == ST_PRE_EXP) ? x_gain_q : x_nvar_q;
+  assign exp_value    = exp_mant(exp_x);
 
   assign pre_done_o   = (state_q == ST_PRE_DONE) || (state_q >= ST_END_MUL);
   assign end_done_o   = (state_q == ST_END_DONE);
