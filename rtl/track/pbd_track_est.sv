@@ -397,21 +397,21 @@ module pbd_track_est
   end
 
   // Each logarithm lands LOG_LATENCY steps after its value was selected
-  assign log_read     = (state_q == ST_PRE_LOG || state_q == ST_END_LOG) && (step_q >= LOG_LATENCY);
-  assign log_slot     = log_value_e'(2'(step_q - STEP_W'(LOG_LATENCY)));
+  assign log_read     = (state_q == ST_PRE_LOG || state_q == ST_END_LOG) && (step_q >= STEP_W'(LOG_LATENCY));
+  assign log_slot = log_value_e'(2'(step_q - STEP_W'(LOG_LATENCY)));
 
-  assign db           = DBW'(prod_q);
+  assign db = DBW'(prod_q);
 
   // One exponent table serves the gain and then the noise variance
-  assign exp_x        = (state_q == ST_PRE_EXP) ? x_gain_q : x_nvar_q;
-  assign exp_value    = exp_mant(exp_x);
+  assign exp_x = (state_q == ST_PRE_EXP) ? x_gain_q : x_nvar_q;
+  assign exp_value = exp_mant(exp_x);
 
-  assign pre_done_o   = (state_q == ST_PRE_DONE) || (state_q >= ST_END_MUL);
-  assign end_done_o   = (state_q == ST_END_DONE);
-  assign gain_mant_o  = gain_mant_q;
+  assign pre_done_o = (state_q == ST_PRE_DONE) || (state_q >= ST_END_MUL);
+  assign end_done_o = (state_q == ST_END_DONE);
+  assign gain_mant_o = gain_mant_q;
   assign gain_shift_o = gain_shift_q;
-  assign nvar_o       = nvar_q;
-  assign esn0_o       = esn0_q;
+  assign nvar_o = nvar_q;
+  assign esn0_o = esn0_q;
 
   `PBD_ASSERT(start_idle,
               (start_pre_i || start_end_i) |-> (state_q == ST_IDLE || state_q == ST_PRE_DONE))
