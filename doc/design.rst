@@ -268,12 +268,16 @@ A sample closes segments on at most three lanes, and these sit at different
 ring phases, so at most one segment closes per cycle. A closed segment goes to one
 shared complex multiplier (four multipliers), which forms the product with the
 lane's previous segment. The term is ready three cycles later, when the lane
-is back at the head of its ring. The first sample of a segment, the first
+is back at the head of its ring. These three cycles are the multiplier latency
+of two cycles (``MUL_LATENCY`` in ``pbd_pkg``, operands and product registered)
+and one for the sum, and elaboration fails unless they equal the ring length.
+The sample phases are named, and the phases that read the squarer follow from
+its latency of one cycle. The first sample of a segment, the first
 power of a window and the first product of a lane replace the sum they would
 add to, so the rings are never cleared.
 
-``pbd_detect_peak`` starts six cycles after the last sample, once its energy
-and differential terms have landed, and reads the lanes in order, each while
+``pbd_detect_peak`` starts six cycles after the last sample (one ring turn and
+the term latency), once its energy and differential terms have landed, and reads the lanes in order, each while
 it sits at the head of its ring. For each lane it shifts D and 16 times the
 energy into range, four bits or one bit per cycle, takes the magnitude and
 angle of D from the iterative CORDIC ``pbd_cordic_iter`` in vectoring mode,
@@ -493,8 +497,8 @@ last 64 symbols after a common rotation (0.09 to 0.12 at 20 dB, measured by
 3.7 pbd_track
 -------------
 
-pbd_track handles one slot at a time (idle, run, abort, drain), and
-phase-corrected data symbols leave through a four-entry output queue. It
+pbd_track handles its slots with a state machine (idle, run, abort, drain),
+and phase-corrected data symbols leave through a four-entry output queue. It
 contains five submodules.
 
 * ``pbd_track_input`` counts the burst symbols, marks the known ones
@@ -516,7 +520,8 @@ contains five submodules.
   slot end it forms Es/N0 in Q7.8 over every full known block, floored at
   -30 dB. Its three products come from one shift-and-add multiplier at one
   bit per cycle, 20 cycles each, which adds about 20 cycles before the first
-  data symbol and about 60 at the slot end.
+  data symbol and about 60 at the slot end. The logarithm takes two pipeline
+  stages, and the steps that read it are counted from that latency.
 * ``pbd_track_anchor`` takes the block phases of the preamble end, every
   pilot block and the unique word from a vectoring CORDIC, chains them, and
   queues the interpolation segments between neighbouring anchors. The CORDIC
@@ -554,6 +559,27 @@ so no stage holds more than one add above 16 bits.
 The context leaves once the preamble estimate is done, ahead of the first data
 symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and
 ``uw_ok`` ride on the last beat. Only data symbols are passed on.
+
+Two slots can be in the stage at once. When the stream of a slot has ended,
+its slot-end estimate is done and its last anchor segment has gone to the
+loop, the next context is taken. Its preamble passes through the statistics,
+the estimator and the anchor CORDIC while the loop and the output finish the
+slot before, and its later symbols wait until that slot has sent its last
+beat. Its context is then presented. The loop reads a copy of the gain that
+stands still meanwhile and keeps the modulation, bank and data length of its
+own slot. After the change of slot its run input stays low for six cycles, so
+that it squares the ring threshold of the new slot's bank before the first
+symbol. A drop in the next preamble becomes the reason on the next context. A
+flush abandons both slots, the one in the loop with an end beat and the next
+one as a flushed context (section 9.3 of the Pawcatuck-BDM Interface
+Specification), so a slot whose stream has ended can still be flushed in its
+last few hundred cycles.
+
+Without the overlap, back-to-back bursts with pilots on and 49 to 60 symbols
+in their data region took up to 4.11 cycles per symbol in
+``make run-track_pilots``, because their data symbols wait for the unique-word
+anchor. The overlap takes the preamble and its estimate off the time between
+two slots.
 
 3.8 pbd_demap
 -------------
@@ -831,6 +857,10 @@ pbd_estim      estimation within 1,500    at most 322 cycles after the    ``make
 pbd_track      one symbol per 4 cycles    3.92 cycles per symbol, pilots  ``make run-track_rate``,
                                           off, 3.93 with pilots, on       ``make run-track_rate_pilots``
                                           4,096-symbol bursts
+                                          at most 3.99 per stream and     ``make run-track_pilots``
+                                          3.76 over the run, 64
+                                          back-to-back bursts of 66 to
+                                          231 symbols, pilots on
 pbd_demap      one symbol per 4 cycles    4.000 cycles per symbol from    ``make run-demap_llr``
                                           the first to the last LLR beat
                                           of each of 32 slots
@@ -845,8 +875,10 @@ pbd_out        report and payload within  not measured                    none
                300 cycles
 ============== ========================== =============================== =========================
 
-The decoder test fails if either decoder budget is exceeded, and the two
-pbd_track rate tests fail above 4 cycles per symbol. pbd_rrec takes a beat
+The decoder test fails if either decoder budget is exceeded, and the three
+pbd_track rate tests fail if any stream takes more than 4 cycles per symbol.
+A stream is counted from the last output beat of the stream before it, or
+from the first input beat, to its own last output beat. pbd_rrec takes a beat
 per cycle, under half of its budget, because it was not part of the
 front-end rework that sized pbd_mf, pbd_detect, pbd_estim, pbd_track and
 pbd_demap to their budgets. No test measures the

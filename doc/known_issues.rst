@@ -177,13 +177,15 @@ The limitations below are known in the design as it stands.
 * The timing tables of pbd_estim hold for the root-raised-cosine coefficient
   sets of section 3.3 of the interface specification. Other coefficients in
   a set bias the timing and drift estimates.
-* pbd_track issues a symbol only in the first cycle of a four-cycle frame, so
-  short bursts pay a few cycles at every restart. ``make run-track_pilots``
-  (64 back-to-back bursts of about 60 to 240 symbols) measures 4.01 cycles per
-  symbol over the run, against the budget of 4, while the budget tests on
-  4,096-symbol bursts pass at 3.92 and 3.93. The shared anchor CORDIC of
-  pbd_track relies on anchors at least 16 symbols apart, which the assertion
-  ``anchor_spacing`` checks in every test.
+* The shared anchor CORDIC of pbd_track relies on anchors at least 16 symbols
+  apart, which the assertion ``anchor_spacing`` checks in every test.
+* No unit test reaches a flush that meets a next slot of pbd_track whose stream
+  was dropped in its preamble. The context then keeps the drop reason, which
+  was checked by reading the RTL only.
+* pbd_track issues a symbol only in the first cycle of a four-cycle frame of
+  its loop, so the first symbol of a slot can wait up to three cycles. The
+  budget of section 5 of the Pawcatuck-BDM Design Description is met on every
+  stream of ``make run-track_pilots`` with this wait.
 * The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
   macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
   4,608 flip-flops. The supported codes should need no more than 52 rows. The

@@ -108,11 +108,17 @@ track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
 track_mods        pbd_track      phase tracking of every modulation, pilots
                                  on and off
 track_mods_bp     pbd_track      the same with output backpressure
-track_pilots      pbd_track      every data-region length modulo 64
+track_pilots      pbd_track      every data-region length modulo 64, 64
+                                 back-to-back bursts against the budget of 4
+                                 cycles per symbol on every stream
 track_uw          pbd_track      ``uw_errors`` and ``uw_ok`` for 0 to 7
                                  flipped unique-word symbols
 track_drop_bp     pbd_track      drops at every phase of a slot, with
                                  backpressure
+track_overlap     pbd_track      drops in and after the preamble of a slot
+                                 taken while the slot before finishes, and a
+                                 context with a reason in that place
+track_overlap_bp  pbd_track      the same with backpressure
 track_flush       pbd_track      flushes at every phase of a slot and at each
                                  cycle after the last input symbol
 track_flush_bp    pbd_track      the same with backpressure

@@ -38,6 +38,11 @@ module pbd_track
 
   localparam int unsigned OUT_DEPTH = 4;
 
+  // The loop squares the ring threshold of a new bank only while its run
+  // input is low, in a rotation phase after an output phase. After a switch
+  // to the next slot the run input is held low long enough for one.
+  localparam logic [2:0] LOOP_SETTLE = 3'd6;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_RUN,
@@ -52,11 +57,46 @@ module pbd_track
   pbd_shadow_t cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        flushing;
-  logic        clear_units;
 
-  assign cfg         = bank_i[slot_q.epoch];
-  assign flushing    = flush_i.start || flush_i.active;
-  assign clear_units = (state_q != ST_RUN);
+  assign flushing = flush_i.start || flush_i.active;
+
+  // ==========================================================================
+  // Next slot
+  // ==========================================================================
+
+  // Once the input, the estimates and the anchors of a slot are done, the
+  // next context is taken into slot_q, and its preamble goes through the
+  // front units (input intake, statistics, estimates, anchors) while the
+  // loop and the output finish the slot before. The fields of that slot
+  // which the loop and the output read are held in the back registers.
+  logic                  next_q;
+  logic                  next_drop_q;
+  logic                  front_free;
+  logic                  early_take;
+  logic                  switch_slot;
+  logic                  back_start;
+  logic                  clear_front;
+  logic                  clear_back;
+  logic                  back_epoch_q;
+  pbd_mod_e              back_mod_q;
+  logic                  back_pilots_q;
+  logic     [NSYM_W-1:0] back_data_syms_q;
+
+  assign cfg = bank_i[back_epoch_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_epoch_q     <= 1'b0;
+      back_mod_q       <= pbd_mod_e'('0);
+      back_pilots_q    <= 1'b0;
+      back_data_syms_q <= '0;
+    end else if (back_start) begin
+      back_epoch_q     <= switch_slot ? slot_q.epoch : ctx_i.epoch;
+      back_mod_q       <= switch_slot ? slot_q.desc.modulation : ctx_i.desc.modulation;
+      back_pilots_q    <= switch_slot ? slot_q.desc.pilots : ctx_i.desc.pilots;
+      back_data_syms_q <= switch_slot ? slot_q.code.data_syms : ctx_i.code.data_syms;
+    end
+  end
 
   // ==========================================================================
   // Input
@@ -86,14 +126,17 @@ module pbd_track
   pbd_track_input u_input (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear_units),
+      .clear_i       (clear_front),
+      .head_clear_i  (clear_back),
       .load_i        (ctx_take),
+      .head_load_i   (back_start),
       .nsym_i        (ctx_i.desc.nsym),
       .pre_i         (ctx_i.desc.pre),
-      .pilots_i      (slot_q.desc.pilots),
+      .pilots_i      (back_pilots_q),
       .run_i         (state_q == ST_RUN),
       .drain_i       (state_q == ST_DRAIN),
       .done_i        (input_done_q),
+      .pre_only_i    (next_q),
       .flushing_i    (flushing),
       .sym_valid_i   (sym_valid_i),
       .sym_ready_o   (sym_ready_o),
@@ -154,7 +197,7 @@ module pbd_track
   pbd_track_stats u_stats (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (clear_units),
+      .clear_i        (clear_front),
       .valid_i        (known_valid),
       .symbol_i       (sym_i.symbol),
       .ref_i          (known_ref),
@@ -179,7 +222,7 @@ module pbd_track
   pbd_track_anchor u_anchor (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (clear_units),
+      .clear_i        (clear_front),
       .pilots_i       (slot_q.desc.pilots),
       .anchor_valid_i (anchor_valid),
       .anchor_x_i     (anchor_x),
@@ -199,12 +242,12 @@ module pbd_track
   assign start_pre = (state_q == ST_RUN) && !pre_started_q
                    && (blocks_long == 9'({2'd0, slot_q.desc.pre} + 3'd1) <<< 1);
   assign start_end = (state_q == ST_RUN) && input_done_q && pre_done && !end_started_q
-                   && stats_idle && !start_pre;
+                   && stats_idle && !start_pre && !next_q;
 
   pbd_track_est u_est (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear_units),
+      .clear_i       (clear_front),
       .pre_i         (slot_q.desc.pre),
       .start_pre_i   (start_pre),
       .start_end_i   (start_end),
@@ -237,18 +280,45 @@ module pbd_track
 
   assign out_free = 4'(OUT_DEPTH) - 4'(out_count);
 
+  // The estimator may already hold the next slot's gain, so the loop reads a
+  // copy that stands still while the next slot is in the front units.
+  logic [ GAIN_W-1:0] loop_gain_mant_q;
+  logic [SHIFT_W-1:0] loop_gain_shift_q;
+  logic [        2:0] settle_q;
+  logic               loop_run;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_gain_mant_q  <= '0;
+      loop_gain_shift_q <= '0;
+      settle_q          <= '0;
+    end else begin
+      if (!next_q) begin
+        loop_gain_mant_q  <= gain_mant;
+        loop_gain_shift_q <= gain_shift;
+      end
+      if (back_start) begin
+        settle_q <= LOOP_SETTLE;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 3'd1;
+      end
+    end
+  end
+
+  assign loop_run = next_q || (pre_done && ctx_sent_q && (settle_q == '0));
+
   pbd_track_loop u_loop (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (clear_units),
-      .mod_i       (slot_q.desc.modulation),
+      .clear_i     (clear_back),
+      .mod_i       (back_mod_q),
       .kp_i        (cfg.loop_kp),
       .ki_i        (cfg.loop_ki),
       .apsk_r1_i   (cfg.apsk_r1),
       .apsk_r2_i   (cfg.apsk_r2),
-      .gain_mant_i (gain_mant),
-      .gain_shift_i(gain_shift),
-      .run_i       (pre_done && ctx_sent_q),
+      .gain_mant_i (loop_gain_mant_q),
+      .gain_shift_i(loop_gain_shift_q),
+      .run_i       (loop_run),
       .ent_valid_i (ent_valid),
       .ent_ready_o (ent_ready),
       .ent_symbol_i(ent_symbol),
@@ -297,8 +367,9 @@ module pbd_track
   pbd_fin_res_t               result;
   logic                       loop_last;
 
-  assign ctx_ready_o = (state_q == ST_IDLE) && !ctx_out_valid_q;
+  assign ctx_ready_o = ((state_q == ST_IDLE) || front_free) && !ctx_out_valid_q;
   assign ctx_take = ctx_valid_i && ctx_ready_o;
+  assign early_take = ctx_take && (state_q == ST_RUN);
   assign ctx_give = ctx_valid_o && ctx_ready_i;
   assign ctx_valid_o = ctx_out_valid_q;
 
@@ -311,7 +382,7 @@ module pbd_track
     ctx_o.ecc_uncorrectable = out_ecc_uncorrectable_q;
     ctx_o.trk               = out_trk_q;
   end
-  assign loop_last = (out_index_q == slot_q.code.data_syms - 1'b1);
+  assign loop_last = (out_index_q == back_data_syms_q - 1'b1);
 
   assign flush_fin = '{
           drop: 1'b1,
@@ -330,9 +401,17 @@ module pbd_track
 
   // A flush in the cycle of the slot end takes the abort path alone, since
   // both would otherwise push a last beat for the same slot.
-  assign finish = (state_q == ST_RUN) && input_done_q && end_done && (uw_count_q == 5'd16)
-                && hold_valid_q && out_in_ready && loop_idle && anchor_idle && !flushing;
-  assign abort = (state_q == ST_RUN) && (sym_drop || flushing);
+  assign finish = (state_q == ST_RUN) && (input_done_q || next_q) && (end_done || next_q)
+                && (uw_count_q == 5'd16) && hold_valid_q && out_in_ready && loop_idle
+                && (anchor_idle || next_q) && !flushing;
+  assign abort = (state_q == ST_RUN) && ((sym_drop && !next_q) || flushing);
+
+  assign front_free = (state_q == ST_RUN) && !next_q && input_done_q && end_done && anchor_idle
+                    && !par_valid && ctx_sent_q && !flushing && !finish;
+  assign switch_slot = finish && next_q;
+  assign back_start = (ctx_take && (state_q == ST_IDLE)) || switch_slot;
+  assign clear_front = (state_q != ST_RUN) || early_take;
+  assign clear_back = (state_q != ST_RUN) || switch_slot;
 
   // A drop or flush before ctx_o is presented turns into a reason on the
   // context, so the link carries no data for that slot.
@@ -345,32 +424,38 @@ module pbd_track
       out_ecc_corrected_q     <= 1'b0;
       out_ecc_uncorrectable_q <= 1'b0;
       out_trk_q               <= '0;
-      ctx_loaded_q    <= 1'b0;
-      ctx_sent_q      <= 1'b0;
-      drain_q         <= 1'b0;
-      fin_q           <= '0;
-      input_done_q    <= 1'b0;
-      pre_started_q   <= 1'b0;
-      end_started_q   <= 1'b0;
+      ctx_loaded_q            <= 1'b0;
+      ctx_sent_q              <= 1'b0;
+      drain_q                 <= 1'b0;
+      fin_q                   <= '0;
+      input_done_q            <= 1'b0;
+      pre_started_q           <= 1'b0;
+      end_started_q           <= 1'b0;
+      next_q                  <= 1'b0;
+      next_drop_q             <= 1'b0;
     end else begin
       if (ctx_give) begin
         ctx_out_valid_q <= 1'b0;
         ctx_sent_q      <= 1'b1;
       end
 
+      // New context, with no stream behind it if it carries a reason
+      if (ctx_take) begin
+        slot_q                  <= ctx_i;
+        input_done_q            <= (ctx_i.reason != RSN_NONE);
+        pre_started_q           <= 1'b0;
+        end_started_q           <= 1'b0;
+        out_reason_q            <= ctx_i.reason;
+        out_ecc_corrected_q     <= ctx_i.ecc_corrected;
+        out_ecc_uncorrectable_q <= ctx_i.ecc_uncorrectable;
+        out_trk_q               <= ctx_i.trk;
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (ctx_take) begin
-            slot_q <= ctx_i;
             ctx_loaded_q <= 1'b0;
-            ctx_sent_q <= 1'b0;
-            input_done_q <= 1'b0;
-            pre_started_q <= 1'b0;
-            end_started_q <= 1'b0;
-            out_reason_q            <= ctx_i.reason;
-            out_ecc_corrected_q     <= ctx_i.ecc_corrected;
-            out_ecc_uncorrectable_q <= ctx_i.ecc_uncorrectable;
-            out_trk_q               <= ctx_i.trk;
+            ctx_sent_q   <= 1'b0;
             if (ctx_i.reason != RSN_NONE || flushing) begin
               ctx_out_valid_q <= 1'b1;
               if (flushing && ctx_i.reason == RSN_NONE) begin
@@ -390,37 +475,73 @@ module pbd_track
           if (start_end) begin
             end_started_q <= 1'b1;
           end
-          if (sym_end) begin
+          if (early_take) begin
+            next_q      <= 1'b1;
+            next_drop_q <= 1'b0;
+          end
+
+          // A next stream can end here only by a drop in its preamble, which
+          // becomes the reason on its context.
+          if (sym_end && next_q) begin
+            input_done_q            <= 1'b1;
+            next_drop_q             <= sym_i.fin.drop;
+            out_reason_q            <= sym_i.fin.reason;
+            out_ecc_corrected_q     <= slot_q.ecc_corrected || sym_i.fin.ecc_corrected;
+            out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable || sym_i.fin.ecc_uncorrectable;
+          end else if (sym_end) begin
             input_done_q <= 1'b1;
             fin_q        <= sym_i.fin;
           end
+
           if (pre_done && !ctx_loaded_q && !abort) begin
             ctx_loaded_q    <= 1'b1;
             out_trk_q       <= '{amp: OUT_AMP, nvar: nvar};
             ctx_out_valid_q <= 1'b1;
           end
+
           if (abort) begin
             fin_q   <= flushing ? flush_fin : sym_i.fin;
-            drain_q <= flushing && !sym_end && !input_done_q;
+            drain_q <= flushing && !sym_end && !input_done_q && !next_q;
             if (ctx_loaded_q) begin
               state_q <= ST_ABORT;
             end else begin
               out_reason_q <= flushing ? RSN_FLUSH : sym_i.fin.reason;
-              out_ecc_corrected_q <= slot_q.ecc_corrected
-                                   || (!flushing && sym_i.fin.ecc_corrected);
+              out_ecc_corrected_q <= slot_q.ecc_corrected || (!flushing && sym_i.fin.ecc_corrected);
               out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable
                                        || (!flushing && sym_i.fin.ecc_uncorrectable);
               ctx_out_valid_q <= 1'b1;
               state_q <= (flushing && !sym_end && !input_done_q) ? ST_DRAIN : ST_IDLE;
+            end
+          end else if (switch_slot) begin
+            // The next slot moves to the loop and the output. One that
+            // carries a reason or lost its stream is passed on at once.
+            next_q       <= 1'b0;
+            ctx_loaded_q <= 1'b0;
+            ctx_sent_q   <= 1'b0;
+            if (slot_q.reason != RSN_NONE || next_drop_q) begin
+              ctx_out_valid_q <= 1'b1;
+              state_q         <= ST_IDLE;
             end
           end else if (finish) begin
             state_q <= ST_IDLE;
           end
         end
 
+        // A flush that meets a next slot marks it as flushed once the end
+        // beat of the slot before has left, unless it already has a reason.
         ST_ABORT: begin
           if (!ctx_out_valid_q && out_in_ready) begin
             state_q <= drain_q ? ST_DRAIN : ST_IDLE;
+            if (next_q) begin
+              next_q          <= 1'b0;
+              ctx_out_valid_q <= 1'b1;
+              if (out_reason_q == RSN_NONE) begin
+                out_reason_q <= RSN_FLUSH;
+              end
+              if (!input_done_q) begin
+                state_q <= ST_DRAIN;
+              end
+            end
           end
         end
 
@@ -466,7 +587,7 @@ module pbd_track
       hold_q       <= '0;
       uw_count_q   <= '0;
       uw_errors_q  <= '0;
-    end else if (state_q == ST_IDLE) begin
+    end else if (state_q == ST_IDLE || switch_slot) begin
       out_index_q  <= '0;
       hold_valid_q <= 1'b0;
       uw_count_q   <= '0;
@@ -515,6 +636,8 @@ module pbd_track
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
   `PBD_ASSERT(one_end_per_slot, (out_push && out_beat.last) |=> (state_q != ST_ABORT))
-  `PBD_ASSERT(scale_after_estimate, (ent_valid && ent_ready) |-> pre_done)
+  `PBD_ASSERT(scale_after_estimate, (ent_valid && ent_ready) |-> (pre_done || next_q))
+  `PBD_ASSERT(next_after_input, early_take |-> (input_done_q && end_done && !next_q))
+  `PBD_ASSERT(next_no_ctx_out, next_q |-> !ctx_out_valid_q)
 
 endmodule

@@ -11,14 +11,17 @@ module pbd_track_input
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic head_clear_i,
 
     input logic                  load_i,
+    input logic                  head_load_i,
     input logic     [NSYM_W-1:0] nsym_i,
     input pbd_pre_e              pre_i,
     input logic                  pilots_i,
     input logic                  run_i,
     input logic                  drain_i,
     input logic                  done_i,
+    input logic                  pre_only_i,
     input logic                  flushing_i,
 
     input  logic          sym_valid_i,
@@ -53,25 +56,28 @@ module pbd_track_input
   // Slot geometry
   // ==========================================================================
 
-  logic          [  NSYM_W-1:0] pre_len_q;
-  logic          [  NSYM_W-1:0] uw_start_q;
-  logic          [  NSYM_W-1:0] last_k_q;
-  logic          [  NSYM_W-1:0] data_len_q;
-  logic          [  NSYM_W-1:0] k_q;
-  logic          [  NSYM_W-1:0] j_q;
-  logic          [         3:0] u_q;
-  logic          [   SEG_W-1:0] seg_q;
-  logic                         in_pre;
-  logic                         in_uw;
-  logic                         is_pilot;
-  logic                         known;
-  logic          [         1:0] ref_bits;
-  logic                         blk_first;
-  logic                         blk_end;
-  logic                         blk_long;
-  logic                         blk_full;
-  logic                         blk_anchor;
-  logic          [CENTRE_W-1:0] blk_centre;
+  logic [  NSYM_W-1:0] pre_len_q;
+  logic [  NSYM_W-1:0] uw_start_q;
+  logic [  NSYM_W-1:0] last_k_q;
+  logic [  NSYM_W-1:0] data_len_q;
+  logic [  NSYM_W-1:0] load_len;
+  logic [  NSYM_W-1:0] k_q;
+  logic [  NSYM_W-1:0] j_q;
+  logic [         3:0] u_q;
+  logic [   SEG_W-1:0] seg_q;
+  logic                in_pre;
+  logic                in_uw;
+  logic                is_pilot;
+  logic                known;
+  logic [         1:0] ref_bits;
+  logic                blk_first;
+  logic                blk_end;
+  logic                blk_long;
+  logic                blk_full;
+  logic                blk_anchor;
+  logic [CENTRE_W-1:0] blk_centre;
+
+  assign load_len = nsym_i - NSYM_W'(UW_LEN) - NSYM_W'({pre_i, 5'd0}) - NSYM_W'(32);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +89,7 @@ module pbd_track_input
       pre_len_q  <= NSYM_W'({pre_i, 5'd0}) + NSYM_W'(32);
       uw_start_q <= nsym_i - NSYM_W'(UW_LEN);
       last_k_q   <= nsym_i - 1'b1;
-      data_len_q <= nsym_i - NSYM_W'(UW_LEN) - NSYM_W'({pre_i, 5'd0}) - NSYM_W'(32);
+      data_len_q <= load_len;
     end
   end
 
@@ -125,17 +131,18 @@ module pbd_track_input
   // Intake
   // ==========================================================================
 
-  logic                             sym_take;
-  logic                             sym_end;
-  logic                             fifo_in_ready;
-  logic                             fifo_push;
+  logic                           sym_take;
+  logic                           sym_end;
+  logic                           fifo_in_ready;
+  logic                           fifo_push;
   /* verilator lint_off UNUSEDSIGNAL */
   // Flow control uses the ready output only
-  logic   [$clog2(SYM_DEPTH+1)-1:0] fifo_count;
+  logic [$clog2(SYM_DEPTH+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Preamble symbols go to the statistics alone and never wait on the queue
-  assign sym_ready_o = (run_i && !done_i && (in_pre || fifo_in_ready)) || drain_i;
+  // Preamble symbols go to the statistics alone and never wait on the queue.
+  // While the queue still serves the slot before, only they are taken.
+  assign sym_ready_o = (run_i && !done_i && (in_pre || (fifo_in_ready && !pre_only_i))) || drain_i;
 
   assign sym_take = sym_valid_i && sym_ready_o && run_i;
   assign sym_end = sym_take && (sym_i.last || (k_q == last_k_q));
@@ -186,7 +193,7 @@ module pbd_track_input
   ) u_lookahead (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
+      .clear_i    (head_clear_i),
       .in_valid_i (fifo_push),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (sym_i.symbol),
@@ -202,22 +209,33 @@ module pbd_track_input
 
   // Every symbol after the preamble enters the queue in order, so the marks
   // of the head are counted again here rather than stored with each symbol.
+  // The head keeps its own data length, because the intake can load the
+  // next slot while the head still serves this one.
+  logic [NSYM_W-1:0] head_len_q;
   logic [NSYM_W-1:0] head_q;
   logic [       3:0] head_uw_q;
   logic              head_in_uw;
   logic              head_pilot;
   logic              head_seg_end;
 
-  assign head_in_uw   = (head_q >= data_len_q);
+  assign head_in_uw   = (head_q >= head_len_q);
   assign head_pilot   = pilots_i && !head_in_uw && (head_q[5:2] == 4'hF);
-  assign head_seg_end = head_pilot && ((head_q[1:0] == 2'd3) || (head_q == data_len_q - 1'b1));
+  assign head_seg_end = head_pilot && ((head_q[1:0] == 2'd3) || (head_q == head_len_q - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_len_q <= '0;
+    end else if (head_load_i) begin
+      head_len_q <= load_i ? load_len : data_len_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q    <= '0;
       head_uw_q <= '0;
       seg_q     <= '0;
-    end else if (clear_i) begin
+    end else if (head_clear_i) begin
       head_q    <= '0;
       head_uw_q <= '0;
       seg_q     <= '0;
@@ -256,5 +274,6 @@ module pbd_track_input
   `PBD_ASSERT(input_index, (sym_take && !sym_i.fin.drop) |-> (sym_i.index == k_q))
   `PBD_ASSERT(input_last, (sym_take && !sym_i.fin.drop) |-> (sym_i.last == (k_q == last_k_q)))
   `PBD_ASSERT(run_or_drain, !(run_i && drain_i))
+  `PBD_ASSERT(pre_only_no_push, pre_only_i |-> !fifo_push)
 
 endmodule

@@ -7,6 +7,7 @@
 Line formats (all integers):
   C kp ki r1 r2 uw_thr
   B group nsym pre pilots mod data_syms drop_at drop_reason esn0_q78 uw_errors check
+  (drop_at -1 for none, -2 for a context with the drop reason and no stream)
   then nsym lines "yi yq" and data_syms lines "si sq" (data symbols at 4096),
   with four model LLRs appended to each data line in the chain scenario.
   F at delay extra rx
@@ -95,6 +96,17 @@ def scenario(name, rng):
         for drop_at in (40, 200, 700, 985, -1):
             yield dict(group=0, nsym=1000, pre=1, pilots=1, mod=1, esn0=20.0,
                        freq=rng.uniform(-1e-3, 1e-3), drop_at=drop_at, check=1)
+    elif name == "overlap":
+        # A drop in or just after the preamble of a slot taken while the
+        # slot before still runs its loop. Drop position -2 is a context
+        # that carries a reason and has no stream.
+        for drop_at in (0, 1, 17, 40, 63, 64, 100, -2):
+            for dropped in (0, 1):
+                yield dict(group=0, nsym=200, pre=1, pilots=1, mod=1, esn0=20.0,
+                           freq=rng.uniform(-1e-3, 1e-3), drop_at=drop_at if dropped else -1,
+                           check=1)
+        yield dict(group=0, nsym=300, pre=1, pilots=1, mod=1, esn0=20.0,
+                   freq=rng.uniform(-1e-3, 1e-3), check=1)
     elif name == "flush":
         # Flushes in every phase of a slot: before and after the preamble
         # estimate, mid data, and at each cycle after the last input symbol

@@ -11,6 +11,8 @@ module tb_track;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned ABANDON_LIMIT = 300;
   localparam int unsigned IDLE_LIMIT = 5000;
+  // A drop position that stands for a context with a reason and no stream
+  localparam int CTX_REASON = -2;
   localparam real PI = 3.141592653589793;
 
   logic clk = 1'b0;
@@ -142,6 +144,7 @@ module tb_track;
   // ==========================================================================
 
   longint first_in_cycle = -1;
+  int monitor_n = 0;
   longint cycle = 0;
   logic ctx_in_fire, sym_in_fire, ctx_out_fire, sym_out_fire;
   pbd_ctx_t      ctx_out_seen;
@@ -244,6 +247,15 @@ module tb_track;
     end
     repeat (bursts[n].flush_delay) @(posedge clk);
     #1;
+    // The stage may still hold earlier slots whose output has not ended,
+    // and a flush abandons them as well.
+    for (int b = monitor_n; b < n; b++) begin
+      if (!bursts[b].flush_touch) begin
+        bursts[b].flush_touch = 1'b1;
+        bursts[b].flush_full  = 1'b1;
+        bursts[b].flush_cycle = cycle;
+      end
+    end
     bursts[n].flush_touch = 1'b1;
     bursts[n].flush_full  = (bursts[n].flush_at >= bursts[n].nsym - 1);
     bursts[n].flush_cycle = cycle;
@@ -291,6 +303,11 @@ module tb_track;
     n = 0;
     while (n < bursts.size()) begin
       int stop;
+      if (bursts[n].drop_at == CTX_REASON) begin
+        send_ctx(n, pbd_reason_e'(bursts[n].drop_reason));
+        n++;
+        continue;
+      end
       send_ctx(n, RSN_NONE);
       stop = bursts[n].nsym - 1;
       if (bursts[n].flush_at >= 0 && bursts[n].flush_at < stop) stop = bursts[n].flush_at;
@@ -321,6 +338,10 @@ module tb_track;
 
   int flush_drops = 0;
   int trace_fd = 0;
+  real budget = 0.0;
+  real worst_stream = 0.0;
+  int worst_stream_n = -1;
+  longint stream_start = -1;
   real group_sum[int];
   int group_count[int];
   longint last_out_cycle, first_out_cycle;
@@ -357,12 +378,28 @@ module tb_track;
                 sym_o.fin);
   end
 
+  // A stream takes the cycles from the end of the one before it, or from
+  // the first input beat, to its own last output beat.
+  task automatic stream_rate(input int n, input int nsym, output real per_symbol);
+    if (stream_start < 0) stream_start = first_in_cycle;
+    per_symbol = real'(last_out_cycle - stream_start) / real'(nsym);
+    if (per_symbol > worst_stream) begin
+      worst_stream   = per_symbol;
+      worst_stream_n = n;
+    end
+    if (budget > 0.0 && per_symbol > budget)
+      fail($sformatf("burst %0d: %0.3f cycles per symbol against a budget of %0.2f", n,
+                     per_symbol, budget));
+    stream_start = last_out_cycle;
+  endtask
+
   task automatic monitor();
     for (int n = 0; n < bursts.size(); n++) begin
       burst_t   bt;
       pbd_ctx_t c;
       int count, big, block_n;
-      real amp_sum, block_sum, worst_block, limit;
+      real amp_sum, block_sum, worst_block, limit, stream_cycles;
+      monitor_n = n;
       wait (ctx_seen.size() != 0);
       c  = ctx_seen.pop_front();
       bt = bursts[n];
@@ -378,8 +415,12 @@ module tb_track;
         continue;
       end
       if (c.reason != RSN_NONE) begin
-        if (!(bt.drop_at >= 0 && c.reason == pbd_reason_e'(bt.drop_reason)))
+        if (!(bt.drop_at != -1 && c.reason == pbd_reason_e'(bt.drop_reason)))
           fail($sformatf("burst %0d: unexpected reason %0d", n, c.reason));
+        continue;
+      end
+      if (bt.drop_at == CTX_REASON) begin
+        fail($sformatf("burst %0d: reason of the context lost", n));
         continue;
       end
       if (c.trk.amp != 16'd4096) fail($sformatf("burst %0d: amp %0d", n, c.trk.amp));
@@ -407,6 +448,7 @@ module tb_track;
                  last_out_cycle - bursts[n].flush_cycle
                  ));
           flush_drops++;
+          stream_start = last_out_cycle;
           break;
         end
         if (beat.fin.drop) begin
@@ -414,6 +456,7 @@ module tb_track;
           if (bt.drop_at < 0) fail($sformatf("burst %0d: unexpected drop", n));
           if (beat.fin.reason != pbd_reason_e'(bt.drop_reason))
             fail($sformatf("burst %0d: drop reason %0d", n, beat.fin.reason));
+          stream_start = last_out_cycle;
           break;
         end
         if (int'(beat.index) != count)
@@ -473,11 +516,12 @@ module tb_track;
             if (amp_sum / count < 0.9 || amp_sum / count > 1.1)
               fail($sformatf("burst %0d: amplitude %0.3f", n, amp_sum / count));
           end
+          stream_rate(n, bt.nsym, stream_cycles);
           $display(
-              "burst %0d: mod %0d pilots %0d D %0d esn0 %0.2f dB (true %0.2f) uw %0d nvar %0d amp %0.3f worst %0.2f deg",
+              "burst %0d: mod %0d pilots %0d D %0d esn0 %0.2f dB (true %0.2f) uw %0d nvar %0d amp %0.3f worst %0.2f deg, %0.3f cycles per symbol",
               n, bt.modulation, bt.pilots, bt.nsym - 32 * (bt.pre + 1) - 16, real'($signed
               (beat.fin.fin.esn0)) / 256.0, real'(bt.esn0_q78) / 256.0, beat.fin.fin.uw_errors,
-              c.trk.nvar, amp_sum / count, worst_block * 180.0 / PI);
+              c.trk.nvar, amp_sum / count, worst_block * 180.0 / PI, stream_cycles);
           break;
         end
       end
@@ -491,7 +535,7 @@ module tb_track;
   initial begin
     string path, trace_path;
     int bias_check;
-    real budget, per_symbol;
+    real per_symbol;
     if (!$value$plusargs("stim=%s", path)) path = "track_stim.txt";
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
     if (!$value$plusargs("bias=%d", bias_check)) bias_check = 0;
@@ -536,6 +580,8 @@ module tb_track;
              first_in_cycle, first_out_cycle, last_out_cycle, in_i.size());
     per_symbol = real'(last_out_cycle - first_in_cycle) / real'(in_i.size());
     $display("cycles per symbol: %0.3f", per_symbol);
+    if (worst_stream_n >= 0)
+      $display("worst stream: burst %0d, %0.3f cycles per symbol", worst_stream_n, worst_stream);
     if (budget > 0.0 && per_symbol > budget)
       fail($sformatf("%0.3f cycles per symbol against a budget of %0.2f", per_symbol, budget));
     if (trace_fd != 0) $fclose(trace_fd);

@@ -16,6 +16,8 @@ run-track_mods: $(BUILD)/gen_track/mods.txt
 run-track_pilots: $(BUILD)/gen_track/pilots.txt
 run-track_uw: $(BUILD)/gen_track/uw.txt
 run-track_drop_bp: $(BUILD)/gen_track/drop.txt
+run-track_overlap: $(BUILD)/gen_track/overlap.txt
+run-track_overlap_bp: $(BUILD)/gen_track/overlap.txt
 run-track_mods_bp: $(BUILD)/gen_track/mods.txt
 run-track_rate: $(BUILD)/gen_track/rate.txt
 run-track_rate_pilots: $(BUILD)/gen_track/rate_pilots.txt
@@ -29,9 +31,11 @@ $(eval $(call vl_build,track_sim,tb_track,$(TRACK_F)))
 $(eval $(call vl_run,track_esn0,track_sim,+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
 $(eval $(call vl_run,track_esn0_pilots,track_sim,+stim=$(BUILD)/gen_track/esn0_pilots.txt +bias=1))
 $(eval $(call vl_run,track_mods,track_sim,+stim=$(BUILD)/gen_track/mods.txt))
-$(eval $(call vl_run,track_pilots,track_sim,+stim=$(BUILD)/gen_track/pilots.txt))
+$(eval $(call vl_run,track_pilots,track_sim,+stim=$(BUILD)/gen_track/pilots.txt +budget=4.0))
 $(eval $(call vl_run,track_uw,track_sim,+stim=$(BUILD)/gen_track/uw.txt))
 $(eval $(call vl_run,track_drop_bp,track_sim,+stim=$(BUILD)/gen_track/drop.txt +bp=1))
+$(eval $(call vl_run,track_overlap,track_sim,+stim=$(BUILD)/gen_track/overlap.txt))
+$(eval $(call vl_run,track_overlap_bp,track_sim,+stim=$(BUILD)/gen_track/overlap.txt +bp=1))
 $(eval $(call vl_run,track_mods_bp,track_sim,+stim=$(BUILD)/gen_track/mods.txt +bp=1))
 $(eval $(call vl_run,track_rate,track_sim,+stim=$(BUILD)/gen_track/rate.txt +budget=4.0))
 $(eval $(call vl_run,track_rate_pilots,track_sim,+stim=$(BUILD)/gen_track/rate_pilots.txt +budget=4.0))
