@@ -35,7 +35,17 @@ module pbd_track_stats
     output logic        [CENTRE_W-1:0] anchor_centre_o
 );
 
-  localparam int unsigned DEPTH = 8;
+  // Stages after the input register. One squarer takes the block's I sum
+  // and then its Q sum in the next cycle, and the power is formed once the
+  // second square has left it.
+  localparam int unsigned SQUARE_LATENCY = 1;
+  localparam int unsigned STAGE_ACC = 2;
+  localparam int unsigned STAGE_SUM = STAGE_ACC + 1;
+  localparam int unsigned STAGE_SQUARE_Q = STAGE_SUM + 1;
+  localparam int unsigned STAGE_POWER = STAGE_SQUARE_Q + SQUARE_LATENCY;
+  localparam int unsigned STAGE_BLOCK = STAGE_POWER + 1;
+  localparam int unsigned STAGE_TOTAL = STAGE_BLOCK + 1;
+  localparam int unsigned DEPTH = STAGE_TOTAL + 1;
 
   typedef struct packed {
     logic                first;
@@ -118,35 +128,41 @@ module pbd_track_stats
   logic signed [     18:0] square_in;
   logic signed [     37:0] square_q;
   logic signed [     37:0] sq_sum_i_q;
-  logic        [     32:0] energy_blk_q   [4:6];
+  logic        [     32:0] energy_blk_q   [STAGE_SQUARE_Q:STAGE_BLOCK];
   logic        [     38:0] power_q;
   logic        [ACC_W-1:0] coherent_blk_q;
   logic        [ACC_W-1:0] noise_blk_q;
+  logic                    sum_end;
+  logic                    square_end;
 
   // Block ends are at least two cycles apart, so one multiplier squares the
   // I sum and then the held Q sum.
-  assign square_in = tag_q[4].last && valid_q[4] ? sum_q_hold_q : sum_i_q;
+  assign sum_end    = valid_q[STAGE_SUM] && tag_q[STAGE_SUM].last;
+  assign square_end = valid_q[STAGE_SQUARE_Q] && tag_q[STAGE_SQUARE_Q].last;
+  assign square_in  = square_end ? sum_q_hold_q : sum_i_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      sum_i_q        <= tag_q[2].first ? 19'(z_i_q[2]) : sum_i_q + 19'(z_i_q[2]);
-      sum_q_q        <= tag_q[2].first ? 19'(z_q_q[2]) : sum_q_q + 19'(z_q_q[2]);
-      block_energy_q <= tag_q[2].first ? 33'(energy_q) : block_energy_q + 33'(energy_q);
+    if (valid_q[STAGE_ACC]) begin
+      sum_i_q <= tag_q[STAGE_ACC].first ? 19'(z_i_q[2]) : sum_i_q + 19'(z_i_q[2]);
+      sum_q_q <= tag_q[STAGE_ACC].first ? 19'(z_q_q[2]) : sum_q_q + 19'(z_q_q[2]);
+      block_energy_q <= tag_q[STAGE_ACC].first ? 33'(energy_q) : block_energy_q + 33'(energy_q);
     end
 
-    sum_q_hold_q    <= sum_q_q;
-    square_q        <= square_in * square_in;
-    energy_blk_q[4] <= block_energy_q;
+    sum_q_hold_q <= sum_q_q;
+    square_q <= square_in * square_in;
+    energy_blk_q[STAGE_SQUARE_Q] <= block_energy_q;
+    for (int s = STAGE_SQUARE_Q + 1; s <= STAGE_BLOCK; s++) begin
+      energy_blk_q[s] <= energy_blk_q[s-1];
+    end
 
-    sq_sum_i_q      <= square_q;
-    energy_blk_q[5] <= energy_blk_q[4];
-
-    power_q         <= 39'(sq_sum_i_q) + 39'(square_q);
-    energy_blk_q[6] <= energy_blk_q[5];
+    // I squared waits one cycle for Q squared
+    sq_sum_i_q <= square_q;
+    power_q <= 39'(sq_sum_i_q) + 39'(square_q);
 
     // Coherent power |S|^2 / (2 B) for blocks of 16 and 4 symbols
-    coherent_blk_q  <= ACC_W'(power_q >> (tag_q[6].long_block ? 5 : 3));
-    noise_blk_q     <= ACC_W'(energy_blk_q[6]) - ACC_W'(power_q >> (tag_q[6].long_block ? 5 : 3));
+    coherent_blk_q <= ACC_W'(power_q >> (tag_q[STAGE_BLOCK].long_block ? 5 : 3));
+    noise_blk_q <= ACC_W'(energy_blk_q[STAGE_BLOCK])
+                 - ACC_W'(power_q >> (tag_q[STAGE_BLOCK].long_block ? 5 : 3));
   end
 
   // ==========================================================================
@@ -160,7 +176,7 @@ module pbd_track_stats
   logic [      8:0] blocks_short_q;
   logic             total_en;
 
-  assign total_en = valid_q[7] && tag_q[7].last && tag_q[7].full;
+  assign total_en = valid_q[STAGE_TOTAL] && tag_q[STAGE_TOTAL].last && tag_q[STAGE_TOTAL].full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +193,7 @@ module pbd_track_stats
       blocks_short_q <= '0;
     end else if (total_en) begin
       coherent_q <= coherent_q + coherent_blk_q;
-      if (tag_q[7].long_block) begin
+      if (tag_q[STAGE_TOTAL].long_block) begin
         noise_long_q  <= noise_long_q + noise_blk_q;
         blocks_long_q <= blocks_long_q + 1'b1;
       end else begin
@@ -211,16 +227,16 @@ module pbd_track_stats
     if (!rst_ni) begin
       anchor_valid_o <= 1'b0;
     end else begin
-      anchor_valid_o <= valid_q[3] && tag_q[3].last && tag_q[3].anchor && !clear_i;
+      anchor_valid_o <= sum_end && tag_q[STAGE_SUM].anchor && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    anchor_x_o      <= clip16(sum_i_q >>> (tag_q[3].long_block ? 3 : 1));
-    anchor_y_o      <= clip16(sum_q_q >>> (tag_q[3].long_block ? 3 : 1));
-    anchor_centre_o <= tag_q[3].centre;
+    anchor_x_o      <= clip16(sum_i_q >>> (tag_q[STAGE_SUM].long_block ? 3 : 1));
+    anchor_y_o      <= clip16(sum_q_q >>> (tag_q[STAGE_SUM].long_block ? 3 : 1));
+    anchor_centre_o <= tag_q[STAGE_SUM].centre;
   end
 
-  `PBD_ASSERT(block_rate, (valid_q[4] && tag_q[4].last) |-> !(valid_q[3] && tag_q[3].last))
+  `PBD_ASSERT(block_rate, square_end |-> !sum_end)
 
 endmodule
