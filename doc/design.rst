@@ -268,21 +268,20 @@ A sample closes segments on at most three lanes, and these sit at different
 ring phases, so at most one segment closes per cycle. A closed segment goes to one
 shared complex multiplier (four multipliers), which forms the product with the
 lane's previous segment. The term is ready three cycles later, when the lane
-is back at the head of its ring. These three cycles are the multiplier latency
-of two cycles (``MUL_LATENCY`` in ``pbd_pkg``, operands and product registered)
-and one for the sum, and elaboration fails unless they equal the ring length.
-The sample phases are named, and the phases that read the squarer follow from
-its latency of one cycle. The first sample of a segment, the first
-power of a window and the first product of a lane replace the sum they would
-add to, so the rings are never cleared.
+is back at the head of its ring. The three cycles are the multiplier latency
+of two cycles (``MUL_LATENCY`` in ``pbd_pkg``, operands and product
+registered) and one for the sum, and elaboration fails unless they equal the
+ring length. The first sample of a segment, the first power of a window and
+the first product of a lane replace the sum they would add to, so the rings
+are never cleared.
 
 ``pbd_detect_peak`` starts six cycles after the last sample (one ring turn and
-the term latency), once its energy and differential terms have landed, and reads the lanes in order, each while
-it sits at the head of its ring. For each lane it shifts D and 16 times the
-energy into range, four bits or one bit per cycle, takes the magnitude and
-angle of D from the iterative CORDIC ``pbd_cordic_iter`` in vectoring mode,
-and divides the magnitude by the shifted energy with a 16-step restoring
-division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
+the term latency), once its energy and differential terms have landed, and
+reads the lanes in order, each while it sits at the head of its ring. For each
+lane it shifts D and 16 times the energy into range, four bits or one bit per
+cycle, takes the magnitude and angle of D from the iterative CORDIC
+``pbd_cordic_iter`` in vectoring mode, and divides the magnitude by the
+shifted energy with a 16-step restoring division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
 division of one lane overlaps the CORDIC of the next. With reference symbols
 of plus or minus 1 per component, D is twice C of section 7.2 of the
 Pawcatuck-BDM Interface Specification, so the quotient is the metric L as an
@@ -572,8 +571,8 @@ that it squares the ring threshold of the new slot's bank before the first
 symbol. A drop in the next preamble becomes the reason on the next context. A
 flush abandons both slots, the one in the loop with an end beat and the next
 one as a flushed context (section 9.3 of the Pawcatuck-BDM Interface
-Specification), so a slot whose stream has ended can still be flushed in its
-last few hundred cycles.
+Specification). A slot whose stream has ended can therefore be flushed until
+its last beat has left.
 
 Without the overlap, back-to-back bursts with pilots on and 49 to 60 symbols
 in their data region took up to 4.11 cycles per symbol in

@@ -120,7 +120,9 @@ track_overlap     pbd_track      drops in and after the preamble of a slot
                                  context with a reason in that place
 track_overlap_bp  pbd_track      the same with backpressure
 track_flush       pbd_track      flushes at every phase of a slot and at each
-                                 cycle after the last input symbol
+                                 cycle after the last input symbol, where a
+                                 slot that the stage still holds may end
+                                 flushed
 track_flush_bp    pbd_track      the same with backpressure
 track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
                                  against the budget of 4, pilots off
