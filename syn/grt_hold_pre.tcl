@@ -3,5 +3,6 @@
 # ============================================================================
 
 set ::env(PBD_OUTPUT_HOLD_MARGIN) 0.3
-read_sdc $::env(SDC_FILE)
+# The flow clears SDC_FILE before this stage, so the path is taken from here
+read_sdc [file join [file dirname [info script]] pbd.sdc]
 set_propagated_clock [all_clocks]
