@@ -529,3 +529,7 @@ SCENARIOS.update(
 from pbd_scenarios_acc import ACCURACY_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(ACCURACY_SCENARIOS)
+
+from pbd_scenarios_status import STATUS_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(STATUS_SCENARIOS)

@@ -8,6 +8,7 @@ package pbd_tb_pkg;
   typedef class pbd_ref_model;
   typedef class pbd_chan;
   typedef class pbd_err_tests;
+  typedef class pbd_status_tests;
 
   `include "pbd_tb_util.svh"
   `include "pbd_tb_mem.svh"
@@ -19,4 +20,5 @@ package pbd_tb_pkg;
   `include "pbd_tb_env.svh"
   `include "pbd_tb_tests.svh"
   `include "pbd_tb_tests_err.svh"
+  `include "pbd_tb_tests_status.svh"
 endpackage

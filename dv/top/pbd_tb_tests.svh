@@ -1079,9 +1079,11 @@ class pbd_tests;
       "target_throughput":                   target_throughput();
       "target_esn0", "target_esn0_full":     target_esn0();
       default: begin
-        pbd_err_tests err = new(this);
-        bit           found;
+        pbd_err_tests    err = new(this);
+        pbd_status_tests status = new(this);
+        bit              found;
         err.run(name, found);
+        if (!found) status.run(name, found);
         if (!found) tb_fail({"unknown test ", name});
       end
     endcase

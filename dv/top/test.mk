@@ -58,6 +58,13 @@ $(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
 # lifting sizes, pilot layouts, rate-recovery cursor offsets and a fetch error
 $(eval $(call top_test,cover,cover,+max_cycles=900000))
 
+# idle status, simultaneous ECC errors, pbd_out budget, short P = 128 bursts, pilots off
+$(eval $(call top_test,idle_poll,idle_poll,+max_cycles=300000))
+$(eval $(call top_test,ecc_multi,ecc_multi,+max_cycles=150000))
+$(eval $(call top_test,out_budget,out_budget,+max_cycles=350000))
+$(eval $(call top_test,b2b_p128,b2b_p128,+max_cycles=480000))
+$(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:
