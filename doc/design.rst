@@ -841,16 +841,18 @@ pbd_ldpc       20 iterations within       at most 9,452 cycles, 450 per   ``make
                11,000 cycles, at most     iteration of full base graph 2
                500 per iteration of full
                base graph 2
-pbd_out        report and payload within  not measured                    none
-               300 cycles
+pbd_out        report and payload within  at most 95 cycles per slot for  ``make run-top_out_budget``
+               300 cycles                 36 payload words, 61 for 19,
+                                          with and without backpressure
 ============== ========================== =============================== =========================
 
 The decoder test fails if either decoder budget is exceeded, and the two
 pbd_track rate tests fail above 4 cycles per symbol. pbd_rrec takes a beat
 per cycle, under half of its budget, because it was not part of the
 front-end rework that sized pbd_mf, pbd_detect, pbd_estim, pbd_track and
-pbd_demap to their budgets. No test measures the
-pbd_out budget yet.
+pbd_demap to their budgets. The pbd_out figure is taken at the top level on
+slots that wait for pbd_out, less the cycles in which the memory model holds
+the write channels, and the test fails above 300 cycles.
 
 6 Timing and word widths
 ========================
@@ -949,7 +951,7 @@ pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol
 pbd_llr_store  70,142 16,633     0 1,624,819 +1.73 ns     72 none                      none                          none
 pbd_ldpc      192,340 26,024     0 3,395,071 +1.97 ns    128 11,000 cycles for 20      at most 9,452 cycles          ``make run-ldpc_budget``
                                                              iterations
-pbd_out        14,006  4,031     0   347,185 +2.37 ns      0 300 cycles                not measured                  none
+pbd_out        14,006  4,031     0   347,185 +2.37 ns      0 300 cycles                at most 95 cycles             ``make run-top_out_budget``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 
 The front-end units were rebuilt to run at their budgets. Before the rework,

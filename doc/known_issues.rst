@@ -27,6 +27,41 @@ known failure and not as a pass.
   estimate. Rate recovery was checked on this slot against the model of the
   rate-recovery unit test and adds the LLRs exactly. The cause in pbd_estim
   or pbd_track has not been found.
+* ``top_idle_poll`` fails. With the first payload write of slot 0 (QPSK,
+  N = 400) held after two beats, and slots 1 and 2 (empty, later reported
+  NOT_DETECTED) past their windows without a report, ``STATUS.idle`` reads 1
+  at cycle 47,748 and on 93 of the 1,495 polls that found three or more
+  slots held. Section 3.3 of the Pawcatuck-BDM Interface Specification
+  requires 0 while a stage from pbd_detect to pbd_ldpc holds a slot. Every
+  wrong read came with exactly three slots held, none with more. The flag
+  reads 1 correctly once the slots are reported.
+* ``top_ecc_multi`` fails. Single-bit errors planted in one cycle in word 60
+  of both LLR buffers are found by the scrub in one cycle (write-backs seen
+  at cycles 24,228 and 24,229, one poll apart) and move the corrected
+  counter by 1, where the test expects 2. Double-bit errors in the same word
+  of both buffers move the uncorrectable counter by 1, where it expects 2. A
+  single-bit error in one buffer with a double-bit error in the other counts
+  1 and 1, as expected. Section 9.5 of the interface specification says a
+  read access covering several code words counts once, and does not yet
+  state the case of several RAMs in one cycle. The test expects each RAM's
+  event to count once.
+* ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with
+  P = 128 at 8 Msym/s and 8-symbol guards, the first 43 decode GOOD, and from
+  report 43 (tag 43) every later burst is DROPPED with reason OVERFLOW, 77 in
+  a row. The report lag behind the burst end grows from at most 4,097
+  samples over the first ten bursts to 15,938 over the last ten, so the
+  instance falls behind the air time on these bursts and does not recover
+  once the sample buffer overflows. The stage that falls behind is not
+  visible at the ports. pbd_estim takes up to 1,903
+  cycles after the last preamble sample before it reads the unique word
+  (section 4), against a slot time of 2,400 cycles.
+* ``top_pilots_off`` fails on 2 of its 16 bursts, each sent 3 dB above the
+  floating-point receiver's 10% point of its code. Tag 4 (16APSK, P = 32,
+  N = 2,413, A = 1,092, 22.9 dB, offset -0.23%) decodes BAD after 20
+  iterations, which matches the known weakness of long pilots-off bursts
+  with P = 32. Tag 12 (pi/2-BPSK, P = 96, N = 1,314, A = 302, 1.4 dB, offset
+  +0.41%) decodes BAD after 20 iterations and reports 1.41 dB. The other 14,
+  among them the P = 32 bursts of the other three constellations, are GOOD.
 
 2 Requirement targets
 =====================
@@ -173,7 +208,14 @@ The limitations below are known in the design as it stands.
   case.
 * The busy flag of pbd_estim leaves out a slot that waits at its output
   without a stream, so ``STATUS.idle`` can read 1 while pbd_estim holds a
-  slot. This was found by reading and is not tested.
+  slot. This was found by reading. ``top_idle_poll`` reads such a 1 at the
+  ports (section 1), but which stage holds the slots is not visible there.
+* A first version of ``top_out_budget`` sent 16APSK bursts of N = 800 with
+  P = 32, pilots off and A = 2,300 at 15 dB. Of the eight such bursts, tag 10
+  (seed 1) decoded BAD after 20 iterations with all 16 unique-word symbols in
+  error, where the model expects GOOD. The test now uses pilots on and
+  P = 64 to measure pbd_out alone, and the case is of the kind that
+  ``top_pilots_off`` covers.
 * The timing tables of pbd_estim hold for the root-raised-cosine coefficient
   sets of section 3.3 of the interface specification. Other coefficients in
   a set bias the timing and drift estimates.
@@ -223,8 +265,8 @@ The limitations below are known in the design as it stands.
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
 * Simultaneous ECC events from several RAMs of one unit are merged into one
-  event, so the ECC counters can count low.
-* The 300-cycle budget of pbd_out is not measured by any test.
+  event, so the ECC counters can count low. ``top_ecc_multi`` shows it on
+  the two LLR buffers (section 1).
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 957
   cycles.

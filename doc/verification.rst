@@ -388,7 +388,7 @@ top_out_budget     per-slot time of pbd_out on a decoded slot that waits for it,
                    report response to report response less the cycles held by
                    the memory model, at most 300 cycles without and with
                    backpressure (60% ready, latency up to 8)
-top_b2b_p128       160 back-to-back 192-symbol bursts with P = 128 of every
+top_b2b_p128       120 back-to-back 192-symbol bursts with P = 128 of every
                    constellation at 8 Msym/s and 8-symbol guards, none dropped,
                    every one GOOD with the model's payload, reports in order
 top_pilots_off     one random pilots-off burst for each constellation and

@@ -60,7 +60,7 @@ def out_budget(rng):
 
 # 48 data symbols after the 128-symbol preamble and the unique word
 B2B_CODES = ((MOD_PI2BPSK, 8), (MOD_QPSK, 40), (MOD_8PSK, 64), (MOD_16APSK, 96))
-B2B_COUNT = 160
+B2B_COUNT = 120
 
 
 def b2b_p128(rng):

@@ -87,7 +87,7 @@ Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
 report Es/N0 down to 0 dB must use. The figure at P = 32 is listed beside it.
 
-The unit budgets measured by the unit tests are listed below.
+The stage budgets measured by the unit tests, and that of pbd_out at the top level, are listed below.
 
 | Stage      | Budget                                   | Measured                                   | Make target               |
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
@@ -99,6 +99,7 @@ The unit budgets measured by the unit tests are listed below.
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
 | pbd_ldpc   | 20 iterations within 11,000 cycles       | at most 9,452 cycles                       | `make run-ldpc_budget`    |
+| pbd_out    | 300 cycles per report and payload        | at most 95 cycles, with and without backpressure | `make run-top_out_budget` |
 
 The sign-off checks give the results below.
 
