@@ -45,23 +45,24 @@ known failure and not as a pass.
   read access covering several code words counts once, and does not yet
   state the case of several RAMs in one cycle. The test expects each RAM's
   event to count once.
-* ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with
-  P = 128 at 8 Msym/s and 8-symbol guards, the first 43 decode GOOD, and from
-  report 43 (tag 43) every later burst is DROPPED with reason OVERFLOW, 77 in
-  a row. The report lag behind the burst end grows from at most 4,097
-  samples over the first ten bursts to 15,938 over the last ten, so the
-  instance falls behind the air time on these bursts and does not recover
-  once the sample buffer overflows. The stage that falls behind is not
-  visible at the ports. pbd_estim takes up to 1,903
-  cycles after the last preamble sample before it reads the unique word
-  (section 4), against a slot time of 2,400 cycles.
+* ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
+  at 8 Msym/s and 8-symbol guards, the first 43 decode GOOD, and from report
+  43 (tag 43) every later burst is DROPPED with reason OVERFLOW, 77 in a row.
+  The report lag behind the burst end grows from at most 4,097 samples over
+  the first ten bursts to 15,938 over the last ten, so the instance falls
+  behind the air time on these bursts and does not recover once the sample
+  buffer overflows. The stage that falls behind is not visible at the ports.
+  pbd_estim takes up to 1,903 cycles after the last preamble sample before it
+  reads the unique word (section 4 of this list), against a slot time of
+  2,400 cycles.
 * ``top_pilots_off`` fails on 2 of its 16 bursts, each sent 3 dB above the
   floating-point receiver's 10% point of its code. Tag 4 (16APSK, P = 32,
-  N = 2,413, A = 1,092, 22.9 dB, offset -0.23%) decodes BAD after 20
-  iterations, which matches the known weakness of long pilots-off bursts
-  with P = 32. Tag 12 (pi/2-BPSK, P = 96, N = 1,314, A = 302, 1.4 dB, offset
-  +0.41%) decodes BAD after 20 iterations and reports 1.41 dB. The other 14,
-  among them the P = 32 bursts of the other three constellations, are GOOD.
+  N = 2,413, A = 1,092, 22.9 dB, offset -150 in steps of 2^-16) decodes BAD
+  after 20 iterations with a frequency of -163, which matches the known
+  weakness of long pilots-off bursts with P = 32. Tag 12 (pi/2-BPSK, P = 96,
+  N = 1,314, A = 302, 1.4 dB, offset +271) decodes BAD after 20 iterations,
+  reports 1.41 dB and a frequency of 192. The other 14, among them the
+  P = 32 bursts of the other three constellations, are GOOD.
 
 2 Requirement targets
 =====================

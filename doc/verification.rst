@@ -408,9 +408,10 @@ The last five tests of the table work as follows.
 
 * top_idle_poll takes the bench's count of slots whose window began at
   least 400 samples before a ``STATUS`` read and that have no report after
-  it. pbd_out works on one slot at a time, so with three or more such slots
-  at least one is held by a stage from pbd_detect to pbd_ldpc, and
-  ``STATUS.idle`` must read 0. With fewer the test does not judge the bit.
+  it. pbd_out works on one slot at a time. Allowing one more slot on its way
+  into pbd_out, three or more such slots put at least one in a stage from
+  pbd_detect to pbd_ldpc, and ``STATUS.idle`` must read 0. With fewer the
+  test does not judge the bit.
 * top_ecc_multi relies on the scrub reading the same word of the two LLR
   buffers, which have the same depth, in the same cycle. The test prints the
   cycles of the two write-backs, which shows whether that held. Functional

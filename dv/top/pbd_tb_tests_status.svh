@@ -112,10 +112,11 @@ class pbd_status_tests;
     else tb_info($sformatf("%s: idle after %0d cycles", what, cycle_count - began));
   endtask
 
-  // pbd_out works on one slot at a time, so with three or more slots past
-  // their window and unreported, at least one is held by a stage from
-  // pbd_detect to pbd_ldpc and idle must read 0. The count is taken before
-  // the read and the reports after it, so it never runs ahead.
+  // pbd_out works on one slot at a time. Allowing one more slot on its way
+  // into pbd_out, three or more slots past their window and unreported put
+  // at least one in a stage from pbd_detect to pbd_ldpc, and idle must read
+  // 0. The count is taken before the read and the reports after it, so it
+  // never runs ahead.
   task idle_poll_test();
     logic [31:0]     status;
     pbd_slot_info    last = t.group_slot(0, t.group_size(0) - 1);
@@ -445,6 +446,7 @@ class pbd_status_tests;
     if (e.ref_model.outcome_count[OUT_GOOD] != total) begin
       tb_error($sformatf("%0d of %0d bursts good", e.ref_model.outcome_count[OUT_GOOD], total));
     end
+    repeat (200) @(posedge e.axil.clk);
     t.expect_counter(e, CNT_DROPPED, 0, "dropped");
     t.pass_or_fail();
   endtask
@@ -469,11 +471,15 @@ class pbd_status_tests;
     foreach (plan.slots[n]) begin
       pbd_slot_info slot = plan.slots[n];
       pbd_report_t  report;
+      shortint      esn0;
+      shortint      freq;
       if (t.report_of(e, slot, report)) begin
+        esn0 = report.esn0;
+        freq = report.freq;
         tb_info($sformatf("tag %0d modulation %0d P %0d N %0d A %0d sent at %0.2f dB: outcome %0d, %0d iterations, esn0 %0.2f dB, freq %0d",
                           slot.user_tag, slot.modulation, 32 * (slot.pre + 1), slot.nsym, slot.a_bits,
-                          real'(slot.esn0_q8) / 256.0, report.outcome, report.iterations,
-                          real'($signed(report.esn0)) / 256.0, $signed(report.freq)));
+                          real'(slot.esn0_q8) / 256.0, report.outcome, report.iterations, real'(esn0) / 256.0,
+                          int'(freq)));
       end
     end
     if (e.ref_model.outcome_count[OUT_GOOD] != plan.slots.size()) begin
