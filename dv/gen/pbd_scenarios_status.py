@@ -6,7 +6,7 @@ import numpy as np
 
 from pbd_gen import (KIND_BURST, KIND_EMPTY, MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, QM, Slot,
                      code_params)
-from pbd_scenarios import back_to_back, channel, span_end
+from pbd_scenarios import back_to_back, channel
 
 # ----------------------------------------------------------------------------
 # STATUS.idle through a held payload write
@@ -122,4 +122,4 @@ def pilots_off(rng):
 STATUS_SCENARIOS = dict(idle_poll=idle_poll, ecc_multi=ecc_multi, out_budget=out_budget, b2b_p128=b2b_p128,
                         pilots_off=pilots_off)
 
-__all__ = ["STATUS_SCENARIOS", "span_end"]
+__all__ = ["STATUS_SCENARIOS"]
