@@ -81,18 +81,40 @@ def parse_log(path, campaign):
                 continue
             raise CampaignError("unparsed line: {}".format(line))
     if done is None:
-        raise CampaignError("run did not finish (no 'TARGET {} done' line)".format(campaign))
+        raise CampaignError("{}: run did not finish (no 'TARGET {} done' line)".format(path, campaign))
     if done != len(reports):
-        raise CampaignError("{} reports counted by the run, {} lines".format(done, len(reports)))
+        raise CampaignError("{}: {} reports counted by the run, {} lines".format(path, done, len(reports)))
     return reports
 
 
-def sim_status(folder):
-    rc_path = os.path.join(folder, "rc")
-    rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
-    log = os.path.join(folder, "run.log")
-    passed = os.path.exists(log) and any(l.startswith("TEST PASSED") for l in open(log, errors="replace"))
-    return "simulation {} (rc {})".format("passed" if passed and rc == "0" else "failed", rc)
+def parse_runs(folders, campaign):
+    """Reports of every part run of a campaign, by tag. A part without a finished log fails."""
+    if not folders:
+        raise CampaignError("no simulation folder given")
+    reports = {}
+    for folder in folders:
+        for tag, fields in parse_log(os.path.join(folder, "run.log"), campaign).items():
+            if tag in reports:
+                raise CampaignError("tag {} reported by two parts".format(tag))
+            reports[tag] = fields
+    return reports
+
+
+def sim_status(folders):
+    """Outcome of the simulations of a campaign, naming the parts that failed."""
+    failed = []
+    for folder in folders:
+        rc_path = os.path.join(folder, "rc")
+        rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
+        log = os.path.join(folder, "run.log")
+        passed = os.path.exists(log) and any(l.startswith("TEST PASSED") for l in open(log, errors="replace"))
+        if not passed or rc != "0":
+            failed.append("{} rc {}".format(os.path.basename(os.path.normpath(folder)), rc))
+    if len(folders) == 1:
+        return "simulation {} (rc {})".format("failed" if failed else "passed", rc)
+    if failed:
+        return "{} of {} simulations failed: {}".format(len(failed), len(folders), ", ".join(failed))
+    return "{} simulations passed".format(len(folders))
 
 
 def write_result(path, passed):

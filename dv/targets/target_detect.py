@@ -18,7 +18,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--name", required=True)
     parser.add_argument("--gen", required=True)
-    parser.add_argument("--run", help="simulation folder holding run.log")
+    parser.add_argument("--run", nargs="+", help="simulation folders holding run.log, one per part")
     parser.add_argument("--result")
     parser.add_argument("--float-only", action="store_true")
     args = parser.parse_args()
@@ -45,9 +45,7 @@ def main():
         if args.float_only:
             return 0
 
-        rtl = campaign.parse_log(args.run + "/run.log", "detect") if args.run else None
-        if rtl is None:
-            raise campaign.CampaignError("no simulation folder given")
+        rtl = campaign.parse_runs(args.run, "detect")
         missing = [s["tag"] for s in slots if s["tag"] not in rtl]
         if missing:
             raise campaign.CampaignError("{} slots without a report, first tag {}".format(len(missing), missing[0]))

@@ -40,7 +40,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--name", required=True)
     parser.add_argument("--gen", required=True)
-    parser.add_argument("--run", help="simulation folder holding run.log")
+    parser.add_argument("--run", nargs="+", help="simulation folders holding run.log, one per part")
     parser.add_argument("--result")
     parser.add_argument("--float-only", action="store_true")
     args = parser.parse_args()
@@ -60,9 +60,7 @@ def main():
             print("{}: float receiver worst bias {:.2f} dB at P = 64 and 128 ({})".format(args.name, worst, size))
             return 0
 
-        if not args.run:
-            raise campaign.CampaignError("no simulation folder given")
-        rtl = campaign.parse_log(args.run + "/run.log", "esn0")
+        rtl = campaign.parse_runs(args.run, "esn0")
         missing = [s["tag"] for s in slots if s["tag"] not in rtl]
         if missing:
             raise campaign.CampaignError("{} bursts without a report, first tag {}".format(len(missing), missing[0]))

@@ -36,7 +36,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--name", required=True)
     parser.add_argument("--gen", required=True, help="generated scenario folder")
-    parser.add_argument("--run", help="simulation folder holding run.log")
+    parser.add_argument("--run", nargs="+", help="simulation folders holding run.log, one per part")
     parser.add_argument("--result", help="file that receives PASS or FAIL")
     parser.add_argument("--float-only", action="store_true", help="measure the float receiver alone")
     args = parser.parse_args()
@@ -45,9 +45,7 @@ def main():
         slots = [s for s in campaign.load_slots(args.gen) if s["kind"] == 0]
         rtl = None
         if not args.float_only:
-            if not args.run:
-                raise campaign.CampaignError("no simulation folder given")
-            rtl = campaign.parse_log(args.run + "/run.log", "loss")
+            rtl = campaign.parse_runs(args.run, "loss")
             missing = [s["tag"] for s in slots if s["tag"] not in rtl]
             if missing:
                 raise campaign.CampaignError("{} bursts without a report, first tag {}".format(len(missing), missing[0]))

@@ -21,7 +21,7 @@ def main():
 
     try:
         slots = campaign.load_slots(args.gen)
-        rtl = campaign.parse_log(args.run + "/run.log", "throughput")
+        rtl = campaign.parse_runs([args.run], "throughput")
         missing = [s["tag"] for s in slots if s["tag"] not in rtl]
         dropped = [t for t, r in rtl.items() if r["outcome"] == campaign.OUT_DROPPED]
         late = [t for t, r in rtl.items() if r["outcome"] == campaign.OUT_REJECTED and r["reason"] == campaign.RSN_LATE]
@@ -30,7 +30,7 @@ def main():
         good = sum(r["outcome"] == campaign.OUT_GOOD for r in decoded)
         text = ("{} of {} reports, {} dropped, {} late, {} decodes short of {} iterations, {} good "
                 "({})").format(len(rtl), len(slots), len(dropped), len(late), len(short), ITERATIONS, good,
-                               campaign.sim_status(args.run))
+                               campaign.sim_status([args.run]))
         passed = not missing and not dropped and not late and not short and len(decoded) == len(slots)
         return campaign.verdict(args.name, passed, text, args.result)
     except campaign.CampaignError as error:

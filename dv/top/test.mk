@@ -87,9 +87,11 @@ $(eval $(call regress_test,3))
 # ----------------------------------------------------------------------------
 
 TARGET_DIR := $(PBD_ROOT)/dv/targets
+target_seq  = $(wordlist 1,$(1),0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15)
 
-# $(call target_sim,test,max cycles): stimulus and RTL run of one campaign.
-# The figure's result starts as FAIL, so a run that never happens still counts.
+# $(call target_sim,test,max cycles): stimulus and RTL run of a campaign in one
+# simulation. The figure's result starts as FAIL, so a run that never happens
+# still counts.
 define target_sim
 .PHONY: gen-top_$(1) run-top_$(1)
 gen-top_$(1):
@@ -103,15 +105,39 @@ run-top_$(1): gen-top_$(1) build-top_sim
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
 endef
 
-# $(call target_figure,test,script): the figure of one campaign from its RTL run,
-# and float-<test> for the float receiver alone on the same stimulus
-define target_figure
-.PHONY: run-$(1) float-$(1)
+# $(call target_part,test,part,max cycles): one part of a split campaign
+define target_part
+.PHONY: run-top_$(1)_part$(2)
+run-top_$(1)_part$(2): gen-top_$(1) build-top_sim
+	@mkdir -p $(BUILD)/top_$(1)/part$(2)
+	@cd $(BUILD)/top_$(1)/part$(2) && rm -f coverage.dat run.log rc && $(call timed,run.time) $(BUILD)/top_sim/sim $(SIM_ARGS) \
+	  +test=$(1) +gen=$(BUILD)/gen/$(1)/part$(2) +max_cycles=$(3) > run.log 2>&1; echo $$$$? > rc
+endef
+
+# $(call target_split,test,split,parts,max cycles per part,script): a campaign
+# cut into parts after generation, one per Es/N0 point (split esn0) or runs of
+# consecutive slots (split chunk). Each part is its own simulation, so make -j
+# runs them side by side. Every slot keeps its own read span of samples, so the
+# RTL sees in its part exactly what it would see in the whole campaign.
+# run-top_<test> judges the parts as one test, and run-<test> merges their
+# reports into the campaign's figure. float-<test> runs the float receiver
+# alone on the whole stimulus.
+define target_split
+.PHONY: gen-top_$(1) run-top_$(1) run-$(1) float-$(1)
+gen-top_$(1):
+	@rm -rf $(BUILD)/gen/$(1) $(BUILD)/top_$(1)
+	@mkdir -p $(BUILD)/gen/$(1) $(BUILD)/results
+	@echo FAIL > $(BUILD)/results/$(1)
+	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
+	@$(PYTHON) $(TARGET_DIR)/split.py $(BUILD)/gen/$(1) --by $(2) --parts $(3)
+$(foreach part,$(call target_seq,$(3)),$(eval $(call target_part,$(1),$(part),$(4))))
+run-top_$(1): $(foreach part,$(call target_seq,$(3)),run-top_$(1)_part$(part))
+	@$(TARGET_DIR)/merge_runs.sh $(BUILD)/top_$(1) top_$(1) $(3)
 run-$(1): run-top_$(1)
-	@$(PYTHON) $(TARGET_DIR)/$(2) --name $(1) --gen $(BUILD)/gen/$(1) --run $(BUILD)/top_$(1) \
-	  --result $(BUILD)/results/$(1) || true
+	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) \
+	  --run $(foreach part,$(call target_seq,$(3)),$(BUILD)/top_$(1)/part$(part)) --result $(BUILD)/results/$(1) || true
 float-$(1): gen-top_$(1)
-	@$(PYTHON) $(TARGET_DIR)/$(2) --name $(1) --gen $(BUILD)/gen/$(1) --float-only
+	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) --float-only
 endef
 
 # Reduced forms run in make test. About 12,400 cycles per 1,000-symbol slot,
@@ -119,30 +145,23 @@ endef
 TESTS += top_target_loss_qpsk target_loss_qpsk top_target_loss_apsk target_loss_apsk
 TESTS += top_target_detect target_detect top_target_throughput target_throughput
 TESTS += top_target_esn0 target_esn0
-$(eval $(call target_sim,target_loss_qpsk,2500000))
-$(eval $(call target_sim,target_loss_apsk,2500000))
-$(eval $(call target_sim,target_detect,2000000))
+$(eval $(call target_split,target_loss_qpsk,esn0,7,400000,target_loss.py))
+$(eval $(call target_split,target_loss_apsk,esn0,7,400000,target_loss.py))
+$(eval $(call target_split,target_detect,chunk,4,500000,target_detect.py))
+$(eval $(call target_split,target_esn0,esn0,4,650000,target_esn0.py))
 $(eval $(call target_sim,target_throughput,1200000))
-$(eval $(call target_sim,target_esn0,2600000))
-$(eval $(call target_figure,target_loss_qpsk,target_loss.py))
-$(eval $(call target_figure,target_loss_apsk,target_loss.py))
-$(eval $(call target_figure,target_detect,target_detect.py))
-$(eval $(call target_figure,target_esn0,target_esn0.py))
 
 .PHONY: run-target_throughput
 run-target_throughput: run-top_target_throughput
 	@$(PYTHON) $(TARGET_DIR)/target_throughput.py --name target_throughput --gen $(BUILD)/gen/target_throughput \
 	  --run $(BUILD)/top_target_throughput --result $(BUILD)/results/target_throughput || true
 
-# Full forms, outside make test
-$(eval $(call target_sim,target_loss_qpsk_full,32000000))
-$(eval $(call target_sim,target_loss_apsk_full,32000000))
-$(eval $(call target_sim,target_detect_full,15000000))
-$(eval $(call target_sim,target_esn0_full,13000000))
-$(eval $(call target_figure,target_loss_qpsk_full,target_loss.py))
-$(eval $(call target_figure,target_loss_apsk_full,target_loss.py))
-$(eval $(call target_figure,target_detect_full,target_detect.py))
-$(eval $(call target_figure,target_esn0_full,target_esn0.py))
+# Full forms, outside make test, one simulation of about 7 minutes per
+# Es/N0 point (3 minutes per detection chunk and Es/N0 bias point)
+$(eval $(call target_split,target_loss_qpsk_full,esn0,7,4600000,target_loss.py))
+$(eval $(call target_split,target_loss_apsk_full,esn0,7,4600000,target_loss.py))
+$(eval $(call target_split,target_detect_full,chunk,7,2300000,target_detect.py))
+$(eval $(call target_split,target_esn0_full,esn0,7,1900000,target_esn0.py))
 
 .PHONY: targets-full
 targets-full: run-target_loss_qpsk_full run-target_loss_apsk_full run-target_detect_full run-target_esn0_full \

@@ -60,7 +60,8 @@ m_axi AW/W/B <- | pbd_out <-------------------------------------- pbd_ldpc      
 
 The requirement targets are measured by `make test` in reduced campaigns, with
 fewer bursts per point than the requirements ask for. The full campaigns run
-with `make targets-full`. The reduced figures below were measured on the
+with `make -j N targets-full`, as one simulation per Es/N0 point or detection
+chunk. The reduced figures below were measured on the
 merged design at seed 1, and the full ones on earlier designs, as the notes
 under the table say. The Pawcatuck-BDM Known Issues list what is reduced,
 failing or not yet run.
@@ -208,6 +209,7 @@ released RTL had found `m_axi_bready_o` high in reset, which is fixed.
 | `make elab`      | Yosys elaboration with latch, loop and driver checks                  |
 | `make formal`    | SymbiYosys proofs of ordering, ownership, queues and flush progress   |
 | `make mutants`   | the one-line faults of `dv/mutants/mutants.tsv`, after `make test`    |
+| `make targets-full` | the full target campaigns, one simulation per Es/N0 point or detection chunk, side by side under `-j N` |
 | `make synth`     | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 | `make pnr`       | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
 | `make gate`      | Icarus tests of the synthesized unit netlists, started from unknown state |
