@@ -14,7 +14,7 @@ failed=()
 rc=0
 for ((part = 0; part < parts; part++)); do
   run=$dir/part$part
-  verdict=$("$PBD_ROOT/dv/scripts/result.sh" "$run" "part$part")
+  verdict=$("$PBD_ROOT/dv/scripts/result.sh" "$run" "part$part" 2>&1)
   if [[ "$(cat "$dir/results/part$part" 2>/dev/null)" != PASS ]]; then
     failed+=("part$part")
     echo "$verdict"
@@ -35,7 +35,7 @@ rm -f "$dir/coverage.dat"
 databases=("$dir"/part*/coverage.dat)
 if [[ -e "${databases[0]}" ]]; then
   verilator_coverage --write "$dir/coverage.dat" "${databases[@]}" > "$dir/coverage.log" 2>&1 \
-    || { failed+=("coverage merge"); echo "coverage merge failed, see $dir/coverage.log"; }
+    || { failed+=("coverage"); echo "coverage merge failed, see $dir/coverage.log"; }
 fi
 
 if [[ ${#failed[@]} -eq 0 ]]; then
@@ -43,5 +43,5 @@ if [[ ${#failed[@]} -eq 0 ]]; then
   echo "PASS $name ($parts parts)"
 else
   echo FAIL > "$results/$name"
-  echo "FAIL $name (${failed[*]} of $parts parts)"
+  echo "FAIL $name (${failed[*]} failed, of $parts parts)"
 fi
