@@ -46,19 +46,60 @@ module pbd_estim_uw
     input  logic signed [  MUL_W-1:0] mul_i
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     UW_IDLE,
-    UW_GATE_SQUARE,
-    UW_GATE_RATIO,
-    UW_GATE_RULE,
+    UW_GATE,
     UW_FIX
   } uw_state_e;
 
   localparam logic [15:0] RATIO_MAX = 16'd64881;
   localparam int unsigned DRIFT_MAX = 511;
+  localparam int unsigned RATIO_BITS = 16;
+  localparam int unsigned QUOTIENT_BITS = 24;
+
+  // Cycles from an operand request to its product on mul_i
+  localparam int unsigned MUL_LATENCY = 2;
+
+  // ==========================================================================
+  // Step schedules
+  // ==========================================================================
+
+  // Postamble gate
+  localparam int unsigned GATE_RE_REQ = 0;
+  localparam int unsigned GATE_IM_REQ = GATE_RE_REQ + 1;
+  localparam int unsigned GATE_RE_READ = GATE_RE_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_IM_READ = GATE_IM_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_POWER = GATE_IM_READ + 1;
+  localparam int unsigned GATE_SCALE = GATE_POWER + 1;
+  localparam int unsigned GATE_NORM = GATE_SCALE + 1;
+  localparam int unsigned GATE_DIV_FIRST = GATE_NORM + 1;
+  localparam int unsigned GATE_DIV_LAST = GATE_DIV_FIRST + RATIO_BITS - 1;
+  localparam int unsigned GATE_CLAMP = GATE_DIV_LAST + 1;
+  localparam int unsigned GATE_DSQ_REQ = GATE_CLAMP + 1;
+  localparam int unsigned GATE_FACTOR_REQ = GATE_DSQ_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_FACTOR_READ = GATE_FACTOR_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_FACTOR_ONE = GATE_FACTOR_READ + 1;
+  localparam int unsigned GATE_LOW_REQ = GATE_FACTOR_ONE + 1;
+  localparam int unsigned GATE_HIGH_REQ = GATE_LOW_REQ + 1;
+  localparam int unsigned GATE_LOW_READ = GATE_LOW_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_HIGH_READ = GATE_HIGH_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_DONE = GATE_HIGH_READ + 1;
+
+  // Unique-word refinement
+  localparam int unsigned FIX_SPAN_REQ = 0;
+  localparam int unsigned FIX_SPAN_READ = FIX_SPAN_REQ + MUL_LATENCY;
+  localparam int unsigned FIX_SIGN = FIX_SPAN_READ + 1;
+  localparam int unsigned FIX_DIV_FIRST = FIX_SIGN + 1;
+  localparam int unsigned FIX_DIV_LAST = FIX_DIV_FIRST + QUOTIENT_BITS - 1;
+  localparam int unsigned FIX_QUOTIENT = FIX_DIV_LAST + 1;
+  localparam int unsigned FIX_BACK_REQ = FIX_QUOTIENT + 1;
+  localparam int unsigned FIX_DRIFT = FIX_QUOTIENT + 1;
+  localparam int unsigned FIX_BACK_READ = FIX_BACK_REQ + MUL_LATENCY;
+  localparam int unsigned FIX_DONE = FIX_BACK_READ + 1;
 
   uw_state_e state_q;
   logic [5:0] step_q;
+  int unsigned step;
 
   logic signed [FREQ_W-1:0] uw_dfreq_q;
   logic signed [FREQ_W+8:0] uw_back_q;
@@ -66,6 +107,14 @@ module pbd_estim_uw
   // ==========================================================================
   // Sequencer
   // ==========================================================================
+
+  logic gate_step_done;
+  logic fix_step_done;
+
+  assign step = 32'(step_q);
+
+  assign gate_step_done = (state_q == UW_GATE) && (step == GATE_DONE);
+  assign fix_step_done = (state_q == UW_FIX) && (step == FIX_DONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,30 +129,13 @@ module pbd_estim_uw
         UW_IDLE: begin
           step_q <= '0;
           if (gate_start_i) begin
-            state_q <= UW_GATE_SQUARE;
+            state_q <= UW_GATE;
           end else if (fix_start_i) begin
             state_q <= UW_FIX;
           end
         end
-        UW_GATE_SQUARE: begin
-          if (step_q == 6'd2) begin
-            state_q <= UW_GATE_RATIO;
-            step_q  <= '0;
-          end
-        end
-        UW_GATE_RATIO: begin
-          if (step_q == 6'd20) begin
-            state_q <= UW_GATE_RULE;
-            step_q  <= '0;
-          end
-        end
-        UW_GATE_RULE: begin
-          if (step_q == 6'd10) begin
-            state_q <= UW_IDLE;
-          end
-        end
         default: begin
-          if (step_q == 6'd32) begin
+          if (gate_step_done || fix_step_done) begin
             state_q <= UW_IDLE;
           end
         end
@@ -111,8 +143,8 @@ module pbd_estim_uw
     end
   end
 
-  assign gate_done_o = (state_q == UW_GATE_RULE) && (step_q == 6'd10);
-  assign fix_done_o  = (state_q == UW_FIX) && (step_q == 6'd32);
+  assign gate_done_o = gate_step_done;
+  assign fix_done_o  = fix_step_done;
 
   // ==========================================================================
   // Postamble gate: signal fraction r = |sum|^2 / (2 P E)
@@ -175,65 +207,65 @@ module pbd_estim_uw
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == UW_GATE_SQUARE && step_q == 6'd2) begin
-      sum_square_re_q <= 44'(mul_i);
-    end
-    if (state_q == UW_GATE_RATIO) begin
-      unique case (step_q)
-        6'd0: sum_square_im_q <= 44'(mul_i);
-        6'd1: sum_power_q <= sum_square_re_q + sum_square_im_q;
-        6'd2: begin
-          snr_num_q <= 60'(sum_power_q) << {shift_i, 1'b0};
-          snr_den_q <= energy_times_p;
+    if (state_q == UW_GATE) begin
+      if (step == GATE_RE_READ) begin
+        sum_square_re_q <= 44'(mul_i);
+      end
+      if (step == GATE_IM_READ) begin
+        sum_square_im_q <= 44'(mul_i);
+      end
+      if (step == GATE_POWER) begin
+        sum_power_q <= sum_square_re_q + sum_square_im_q;
+      end
+      if (step == GATE_SCALE) begin
+        snr_num_q <= 60'(sum_power_q) << {shift_i, 1'b0};
+        snr_den_q <= energy_times_p;
+      end
+      if (step == GATE_NORM) begin
+        div_rem_q <= 21'(snr_num_q >> snr_shift);
+        div_den_q <= 21'(snr_den_q >> snr_shift);
+        ratio_q   <= '0;
+      end
+      if (step == GATE_DIV_FIRST) begin
+        ratio_sat_q <= (21'(snr_num_q >> snr_shift) >= 21'(snr_den_q >> snr_shift))
+                       || (snr_num_q >> snr_shift) > 60'h1F_FFFF;
+      end
+
+      // restoring division, one ratio bit per step
+      if (step >= GATE_DIV_FIRST && step <= GATE_DIV_LAST) begin
+        if ({div_rem_q, 1'b0} >= {1'b0, div_den_q}) begin
+          div_rem_q <= 21'({div_rem_q, 1'b0} - {1'b0, div_den_q});
+          ratio_q   <= {ratio_q[14:0], 1'b1};
+        end else begin
+          div_rem_q <= {div_rem_q[19:0], 1'b0};
+          ratio_q   <= {ratio_q[14:0], 1'b0};
         end
-        6'd3: begin
-          div_rem_q <= 21'(snr_num_q >> snr_shift);
-          div_den_q <= 21'(snr_den_q >> snr_shift);
-          ratio_q   <= '0;
+      end
+
+      // Estimates above 20 dB are held at 20 dB, the top of the operating
+      // range, because the on-time energy reads low at high Es/N0.
+      if (step == GATE_CLAMP) begin
+        if (div_den_q == '0) begin
+          ratio_q <= '0;
+        end else if (ratio_sat_q || ratio_q > RATIO_MAX) begin
+          ratio_q <= RATIO_MAX;
         end
-        6'd4: begin
-          ratio_sat_q <= (21'(snr_num_q >> snr_shift) >= 21'(snr_den_q >> snr_shift))
-                         || (snr_num_q >> snr_shift) > 60'h1F_FFFF;
-          if ({div_rem_q, 1'b0} >= {1'b0, div_den_q}) begin
-            div_rem_q <= 21'({div_rem_q, 1'b0} - {1'b0, div_den_q});
-            ratio_q   <= {ratio_q[14:0], 1'b1};
-          end else begin
-            div_rem_q <= {div_rem_q[19:0], 1'b0};
-            ratio_q   <= {ratio_q[14:0], 1'b0};
-          end
-        end
-        // Estimates above 20 dB are held at 20 dB, the top of the operating
-        // range, because the on-time energy reads low at high Es/N0.
-        6'd20: begin
-          if (div_den_q == '0) begin
-            ratio_q <= '0;
-          end else if (ratio_sat_q || ratio_q > RATIO_MAX) begin
-            ratio_q <= RATIO_MAX;
-          end
-        end
-        default: begin
-          if ({div_rem_q, 1'b0} >= {1'b0, div_den_q}) begin
-            div_rem_q <= 21'({div_rem_q, 1'b0} - {1'b0, div_den_q});
-            ratio_q   <= {ratio_q[14:0], 1'b1};
-          end else begin
-            div_rem_q <= {div_rem_q[19:0], 1'b0};
-            ratio_q   <= {ratio_q[14:0], 1'b0};
-          end
-        end
-      endcase
-    end
-    if (state_q == UW_GATE_RULE) begin
-      unique case (step_q)
-        6'd4: gate_q24_q <= 41'(mul_i);
-        6'd5: begin
-          gate_one_q <= 41'(gate_q24_q) + 41'(1 << 24);
-          gate_rhs_q <= 58'(gate_q24_q) << 16;
-        end
-        6'd8: gate_lhs_low_q <= 37'(mul_i);
-        6'd9: gate_lhs_q <= (58'(mul_i) << 21) + 58'(gate_lhs_low_q);
-        default: begin
-        end
-      endcase
+      end
+
+      // gate factor G in Q24 and the two sides of the test
+      if (step == GATE_FACTOR_READ) begin
+        gate_q24_q <= 41'(mul_i);
+      end
+      if (step == GATE_FACTOR_ONE) begin
+        gate_one_q <= 41'(gate_q24_q) + 41'(1 << 24);
+        gate_rhs_q <= 58'(gate_q24_q) << 16;
+      end
+      if (step == GATE_LOW_READ) begin
+        gate_lhs_low_q <= 37'(mul_i);
+      end
+      if (step == GATE_HIGH_READ) begin
+        gate_lhs_q <= (58'(mul_i) << 21) + 58'(gate_lhs_low_q);
+      end
     end
   end
 
@@ -272,17 +304,17 @@ module pbd_estim_uw
 
   always_ff @(posedge clk_i) begin
     if (state_q == UW_FIX) begin
-      if (step_q == 6'd2) begin
+      if (step == FIX_SPAN_READ) begin
         uw_error_q  <= signed'(uw_angle_i) - signed'(base_angle_i) - 16'(39'(mul_i) >>> 9);
         uw_rem_q    <= '0;
         uw_quot_q   <= '0;
         drift_rem_q <= '0;
         drift_neg_q <= delta_i[DELTA_W-1];
         drift_quot_q <= {delta_abs, 8'h00};
-      end else if (step_q == 6'd3) begin
+      end else if (step == FIX_SIGN) begin
         uw_neg_q  <= uw_error_q[15];
         uw_quot_q <= {(uw_error_q[15] ? 16'(-uw_error_q) : 16'(uw_error_q)), 8'h00};
-      end else if (step_q >= 6'd4 && step_q <= 6'd27) begin
+      end else if (step >= FIX_DIV_FIRST && step <= FIX_DIV_LAST) begin
         // restoring divisions by D, quotients shifted in from the right
         if ({uw_rem_q, uw_quot_q[23]} >= 24'(distance)) begin
           uw_rem_q  <= 23'({uw_rem_q, uw_quot_q[23]} - 24'(distance));
@@ -298,10 +330,10 @@ module pbd_estim_uw
           drift_rem_q  <= {drift_rem_q[21:0], drift_quot_q[23]};
           drift_quot_q <= {drift_quot_q[22:0], 1'b0};
         end
-      end else if (step_q == 6'd28) begin
+      end else if (step == FIX_QUOTIENT) begin
         uw_dfreq_q  <= uw_neg_q ? -FREQ_W'(uw_quot_q) : FREQ_W'(uw_quot_q);
         drift_abs_q <= 23'((drift_quot_q + 24'd1) >> 1);
-      end else if (step_q == 6'd29) begin
+      end else if (step == FIX_DRIFT) begin
         // Held to the report range, which also keeps the interpolator
         // within one sample of its start over the longest burst
         if (drift_abs_q > 23'(DRIFT_MAX)) begin
@@ -309,7 +341,7 @@ module pbd_estim_uw
         end else begin
           drift_q <= drift_neg_q ? -16'(drift_abs_q) : 16'(drift_abs_q);
         end
-      end else if (step_q == 6'd31) begin
+      end else if (step == FIX_BACK_READ) begin
         uw_back_q <= (FREQ_W + 9)'(mul_i);
       end
     end
@@ -320,33 +352,37 @@ module pbd_estim_uw
   // ==========================================================================
 
   // Operands for the shared multiplier of pbd_estim_solve, whose product
-  // returns on mul_i two cycles after the request. The gate product
-  // ratio (1 + G) is taken in two halves of the 41-bit factor.
+  // returns on mul_i MUL_LATENCY cycles after the request. The gate product
+  // ratio (1 + G) is taken in two halves of the 41-bit factor. Outside its
+  // request steps the multiplier forms the preamble phase step df (2P - 2),
+  // which the refinement reads at FIX_BACK_READ.
   always_comb begin
     mul_a_o = MUL_A_W'(uw_dfreq_q);
     mul_b_o = MUL_B_W'(signed'({1'b0, twice_p}) - 10'sd2);
     unique case (state_q)
-      UW_GATE_SQUARE: begin
-        mul_a_o = MUL_A_W'(step_q == 6'd0 ? sum_re_i : sum_im_i);
-        mul_b_o = MUL_B_W'(step_q == 6'd0 ? sum_re_i : sum_im_i);
-      end
-      UW_GATE_RULE: begin
-        if (step_q == 6'd0) begin
+      UW_GATE: begin
+        if (step == GATE_RE_REQ) begin
+          mul_a_o = MUL_A_W'(sum_re_i);
+          mul_b_o = MUL_B_W'(sum_re_i);
+        end else if (step == GATE_IM_REQ) begin
+          mul_a_o = MUL_A_W'(sum_im_i);
+          mul_b_o = MUL_B_W'(sum_im_i);
+        end else if (step == GATE_DSQ_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, distance}));
           mul_b_o = MUL_B_W'(signed'({1'b0, distance}));
-        end else if (step_q == 6'd2) begin
+        end else if (step == GATE_FACTOR_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, mul_i[25:0]}));
           mul_b_o = MUL_B_W'(signed'({1'b0, gate_const}));
-        end else if (step_q == 6'd6) begin
+        end else if (step == GATE_LOW_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
           mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[20:0]}));
-        end else begin
+        end else if (step == GATE_HIGH_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
           mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[40:21]}));
         end
       end
       UW_FIX: begin
-        if (step_q == 6'd0) begin
+        if (step == FIX_SPAN_REQ) begin
           mul_a_o = MUL_A_W'(freq_i);
           mul_b_o = MUL_B_W'(signed'({1'b0, uw_span_q}));
         end
@@ -361,7 +397,7 @@ module pbd_estim_uw
       refine_q <= 1'b0;
     end else if (clear_i || gate_start_i) begin
       refine_q <= 1'b0;
-    end else if (state_q == UW_GATE_RULE && step_q == 6'd10) begin
+    end else if (gate_step_done) begin
       refine_q <= (gate_lhs_q > gate_rhs_q);
     end
   end
