@@ -373,10 +373,15 @@ the report field. The limit also keeps the interpolator within one sample of
 its start over a 4,096-symbol burst. The timing at symbol 0 is the preamble
 timing less d (P - 1) samples, and the phase refers to that instant.
 
-``pbd_estim_uw`` decides whether the unique word may refine the frequency.
-Its 41-bit gate factor is multiplied in two halves on the shared multiplier.
-The correction is applied only when the preamble signal-to-noise ratio
-exceeds 29.2 D^2 / P^3, which keeps four standard deviations of the phase
+``pbd_estim_uw`` decides whether the unique word may refine the frequency,
+by the refinement rule of the Pawcatuck-BDM Interface Specification, section
+4.5. The preamble Es/N0 is r / (1 - r), where r is the signal fraction of the
+on-time energy, and the test r (1 + G) > G against G = 48 D^2 / P^3 needs no
+division. The 41-bit gate factor is multiplied in two halves on the shared
+multiplier. The threshold allows for this unit's preamble estimate, which is
+not efficient at P = 32. Its frequency error there has an RMS of 44.5 in
+2^-16 at 15 dB (``make run-estim_unit``), 1.8 times the Cramér-Rao bound of
+25.1, and the threshold leaves five of its standard deviations of the phase
 across D within half a cycle. The phase error at the unique word, sampled at
 its own timing, then gives a frequency correction by a second restoring
 division by D, run in step with the drift division. Otherwise the residual
@@ -459,10 +464,10 @@ listed below as mean, RMS and allowed mean, in steps of each field.
 ====== ====== ======================== ===================== ======================
 P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
 ====== ====== ======================== ===================== ======================
-32     20     -1.00, 28.35, 18.94      -1.05, 3.01, 4.51     22.4, 495.7, 380.3
-64     38     1.53, 6.59, 6.84         0.39, 3.89, 3.65      -47.6, 255.2, 267.0
+32     20     -1.10, 32.44, 23.54      -1.05, 3.01, 4.51     24.5, 519.4, 432.1
+64     38     -0.63, 12.19, 9.73       0.39, 3.89, 3.65      20.5, 357.6, 331.3
 96     4      0.75, 2.06, 4.47         -1.75, 3.28, 6.64     -50.3, 129.6, 422.8
-128    51     -0.04, 3.73, 3.44        0.00, 3.07, 4.37      -9.2, 358.1, 266.5
+128    51     -0.10, 3.89, 3.62        0.00, 3.07, 4.37      -6.1, 358.6, 272.8
 ====== ====== ======================== ===================== ======================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
@@ -525,7 +530,7 @@ contains five submodules.
   step are formed from it by shift and add.
 * ``pbd_track_loop`` applies the gain, interpolates the phase between anchors
   and runs the decision-directed second-order loop with the gains of
-  ``SH_LOOP_GAIN``. The error of a symbol is folded in when the symbol three
+  ``SH_LOOP_GAIN``, widened at the start of a burst without pilots. The error of a symbol is folded in when the symbol three
   later issues. The loop also makes the unique-word decisions.
 
 The loop recursion takes four cycles per symbol, so a symbol issues only in
@@ -550,6 +555,32 @@ Phase   Multiplier pair and adder          Third multiplier                Other
 The rotated symbols and the phase error are rounded half up. The wide sum is
 clipped with one fraction bit kept, and a 16-bit increment adds the fraction,
 so no stage holds more than one add above 16 bits.
+
+Without pilots only the loop removes the frequency error that the preamble
+estimate leaves, and that error may reach the bound of the Pawcatuck-BDM
+Interface Specification, section 4.5. At P = 32 and 16 dB the bound is 113 in
+2^-16, a phase walk of half a cycle in 290 symbols, and the postamble refines
+the estimate only in bursts of up to about 190 symbols. The gains of
+``SH_LOOP_GAIN`` are set for tracking, and at their reset values they do not
+pull in such an error on 16APSK. A burst without pilots therefore starts the
+loop at acquisition gains of 2^-4 (proportional) and 2^-10 (integral), a
+natural frequency of 1/32 per symbol with damping 1, and every 256 symbols
+halves the proportional gain and quarters the integral gain, which halves
+the natural frequency at the same damping. Where a register gain is larger,
+it is used instead. With pilots the anchors remove the frequency error every
+64 symbols, and the register gains apply throughout. The gains of a frame are
+registered at its issue, from the count of symbols issued since the
+preamble.
+
+The loop pulls the error in, rather than the specification rejecting long
+bursts without pilots. A length limit would have to follow the reach of the
+postamble, which at 16 dB ends at about 190 symbols for P = 32 and 510 for
+P = 64, and so would bar most 8PSK and 16APSK bursts without pilots. The
+wider loop costs a shift and a comparison per gain. The acquisition gains
+were chosen with a symbol-level model of the loop and its four-symbol delay.
+A natural frequency of 1/16 slipped cycles on QPSK at 2 to 4 dB, and 1/64
+did not pull in 16APSK at 15 dB. The floating-point receiver applies the
+same schedule.
 
 The context leaves once the preamble estimate is done, ahead of the first data
 symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and

@@ -376,7 +376,14 @@ SH_LOOP_GAIN      [31:16] Integral gain of the phase loop, unsigned
                           Q0.16. Both gains scale the phase detector
                           output Im(y conj(d)), which follows the sine
                           of the phase error. The reset values are the
-                          gains of the target measurements.
+                          gains of the target measurements. In a burst
+                          without pilots the loop uses the larger of
+                          each register gain and an acquisition gain,
+                          which starts at 0x1000 (proportional) and
+                          0x0040 (integral) after the preamble and is
+                          halved (proportional) and quartered
+                          (integral) every 256 symbols, seven times
+                          at most (to 0x0020 and 0).
 SH_APSK_RADII     [15:0]  Inner radius r1, unsigned Q2.14
 SH_APSK_RADII     [31:16] Outer radius r2, unsigned Q2.14
 SH_LLR_SCALE      [15:0]  Multiplier after noise scaling, unsigned Q8.8
@@ -668,18 +675,34 @@ postamble.
 =========== ===================================================================
 Field       Known symbols used
 =========== ===================================================================
-freq        The preamble. The postamble is added whenever Es/N0 is at least
-            58.4 D^2 / P^3 (linear). At that level the phase across D that
-            the preamble estimate predicts has a standard deviation of a
-            twentieth of a cycle, so its branch is unambiguous. The
-            postamble may also be added below that level, and the bound of
-            the preamble alone then still holds. Pilots do not enter
-            ``freq``, because they serve the phase tracking.
+freq        The preamble, and the postamble under the refinement rule
+            below. Pilots do not enter ``freq``, because they serve the
+            phase tracking.
 timing      The preamble and the postamble, fitted jointly with ``drift`` to
 drift       the symbol times of section 4.4.
 esn0        The preamble, the postamble and every full pilot block. A pilot
             block cut short by the postamble is not counted.
 =========== ===================================================================
+
+The postamble gives the frequency through the phase that it measures across
+D, which is known only to within whole cycles, so it is added only where the
+preamble estimate predicts that phase well enough. The refinement rule is as
+follows.
+
+* The postamble is added to ``freq`` when the Es/N0 estimated from the
+  preamble, held at 20 dB, is at least 48 D^2 / P^3 (linear).
+* The bound of ``freq`` counts the postamble when the Es/N0 of the burst is at
+  least 192 D^2 / P^3 and 48 D^2 / P^3 does not exceed 20 dB. Otherwise it
+  counts the preamble alone.
+
+At the threshold the phase across D that a preamble estimate at the
+Cramér-Rao bound predicts has a standard deviation of 0.056 cycle. Half a
+cycle is therefore 8.9 of them, and still 5 for an estimator whose standard
+deviation is 1.8 times the bound, so a wrong branch is taken on fewer than one
+burst in a million. The bound counts the postamble only 6 dB above the
+threshold, so that the error of the Es/N0 estimate from the preamble does not
+decide which bound applies. Between the two levels the postamble only
+narrows the error, and the bound of the preamble alone holds.
 
 Let K be the set of indices ``k`` of the known symbols used, L their number,
 ``m`` their mean and S the sum of ``(k - m)^2`` over K. With rho the Es/N0 of

@@ -197,12 +197,21 @@ The limitations below are known in the design as it stands.
   macros, in every test, and the scrub of the SECDED wrappers waits for a
   cycle without a functional access to its word. The assertion covers the
   tests that ran, not every reachable state.
-* With the reset loop gains and pilots off, a residual frequency of 1e-4
-  cycle per symbol leaves 16APSK with a 64-symbol mean phase error of about
-  8 degrees while the loop pulls in. ``make run-track_apsk_dd`` passes with
-  7.6 degrees at worst against its limit of 8, and another draw of the same
-  scenario reached 8.7 degrees with 10 of 920 symbols beyond the decision
-  limit. Every requirement target runs with pilots on.
+* The acquisition gains of the phase loop in bursts without pilots pull in
+  a limited frequency error, and the preamble estimate at P = 32 can leave
+  more. A symbol-level model of the loop with its four-symbol delay, run
+  outside ``make test`` on 1,000-symbol bursts with the reset gains, kept
+  16APSK at 15 dB in lock up to about 5e-4 cycle per symbol (33 in 2^-16) in
+  16 of 16 bursts and lost lock (more than 5% of the symbols beyond the
+  decision limit) in 4 of 16 at 1e-3, against a bound of 126 in 2^-16 at
+  P = 32. QPSK at 3 dB lost lock in 1 to 3 of 16 bursts at every error up to
+  1e-3. No top-level test measures the pull-in range of the RTL.
+* The preamble frequency estimate of pbd_estim is not efficient at P = 32.
+  Its RMS error of 44.5 in 2^-16 at 15 dB (``make run-estim_unit``) is 1.8
+  times the Cramér-Rao bound, so the bound of section 4.5 of the
+  interface specification, five standard deviations of the Cramér-Rao bound,
+  is 2.8 of its standard deviations, and about 0.5% of bursts with P = 32
+  that the postamble does not refine can exceed it.
 * In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
   row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
   specification allows this, and it has not been investigated.

@@ -24,6 +24,20 @@ PUNCT_COLS   = 2
 FILLER_LLR   = 1.0e4
 OUTCOMES     = ("GOOD", "BAD", "NOT_DETECTED", "REJECTED", "DROPPED", "FLUSHED")
 
+# Postamble refinement from a preamble Es/N0, held at 20 dB, of REFINE_GATE
+# D^2 / P^3, and the accuracy bound that counts the postamble from
+# REFINED_BOUND D^2 / P^3
+REFINE_GATE   = 48.0
+REFINED_BOUND = 192.0
+GATE_ESN0_MAX = 100.0
+
+# Loop gains without pilots: acquisition gains halved in natural frequency
+# every ACQ_STEP symbols after the preamble, never below the register gains
+ACQ_KP     = 0x1000
+ACQ_KI     = 0x0040
+ACQ_STEP   = 256
+ACQ_LAST   = 7
+
 
 @dataclass
 class Settings:
@@ -332,8 +346,7 @@ def demodulate(y, slot, settings):
 
     # postamble refinement only while the branch stays unambiguous
     span = slot.nsym - UW_LEN / 2.0 - 0.5 - centre_pre
-    sigma = np.sqrt(6.0 / ((2 * np.pi) ** 2 * snr * preamble_len * (preamble_len ** 2 - 1)))
-    if 3.0 * sigma * span < 0.5:
+    if min(snr, GATE_ESN0_MAX) >= REFINE_GATE * span ** 2 / preamble_len ** 3:
         k_uw = np.arange(slot.nsym - UW_LEN, slot.nsym)
         z_uw = r[k_uw] * np.conj(known[k_uw])
         centre_uw = k_uw.mean()
@@ -378,6 +391,10 @@ def demodulate(y, slot, settings):
     nu = 0.0
     out = np.zeros(slot.nsym, dtype=complex)
     for k in range(preamble_len, slot.nsym):
+        if not slot.pilots:
+            stage = min((k - preamble_len) // ACQ_STEP, ACQ_LAST)
+            kp = max(settings.loop_kp, ACQ_KP >> stage) / 65536.0
+            ki = max(settings.loop_ki, ACQ_KI >> (2 * stage)) / 65536.0
         x = r[k] * np.exp(-1j * psi)
         out[k] = x
         if is_data[k]:
@@ -531,7 +548,8 @@ def accuracy_limits(slot, mf_sel=3, phase_noise=0.0):
     alpha = ROLL_OFFS[mf_sel]
     xi = 1.0 / 12.0 + alpha ** 2 * (0.25 - 2.0 / np.pi ** 2)
     distance = slot.nsym - preamble / 2.0 - 8.0
-    refined = rho >= 58.4 * distance ** 2 / preamble ** 3
+    reach = distance ** 2 / preamble ** 3
+    refined = rho >= REFINED_BOUND * reach and REFINE_GATE * reach <= GATE_ESN0_MAX
 
     k = known_indices(slot.nsym, preamble, refined)
     spread = np.sum((k - k.mean()) ** 2)

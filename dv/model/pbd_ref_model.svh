@@ -782,7 +782,8 @@ class pbd_ref_model;
     xi       = 1.0 / 12.0 + alpha * alpha * (0.25 - 2.0 / (pi * pi));
     walk     = 2.0 * $pow(chan.phase_noise_of(slot.index), 2.0);
     distance = nsym - preamble / 2.0 - 8.0;
-    refined  = rho >= 58.4 * distance * distance / $pow(preamble, 3.0);
+    refined  = rho >= 192.0 * distance * distance / $pow(preamble, 3.0) &&
+               48.0 * distance * distance / $pow(preamble, 3.0) <= 100.0;
 
     // frequency from the preamble, and the postamble where it must refine
     known_spread(nsym, preamble, refined, count, mean, spread);

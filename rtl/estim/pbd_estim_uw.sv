@@ -150,9 +150,8 @@ module pbd_estim_uw
   // Postamble gate: signal fraction r = |sum|^2 / (2 P E)
   // ==========================================================================
 
-  // The unique word may refine the frequency only if four standard
-  // deviations of the preamble estimate turn the phase across the distance D
-  // by less than half a cycle: SNR > 29.2 D^2 / P^3, with r / (1 - r) for SNR.
+  // The unique word refines the frequency when r / (1 - r), the preamble
+  // Es/N0, is at least G = 48 D^2 / P^3, tested as r (1 + G) > G.
   logic [43:0] sum_power_q;
   logic [36:0] gate_lhs_low_q;
   logic [43:0] sum_square_re_q;
@@ -178,10 +177,10 @@ module pbd_estim_uw
 
   always_comb begin
     unique case (pre_i)
-      PRE_32:  gate_const = 15'd14950;
-      PRE_64:  gate_const = 15'd1869;
-      PRE_96:  gate_const = 15'd554;
-      default: gate_const = 15'd234;
+      PRE_32:  gate_const = 15'd24576;
+      PRE_64:  gate_const = 15'd3072;
+      PRE_96:  gate_const = 15'd910;
+      default: gate_const = 15'd384;
     endcase
   end
 

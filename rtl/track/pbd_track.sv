@@ -242,6 +242,7 @@ module pbd_track
       .rst_ni      (rst_ni),
       .clear_i     (clear_units),
       .mod_i       (slot_q.desc.modulation),
+      .pilots_i    (slot_q.desc.pilots),
       .kp_i        (cfg.loop_kp),
       .ki_i        (cfg.loop_ki),
       .apsk_r1_i   (cfg.apsk_r1),

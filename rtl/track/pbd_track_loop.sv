@@ -13,6 +13,7 @@ module pbd_track_loop
     input logic clear_i,
 
     input pbd_mod_e               mod_i,
+    input logic                   pilots_i,
     input logic     [       15:0] kp_i,
     input logic     [       15:0] ki_i,
     input logic     [       15:0] apsk_r1_i,
@@ -47,6 +48,12 @@ module pbd_track_loop
 
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned LOOP_STAGES = 10;
+
+  // Acquisition gains without pilots
+  localparam logic [15:0] ACQ_KP = 16'h1000;
+  localparam logic [15:0] ACQ_KI = 16'h0040;
+  localparam int unsigned ACQ_STEP_LOG2 = 8;
+  localparam int unsigned ACQ_LAST = 7;
 
   typedef struct packed {
     pbd_symbol_t      symbol;
@@ -123,18 +130,18 @@ module pbd_track_loop
   // Gain normalization
   // ==========================================================================
 
-  logic                     gain_busy_q;
-  entry_t                   gain_entry_q;
-  logic signed [      15:0] gain_i_q;
-  logic signed [      33:0] gain_prod_q;
-  logic                     gain_push;
-  entry_t                   gain_out;
-  logic                     skid_in_ready;
-  logic                     skid_out_valid;
-  logic                     skid_out_ready;
-  entry_t                   skid_out;
-  logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
-  logic                     ent_take;
+  logic                                   gain_busy_q;
+  entry_t                                 gain_entry_q;
+  logic signed [                    15:0] gain_i_q;
+  logic signed [                    33:0] gain_prod_q;
+  logic                                   gain_push;
+  entry_t                                 gain_out;
+  logic                                   skid_in_ready;
+  logic                                   skid_out_valid;
+  logic                                   skid_out_ready;
+  entry_t                                 skid_out;
+  logic        [$clog2(SKID_DEPTH+1)-1:0] skid_count;
+  logic                                   ent_take;
 
   // Entries wait for run_i because the gain of the slot is known only then,
   // and a symbol scaled earlier would carry the previous slot's gain.
@@ -328,8 +335,8 @@ module pbd_track_loop
           pair_b_x = '0;
           pair_b_y = '0;
         end
-        gain_x   = err_q;
-        gain_y   = {1'b0, kp_q};
+        gain_x = err_q;
+        gain_y = {1'b0, kp_q};
       end
       PH_ROT_A: begin
         pair_a_x = entry_symbol_q.i;
@@ -366,12 +373,26 @@ module pbd_track_loop
   logic signed [LOOP_W-1:0] integ_q;
   logic signed [LOOP_W-1:0] step_sum_q;
 
-  // The bank gains are held for the slot, so they are registered here to
-  // keep the bank select out of the multiplier path.
+  // Without pilots nothing else removes the residual frequency of the
+  // preamble estimate, so the loop starts at a natural frequency of 1/32
+  // with damping 1 and halves it every 256 symbols, never going below the
+  // bank gains.
+  logic        [NSYM_W-1:0] acq_stage_full;
+  logic        [       2:0] acq_stage;
+  logic        [      15:0] acq_kp;
+  logic        [      15:0] acq_ki;
+
+  assign acq_stage_full = issued_q >> ACQ_STEP_LOG2;
+  assign acq_stage = (acq_stage_full > NSYM_W'(ACQ_LAST)) ? 3'(ACQ_LAST) : 3'(acq_stage_full);
+  assign acq_kp = ACQ_KP >> acq_stage;
+  assign acq_ki = ACQ_KI >> {acq_stage, 1'b0};
+
+  // Gains are registered at issue for the products of that frame, which
+  // also keeps the bank select out of the multiplier path.
   always_ff @(posedge clk_i) begin
-    kp_q <= kp_i;
-    ki_q <= ki_i;
     if (issue) begin
+      kp_q  <= (!pilots_i && acq_kp > kp_i) ? acq_kp : kp_i;
+      ki_q  <= (!pilots_i && acq_ki > ki_i) ? acq_ki : ki_i;
       err_q <= lag_reached ? err_value : 16'sd0;
     end
   end
@@ -432,10 +453,10 @@ module pbd_track_loop
   always_ff @(posedge clk_i) begin
     if (phase_q == PH_ISSUE) begin
       entry_symbol_q <= skid_out.symbol;
-      entry_info_q  <= '{kind: skid_out.kind, ref_bits: skid_out.ref_bits, odd: skid_out.odd};
-      total_phase_q <= base_q + interp_q[SLOPE_W-1-:PHASE_W] + phase_acc_q[LOOP_W-1-:PHASE_W];
-      rot_q_q       <= rot_sum;
-      info_q        <= entry_info_q;
+      entry_info_q   <= '{kind: skid_out.kind, ref_bits: skid_out.ref_bits, odd: skid_out.odd};
+      total_phase_q  <= base_q + interp_q[SLOPE_W-1-:PHASE_W] + phase_acc_q[LOOP_W-1-:PHASE_W];
+      rot_q_q        <= rot_sum;
+      info_q         <= entry_info_q;
     end
 
     if (phase_q == PH_OUTPUT) begin
@@ -472,8 +493,7 @@ module pbd_track_loop
   assign out_symbol_o.i = rot_i_q;
   assign out_symbol_o.q = rot_q_q;
   assign uw_valid_o = loop_valid_q[4] && (info_q.kind == KIND_UW);
-  assign uw_error_o        = (rot_i_q[15] != info_q.ref_bits[0])
-                           || (rot_q_q[15] != info_q.ref_bits[1]);
+  assign uw_error_o = (rot_i_q[15] != info_q.ref_bits[0]) || (rot_q_q[15] != info_q.ref_bits[1]);
 
   // ==========================================================================
   // Decision
@@ -542,13 +562,13 @@ module pbd_track_loop
     end
 
     if (phase_q == PH_OUTPUT) begin
-      dec_i_q  <= rot_i_q;
-      dec_q_q  <= rot_q_q;
-      abs_q_q  <= magnitude(rot_q_q);
-      sum_iq_q <= 17'(rot_i_q) + 17'(rot_q_q);
-      dif_qi_q <= 17'(rot_q_q) - 17'(rot_i_q);
-      i_t22_q  <= t22_prod[31:16];
-      i_t30_q  <= t30_prod[31:16];
+      dec_i_q   <= rot_i_q;
+      dec_q_q   <= rot_q_q;
+      abs_q_q   <= magnitude(rot_q_q);
+      sum_iq_q  <= 17'(rot_i_q) + 17'(rot_q_q);
+      dif_qi_q  <= 17'(rot_q_q) - 17'(rot_i_q);
+      i_t22_q   <= t22_prod[31:16];
+      i_t30_q   <= t30_prod[31:16];
       err_out_q <= round16(pair_sum >>> (OUT_AMP_LOG2 - 1));
     end
 

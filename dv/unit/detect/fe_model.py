@@ -164,7 +164,7 @@ def _wrap(x):
     return (x + np.pi) % (2 * np.pi) - np.pi
 
 
-GATE_K = 29.2
+GATE_K = 48.0
 RATIO_MAX = 0.99  # signal fraction held at 20 dB
 
 
