@@ -530,8 +530,9 @@ contains five submodules.
   step are formed from it by shift and add.
 * ``pbd_track_loop`` applies the gain, interpolates the phase between anchors
   and runs the decision-directed second-order loop with the gains of
-  ``SH_LOOP_GAIN``, widened at the start of a burst without pilots. The error of a symbol is folded in when the symbol three
-  later issues. The loop also makes the unique-word decisions.
+  ``SH_LOOP_GAIN``, widened at the start of a burst without pilots. The
+  error of a symbol is folded in when the symbol three later issues. The
+  loop also makes the unique-word decisions.
 
 The loop recursion takes four cycles per symbol, so a symbol issues only in
 the first cycle of a four-cycle frame and every step has a fixed phase. Three
@@ -578,9 +579,10 @@ postamble, which at 16 dB ends at about 190 symbols for P = 32 and 510 for
 P = 64, and so would bar most 8PSK and 16APSK bursts without pilots. The
 wider loop costs a shift and a comparison per gain. The acquisition gains
 were chosen with a symbol-level model of the loop and its four-symbol delay.
-A natural frequency of 1/16 slipped cycles on QPSK at 2 to 4 dB, and 1/64
-did not pull in 16APSK at 15 dB. The floating-point receiver applies the
-same schedule.
+A natural frequency of 1/16 lost lock on QPSK at 2 to 4 dB, and the gains
+0x0400 and 0x0010 (natural frequency 1/64) did not pull in an error of 1e-3
+cycle per symbol on 16APSK at 14 and 17 dB. The floating-point receiver
+applies the same schedule.
 
 The context leaves once the preamble estimate is done, ahead of the first data
 symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and

@@ -10,23 +10,18 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each is kept in the suite and
-named in ``dv/known_failures.txt``, so that ``make test`` reports it as a
-known failure and not as a pass.
+No test is listed as a known failure. A test that fails is kept in the
+suite, named in ``dv/known_failures.txt`` and listed here with its reason, so
+that ``make test`` reports it as a known failure and not as a pass.
 
-* ``top_cover`` fails on one slot. Slot 79 (16APSK, N = 323, P = 32, pilots
-  off, A = 8, Zc = 6, E = 1,100) is expected GOOD at 16 dB and decodes BAD
-  after 20 iterations. Its LLRs already disagree before rate recovery: 170 of
-  its 1,100 coded bits have a sign against the sum of their copies, and the
-  count grows through the burst (14, 39, 51 and 66 in its four quarters),
-  which points to a growing phase error. The slot reports a frequency of -54
-  (2^-16 cycle per symbol), while the floating-point receiver estimates -21
-  on the same samples against a channel offset of about -23, and decodes the
-  slot GOOD. The RTL error is inside the accuracy bound of section 4.5 of the
-  Pawcatuck-BDM Interface Specification, but far from the floating-point
-  estimate. Rate recovery was checked on this slot against the model of the
-  rate-recovery unit test and adds the LLRs exactly. The cause in pbd_estim
-  or pbd_track has not been found.
+``top_cover`` was listed because slot 79 (16APSK, N = 323, P = 32, pilots
+off, 16 dB) decoded BAD. Its preamble-only frequency of -54 (2^-16 cycle per
+symbol) against a channel offset of -23 is inside the bound of section 4.5
+of the interface specification, and the loop with the register gains did
+not pull the error in. With the acquisition gains of the loop for bursts
+without pilots the slot decodes GOOD in 2 iterations, and
+``make run-top_cover`` passes. The complete ``make test`` has not been run
+since that change.
 
 2 Requirement targets
 =====================
