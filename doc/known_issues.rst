@@ -200,7 +200,11 @@ The limitations below are known in the design as it stands.
   16 of 16 bursts and lost lock (more than 5% of the symbols beyond the
   decision limit) in 4 of 16 at 1e-3, against a bound of 126 in 2^-16 at
   P = 32. QPSK at 3 dB lost lock in 1 to 3 of 16 bursts at every error up to
-  1e-3. No top-level test measures the pull-in range of the RTL.
+  1e-3. No test of ``make test`` measures the pull-in range of the RTL. A
+  probe run of the instance outside ``make test``, on 32 random bursts
+  without pilots (two per constellation and preamble length, 293 to 3,199
+  symbols, carrier offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK,
+  QPSK, 8PSK and 16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
 * The preamble frequency estimate of pbd_estim is not efficient at P = 32.
   Its RMS error of 44.5 in 2^-16 at 15 dB (``make run-estim_unit``) is 1.8
   times the Cramér-Rao bound, so the bound of section 4.5 of the
