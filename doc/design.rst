@@ -105,7 +105,11 @@ register ports stay not ready until the first cycle out of reset.
   sequencer pulses ``flush.start`` for one cycle and holds ``flush.active``
   for at least four cycles and until the data path and pbd_plan report idle.
 * ``pbd_ctrl_irq`` holds the interrupt status, the report coalescing with a
-  prescaler of 256 cycles, and the four counters kept in pbd_ctrl.
+  prescaler of 256 cycles, and the four counters kept in pbd_ctrl. ECC events
+  arrive as one corrected and one uncorrectable bit per SECDED RAM, eight
+  RAMs in all (``ECC_RAMS``). Each sum is registered before it is added to
+  its 32-bit counter, so an event reaches the counter two cycles after it
+  leaves its RAM.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -268,17 +272,20 @@ A sample closes segments on at most three lanes, and these sit at different
 ring phases, so at most one segment closes per cycle. A closed segment goes to one
 shared complex multiplier (four multipliers), which forms the product with the
 lane's previous segment. The term is ready three cycles later, when the lane
-is back at the head of its ring. The first sample of a segment, the first
-power of a window and the first product of a lane replace the sum they would
-add to, so the rings are never cleared.
+is back at the head of its ring. The three cycles are the multiplier latency
+of two cycles (``MUL_LATENCY`` in ``pbd_pkg``, operands and product
+registered) and one for the sum, and elaboration fails unless they equal the
+ring length. The first sample of a segment, the first power of a window and
+the first product of a lane replace the sum they would add to, so the rings
+are never cleared.
 
-``pbd_detect_peak`` starts six cycles after the last sample, once its energy
-and differential terms have landed, and reads the lanes in order, each while
-it sits at the head of its ring. For each lane it shifts D and 16 times the
-energy into range, four bits or one bit per cycle, takes the magnitude and
-angle of D from the iterative CORDIC ``pbd_cordic_iter`` in vectoring mode,
-and divides the magnitude by the shifted energy with a 16-step restoring
-division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
+``pbd_detect_peak`` starts six cycles after the last sample (one ring turn and
+the term latency), once its energy and differential terms have landed, and
+reads the lanes in order, each while it sits at the head of its ring. For each
+lane it shifts D and 16 times the energy into range, four bits or one bit per
+cycle, takes the magnitude and angle of D from the iterative CORDIC
+``pbd_cordic_iter`` in vectoring mode, and divides the magnitude by the
+shifted energy with a 16-step restoring division. The CORDIC gives the same bits as ``pbd_cordic_vec``, and the
 division of one lane overlaps the CORDIC of the next. With reference symbols
 of plus or minus 1 per component, D is twice C of section 7.2 of the
 Pawcatuck-BDM Interface Specification, so the quotient is the metric L as an
@@ -498,8 +505,8 @@ last 64 symbols after a common rotation (0.09 to 0.12 at 20 dB, measured by
 3.7 pbd_track
 -------------
 
-pbd_track handles one slot at a time (idle, run, abort, drain), and
-phase-corrected data symbols leave through a four-entry output queue. It
+pbd_track handles its slots with a state machine (idle, run, abort, drain),
+and phase-corrected data symbols leave through a four-entry output queue. It
 contains five submodules.
 
 * ``pbd_track_input`` counts the burst symbols, marks the known ones
@@ -521,7 +528,8 @@ contains five submodules.
   slot end it forms Es/N0 in Q7.8 over every full known block, floored at
   -30 dB. Its three products come from one shift-and-add multiplier at one
   bit per cycle, 20 cycles each, which adds about 20 cycles before the first
-  data symbol and about 60 at the slot end.
+  data symbol and about 60 at the slot end. The logarithm takes two pipeline
+  stages, and the steps that read it are counted from that latency.
 * ``pbd_track_anchor`` takes the block phases of the preamble end, every
   pilot block and the unique word from a vectoring CORDIC, chains them, and
   queues the interpolation segments between neighbouring anchors. The CORDIC
@@ -587,6 +595,27 @@ applies the same schedule.
 The context leaves once the preamble estimate is done, ahead of the first data
 symbol, carrying the gain and noise variance. The Es/N0, ``uw_errors`` and
 ``uw_ok`` ride on the last beat. Only data symbols are passed on.
+
+Two slots can be in the stage at once. When the stream of a slot has ended,
+its slot-end estimate is done and its last anchor segment has gone to the
+loop, the next context is taken. Its preamble passes through the statistics,
+the estimator and the anchor CORDIC while the loop and the output finish the
+slot before, and its later symbols wait until that slot has sent its last
+beat. Its context is then presented. The loop reads a copy of the gain that
+stands still meanwhile and keeps the modulation, bank and data length of its
+own slot. After the change of slot its run input stays low for six cycles, so
+that it squares the ring threshold of the new slot's bank before the first
+symbol. A drop in the next preamble becomes the reason on the next context. A
+flush abandons both slots, the one in the loop with an end beat and the next
+one as a flushed context (section 9.3 of the Pawcatuck-BDM Interface
+Specification). A slot whose stream has ended can therefore be flushed until
+its last beat has left.
+
+Without the overlap, back-to-back bursts with pilots on and 49 to 60 symbols
+in their data region took up to 4.11 cycles per symbol in
+``make run-track_pilots``, because their data symbols wait for the unique-word
+anchor. The overlap takes the preamble and its estimate off the time between
+two slots.
 
 3.8 pbd_demap
 -------------
@@ -671,7 +700,9 @@ kept in registers so that a flush can edit it in place. A flush returns both
 buffers in one cycle and clears the buffer reference of every queued job.
 Until both RAM clears finish, the owner output shows both buffers taken. A
 double-bit error reads as zero in the lanes of its 64-bit word and is
-repaired by the owner's next write of that row.
+repaired by the owner's next write of that row. The decoder's response
+(``pbd_llr_dec_rsp_t``) also marks each such word in ``erased``, one bit per
+code word.
 
 A new slot's clear cannot start while the previous slot's push waits on a full
 decoder queue.
@@ -715,7 +746,22 @@ fails.
   words, checks CRC24A and hands the context and payload to pbd_out.
 
 A column scoreboard stalls a read of a column whose previous write is still
-pending. With early stop on, decoding ends after an iteration that changed no
+pending. An uncorrectable word in an LLR row read for decoding is handled at
+the Q stage. The top module expands the ``erased`` bits of the response to
+lanes and rotates them with the row through a second ``pbd_ldpc_rotate``. At
+the read that finds the word, ``pbd_ldpc_check`` takes the previous message
+as the Q value of those lanes. The top module then keeps the row, the edge of
+that read and the erased words in one entry, and on every later read of the
+row at another edge it marks the same lanes, whose previous messages the
+check unit then treats as zero, as it does for every edge in the first
+iteration. The entry is cleared when the row is read again at its own edge,
+at the end of the decode and by a flush. Because the decoder writes each row
+back after its layer, the word is repaired at that layer, and the entry
+alone carries the erasure further. Zeroing the lanes alone, as the first
+design did, leaves an APP value that goes on subtracting messages it no
+longer holds. After convergence that acts as a channel value of about the
+old APP with the opposite sign, and a decode at high Es/N0 can fail.
+With early stop on, decoding ends after an iteration that changed no
 hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.
@@ -864,6 +910,10 @@ pbd_estim      estimation within 1,500    at most 322 cycles after the    ``make
 pbd_track      one symbol per 4 cycles    3.92 cycles per symbol, pilots  ``make run-track_rate``,
                                           off, 3.93 with pilots, on       ``make run-track_rate_pilots``
                                           4,096-symbol bursts
+                                          at most 3.99 per stream and     ``make run-track_pilots``
+                                          3.76 over the run, 64
+                                          back-to-back bursts of 66 to
+                                          231 symbols, pilots on
 pbd_demap      one symbol per 4 cycles    4.000 cycles per symbol from    ``make run-demap_llr``
                                           the first to the last LLR beat
                                           of each of 32 slots
@@ -878,8 +928,10 @@ pbd_out        report and payload within  not measured                    none
                300 cycles
 ============== ========================== =============================== =========================
 
-The decoder test fails if either decoder budget is exceeded, and the two
-pbd_track rate tests fail above 4 cycles per symbol. pbd_rrec takes a beat
+The decoder test fails if either decoder budget is exceeded, and the three
+pbd_track rate tests fail if any stream takes more than 4 cycles per symbol.
+A stream is counted from the last output beat of the stream before it, or
+from the first input beat, to its own last output beat. pbd_rrec takes a beat
 per cycle, under half of its budget, because it was not part of the
 front-end rework that sized pbd_mf, pbd_detect, pbd_estim, pbd_track and
 pbd_demap to their budgets. No test measures the

@@ -172,13 +172,15 @@ The limitations below are known in the design as it stands.
 * The timing tables of pbd_estim hold for the root-raised-cosine coefficient
   sets of section 3.3 of the interface specification. Other coefficients in
   a set bias the timing and drift estimates.
-* pbd_track issues a symbol only in the first cycle of a four-cycle frame, so
-  short bursts pay a few cycles at every restart. ``make run-track_pilots``
-  (64 back-to-back bursts of about 60 to 240 symbols) measures 4.01 cycles per
-  symbol over the run, against the budget of 4, while the budget tests on
-  4,096-symbol bursts pass at 3.92 and 3.93. The shared anchor CORDIC of
-  pbd_track relies on anchors at least 16 symbols apart, which the assertion
-  ``anchor_spacing`` checks in every test.
+* The shared anchor CORDIC of pbd_track relies on anchors at least 16 symbols
+  apart, which the assertion ``anchor_spacing`` checks in every test.
+* No unit test reaches a flush that meets a next slot of pbd_track whose stream
+  was dropped in its preamble. The context then keeps the drop reason, which
+  was checked by reading the RTL only.
+* pbd_track issues a symbol only in the first cycle of a four-cycle frame of
+  its loop, so the first symbol of a slot can wait up to three cycles. The
+  budget of section 5 of the Pawcatuck-BDM Design Description is met on every
+  stream of ``make run-track_pilots`` with this wait.
 * The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
   macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
   4,608 flip-flops. The supported codes should need no more than 52 rows. The
@@ -211,9 +213,15 @@ The limitations below are known in the design as it stands.
   interface specification, five standard deviations of the Cramér-Rao bound,
   is 2.8 of its standard deviations, and about 0.5% of bursts with P = 32
   that the postamble does not refine can exceed it.
-* In top_ecc the slot with a double-bit error in one LLR row (8 lanes of one
-  row erased) runs all 32 iterations and decodes BAD at high Es/N0. The
-  specification allows this, and it has not been investigated.
+* pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the
+  Pawcatuck-BDM Interface Specification). An uncorrectable word in another
+  row, found before the layer of the first comes round again, is replaced at
+  its read only, and the decoder goes on subtracting messages from its lanes
+  that their values no longer hold. No test reaches two uncorrectable LLR
+  words in one decode.
+* No test reaches an uncorrectable LLR word in a read of the final syndrome
+  pass or of the payload collection of pbd_ldpc, where its lanes give hard
+  decisions of 0. The ldpc_sweep cases and top_ecc place it in decode reads.
 * In top_ecc_ldpc a double-bit error in the first shift table entry makes that
   edge's shift read as zero for the whole decode, and the slot decodes BAD at
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
@@ -230,8 +238,6 @@ The limitations below are known in the design as it stands.
   pbd_detect is already offering on its output. The sequence number and the
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
-* Simultaneous ECC events from several RAMs of one unit are merged into one
-  event, so the ECC counters can count low.
 * The 300-cycle budget of pbd_out is not measured by any test.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 957
@@ -254,6 +260,11 @@ mutants 7 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its
 reason. No survivor is open. The last run of each proof and its control is
 given in section 6 of the Pawcatuck-BDM Verification Plan.
 
+* The lines of mutants 10 (``pbd_detect_corr``) and 29 (``pbd_detect_peak``)
+  changed when the step numbers of those units were given names, so the
+  mutation script, which looks for the old text of each row, no longer finds
+  them. Their rows are still in the table, no replacement rows have been
+  drawn, and ``make mutants`` has not been run since.
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.

@@ -50,7 +50,9 @@ common_cordic     CORDIC         rotation and vectoring over the full range
                                  against real arithmetic, within error bounds
 ctrl_unit         pbd_ctrl       access in the first cycle after reset, reset
                                  values, SLVERR cases, the LO/HI latch,
-                                 counters, W1C and the interrupt line,
+                                 counters, ECC events of two RAMs of one unit
+                                 and of all eight RAMs in one cycle, W1C and
+                                 the interrupt line,
                                  coalescing by count and timeout, flush by
                                  register, watchdogs, scrub ticks, commits
                                  before, during and after their superframe
@@ -108,13 +110,21 @@ track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
 track_mods        pbd_track      phase tracking of every modulation, pilots
                                  on and off
 track_mods_bp     pbd_track      the same with output backpressure
-track_pilots      pbd_track      every data-region length modulo 64
+track_pilots      pbd_track      every data-region length modulo 64, 64
+                                 back-to-back bursts against the budget of 4
+                                 cycles per symbol on every stream
 track_uw          pbd_track      ``uw_errors`` and ``uw_ok`` for 0 to 7
                                  flipped unique-word symbols
 track_drop_bp     pbd_track      drops at every phase of a slot, with
                                  backpressure
+track_overlap     pbd_track      drops in and after the preamble of a slot
+                                 taken while the slot before finishes, and a
+                                 context with a reason in that place
+track_overlap_bp  pbd_track      the same with backpressure
 track_flush       pbd_track      flushes at every phase of a slot and at each
-                                 cycle after the last input symbol
+                                 cycle after the last input symbol, where a
+                                 slot that the stage still holds may end
+                                 flushed
 track_flush_bp    pbd_track      the same with backpressure
 track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
                                  against the budget of 4, pilots off
@@ -151,7 +161,9 @@ ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
                                  double-bit error in the check memory
 ldpc_sweep        pbd_ldpc       both base graphs and all eight lifting sets
                                  with random layers and iteration limits,
-                                 with backpressure
+                                 with backpressure, and four uncorrectable
+                                 LLR words after convergence and in the
+                                 first iteration, rebuilt as the model does
 ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 and of
                                  base graph 1 at large and small Zc, against
                                  the decode and iteration budgets
@@ -316,8 +328,8 @@ top_ecc            single- and double-bit errors planted in the sample buffer
                    (data region, before the second pass), in the LLR buffer
                    and the check memory while the decoder runs, the
                    double-bit LLR error just after a decoder write of its
-                   row, report flags and outcome of each slot and the ECC
-                   counters
+                   row, report flags and outcome of each slot, GOOD for the
+                   slot with the double-bit LLR error, and the ECC counters
 top_wdog           detection watchdog flush with the sample stream held and a
                    payload burst held after two beats, the flush bound, the
                    burst completed, every report in ring order, restart at the

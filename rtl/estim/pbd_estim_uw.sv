@@ -57,9 +57,6 @@ module pbd_estim_uw
   localparam int unsigned RATIO_BITS = 16;
   localparam int unsigned QUOTIENT_BITS = 24;
 
-  // Cycles from an operand request to its product on mul_i
-  localparam int unsigned MUL_LATENCY = 2;
-
   // ==========================================================================
   // Step schedules
   // ==========================================================================
