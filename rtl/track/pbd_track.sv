@@ -312,6 +312,7 @@ module pbd_track
       .rst_ni      (rst_ni),
       .clear_i     (clear_back),
       .mod_i       (back_mod_q),
+      .pilots_i    (back_pilots_q),
       .kp_i        (cfg.loop_kp),
       .ki_i        (cfg.loop_ki),
       .apsk_r1_i   (cfg.apsk_r1),
