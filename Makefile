@@ -15,10 +15,25 @@ export PBD_ROOT
 # Every test binary carries RTL line coverage and the covergroups, so make
 # coverage only merges the databases of the last make test.
 COVER_FLAGS ?= --coverage-line --coverage-user $(PBD_ROOT)/dv/coverage.vlt
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique -O2 -j 4 \
-          -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
+VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -O2 -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Parallelism follows the cores the run may use (nproc honours taskset).
+# Verilator splits its output into files and functions small enough to
+# spread over the cores, and each build's C++ compile joins the job slots of
+# the calling make, so make -j N runs N compilers in all.
+JOBS     ?= $(shell nproc)
+VL_SPLIT ?= --output-split 8000 --output-split-cfuncs 1000
+
+# Every binary links the same Verilator run-time objects, and a mutant copy
+# repeats most of its unit's compile, so compiles go through ccache where
+# the machine has it. The cache stays in the build folder.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(BUILD)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # Wall and processor seconds of every build and run, for make times. Without
 # GNU time the steps run untimed and make times reports that.
@@ -37,17 +52,23 @@ define vl_build
 .PHONY: build-$(1)
 build-$(1):
 	@mkdir -p $(BUILD)/$(1)
-	@$(call timed,$(BUILD)/$(1)/build.time) $(VERILATOR) $(VFLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj \
-	  -o $(BUILD)/$(1)/sim > $(BUILD)/$(1)/build.log 2>&1 \
+	+@$(call timed,$(BUILD)/$(1)/build.time) sh -c '$(VERILATOR) $(VFLAGS) $(VL_SPLIT) --verilate-jobs $(JOBS) \
+	  -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o $(BUILD)/$(1)/sim \
+	  && $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk' > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
+
+# A run may name a binary that another build provides, with plusargs of its
+# own (BINARY_<build> and BINARY_ARGS_<build>, set in the test lists)
+vl_binary = $(or $(BINARY_$(1)),$(1))
 
 define vl_run
 TESTS += $(1)
 .PHONY: run-$(1)
-run-$(1): build-$(2)
+run-$(1): build-$(call vl_binary,$(2))
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/$(2)/sim $(SIM_ARGS) $(3) > run.log 2>&1; echo $$$$? > rc
+	@cd $(BUILD)/$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/$(call vl_binary,$(2))/sim $(SIM_ARGS) \
+	  $(BINARY_ARGS_$(2)) $(3) > run.log 2>&1; echo $$$$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/$(1) $(1)
 endef
 

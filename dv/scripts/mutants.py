@@ -134,6 +134,22 @@ def draw(count, seed):
     print(f"table has {len(rows)} rows")
 
 
+# Stimulus files of make test are copied with their times, so the copy's make
+# regenerates only those whose generator or input the mutant changed
+STIMULUS = ("gen_demap", "gen_detect", "gen_estim", "gen_estim_set3", "gen_ldpc", "gen_track", "rrec_data",
+            "plan_vectors.txt")
+
+
+def reuse_stimulus(build):
+    build.mkdir(parents=True, exist_ok=True)
+    for name in STIMULUS:
+        source = ROOT / "build" / name
+        if source.is_dir():
+            shutil.copytree(source, build / name)
+        elif source.is_file():
+            shutil.copy2(source, build / name)
+
+
 def run_one(row, build, passing):
     name = f"mutant_{row['id']}"
     if row["test"] not in passing:
@@ -142,6 +158,7 @@ def run_one(row, build, passing):
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    reuse_stimulus(copy / "build")
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -155,9 +172,13 @@ def run_one(row, build, passing):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    # One compile job per mutant, as the mutants already run side by side.
+    # The compiler cache of make test is shared, so the unchanged part of the
+    # unit is not compiled again.
+    environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
     result = subprocess.run(
-        ["make", "-C", str(copy), f"run-{row['test']}", f"BUILD={copy}/build"],
-        capture_output=True, text=True, timeout=3600)
+        ["make", "-C", str(copy), f"run-{row['test']}", f"BUILD={copy}/build", "JOBS=1"],
+        capture_output=True, text=True, timeout=3600, env=environment)
     log = result.stdout + result.stderr
     if "build failed" in log:
         return row["id"], "no build", "the mutant does not compile"
@@ -218,7 +239,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="pawcatuck")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--passing", help="file listing the tests that pass on the unchanged tree")
     args = parser.parse_args()
     if args.command == "draw":

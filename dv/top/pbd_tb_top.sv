@@ -6,11 +6,23 @@ module pbd_tb_top;
   import pbd_pkg::*;
   import pbd_tb_pkg::*;
 
-  parameter int unsigned INSTANCES = 1;
+  parameter int unsigned INSTANCES = 2;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
   always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // One binary serves the single- and dual-instance tests. The clock of an
+  // instance above +instances= stays low, so the idle instance costs no
+  // simulation time. Instance 0 takes clk directly to keep its timing exact.
+  int unsigned          active = 1;
+  logic [INSTANCES-1:0] inst_on;
+
+  initial begin
+    if (!$value$plusargs("instances=%d", active)) active = 1;
+    if (active < 1 || active > INSTANCES) tb_fail($sformatf("+instances=%0d, the bench has %0d", active, INSTANCES));
+    for (int n = 0; n < int'(INSTANCES); n++) inst_on[n] = n < int'(active);
+  end
 
   pbd_axis_if axis[INSTANCES] (clk);
   pbd_axi_if  axi[INSTANCES] (clk);
@@ -25,6 +37,14 @@ module pbd_tb_top;
   // ==========================================================================
 
   for (genvar n = 0; n < INSTANCES; n++) begin : g_inst
+    logic inst_clk;
+
+    if (n == 0) begin : g_clk
+      assign inst_clk = clk;
+    end else begin : g_clk
+      assign inst_clk = clk & inst_on[n];
+    end
+
     initial begin
       vaxis[n] = axis[n];
       vaxi[n]  = axi[n];
@@ -35,7 +55,7 @@ module pbd_tb_top;
     end
 
     pbd_top u_dut (
-      .clk_i            (clk),
+      .clk_i            (inst_clk),
       .rst_ni           (axil[n].rst_n),
       .s_axis_tvalid_i  (axis[n].tvalid),
       .s_axis_tready_o  (axis[n].tready),
@@ -117,9 +137,9 @@ module pbd_tb_top;
     plan.cross_check();
     mem   = new();
     tests = new(plan, mem);
-    tests.env = new[INSTANCES];
+    tests.env = new[active];
     #1;
-    for (int n = 0; n < int'(INSTANCES); n++) begin
+    for (int n = 0; n < int'(active); n++) begin
       tests.env[n] = new($sformatf("inst%0d", n), vaxis[n], vaxi[n], vaxil[n], plan, mem,
                          40'h10_0000_0000 + 40'h100_0000 * n);
       tests.env[n].chan.base = cnt_base;

@@ -15,8 +15,11 @@ run-top_$(1): gen-top_$(1)
 $(eval $(call vl_run,top_$(1),top_sim,+test=$(1) +gen=$(BUILD)/gen/$(1) $(3)))
 endef
 
-# One binary serves every single-instance test
+# One binary serves every top-level test. It holds two instances, and the
+# dual-instance tests start the second with +instances=2 (binary top_dual).
 $(eval $(call vl_build,top_sim,pbd_tb_top,$(TOP_LIST)))
+BINARY_top_dual      := top_sim
+BINARY_ARGS_top_dual := +instances=2
 
 $(eval $(call top_test,e2e_qpsk,e2e_qpsk,+max_cycles=1500000))
 $(eval $(call top_test,reset,reset,+max_cycles=600000))
@@ -64,7 +67,6 @@ gen-top_e2e_dual:
 	@mkdir -p $(BUILD)/gen/e2e_dual
 	@$(call timed,$(BUILD)/gen/e2e_dual/gen.time) $(PYTHON) $(TOP_GEN) e2e_qpsk --seed $(SEED) --out $(BUILD)/gen/e2e_dual
 run-top_e2e_dual: gen-top_e2e_dual
-$(eval $(call vl_build,top_dual,pbd_tb_top,$(PBD_ROOT)/dv/top/pbd_tb_dual.f))
 $(eval $(call vl_run,top_e2e_dual,top_dual,+test=e2e_dual +gen=$(BUILD)/gen/e2e_dual +max_cycles=1500000))
 
 # Random reset regression on two instances, one plan per fixed seed. The

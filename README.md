@@ -213,8 +213,10 @@ released RTL had found `m_axi_bready_o` high in reset, which is fixed.
 | `make gate`      | Icarus tests of the synthesized unit netlists, started from unknown state |
 | `make gate-top`  | reset test in Icarus and `top_wrap` in Verilator on the netlist of `make synth` |
 
-CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
-`make test`, `make coverage`, `make elab`, `make formal` and `make mutants`.
+CI runs `.ci/run`, which installs the Python packages and ccache and runs
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
+`make mutants` with as many jobs as `nproc` gives, printing the wall time of
+each step.
 Build output goes to `build/`. `make synth`, `make pnr`, `make gate` and
 `make gate-top` are release targets outside CI.
 
