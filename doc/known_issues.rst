@@ -144,12 +144,16 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* The wall time of ``.ci/run`` on two cores has not been measured. On eight
-  shared cores ``make lint`` and ``make test`` took 46 minutes of wall time
-  and 8,098 processor seconds, so on two cores they alone would take at
-  least 68 minutes, and the constructed regression seeds have made
-  ``make test`` heavier than before. The 90-minute bound of CI on two cores
-  is therefore at risk and has not been shown to hold.
+* The wall time of ``.ci/run`` has not been measured on two or on eight
+  cores since the top-level tests moved to one binary and the builds to
+  split, parallel compiles. The estimate in the Pawcatuck-BDM Verification
+  Plan, section 8.3, is about 80 minutes on two cores and 25 on eight, close
+  to the bounds of 90 and 30 minutes, which are not shown to hold.
+* The merged coverage report of a complete ``make test`` on the two-instance
+  top-level binary has not been compared with the one of the earlier
+  one-instance binary. The random initial state of instance 0 differs between
+  the two builds, and one test changed 61 hit lines and 41 hit branches of
+  ``rtl/`` in both directions.
 
 4 Design limitations
 ====================

@@ -1089,6 +1089,11 @@ with their totals.
 8.1 Build and run structure
 ---------------------------
 
+``make test`` starts the longest runs first (``SLOW_FIRST`` in the
+Makefile), so that the short unit tests fill the cores at the end of the run
+instead of one long top-level run. The slow-rate watchdog tests switch the
+stream to 0.25 Msym/s only 300 samples before their first burst.
+
 Parallelism follows the cores that the run may use. ``.ci/run`` calls
 ``make -j $(nproc)``, and ``nproc`` honours ``taskset``. Each Verilator build
 is split in two steps. Verilator itself writes the model with
@@ -1103,17 +1108,17 @@ instances, and a test starts the second with ``+instances=2``. The
 dual-instance tests (``top_e2e_dual`` and the three regression seeds) name
 the binary ``top_dual`` in ``dv/top/test.mk``, which maps to ``top_sim`` with
 that plusarg. The clock of an instance above ``+instances`` is held low, so
-Verilator never evaluates its logic and a single-instance test costs what it
-cost on a binary of one instance. Instance 0 takes the bench clock directly,
+its logic is not evaluated and a single-instance test costs what it costs on
+a binary of one instance (section 8.2). Instance 0 takes the bench clock directly,
 as before. The idle instance adds no line, branch or cover point that a
 single-instance test could miss, because ``make coverage`` counts each source
 line and branch once over all instances.
 
 Compiles go through ``ccache`` when the machine has it (``.ci/run`` installs
 it), with the cache in ``build/ccache``. Every binary links the same Verilator
-run-time objects, which are compiled once. Verilator does not rewrite an
-output file whose text has not changed, so a second ``make`` of an unchanged
-tree relinks only.
+run-time objects, which are then compiled once. Verilator does not rewrite
+an output file whose text has not changed, so a second ``make`` of an
+unchanged tree repeats only the Verilator step and compiles nothing.
 
 ``make mutants`` runs ``nproc`` mutants at a time, each with one compile job.
 A mutant copy takes the stimulus files of the last ``make test`` with their
@@ -1122,9 +1127,20 @@ the compiler cache of ``make test``. The mutant binaries are built without
 line coverage, as before, and the binaries of ``make test`` serve
 ``make coverage`` without a rebuild.
 
-No test was shortened. Every test, plusarg, cycle limit, check and cover bin
-of ``make test`` is as before, so the coverage report is unchanged by
-construction.
+No test was shortened and none was removed. Every test, plusarg, cycle
+limit, check, assertion and cover bin of ``make test`` is as before, and so
+are the mutants and the target measurements.
+
+The second instance changes the coverage of a single-instance test slightly.
+``top_e2e_qpsk`` on a one-instance and on the two-instance build, both with
+the flags above, wrote the same log and the same count in every cover bin,
+but 61 source lines and 41 branches of ``rtl/`` changed between hit and not
+hit, in both directions (8,129 against 8,128 lines hit, 5,265 against 5,266
+branches). The likely cause is the random initial state. Verilator draws the
+initial values of both instances from the one seed, so registers that are
+not reset start from other values in instance 0, as with another ``SEED``.
+The merged report of a complete ``make test`` has not been compared before
+and after.
 
 8.2 Measurements
 ----------------
@@ -1133,9 +1149,91 @@ The steps below were measured under ``taskset -c 0,1`` with GNU time on a
 machine whose other cores ran a layout flow, while several other builds and
 simulations shared cores 0 and 1. The wall times are therefore much longer
 than on two idle cores, and only the processor times (user and system) are
-comparable. The earlier figures were taken by ``make times`` on eight quiet
-cores at ``-j 4``.
+comparable. The earlier figures come from ``make times`` after a complete
+``.ci/run`` on eight quiet cores, with Verilator at ``-j 4``.
 
-MEASUREMENTS_TABLE
+The table below gives each measured step, before the change where a figure
+exists, and after it.
 
-ESTIMATE_TEXT
+=========================================== ================ ================
+Step                                        Before           After
+                                            (wall / CPU s)   (wall / CPU s)
+=========================================== ================ ================
+Build of the one-instance top level         850 / 1,076      1,881 / 587
+Build of the two-instance top level         846 / 1,309      852 / 763
+Verilator step of that build alone          not recorded     48 / 40
+Second build of an unchanged tree           not recorded     136 / 41
+Build of ``ldpc_sim``                       309 / not kept   725 / 156
+Unit builds, generators and runs (51 tests) not recorded     2,404 / 917
+``top_e2e_qpsk``, one-instance build        not recorded     94 / 41.6
+``top_e2e_qpsk``, two-instance build        not recorded     102 / 41.7
+``top_e2e_dual`` (``+instances=2``)         not recorded     289 / 77.5
+Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
+Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
+Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
+=========================================== ================ ================
+
+The one-instance build after the change was made only to compare, with the
+same flags as ``top_sim`` and ``-GINSTANCES=1``. The two ``top_e2e_qpsk``
+runs ran at the same time. The unit figures include six common binaries that
+had been built once before, so their run-time objects came from the cache.
+The mutants ran one at a time, mutant 13 first with an empty cache for
+builds without coverage.
+
+Two instances in one binary cost 176 processor seconds more to build than
+one, and save the whole second build. A single-instance test runs as fast on
+it as on a binary of one instance.
+
+8.3 Expected run time
+---------------------
+
+Neither ``make test`` nor ``.ci/run`` has been run complete on two or on eight
+cores since the change, so the wall times below are estimates and the 90-
+and 30-minute bounds are not shown to hold.
+
+* ``make test`` took 8,423 processor seconds before. Dropping the second
+  top-level build and building the first with split output takes about
+  1,600 s off, leaving about 6,800 s. On two cores that is at least 57
+  minutes. On eight cores the top-level build ends after about 2.5 minutes,
+  and the longest runs that follow it (the regression seeds, 450 to 490 s
+  each) end near minute 11, inside about 14 minutes of total work per core.
+* ``make mutants`` builds 30 unit copies without line coverage. At 30 to 50
+  processor seconds for a small unit and up to about 150 s for a copy of
+  ``ldpc_sim``, it comes to roughly 1,500 s, or about 13 minutes on two
+  cores and 4 minutes on eight.
+* ``make lint``, ``make coverage`` and ``make elab`` were not timed here, and
+  the proofs of ``make formal`` take about 120 processor seconds (section 7).
+
+The estimate for ``.ci/run`` is therefore about 80 minutes on two cores and
+about 25 minutes on eight, with lint, coverage and elab guessed at 10 minutes
+on two cores. The margin on two cores is small, and the bound on two cores
+depends on the idle machine that these figures assume.
+
+8.4 Earlier step times
+----------------------
+
+The step times below were taken with the earlier two binaries, on a shared
+machine under a load of 30 to 45 processes on 8 cores, so the wall times are
+several times those of an idle machine, and the processor times are higher
+too. The builds were made with ``--coverage-user`` alone, without
+``--coverage-line``.
+
+=================================================== =========== ============
+Step                                                Wall time   CPU time
+=================================================== =========== ============
+Build of the single-instance testbench              707 s       351 s
+Build of the dual-instance testbench                893 s       513 s
+Generator of one regression plan (``regress``)      104 s       25 s
+Generator of ``target_esn0``                        107 s       51 s
+``top_cover``, 344,000 cycles                       528 s       90 s
+``top_wdog_detect``, 346,000 cycles                 524 s       84 s
+``top_wdog_decode``, 104,000 cycles                 139 s       25 s
+``top_regress_1``, 1,000,000 cycles, two instances  3,077 s     619 s
+``top_regress_2``, 955,000 cycles, two instances    505 s       489 s
+``top_regress_3``, 967,000 cycles, two instances    497 s       495 s
+=================================================== =========== ============
+
+The constructed regression plans run about 1,000,000 cycles of two instances
+against about 460,000 for the random plans they replace, which took 160 to
+180 processor seconds a seed on a less loaded machine, and a third seed is
+run. The increase was not measured on equal terms.
