@@ -1104,7 +1104,9 @@ its own uses every core, and several builds at once never run more compilers
 than ``make -j`` allows.
 
 One Verilator binary (``top_sim``) serves every top-level test. It holds two
-instances, and a test starts the second with ``+instances=2``. The
+instances (``-GINSTANCES=2`` in ``dv/top/pbd_tb_top.f``), and a test starts
+the second with ``+instances=2``. The gate-level build of ``make gate-top``
+keeps the bench default of one instance. The
 dual-instance tests (``top_e2e_dual`` and the three regression seeds) name
 the binary ``top_dual`` in ``dv/top/test.mk``, which maps to ``top_sim`` with
 that plusarg. The clock of an instance above ``+instances`` is held low, so
@@ -1171,6 +1173,7 @@ Unit builds, generators and runs (51 tests) not recorded     2,404 / 917
 Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
 Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
 Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
+Mutant 4 (``ldpc_sweep``), copy to verdict  not recorded     337 / 96.3
 =========================================== ================ ================
 
 The one-instance build after the change was made only to compare, with the
@@ -1198,7 +1201,7 @@ and 30-minute bounds are not shown to hold.
   and the longest runs that follow it (the regression seeds, 450 to 490 s
   each) end near minute 11, inside about 14 minutes of total work per core.
 * ``make mutants`` builds 30 unit copies without line coverage. At 30 to 50
-  processor seconds for a small unit and up to about 150 s for a copy of
+  processor seconds for a small unit and about 100 s for a copy of
   ``ldpc_sim``, it comes to roughly 1,500 s, or about 13 minutes on two
   cores and 4 minutes on eight.
 * ``make lint``, ``make coverage`` and ``make elab`` were not timed here, and

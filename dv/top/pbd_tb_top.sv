@@ -6,7 +6,7 @@ module pbd_tb_top;
   import pbd_pkg::*;
   import pbd_tb_pkg::*;
 
-  parameter int unsigned INSTANCES = 2;
+  parameter int unsigned INSTANCES = 1;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -20,7 +20,9 @@ module pbd_tb_top;
 
   initial begin
     if (!$value$plusargs("instances=%d", active)) active = 1;
-    if (active < 1 || active > INSTANCES) tb_fail($sformatf("+instances=%0d, the bench has %0d", active, INSTANCES));
+    if (active < 1 || active > INSTANCES) begin
+      tb_fail($sformatf("+instances=%0d, the bench has %0d", active, INSTANCES));
+    end
     for (int n = 0; n < int'(INSTANCES); n++) inst_on[n] = n < int'(active);
   end
 
