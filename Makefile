@@ -26,9 +26,10 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 JOBS     ?= $(shell nproc)
 VL_SPLIT ?= --output-split 8000 --output-split-cfuncs 1000
 
-# Every binary links the same Verilator run-time objects, and a mutant copy
-# repeats most of its unit's compile, so compiles go through ccache where
-# the machine has it. The cache stays in the build folder.
+# Compiles go through ccache where the machine has it, so the Verilator
+# run-time objects that every binary links, and any generated file that a
+# mutant leaves unchanged, are compiled once. The cache stays in the build
+# folder.
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
 export CCACHE_DIR        ?= $(BUILD)/ccache

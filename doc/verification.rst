@@ -1125,7 +1125,8 @@ unchanged tree repeats only the Verilator step and compiles nothing.
 ``make mutants`` runs ``nproc`` mutants at a time, each with one compile job.
 A mutant copy takes the stimulus files of the last ``make test`` with their
 times, so its make regenerates only what the mutant touched, and it shares
-the compiler cache of ``make test``. The mutant binaries are built without
+the compiler cache of ``make test``. How much of a unit's generated code the
+cache saves for a mutant was not measured. The mutant binaries are built without
 line coverage, as before, and the binaries of ``make test`` serve
 ``make coverage`` without a rebuild.
 
