@@ -29,12 +29,14 @@ VL_SPLIT ?= --output-split 8000 --output-split-cfuncs 1000
 # Compiles go through ccache where the machine has it, so the Verilator
 # run-time objects that every binary links, and any generated file that a
 # mutant leaves unchanged, are compiled once. The cache stays in the build
-# folder.
+# folder. Depend mode takes the compiler's own dependency list, so a miss
+# costs no extra preprocessor run.
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
 export CCACHE_DIR        ?= $(BUILD)/ccache
 export CCACHE_BASEDIR    ?= $(BUILD)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_DEPEND     ?= 1
 
 # Wall and processor seconds of every build and run, for make times. Without
 # GNU time the steps run untimed and make times reports that.

@@ -1175,6 +1175,7 @@ Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
 Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
 Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
 Mutant 4 (``ldpc_sweep``), copy to verdict  not recorded     337 / 96.3
+Two-instance build, every file a cache miss not recorded     1,821 / 892
 =========================================== ================ ================
 
 The one-instance build after the change was made only to compare, with the
@@ -1182,7 +1183,12 @@ same flags as ``top_sim`` and ``-GINSTANCES=1``. The two ``top_e2e_qpsk``
 runs ran at the same time. The unit figures include six common binaries that
 had been built once before, so their run-time objects came from the cache.
 The mutants ran one at a time, mutant 13 first with an empty cache for
-builds without coverage.
+builds without coverage. The last row is a second full compile of the
+top level through ccache, before its depend mode was set, with every file a
+miss. Against the 763 s of the same build without ccache it suggests an
+overhead of up to 17% on misses, but the two ran under different loads and
+the overhead was not isolated. Depend mode, which skips the extra
+preprocessor run of a miss, was not measured.
 
 Two instances in one binary cost 176 processor seconds more to build than
 one, and save the whole second build. A single-instance test runs as fast on
