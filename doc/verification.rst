@@ -1187,8 +1187,11 @@ builds without coverage. The last row is a second full compile of the
 top level through ccache, before its depend mode was set, with every file a
 miss. Against the 763 s of the same build without ccache it suggests an
 overhead of up to 17% on misses, but the two ran under different loads and
-the overhead was not isolated. Depend mode, which skips the extra
-preprocessor run of a miss, was not measured.
+the overhead was not isolated. In depend mode, which skips the extra
+preprocessor run of a miss, a build of ``common_fifo`` with an empty cache
+took 29.2 processor seconds against 30.4 s without ccache, and the same build
+again took 0.8 s from the cache. Depend mode was not measured on the top
+level.
 
 Two instances in one binary cost 176 processor seconds more to build than
 one, and save the whole second build. A single-instance test runs as fast on
