@@ -1171,6 +1171,8 @@ Unit builds, generators and runs (51 tests) not recorded     2,404 / 917
 ``top_e2e_qpsk``, one-instance build        not recorded     94 / 41.6
 ``top_e2e_qpsk``, two-instance build        not recorded     102 / 41.7
 ``top_e2e_dual`` (``+instances=2``)         not recorded     289 / 77.5
+``top_regress_1`` (``+instances=2``)        450 to 490 CPU   842 / 463
+``top_ecc``                                 not recorded     275 / 62
 Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
 Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
 Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
@@ -1192,6 +1194,13 @@ preprocessor run of a miss, a build of ``common_fifo`` with an empty cache
 took 29.2 processor seconds against 30.4 s without ccache, and the same build
 again took 0.8 s from the cache. Depend mode was not measured on the top
 level.
+
+``top_regress_1`` and ``top_ecc`` passed on the two-instance binary. The
+regression seed went through 6 and 7 resets and 418 and 426 flushes on its
+two instances and wrote 372 and 363 reports, and it hit 354 and 343 of the
+384 transition bins of each instance. The flush count of instance 0 lies
+just below the range of the earlier runs in section 3.3. Seeds 2 and 3 were
+not run.
 
 Two instances in one binary cost 176 processor seconds more to build than
 one, and save the whole second build. A single-instance test runs as fast on
