@@ -1171,7 +1171,7 @@ Unit builds, generators and runs (51 tests) not recorded     2,404 / 917
 ``top_e2e_qpsk``, one-instance build        not recorded     94 / 41.6
 ``top_e2e_qpsk``, two-instance build        not recorded     102 / 41.7
 ``top_e2e_dual`` (``+instances=2``)         not recorded     289 / 77.5
-``top_regress_1`` (``+instances=2``)        450 to 490 CPU   842 / 463
+``top_regress_1`` (``+instances=2``)        450 to 490 wall  842 / 463
 ``top_ecc``                                 not recorded     275 / 62
 Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
 Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
