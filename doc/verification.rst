@@ -476,8 +476,8 @@ scrub pointer and write pointer meet about once in several million cycles at
 3.3 Random reset regression
 ---------------------------
 
-The regression runs two instances on one memory model from the dual-instance
-build, with a plan drawn at a fixed seed per test. The plan is built so that
+The regression runs two instances on one memory model (``+instances=2`` on the
+top-level binary), with a plan drawn at a fixed seed per test. The plan is built so that
 every MODCOD-to-MODCOD transition is reached with every outcome on each
 instance. It walks a random Eulerian circuit of the directed multigraph whose
 nodes are the eight MODCODs and whose edges are the 64 transitions, taken
@@ -1148,20 +1148,163 @@ top-level scoreboard, which checks one report per descriptor in ring order.
 ==========
 
 CI runs ``.ci/run`` on the submitting machine, which can have as few as two
-cores, and stops a run after 120 minutes. ``make test`` writes the wall and
-processor seconds of every build, generator and simulation into the build
-folder (``build.time``, ``gen.time`` and ``run.time``), and ``make times``
-lists them, slowest first, with their totals.
+cores, and stops a run after 120 minutes. The run must pass within 90 minutes
+on two cores and within 30 minutes on eight. ``.ci/run`` prints the wall time
+of each step (lint, test, times, coverage, elab, formal and mutants) and of
+the whole run. ``make test`` writes the wall and processor seconds of every
+build, generator and simulation into the build folder (``build.time``,
+``gen.time`` and ``run.time``), and ``make times`` lists them, slowest first,
+with their totals.
+
+8.1 Build and run structure
+---------------------------
 
 ``make test`` starts the longest runs first (``SLOW_FIRST`` in the
 Makefile), so that the short unit tests fill the cores at the end of the run
-instead of one long top-level run. One Verilator binary serves every
-single-instance top-level test and the campaigns, and one dual-instance
-binary serves ``top_e2e_dual`` and both regression seeds, because those tests
-differ only in their plusargs. The slow-rate watchdog tests switch the stream
-to 0.25 Msym/s only 300 samples before their first burst.
+instead of one long top-level run. The slow-rate watchdog tests switch the
+stream to 0.25 Msym/s only 300 samples before their first burst.
 
-The steps measured so far are listed below. They were taken on a shared
+Parallelism follows the cores that the run may use. ``.ci/run`` calls
+``make -j $(nproc)``, and ``nproc`` honours ``taskset``. Each Verilator build
+is split in two steps. Verilator itself writes the model with
+``--output-split 8000 --output-split-cfuncs 1000`` and ``--verilate-jobs``
+set to ``JOBS`` (``nproc`` by default), and the C++ compile of the model then
+runs as a sub-make that shares the job slots of the calling make. A build on
+its own uses every core, and several builds at once never run more compilers
+than ``make -j`` allows.
+
+One Verilator binary (``top_sim``) serves every top-level test. It holds two
+instances (``-GINSTANCES=2`` in ``dv/top/pbd_tb_top.f``), and a test starts
+the second with ``+instances=2``. The gate-level build of ``make gate-top``
+keeps the bench default of one instance. The
+dual-instance tests (``top_e2e_dual`` and the three regression seeds) name
+the binary ``top_dual`` in ``dv/top/test.mk``, which maps to ``top_sim`` with
+that plusarg. The clock of an instance above ``+instances`` is held low, so
+its logic is not evaluated and a single-instance test costs what it costs on
+a binary of one instance (section 8.2). Instance 0 takes the bench clock directly,
+as before. The idle instance adds no line, branch or cover point that a
+single-instance test could miss, because ``make coverage`` counts each source
+line and branch once over all instances.
+
+Compiles go through ``ccache`` when the machine has it (``.ci/run`` installs
+it), with the cache in ``build/ccache``. Every binary links the same Verilator
+run-time objects, which are then compiled once. Verilator does not rewrite
+an output file whose text has not changed, so a second ``make`` of an
+unchanged tree repeats only the Verilator step and compiles nothing.
+
+``make mutants`` runs ``nproc`` mutants at a time, each with one compile job.
+A mutant copy takes the stimulus files of the last ``make test`` with their
+times, so its make regenerates only what the mutant touched, and it shares
+the compiler cache of ``make test``. How much of a unit's generated code the
+cache saves for a mutant was not measured. The mutant binaries are built without
+line coverage, as before, and the binaries of ``make test`` serve
+``make coverage`` without a rebuild.
+
+No test was shortened and none was removed. Every test, plusarg, cycle
+limit, check, assertion and cover bin of ``make test`` is as before, and so
+are the mutants and the target measurements.
+
+The second instance changes the coverage of a single-instance test slightly.
+``top_e2e_qpsk`` on a one-instance and on the two-instance build, both with
+the flags above, wrote the same log and the same count in every cover bin,
+but 61 source lines and 41 branches of ``rtl/`` changed between hit and not
+hit, in both directions (8,129 against 8,128 lines hit, 5,265 against 5,266
+branches). The likely cause is the random initial state. Verilator draws the
+initial values of both instances from the one seed, so registers that are
+not reset start from other values in instance 0, as with another ``SEED``.
+The merged report of a complete ``make test`` has not been compared before
+and after.
+
+8.2 Measurements
+----------------
+
+The steps below were measured under ``taskset -c 0,1`` with GNU time on a
+machine whose other cores ran a layout flow, while several other builds and
+simulations shared cores 0 and 1. The wall times are therefore much longer
+than on two idle cores, and only the processor times (user and system) are
+comparable. The earlier figures come from ``make times`` after a complete
+``.ci/run`` on eight quiet cores, with Verilator at ``-j 4``.
+
+The table below gives each measured step, before the change where a figure
+exists, and after it.
+
+=========================================== ================ ================
+Step                                        Before           After
+                                            (wall / CPU s)   (wall / CPU s)
+=========================================== ================ ================
+Build of the one-instance top level         850 / 1,076      1,881 / 587
+Build of the two-instance top level         846 / 1,309      852 / 763
+Verilator step of that build alone          not recorded     48 / 40
+Second build of an unchanged tree           not recorded     136 / 41
+Build of ``ldpc_sim``                       309 / not kept   725 / 156
+Unit builds, generators and runs (51 tests) not recorded     2,404 / 917
+``top_e2e_qpsk``, one-instance build        not recorded     94 / 41.6
+``top_e2e_qpsk``, two-instance build        not recorded     102 / 41.7
+``top_e2e_dual`` (``+instances=2``)         not recorded     289 / 77.5
+``top_regress_1`` (``+instances=2``)        450 to 490 wall  842 / 463
+``top_ecc``                                 not recorded     275 / 62
+Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
+Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
+Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
+Mutant 4 (``ldpc_sweep``), copy to verdict  not recorded     337 / 96.3
+Two-instance build, every file a cache miss not recorded     1,821 / 892
+=========================================== ================ ================
+
+The one-instance build after the change was made only to compare, with the
+same flags as ``top_sim`` and ``-GINSTANCES=1``. The two ``top_e2e_qpsk``
+runs ran at the same time. The unit figures include six common binaries that
+had been built once before, so their run-time objects came from the cache.
+The mutants ran one at a time, mutant 13 first with an empty cache for
+builds without coverage. The last row is a second full compile of the
+top level through ccache, before its depend mode was set, with every file a
+miss. Against the 763 s of the same build without ccache it suggests an
+overhead of up to 17% on misses, but the two ran under different loads and
+the overhead was not isolated. In depend mode, which skips the extra
+preprocessor run of a miss, a build of ``common_fifo`` with an empty cache
+took 29.2 processor seconds against 30.4 s without ccache, and the same build
+again took 0.8 s from the cache. Depend mode was not measured on the top
+level.
+
+``top_regress_1`` and ``top_ecc`` passed on the two-instance binary. The
+regression seed went through 6 and 7 resets and 418 and 426 flushes on its
+two instances and wrote 372 and 363 reports, and it hit 354 and 343 of the
+384 transition bins of each instance. The flush count of instance 0 lies
+just below the range of the earlier runs in section 3.3. Seeds 2 and 3 were
+not run.
+
+Two instances in one binary cost 176 processor seconds more to build than
+one, and save the whole second build. A single-instance test runs as fast on
+it as on a binary of one instance.
+
+8.3 Expected run time
+---------------------
+
+Neither ``make test`` nor ``.ci/run`` has been run complete on two or on eight
+cores since the change, so the wall times below are estimates and the 90-
+and 30-minute bounds are not shown to hold.
+
+* ``make test`` took 8,423 processor seconds before. Dropping the second
+  top-level build and building the first with split output takes about
+  1,600 s off, leaving about 6,800 s. On two cores that is at least 57
+  minutes. On eight cores the top-level build ends after about 2.5 minutes,
+  and the longest runs that follow it (the regression seeds, 450 to 490 s
+  each) end near minute 11, inside about 14 minutes of total work per core.
+* ``make mutants`` builds 30 unit copies without line coverage. At 30 to 50
+  processor seconds for a small unit and about 100 s for a copy of
+  ``ldpc_sim``, it comes to roughly 1,500 s, or about 13 minutes on two
+  cores and 4 minutes on eight.
+* ``make lint``, ``make coverage`` and ``make elab`` were not timed here, and
+  the proofs of ``make formal`` take about 120 processor seconds (section 7).
+
+The estimate for ``.ci/run`` is therefore about 80 minutes on two cores and
+about 25 minutes on eight, with lint, coverage and elab guessed at 10 minutes
+on two cores. The margin on two cores is small, and the bound on two cores
+depends on the idle machine that these figures assume.
+
+8.4 Earlier step times
+----------------------
+
+The step times below were taken with the earlier two binaries, on a shared
 machine under a load of 30 to 45 processes on 8 cores, so the wall times are
 several times those of an idle machine, and the processor times are higher
 too. The builds were made with ``--coverage-user`` alone, without
@@ -1186,9 +1329,3 @@ The constructed regression plans run about 1,000,000 cycles of two instances
 against about 460,000 for the random plans they replace, which took 160 to
 180 processor seconds a seed on a less loaded machine, and a third seed is
 run. The increase was not measured on equal terms.
-
-A build with ``--coverage-line`` takes about 3.4 times the processor time of
-one without it (section 6.1). A complete ``make test`` under
-``taskset -c 0,1`` was started on a clean clone and stopped after 22 minutes
-still in its first two builds, and a second was not attempted, so the wall
-time of ``make test`` and of ``.ci/run`` on two cores has not been measured.
