@@ -298,11 +298,6 @@ mutants 7 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its
 reason. No survivor is open. The last run of each proof and its control is
 given in section 6 of the Pawcatuck-BDM Verification Plan.
 
-* The lines of mutants 10 (``pbd_detect_corr``) and 29 (``pbd_detect_peak``)
-  changed when the step numbers of those units were given names, so the
-  mutation script, which looks for the old text of each row, no longer finds
-  them. Their rows are still in the table, no replacement rows have been
-  drawn, and ``make mutants`` has not been run since.
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.

@@ -761,7 +761,9 @@ its checks or its watchdog, and a build failure is not a kill. The faults
 are in ``dv/mutants/mutants.tsv``. A row leaves the table only when its line
 is gone or it does not build, and a later draw adds as many rows of the same
 kinds. Rows 8, 11 and 27 left when pbd_detect was rebuilt on shared
-correlation units, and rows 31 to 33 were drawn in their place. Survivors are proved equivalent by
+correlation units, and rows 31 to 33 were drawn in their place. Rows 10 and
+29 follow their lines to the step names that replaced the bare numbers, with
+the same operator on the same comparison. Survivors are proved equivalent by
 ``make mutants-equiv`` or waived in ``dv/mutants/waivers.tsv`` with a reason,
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description.
