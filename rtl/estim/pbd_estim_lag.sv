@@ -91,21 +91,26 @@ module pbd_estim_lag
   // ==========================================================================
 
   // Each term lead times conj(back) takes four products of the shared
-  // multiplier, which return two cycles after their request: real times
-  // real and imaginary times imaginary into the real sum, then imaginary
-  // times real and, subtracted, real times imaginary into the imaginary sum.
-  logic [1:0] lag_k_q;
-  logic       tag1_valid_q;
-  logic [1:0] tag1_sel_q;
-  logic [1:0] tag1_k_q;
-  logic       tag2_valid_q;
-  logic [1:0] tag2_sel_q;
-  logic [1:0] tag2_k_q;
-  lag_t       product;
-  lag_t       lag_re_q     [4];
-  lag_t       lag_im_q     [4];
+  // multiplier, which return ESTIM_MUL_LATENCY cycles after their request:
+  // real times real and imaginary times imaginary into the real sum, then
+  // imaginary times real and, subtracted, real times imaginary into the
+  // imaginary sum. Each request carries its set and product index along.
+  localparam int unsigned LAT = ESTIM_MUL_LATENCY;
 
-  assign product = LAG_W'(mul_i);
+  logic [    1:0] lag_k_q;
+  logic [LAT-1:0] tag_valid_q;
+  logic [    1:0] tag_sel_q   [LAT];
+  logic [    1:0] tag_k_q     [LAT];
+  logic [    1:0] back_sel;
+  logic [    1:0] back_k;
+  lag_t           product;
+  lag_t           lag_re_q    [  4];
+  lag_t           lag_im_q    [  4];
+
+  assign back_sel = tag_sel_q[LAT-1];
+  assign back_k   = tag_k_q[LAT-1];
+
+  assign product  = LAG_W'(mul_i);
 
   always_comb begin
     unique case (lag_k_q)
@@ -130,22 +135,19 @@ module pbd_estim_lag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lag_run_q    <= 1'b0;
-      lag_sel_q    <= '0;
-      lag_m_q      <= '0;
-      lag_k_q      <= '0;
-      tag1_valid_q <= 1'b0;
-      tag2_valid_q <= 1'b0;
+      lag_run_q   <= 1'b0;
+      lag_sel_q   <= '0;
+      lag_m_q     <= '0;
+      lag_k_q     <= '0;
+      tag_valid_q <= '0;
     end else if (clear_i) begin
-      lag_run_q    <= 1'b0;
-      lag_sel_q    <= '0;
-      lag_m_q      <= '0;
-      lag_k_q      <= '0;
-      tag1_valid_q <= 1'b0;
-      tag2_valid_q <= 1'b0;
+      lag_run_q   <= 1'b0;
+      lag_sel_q   <= '0;
+      lag_m_q     <= '0;
+      lag_k_q     <= '0;
+      tag_valid_q <= '0;
     end else begin
-      tag1_valid_q <= lag_run_q;
-      tag2_valid_q <= tag1_valid_q;
+      tag_valid_q <= LAT'({tag_valid_q, lag_run_q});
       if (start_i) begin
         lag_run_q <= 1'b1;
         lag_sel_q <= 2'd0;
@@ -176,25 +178,27 @@ module pbd_estim_lag
   end
 
   always_ff @(posedge clk_i) begin
-    tag1_sel_q <= lag_sel_q;
-    tag1_k_q   <= lag_k_q;
-    tag2_sel_q <= tag1_sel_q;
-    tag2_k_q   <= tag1_k_q;
+    tag_sel_q[0] <= lag_sel_q;
+    tag_k_q[0]   <= lag_k_q;
+    for (int stage = 1; stage < LAT; stage++) begin
+      tag_sel_q[stage] <= tag_sel_q[stage-1];
+      tag_k_q[stage]   <= tag_k_q[stage-1];
+    end
     if (clear_i) begin
       for (int l = 0; l < 4; l++) begin
         lag_re_q[l] <= '0;
         lag_im_q[l] <= '0;
       end
-    end else if (tag2_valid_q) begin
-      unique case (tag2_k_q)
-        2'd0, 2'd1: lag_re_q[tag2_sel_q] <= lag_re_q[tag2_sel_q] + product;
-        2'd2:       lag_im_q[tag2_sel_q] <= lag_im_q[tag2_sel_q] + product;
-        default:    lag_im_q[tag2_sel_q] <= lag_im_q[tag2_sel_q] - product;
+    end else if (tag_valid_q[LAT-1]) begin
+      unique case (back_k)
+        2'd0, 2'd1: lag_re_q[back_sel] <= lag_re_q[back_sel] + product;
+        2'd2:       lag_im_q[back_sel] <= lag_im_q[back_sel] + product;
+        default:    lag_im_q[back_sel] <= lag_im_q[back_sel] - product;
       endcase
     end
   end
 
-  assign busy_o   = lag_run_q || tag1_valid_q || tag2_valid_q;
+  assign busy_o   = lag_run_q || (tag_valid_q != '0);
   assign lag_re_o = lag_re_q;
   assign lag_im_o = lag_im_q;
 

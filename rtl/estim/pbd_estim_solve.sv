@@ -11,7 +11,8 @@ module pbd_estim_solve
     localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned FREQ_W = 24,
     localparam int unsigned TAU_W = 16,
-    localparam int unsigned ENERGY_W = 40
+    localparam int unsigned ENERGY_W = 40,
+    localparam int unsigned CW = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +28,15 @@ module pbd_estim_solve
     input logic        [ENERGY_W-1:0]                      energy_i,
     input logic        [  NSYM_W-1:0]                      nsym_i,
 
+    // Rotations on the pipelined CORDIC of pbd_estim_seg
+    output logic                 item_valid_o,
+    output logic signed [CW-1:0] item_x_o,
+    output logic signed [CW-1:0] item_y_o,
+    output logic        [  15:0] item_angle_o,
+    input  logic                 result_valid_i,
+    input  logic signed [CW-1:0] result_x_i,
+    input  logic signed [CW-1:0] result_y_i,
+
     output logic                     done_o,
     output logic signed [       1:0] uw_offset_o,
     output logic signed [FREQ_W-1:0] freq_o,
@@ -35,7 +45,6 @@ module pbd_estim_solve
     output logic signed [      15:0] drift_o
 );
 
-  localparam int unsigned CW = 16;
   localparam int unsigned LAG_W = 36;
   localparam int unsigned CORR_W = 21;
   localparam int unsigned ONE_Q14 = 16384;
@@ -68,8 +77,45 @@ module pbd_estim_solve
     SV_REFINE
   } solve_state_e;
 
+  // ==========================================================================
+  // Step schedules
+  // ==========================================================================
+
+  // Steps count from 0 on entry to a state. A product requested at one step
+  // is read ESTIM_MUL_LATENCY steps later.
+  typedef logic [4:0] step_t;
+
+  localparam step_t MUL_LATENCY = step_t'(ESTIM_MUL_LATENCY);
+
+  // Frequency from the three lags
+  localparam step_t FREQ_PRED_REQUEST = step_t'(0);
+  localparam step_t FREQ_PRED_READ = FREQ_PRED_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ_PHI_A = FREQ_PRED_READ + step_t'(1);
+  localparam step_t FREQ_PHI_B = FREQ_PHI_A + step_t'(1);
+  localparam step_t FREQ_SCALE_REQUEST = FREQ_PHI_B + step_t'(1);
+  localparam step_t FREQ_SCALE_READ = FREQ_SCALE_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ_END = FREQ_SCALE_READ + step_t'(1);
+
+  // Frequency from the interpolated segments
+  localparam step_t FREQ2_PRED_REQUEST = step_t'(0);
+  localparam step_t FREQ2_PRED_READ = FREQ2_PRED_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ2_PHI = FREQ2_PRED_READ + step_t'(1);
+  localparam step_t FREQ2_SCALE_REQUEST = FREQ2_PHI + step_t'(1);
+  localparam step_t FREQ2_SCALE_READ = FREQ2_SCALE_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ2_END = FREQ2_SCALE_READ + step_t'(1);
+
+  // Timing and phase at symbol 0, frequency per symbol index
+  localparam step_t PHASE_DRIFT_REQUEST = step_t'(0);
+  localparam step_t PHASE_DRIFT_READ = PHASE_DRIFT_REQUEST + MUL_LATENCY;
+  localparam step_t PHASE_START = PHASE_DRIFT_READ + step_t'(1);
+  localparam step_t PHASE_TURN_REQUEST = PHASE_START + step_t'(1);
+  localparam step_t PHASE_GROWTH_REQUEST = PHASE_TURN_REQUEST + step_t'(1);
+  localparam step_t PHASE_TURN_READ = PHASE_TURN_REQUEST + MUL_LATENCY;
+  localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_LATENCY;
+  localparam step_t PHASE_END = PHASE_GROWTH_READ + step_t'(1);
+
   solve_state_e               state_q;
-  logic         [        4:0] step_q;
+  step_t                      step_q;
   logic                       uw_q;
 
   // Results shared across the steps below
@@ -141,35 +187,29 @@ module pbd_estim_solve
   logic                     lag_busy;
   logic                     lag_start;
   logic                     lag2_start;
-  lag_t                     lag_re           [   4];
-  lag_t                     lag_im           [   4];
+  lag_t                     lag_re       [   4];
+  lag_t                     lag_im       [   4];
   logic                     rot_start;
   logic                     rot_done;
   logic signed [FREQ_W-1:0] rot_freq;
-  corr_t                    corr_re          [   3];
-  corr_t                    corr_im          [   3];
+  corr_t                    corr_re      [   3];
+  corr_t                    corr_im      [   3];
   corr_t                    sum_re;
   corr_t                    sum_im;
   logic                     timing_start;
   logic                     timing_done;
-  logic        [    CW-1:0] timing_mag       [   3];
+  logic        [    CW-1:0] timing_mag   [   3];
   logic signed [ TAU_W-1:0] tau;
-  word_t                    si_re            [SEGS];
-  word_t                    si_im            [SEGS];
+  word_t                    si_re        [SEGS];
+  word_t                    si_im        [SEGS];
   corr_t                    uw_sum_re;
   corr_t                    uw_sum_im;
-  logic                     rot_cordic_start;
-  word_t                    rot_cordic_x;
-  word_t                    rot_cordic_y;
-  logic        [      15:0] rot_cordic_angle;
   logic                     cordic_done;
-  word_t                    cordic_x;
-  word_t                    cordic_y;
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
-  assign rot_start  = (state_q == SV_FREQ && step_q == 5'd10) || (state_q == SV_FREQ2 && step_q == 5'd9)
-                      || (state_q == SV_UW_SETUP && step_q == 5'd3);
+  assign rot_start  = (state_q == SV_FREQ && step_q == FREQ_END)
+                      || (state_q == SV_FREQ2 && step_q == FREQ2_END) || (state_q == SV_UW_SETUP);
   assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ2, SV_ROT2}) ? dfreq2_q : dfreq_q);
 
   pbd_estim_lag u_lag (
@@ -207,13 +247,13 @@ module pbd_estim_solve
       .shift_i       (shift_i),
       .si_re_i       (si_re),
       .si_im_i       (si_im),
-      .cordic_start_o(rot_cordic_start),
-      .cordic_x_o    (rot_cordic_x),
-      .cordic_y_o    (rot_cordic_y),
-      .cordic_angle_o(rot_cordic_angle),
-      .cordic_done_i (cordic_done),
-      .cordic_x_i    (cordic_x),
-      .cordic_y_i    (cordic_y),
+      .item_valid_o  (item_valid_o),
+      .item_x_o      (item_x_o),
+      .item_y_o      (item_y_o),
+      .item_angle_o  (item_angle_o),
+      .result_valid_i(result_valid_i),
+      .result_x_i    (result_x_i),
+      .result_y_i    (result_y_i),
       .done_o        (rot_done),
       .corr_re_o     (corr_re),
       .corr_im_o     (corr_im),
@@ -249,8 +289,8 @@ module pbd_estim_solve
   // Shared CORDIC
   // ==========================================================================
 
-  // One iterative CORDIC serves the rotations of pbd_estim_rot and every
-  // vectoring step below, one item at a time
+  // One iterative CORDIC serves every vectoring step below, one item at a
+  // time. The rotations of pbd_estim_rot go to pbd_estim_seg instead.
   logic              vec_started_q;
   logic              vec_load_q;
   logic              vec_in_valid_q;
@@ -356,17 +396,24 @@ module pbd_estim_solve
     end
   end
 
+  // Vectoring only, so the rotation outputs stay unused
+  word_t cordic_x;
+  word_t cordic_y;
+  logic  unused_cordic;
+
+  assign unused_cordic = ^{cordic_x, cordic_y};
+
   pbd_cordic_iter #(
       .W   (CW),
       .ITER(14)
   ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (vec_in_valid_q || rot_cordic_start),
-      .vector_i(vec_in_valid_q),
-      .x_i     (vec_in_valid_q ? vec_x_q : rot_cordic_x),
-      .y_i     (vec_in_valid_q ? vec_y_q : rot_cordic_y),
-      .angle_i (rot_cordic_angle),
+      .start_i (vec_in_valid_q),
+      .vector_i(1'b1),
+      .x_i     (vec_x_q),
+      .y_i     (vec_y_q),
+      .angle_i ('0),
       .ready_o (cordic_ready),
       .done_o  (cordic_done),
       .x_o     (cordic_x),
@@ -413,7 +460,7 @@ module pbd_estim_solve
       step_q  <= '0;
       uw_q    <= 1'b0;
     end else begin
-      step_q <= step_q + 5'd1;
+      step_q <= step_q + step_t'(1);
       unique case (state_q)
         SV_IDLE: begin
           if (start_i) begin
@@ -432,12 +479,12 @@ module pbd_estim_solve
           end
         end
         SV_FREQ: begin
-          if (step_q == 5'd10) begin
+          if (step_q == FREQ_END) begin
             state_q <= SV_ROT;
           end
         end
         SV_FREQ2: begin
-          if (step_q == 5'd9) begin
+          if (step_q == FREQ2_END) begin
             state_q <= SV_ROT2;
           end
         end
@@ -463,7 +510,7 @@ module pbd_estim_solve
           end
         end
         SV_PHASE: begin
-          if (step_q == 5'd8) begin
+          if (step_q == PHASE_END) begin
             state_q <= uw_q ? SV_DONE : SV_SNR;
             step_q  <= '0;
           end
@@ -477,13 +524,10 @@ module pbd_estim_solve
           if (start_i) begin
             state_q <= SV_UW_SETUP;
             uw_q    <= 1'b1;
-            step_q  <= '0;
           end
         end
         SV_UW_SETUP: begin
-          if (step_q == 5'd3) begin
-            state_q <= SV_ROT;
-          end
+          state_q <= SV_ROT;
         end
         SV_UW_VEC: begin
           if (vec_last) begin
@@ -525,10 +569,10 @@ module pbd_estim_solve
     // frequency from lags 1, P/32 and P/16 segments, each unwrapped by the last
     if (state_q == SV_FREQ) begin
       unique case (step_q)
-        5'd2: pred_a_q <= 20'(mul_q);
-        5'd3: phi_a_q <= pred_a_q + 20'(wrap_a);
-        5'd4: phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
-        5'd7: dfreq_q <= FREQ_W'(mul_q >>> 16);
+        FREQ_PRED_READ:  pred_a_q <= 20'(mul_q);
+        FREQ_PHI_A:      phi_a_q <= pred_a_q + 20'(wrap_a);
+        FREQ_PHI_B:      phi_b_q <= (phi_a_q <<< 1) + 20'(wrap_b);
+        FREQ_SCALE_READ: dfreq_q <= FREQ_W'(mul_q >>> 16);
         default: begin
         end
       endcase
@@ -537,10 +581,10 @@ module pbd_estim_solve
     // refined frequency from the interpolated segments, unwrapped by dfreq
     if (state_q == SV_FREQ2) begin
       unique case (step_q)
-        5'd2: pred2_prod_q <= (FREQ_W + 4)'(mul_q);
-        5'd3: phi_b_q <= pred2 + 20'(wrap2);
-        5'd6: dfreq2_q <= FREQ_W'(mul_q >>> 16);
-        5'd7: freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
+        FREQ2_PRED_READ:  pred2_prod_q <= (FREQ_W + 4)'(mul_q);
+        FREQ2_PHI:        phi_b_q <= pred2 + 20'(wrap2);
+        FREQ2_SCALE_READ: dfreq2_q <= FREQ_W'(mul_q >>> 16);
+        FREQ2_END:        freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
         default: begin
         end
       endcase
@@ -571,11 +615,11 @@ module pbd_estim_solve
     // frequency per symbol grows by the drift.
     if (state_q == SV_PHASE) begin
       unique case (step_q)
-        5'd2: drift_prod_q <= 24'(mul_q);
-        5'd3: tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
-        5'd6: phase_prod_q <= (FREQ_W + TAU_W)'(mul_q);
-        5'd7: freq_drift_q <= (FREQ_W + 16)'(mul_q);
-        5'd8: begin
+        PHASE_DRIFT_READ:  drift_prod_q <= 24'(mul_q);
+        PHASE_START:       tau_start_q <= tau_ref - TAU_W'(drift_prod_q >>> 8);
+        PHASE_TURN_READ:   phase_prod_q <= (FREQ_W + TAU_W)'(mul_q);
+        PHASE_GROWTH_READ: freq_drift_q <= (FREQ_W + 16)'(mul_q);
+        PHASE_END: begin
           phase_q <= signed'(base_angle_q) + 16'(phase_prod_q >>> 23);
           freq_q  <= freq_q + FREQ_W'(freq_drift_q >>> 22);
         end
@@ -591,18 +635,21 @@ module pbd_estim_solve
 
   // Every product of the estimate, of pbd_estim_timing and of pbd_estim_uw
   // comes from this multiplier. A step requests a product by its operands,
-  // which are registered, and reads it from mul_q two cycles later.
+  // which are registered, and reads it from mul_q ESTIM_MUL_LATENCY cycles
+  // later. The operand selects below and the steps of every user follow that
+  // constant.
   logic signed [MUL_A_W-1:0] own_a;
   logic signed [MUL_B_W-1:0] own_b;
   logic signed [MUL_A_W-1:0] mul_a_q;
   logic signed [MUL_B_W-1:0] mul_b_q;
+  logic signed [  MUL_W-1:0] product_q[ESTIM_MUL_LATENCY-1];
 
   always_comb begin
     own_a = '0;
     own_b = '0;
     unique case (state_q)
       SV_FREQ: begin
-        if (step_q == 5'd0) begin
+        if (step_q == FREQ_PRED_REQUEST) begin
           own_a = MUL_A_W'(signed'(lag_angle_q[0]));
           own_b = MUL_B_W'(signed'({1'b0, lag_a}));
         end else begin
@@ -611,7 +658,7 @@ module pbd_estim_solve
         end
       end
       SV_FREQ2: begin
-        if (step_q == 5'd0) begin
+        if (step_q == FREQ2_PRED_REQUEST) begin
           own_a = MUL_A_W'(dfreq_q);
           own_b = MUL_B_W'(signed'({1'b0, lag_a}));
         end else begin
@@ -620,10 +667,10 @@ module pbd_estim_solve
         end
       end
       SV_PHASE: begin
-        if (step_q == 5'd0) begin
+        if (step_q == PHASE_DRIFT_REQUEST) begin
           own_a = MUL_A_W'(drift_q);
           own_b = MUL_B_W'(signed'({1'b0, pre_last}));
-        end else if (step_q == 5'd4) begin
+        end else if (step_q == PHASE_TURN_REQUEST) begin
           own_a = MUL_A_W'(freq_q);
           own_b = MUL_B_W'(tau_start_q);
         end else begin
@@ -655,15 +702,20 @@ module pbd_estim_solve
         mul_b_q <= own_b;
       end
     endcase
-    mul_q <= MUL_W'(mul_a_q) * MUL_W'(mul_b_q);
+    product_q[0] <= MUL_W'(mul_a_q) * MUL_W'(mul_b_q);
+    for (int stage = 1; stage < ESTIM_MUL_LATENCY - 1; stage++) begin
+      product_q[stage] <= product_q[stage-1];
+    end
   end
+
+  assign mul_q = product_q[ESTIM_MUL_LATENCY-2];
 
   // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == 5'd8) && !uw_q;
-  assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
+  assign gate_start = (state_q == SV_PHASE) && (step_q == PHASE_END) && !uw_q;
+  assign fix_start = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
       .clk_i       (clk_i),
@@ -707,8 +759,7 @@ module pbd_estim_solve
   `PBD_ASSERT(start_when_idle, start_i |-> state_q inside {SV_IDLE, SV_DONE})
   `PBD_ASSERT(lag_when_asked, lag_busy |-> state_q inside {SV_LAG, SV_LAG2})
   `PBD_ASSERT(rot_when_asked, rot_done |-> state_q inside {SV_ROT, SV_ROT2})
-  `PBD_ASSERT(cordic_one_user, !(vec_in_valid_q && rot_cordic_start))
-  `PBD_ASSERT(cordic_free, (vec_in_valid_q || rot_cordic_start) |-> cordic_ready)
+  `PBD_ASSERT(cordic_free, vec_in_valid_q |-> cordic_ready)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

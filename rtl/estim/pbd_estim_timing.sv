@@ -58,6 +58,37 @@ module pbd_estim_timing
     TM_INTERP
   } timing_state_e;
 
+  // ==========================================================================
+  // Step schedules
+  // ==========================================================================
+
+  // Steps count from 0 on entry to a state. A product requested at one step
+  // is read ESTIM_MUL_LATENCY steps later.
+  typedef logic [4:0] step_t;
+
+  localparam int unsigned QUOT_W = 15;
+  localparam logic [2:0] LAST_PRODUCT = 3'd5;
+  localparam step_t MUL_LATENCY = step_t'(ESTIM_MUL_LATENCY);
+
+  // Restoring division of the ratio, one quotient bit a step
+  localparam step_t DIVIDE_ABS = step_t'(0);
+  localparam step_t DIVIDE_RANGE = DIVIDE_ABS + step_t'(1);
+  localparam step_t DIVIDE_FIRST = DIVIDE_RANGE + step_t'(1);
+  localparam step_t DIVIDE_LAST = DIVIDE_FIRST + step_t'(QUOT_W - 1);
+  localparam step_t DIVIDE_END = DIVIDE_LAST + step_t'(1);
+
+  // Table lookup and interpolation between entries
+  localparam step_t SHAPE_POSITION = step_t'(0);
+  localparam step_t SHAPE_LOOKUP = SHAPE_POSITION + step_t'(1);
+  localparam step_t SHAPE_REQUEST = SHAPE_LOOKUP + step_t'(1);
+  localparam step_t SHAPE_READ = SHAPE_REQUEST + MUL_LATENCY;
+  localparam step_t SHAPE_END = SHAPE_READ + step_t'(1);
+
+  // Lagrange weights from the square of the timing
+  localparam step_t WEIGHT_REQUEST = step_t'(0);
+  localparam step_t WEIGHT_READ = WEIGHT_REQUEST + MUL_LATENCY;
+  localparam step_t WEIGHT_END = WEIGHT_READ + step_t'(1);
+
   function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
     return word_t'($signed(value) >>> shift);
   endfunction
@@ -76,7 +107,7 @@ module pbd_estim_timing
   // ==========================================================================
 
   timing_state_e       state_q;
-  logic          [4:0] step_q;
+  step_t               step_q;
   logic                uw_q;
   logic                interp_run_q;
   logic          [3:0] interp_m_q;
@@ -99,7 +130,7 @@ module pbd_estim_timing
       uw_q         <= 1'b0;
       interp_run_q <= 1'b0;
     end else begin
-      step_q <= step_q + 5'd1;
+      step_q <= step_q + step_t'(1);
       unique case (state_q)
         TM_IDLE: begin
           if (start_i) begin
@@ -109,25 +140,25 @@ module pbd_estim_timing
           end
         end
         TM_DIVIDE: begin
-          if (step_q == 5'd17) begin
+          if (step_q == DIVIDE_END) begin
             state_q <= TM_SHAPE;
             step_q  <= '0;
           end
         end
         TM_SHAPE: begin
-          if (step_q == 5'd5) begin
+          if (step_q == SHAPE_END) begin
             state_q <= TM_WEIGHT;
             step_q  <= '0;
           end
         end
         TM_WEIGHT: begin
-          if (step_q == 5'd3) begin
+          if (step_q == WEIGHT_END) begin
             state_q      <= TM_INTERP;
             interp_run_q <= 1'b1;
           end
         end
         default: begin
-          if (interp_run_q && interp_m_q == segs_i && interp_k_q == 3'd5) begin
+          if (interp_run_q && interp_m_q == segs_i && interp_k_q == LAST_PRODUCT) begin
             interp_run_q <= 1'b0;
           end
           if (interp_done) begin
@@ -146,15 +177,15 @@ module pbd_estim_timing
   // and +1, in Q2.14. It stays finite and monotonic while the peak moves onto
   // an outer offset, which the unique word reaches at 50 ppm on the longest
   // burst. The preamble ratio is held to 1, the unique word's to 2.
-  logic signed [   CW+2:0] num_q;
-  logic signed [   CW+2:0] den_q;
-  logic        [   CW+2:0] rem_q;
-  logic        [   CW+3:0] rem_shift;
-  logic        [     14:0] quot_q;
-  logic                    neg_q;
-  logic                    sat_q;
-  logic                    div_bit;
-  logic signed [TAU_W-1:0] p_q;
+  logic signed [    CW+2:0] num_q;
+  logic signed [    CW+2:0] den_q;
+  logic        [    CW+2:0] rem_q;
+  logic        [    CW+3:0] rem_shift;
+  logic        [QUOT_W-1:0] quot_q;
+  logic                     neg_q;
+  logic                     sat_q;
+  logic                     div_bit;
+  logic signed [ TAU_W-1:0] p_q;
 
   assign rem_shift = {rem_q, 1'b0};
   assign div_bit   = (rem_shift >= (CW + 4)'(den_q));
@@ -165,20 +196,20 @@ module pbd_estim_timing
       den_q <= (CW + 3)'(mag_i[1]) <<< 1;
     end
     if (state_q == TM_DIVIDE) begin
-      if (step_q == 5'd0) begin
+      if (step_q == DIVIDE_ABS) begin
         neg_q <= num_q[CW+2];
         rem_q <= num_q[CW+2] ? (CW + 3)'(-num_q) : (CW + 3)'(num_q);
-      end else if (step_q == 5'd1) begin
+      end else if (step_q == DIVIDE_RANGE) begin
         sat_q  <= uw_q ? ((CW + 4)'(rem_q) >= (CW + 4)'(den_q) <<< 1) : (rem_q >= (CW + 3)'(den_q));
         quot_q <= '0;
-      end else if (step_q == 5'd2) begin
+      end else if (step_q == DIVIDE_FIRST) begin
         if (rem_q >= (CW + 3)'(den_q)) begin
           rem_q  <= rem_q - (CW + 3)'(den_q);
-          quot_q <= 15'd1;
+          quot_q <= QUOT_W'(1);
         end
-      end else if (step_q <= 5'd16) begin
+      end else if (step_q <= DIVIDE_LAST) begin
         rem_q  <= div_bit ? (CW + 3)'(rem_shift - (CW + 4)'(den_q)) : rem_shift[CW+2:0];
-        quot_q <= {quot_q[13:0], div_bit};
+        quot_q <= {quot_q[QUOT_W-2:0], div_bit};
       end else if (den_q <= 0) begin
         p_q <= '0;
       end else if (sat_q) begin
@@ -208,7 +239,7 @@ module pbd_estim_timing
   weight_t                 weight_q     [3];
   logic        [      6:0] shape_index;
 
-  // Products of the shared multiplier, requested two cycles ahead
+  // Products of the shared multiplier
   assign shape_prod = 26'(mul_i);
   assign square     = 32'(mul_i);
 
@@ -266,14 +297,14 @@ module pbd_estim_timing
     // to one sample, which the burst read start allows.
     if (state_q == TM_SHAPE) begin
       unique case (step_q)
-        5'd0: shape_pos_q <= TAU_W'(p_q + TAU_W'(2 * ONE_Q14));
-        5'd1: begin
+        SHAPE_POSITION: shape_pos_q <= TAU_W'(p_q + TAU_W'(2 * ONE_Q14));
+        SHAPE_LOOKUP: begin
           shape_base_q <= shape_low;
           shape_step_q <= TAU_W'(shape_high - shape_low);
           shape_frac_q <= shape_pos_q[9:0];
         end
-        5'd4: tau_sum_q <= shape_base_q + TAU_W'(shape_prod >> 10);
-        5'd5: begin
+        SHAPE_READ: tau_sum_q <= shape_base_q + TAU_W'(shape_prod >> 10);
+        SHAPE_END: begin
           if (!uw_q && tau_sum_q > TAU_ONE) begin
             tau_q <= TAU_ONE;
           end else if (!uw_q && tau_sum_q < -TAU_ONE) begin
@@ -290,8 +321,8 @@ module pbd_estim_timing
     // quadratic Lagrange weights at tau for offsets -1, 0 and +1
     if (state_q == TM_WEIGHT) begin
       unique case (step_q)
-        5'd2: tau_square_q <= (TAU_W + 1)'(square >>> 14);
-        5'd3: begin
+        WEIGHT_READ: tau_square_q <= (TAU_W + 1)'(square >>> 14);
+        WEIGHT_END: begin
           weight_q[0] <= WEIGHT_W'((tau_square_q - (TAU_W + 1)'(tau_q)) >>> 1);
           weight_q[1] <= WEIGHT_W'(ONE_Q14) - WEIGHT_W'(tau_square_q);
           weight_q[2] <= WEIGHT_W'((tau_square_q + (TAU_W + 1)'(tau_q)) >>> 1);
@@ -313,22 +344,26 @@ module pbd_estim_timing
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  logic                     tag1_valid_q;
-  logic        [       3:0] tag1_m_q;
-  logic        [       2:0] tag1_k_q;
-  logic                     tag2_valid_q;
-  logic        [       3:0] tag2_m_q;
-  logic        [       2:0] tag2_k_q;
+  // Each request carries its segment and product index along
+  localparam int unsigned LAT = ESTIM_MUL_LATENCY;
+
+  logic        [   LAT-1:0] tag_valid_q;
+  logic        [       3:0] tag_m_q     [ LAT];
+  logic        [       2:0] tag_k_q     [ LAT];
+  logic        [       3:0] back_m;
+  logic        [       2:0] back_k;
   acc_t                     product;
   acc_t                     acc_re_q;
   acc_t                     acc_im_q;
-  word_t                    si_re_q      [SEGS];
-  word_t                    si_im_q      [SEGS];
+  word_t                    si_re_q     [SEGS];
+  word_t                    si_im_q     [SEGS];
   word_t                    write_re;
   word_t                    write_im;
   logic signed [CORR_W-1:0] uw_sum_re_q;
   logic signed [CORR_W-1:0] uw_sum_im_q;
 
+  assign back_m   = tag_m_q[LAT-1];
+  assign back_k   = tag_k_q[LAT-1];
   assign product  = ACC_W'(mul_i);
   assign write_re = saturate(acc_re_q >>> 14);
   assign write_im = saturate(acc_im_q >>> 14);
@@ -338,7 +373,7 @@ module pbd_estim_timing
       interp_m_q <= '0;
       interp_k_q <= '0;
     end else if (interp_run_q) begin
-      if (interp_k_q == 3'd5) begin
+      if (interp_k_q == LAST_PRODUCT) begin
         interp_k_q <= '0;
         interp_m_q <= interp_m_q + 4'd1;
       end else begin
@@ -349,28 +384,27 @@ module pbd_estim_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag1_valid_q  <= 1'b0;
-      tag2_valid_q  <= 1'b0;
+      tag_valid_q   <= '0;
       write_valid_q <= 1'b0;
     end else if (clear_i) begin
-      tag1_valid_q  <= 1'b0;
-      tag2_valid_q  <= 1'b0;
+      tag_valid_q   <= '0;
       write_valid_q <= 1'b0;
     end else begin
-      tag1_valid_q  <= interp_run_q;
-      tag2_valid_q  <= tag1_valid_q;
-      write_valid_q <= tag2_valid_q && tag2_k_q == 3'd5;
+      tag_valid_q   <= LAT'({tag_valid_q, interp_run_q});
+      write_valid_q <= tag_valid_q[LAT-1] && back_k == LAST_PRODUCT;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tag1_m_q  <= interp_m_q;
-    tag1_k_q  <= interp_k_q;
-    tag2_m_q  <= tag1_m_q;
-    tag2_k_q  <= tag1_k_q;
-    write_m_q <= tag2_m_q;
-    if (tag2_valid_q) begin
-      unique case (tag2_k_q)
+    tag_m_q[0] <= interp_m_q;
+    tag_k_q[0] <= interp_k_q;
+    for (int stage = 1; stage < LAT; stage++) begin
+      tag_m_q[stage] <= tag_m_q[stage-1];
+      tag_k_q[stage] <= tag_k_q[stage-1];
+    end
+    write_m_q <= back_m;
+    if (tag_valid_q[LAT-1]) begin
+      unique case (back_k)
         3'd0:       acc_re_q <= product;
         3'd1:       acc_im_q <= product;
         3'd2, 3'd4: acc_re_q <= acc_re_q + product;

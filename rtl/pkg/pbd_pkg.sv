@@ -62,6 +62,10 @@ package pbd_pkg;
   localparam int unsigned SYM_W         = 16;
   localparam int unsigned PHASE_W       = 16;
 
+  // Cycles from the operands of the shared pbd_estim multiplier to its
+  // product, one operand stage and the rest product stages
+  localparam int unsigned ESTIM_MUL_LATENCY = 2;
+
   localparam logic [8:0] PRBS_SEED_PREAMBLE = 9'h1FF;
   localparam logic [8:0] PRBS_SEED_UW       = 9'h0A5;
   localparam logic [8:0] PRBS_SEED_PILOT    = 9'h1C3;
