@@ -152,13 +152,20 @@ module pbd_estim
   assign interp_clear = (state_q == ES_CTX_OUT);
   assign end_valid    = (state_q == ES_END);
 
-  logic                                            seg_full;
-  logic [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_re;
-  logic [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_im;
-  logic [ 4:0]                                     seg_shift;
-  logic [39:0]                                     seg_energy;
-  logic                                            solve_start;
-  logic                                            seg_full_q;
+  logic                                                   seg_full;
+  logic        [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_re;
+  logic        [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_im;
+  logic        [ 4:0]                                     seg_shift;
+  logic        [39:0]                                     seg_energy;
+  logic                                                   solve_start;
+  logic                                                   seg_full_q;
+  logic                                                   item_valid;
+  logic signed [15:0]                                     item_x;
+  logic signed [15:0]                                     item_y;
+  logic        [15:0]                                     item_angle;
+  logic                                                   result_valid;
+  logic signed [15:0]                                     result_x;
+  logic signed [15:0]                                     result_y;
 
   // The solver starts once, on the cycle the last segment is in
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,6 +192,13 @@ module pbd_estim
       .freq_i        (seg_freq),
       .sample_valid_i(pre_valid),
       .sample_i      (fs_i.sample),
+      .item_valid_i  (item_valid),
+      .item_x_i      (item_x),
+      .item_y_i      (item_y),
+      .item_angle_i  (item_angle),
+      .result_valid_o(result_valid),
+      .result_x_o    (result_x),
+      .result_y_o    (result_y),
       .full_o        (seg_full),
       .seg_re_o      (seg_re),
       .seg_im_o      (seg_im),
@@ -193,24 +207,31 @@ module pbd_estim
   );
 
   pbd_estim_solve u_solve (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (pre_clear),
-      .start_i    (solve_start),
-      .pre_i      (ctx_q.desc.pre),
-      .set_i      (mf_sel_q),
-      .det_freq_i (ctx_q.det.freq),
-      .seg_re_i   (seg_re),
-      .seg_im_i   (seg_im),
-      .shift_i    (seg_shift),
-      .energy_i   (seg_energy),
-      .nsym_i     (ctx_q.desc.nsym),
-      .done_o     (est_done),
-      .uw_offset_o(est_uw_offset),
-      .freq_o     (est_freq),
-      .tau_o      (est_tau),
-      .phase_o    (est_phase),
-      .drift_o    (est_drift)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (pre_clear),
+      .start_i       (solve_start),
+      .pre_i         (ctx_q.desc.pre),
+      .set_i         (mf_sel_q),
+      .det_freq_i    (ctx_q.det.freq),
+      .seg_re_i      (seg_re),
+      .seg_im_i      (seg_im),
+      .shift_i       (seg_shift),
+      .energy_i      (seg_energy),
+      .nsym_i        (ctx_q.desc.nsym),
+      .item_valid_o  (item_valid),
+      .item_x_o      (item_x),
+      .item_y_o      (item_y),
+      .item_angle_o  (item_angle),
+      .result_valid_i(result_valid),
+      .result_x_i    (result_x),
+      .result_y_i    (result_y),
+      .done_o        (est_done),
+      .uw_offset_o   (est_uw_offset),
+      .freq_o        (est_freq),
+      .tau_o         (est_tau),
+      .phase_o       (est_phase),
+      .drift_o       (est_drift)
   );
 
   pbd_estim_interp u_interp (
@@ -542,8 +563,15 @@ module pbd_estim
   assign protect_o.seq = ctx_q.seq;
   assign protect_o.start = guard_q;
 
-  assign stat_o.busy = (state_q != ES_IDLE) && !(state_q == ES_CTX_OUT && !stream_q);
-  assign stat_o.progress = pre_valid || burst_valid || write_progress;
+  // A context without a stream that waits at the output, and the tail of a
+  // stream still queued after the sequencer went idle, hold the slot for
+  // STATUS.idle. Both count as progress, because the stage that stopped is
+  // further down.
+  logic output_wait;
+
+  assign output_wait = (state_q == ES_CTX_OUT && !stream_q) || (state_q == ES_IDLE && sym_valid_o);
+  assign stat_o.busy = (state_q != ES_IDLE) || sym_valid_o;
+  assign stat_o.progress = pre_valid || burst_valid || write_progress || output_wait;
 
   // ==========================================================================
   // Assertions

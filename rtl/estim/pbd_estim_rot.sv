@@ -28,13 +28,13 @@ module pbd_estim_rot
     input logic signed [CW-1:0]                      si_re_i [SEGS],
     input logic signed [CW-1:0]                      si_im_i [SEGS],
 
-    output logic                 cordic_start_o,
-    output logic signed [CW-1:0] cordic_x_o,
-    output logic signed [CW-1:0] cordic_y_o,
-    output logic        [  15:0] cordic_angle_o,
-    input  logic                 cordic_done_i,
-    input  logic signed [CW-1:0] cordic_x_i,
-    input  logic signed [CW-1:0] cordic_y_i,
+    output logic                 item_valid_o,
+    output logic signed [CW-1:0] item_x_o,
+    output logic signed [CW-1:0] item_y_o,
+    output logic        [  15:0] item_angle_o,
+    input  logic                 result_valid_i,
+    input  logic signed [CW-1:0] result_x_i,
+    input  logic signed [CW-1:0] result_y_i,
 
     output logic                     done_o,
     output logic signed [CORR_W-1:0] corr_re_o[3],
@@ -61,8 +61,10 @@ module pbd_estim_rot
 
   assign phase_step = 32'(freq_i) <<< 3;
 
-  // 3.5 df in two registered adds. The frequency is steady for three cycles
-  // before the start.
+  // 3.5 df in two registered adds, so the walk waits PHASE_LEAD cycles after
+  // the start. The frequency must hold from the start to the last item.
+  localparam int unsigned PHASE_LEAD = 2;
+
   always_ff @(posedge clk_i) begin
     phase_half_q  <= 32'(freq_i) + (32'(freq_i) >>> 1);
     phase_first_q <= (32'(freq_i) <<< 1) + phase_half_q;
@@ -73,63 +75,68 @@ module pbd_estim_rot
   // ==========================================================================
 
   // The on-time segments at the three offsets give three correlations, and
-  // the interpolated segments give one sum for the phase. One item is in the
-  // shared CORDIC at a time, and its result moves the walk to the next item.
-  logic               rot_run_q;
-  logic               second_q;
-  logic               load_q;
-  logic               issue_q;
-  logic               wait_q;
-  logic        [ 1:0] rot_d_q;
-  logic        [ 3:0] rot_m_q;
-  logic        [ 1:0] rot_last_d;
-  logic               item_done;
-  logic               item_last;
-  logic signed [31:0] rot_phase_q;
-  word_t              rot_x_q;
-  word_t              rot_y_q;
-  logic        [15:0] rot_angle_q;
+  // the interpolated segments give one sum for the phase. One item a cycle
+  // leaves for the pipelined CORDIC of pbd_estim_seg, and the results return
+  // in the same order.
+  logic                         rot_run_q;
+  logic                         second_q;
+  logic        [PHASE_LEAD-1:0] lead_q;
+  logic                         load_q;
+  logic                         issue_q;
+  logic        [           1:0] rot_d_q;
+  logic        [           3:0] rot_m_q;
+  logic        [           1:0] rot_last_d;
+  logic                         walk_last;
+  logic signed [          31:0] rot_phase_q;
+  word_t                        rot_x_q;
+  word_t                        rot_y_q;
+  logic        [          15:0] rot_angle_q;
+  logic        [           1:0] res_d_q;
+  logic        [           3:0] res_m_q;
+  logic                         item_done;
+  logic                         item_last;
 
   assign rot_last_d = second_q ? 2'd0 : 2'd2;
-  assign item_done  = wait_q && cordic_done_i;
-  assign item_last  = rot_m_q == segs_i && rot_d_q == rot_last_d;
+  assign walk_last  = load_q && rot_m_q == segs_i && rot_d_q == rot_last_d;
+  assign item_done  = rot_run_q && result_valid_i;
+  assign item_last  = res_m_q == segs_i && res_d_q == rot_last_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
+      lead_q    <= '0;
       load_q    <= 1'b0;
       issue_q   <= 1'b0;
-      wait_q    <= 1'b0;
     end else if (clear_i) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
+      lead_q    <= '0;
       load_q    <= 1'b0;
       issue_q   <= 1'b0;
-      wait_q    <= 1'b0;
     end else begin
-      load_q  <= start_i || (item_done && !item_last);
+      lead_q  <= PHASE_LEAD'({lead_q, start_i});
       issue_q <= load_q;
+      if (lead_q[PHASE_LEAD-1]) begin
+        load_q <= 1'b1;
+      end else if (walk_last) begin
+        load_q <= 1'b0;
+      end
       if (start_i) begin
         rot_run_q <= 1'b1;
         second_q  <= second_i;
       end else if (item_done && item_last) begin
         rot_run_q <= 1'b0;
       end
-      if (issue_q) begin
-        wait_q <= 1'b1;
-      end else if (cordic_done_i) begin
-        wait_q <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (clear_i || start_i) begin
+    if (lead_q[PHASE_LEAD-1]) begin
       rot_d_q     <= '0;
       rot_m_q     <= '0;
       rot_phase_q <= phase_first_q;
-    end else if (item_done) begin
+    end else if (load_q) begin
       if (rot_m_q == segs_i) begin
         rot_m_q     <= '0;
         rot_d_q     <= rot_d_q + 2'd1;
@@ -152,10 +159,25 @@ module pbd_estim_rot
     rot_angle_q <= -rot_phase_q[23:8];
   end
 
-  assign cordic_start_o = issue_q;
-  assign cordic_x_o     = rot_x_q;
-  assign cordic_y_o     = rot_y_q;
-  assign cordic_angle_o = rot_angle_q;
+  assign item_valid_o = issue_q;
+  assign item_x_o     = rot_x_q;
+  assign item_y_o     = rot_y_q;
+  assign item_angle_o = rot_angle_q;
+
+  // Results in walk order
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      res_d_q <= '0;
+      res_m_q <= '0;
+    end else if (item_done) begin
+      if (res_m_q == segs_i) begin
+        res_m_q <= '0;
+        res_d_q <= res_d_q + 2'd1;
+      end else begin
+        res_m_q <= res_m_q + 4'd1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Sums
@@ -178,11 +200,11 @@ module pbd_estim_rot
       sum_im_q <= '0;
     end else if (item_done) begin
       if (second_q) begin
-        sum_re_q <= sum_re_q + CORR_W'(cordic_x_i);
-        sum_im_q <= sum_im_q + CORR_W'(cordic_y_i);
+        sum_re_q <= sum_re_q + CORR_W'(result_x_i);
+        sum_im_q <= sum_im_q + CORR_W'(result_y_i);
       end else begin
-        corr_re_q[rot_d_q] <= corr_re_q[rot_d_q] + CORR_W'(cordic_x_i);
-        corr_im_q[rot_d_q] <= corr_im_q[rot_d_q] + CORR_W'(cordic_y_i);
+        corr_re_q[res_d_q] <= corr_re_q[res_d_q] + CORR_W'(result_x_i);
+        corr_im_q[res_d_q] <= corr_im_q[res_d_q] + CORR_W'(result_y_i);
       end
     end
   end
@@ -197,8 +219,8 @@ module pbd_estim_rot
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q && !wait_q)
-  `PBD_ASSERT(one_item, issue_q |-> !wait_q)
+  `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q)
+  `PBD_ASSERT(issue_when_running, issue_q |-> rot_run_q)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

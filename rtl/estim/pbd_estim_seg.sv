@@ -22,6 +22,15 @@ module pbd_estim_seg
     input logic         sample_valid_i,
     input pbd_fsample_t sample_i,
 
+    // Rotations of pbd_estim_solve, only while the segments are full
+    input  logic               item_valid_i,
+    input  logic signed [15:0] item_x_i,
+    input  logic signed [15:0] item_y_i,
+    input  logic        [15:0] item_angle_i,
+    output logic               result_valid_o,
+    output logic signed [15:0] result_x_o,
+    output logic signed [15:0] result_y_o,
+
     output logic                                     full_o,
     output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_o,
     output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_o,
@@ -31,6 +40,8 @@ module pbd_estim_seg
 
   localparam int unsigned CW = 16;
   localparam int unsigned POS_W = 9;
+  localparam int unsigned ROT_ITER = 14;
+  localparam int unsigned ROT_LATENCY = ROT_ITER + 2;
 
   // The first unique-word symbols are left out of its sums, because the data
   // symbols ahead of them leak into the outer offsets and jitter the timing
@@ -53,6 +64,7 @@ module pbd_estim_seg
   word_t             in_y_q;
   logic  [     15:0] in_angle_q;
   logic  [POS_W-1:0] last_pos;
+  logic              in_item_q;
 
   // The unique word is read as a 16-symbol preamble of its own
   assign last_pos = uw_i ? POS_W'(2 * UW_LEN) : POS_W'(64 * (int'(pre_i) + 1));
@@ -63,12 +75,15 @@ module pbd_estim_seg
       pos_in_q   <= '0;
       rot_acc_q  <= '0;
       in_valid_q <= 1'b0;
+      in_item_q  <= 1'b0;
     end else if (clear_i) begin
       pos_in_q   <= '0;
       rot_acc_q  <= -17'(freq_i);
       in_valid_q <= 1'b0;
+      in_item_q  <= 1'b0;
     end else begin
-      in_valid_q <= sample_valid_i;
+      in_valid_q <= sample_valid_i || item_valid_i;
+      in_item_q  <= item_valid_i;
       if (sample_valid_i) begin
         pos_in_q  <= pos_in_q + POS_W'(1);
         rot_acc_q <= rot_acc_q + 17'(freq_i);
@@ -77,7 +92,11 @@ module pbd_estim_seg
   end
 
   always_ff @(posedge clk_i) begin
-    if (sample_valid_i) begin
+    if (item_valid_i) begin
+      in_x_q     <= item_x_i;
+      in_y_q     <= item_y_i;
+      in_angle_q <= item_angle_i;
+    end else if (sample_valid_i) begin
       in_x_q     <= CW'(sample_i.i) <<< 1;
       in_y_q     <= CW'(sample_i.q) <<< 1;
       in_angle_q <= -rot_acc_q[16:1];
@@ -86,7 +105,7 @@ module pbd_estim_seg
 
   pbd_cordic_rot #(
       .W   (CW),
-      .ITER(14)
+      .ITER(ROT_ITER)
   ) u_rot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -98,6 +117,41 @@ module pbd_estim_seg
       .x_o    (rot_x),
       .y_o    (rot_y)
   );
+
+  // ==========================================================================
+  // Items in flight
+  // ==========================================================================
+
+  // Every entry to the CORDIC is tracked along its pipeline, whether it is a
+  // rotation of the solver and whether it entered after the last clear.
+  // Samples of an aborted read that leave after the clear never reach the
+  // next read's sums, and solver items never reach them at all.
+  logic [ROT_LATENCY-1:0] flight_valid_q;
+  logic [ROT_LATENCY-1:0] flight_live_q;
+  logic [ROT_LATENCY-1:0] flight_item_q;
+  logic                   result_live;
+  logic                   result_item;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_valid_q <= '0;
+      flight_live_q  <= '0;
+    end else begin
+      flight_valid_q <= ROT_LATENCY'({flight_valid_q, in_valid_q});
+      flight_live_q  <= clear_i ? '0 : ROT_LATENCY'({flight_live_q, in_valid_q});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_item_q <= ROT_LATENCY'({flight_item_q, in_item_q});
+  end
+
+  assign result_live    = rot_valid && flight_live_q[ROT_LATENCY-1];
+  assign result_item    = result_live && flight_item_q[ROT_LATENCY-1];
+
+  assign result_valid_o = result_item;
+  assign result_x_o     = rot_x;
+  assign result_y_o     = rot_y;
 
   // ==========================================================================
   // Segment sums at three half-symbol offsets
@@ -123,7 +177,7 @@ module pbd_estim_seg
     if (!rst_ni) begin
       collect <= 1'b0;
     end else begin
-      collect <= rot_valid && !clear_i;
+      collect <= result_live && !result_item && !clear_i;
     end
   end
 
@@ -289,5 +343,8 @@ module pbd_estim_seg
   // ==========================================================================
 
   `PBD_ASSERT_KNOWN(full_known, full_o)
+  `PBD_ASSERT(item_when_full, item_valid_i |-> full_q && !sample_valid_i)
+  `PBD_ASSERT(flight_aligned, flight_valid_q[ROT_LATENCY-1] == rot_valid)
+  `PBD_ASSERT(collect_in_read, collect |-> pos_out_q <= last_pos)
 
 endmodule
