@@ -15,7 +15,8 @@ module tb_estim;
   localparam int F_FLUSH = 16;
   localparam int F_SKIP  = 32;
 
-  localparam int END_SYMBOLS = 64;
+  localparam int END_SYMBOLS  = 64;
+  localparam int ESTIM_BUDGET = 1500;
 
   // The generator shapes its bursts with roll-off 0.2 (coefficient set 2)
   // unless +MF_SET names another set
@@ -162,6 +163,8 @@ module tb_estim;
   // ==========================================================================
 
   longint pre_last_cycle [MAX_SLOTS];
+  longint pre_end_cycle  [MAX_SLOTS];
+  longint est_cycle      [MAX_SLOTS];
   longint first_last_cycle;
   longint preamble_max;
   int     uw_reads;
@@ -178,6 +181,9 @@ module tb_estim;
     if (fs_valid && fs_ready && fs.last && fs.tag == rd_req.tag && !fs.tag.pass) begin
       pre_last_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
       first_last_cycle <= cycle;
+      if (fs.tag.req != 2'd2) begin
+        pre_end_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+      end
     end
     // Preamble estimate, from the last preamble sample to the unique-word read
     if (rd_req_valid && rd_req_ready && rd_req.tag.req == 2'd2) begin
@@ -259,6 +265,7 @@ module tb_estim;
   int     sym_slot;
   int     sym_count;
   int     sym_errors;
+  int     sym_hash;
   int     open_slot;
   real    evm_acc;
   real    end_power;
@@ -270,6 +277,8 @@ module tb_estim;
   int     group_n [GROUPS + 1];
   int     freq_diff_sum;
   longint estim_max;
+  longint latency_max [4];
+  int     latency_n [4];
   real    stream_max;
   int     timing_diff_sum;
   int     diff_count;
@@ -346,6 +355,13 @@ module tb_estim;
     freq_diff_sum = 0;
     estim_max = 0;
     stream_max = 0;
+    for (int p = 0; p < 4; p++) begin
+      latency_max[p] = 0;
+      latency_n[p]   = 0;
+    end
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      est_cycle[s] = 0;
+    end
     timing_diff_sum = 0;
     diff_count = 0;
     for (int g = 0; g <= GROUPS; g++) begin
@@ -379,7 +395,7 @@ module tb_estim;
       end
       expect_stream[s] = (ctx_out.reason == RSN_NONE);
       if ((flags[s] & F_SKIP) != 0) begin
-        if (ctx_out.reason != RSN_NOT_DETECTED || stat.busy) begin
+        if (ctx_out.reason != RSN_NOT_DETECTED) begin
           fail($sformatf("slot %0d: not passed through", s));
         end
       end else if ((flags[s] & F_DROP) != 0) begin
@@ -430,6 +446,57 @@ module tb_estim;
     end
   end
 
+  // ==========================================================================
+  // Busy flag
+  // ==========================================================================
+
+  // A slot is held from the cycle after its context is taken until its
+  // context leaves without a stream, or until the last beat of its stream.
+  // The tail of one stream can still be queued when the next context is
+  // taken, so the held slots are counted. The busy flag must be high on
+  // every cycle with a slot held, also while a context without a stream
+  // waits at the output.
+  int     held;
+  longint held_cycles;
+  longint held_output_waits;
+  longint held_tail_waits;
+
+  initial begin
+    held              = 0;
+    held_cycles       = 0;
+    held_output_waits = 0;
+    held_tail_waits   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      if (held > 0) begin
+        held_cycles++;
+        if (ctx_out_valid && ctx_out.reason != RSN_NONE) begin
+          held_output_waits++;
+        end
+        if (held > 1) begin
+          held_tail_waits++;
+        end
+        if (!stat.busy) begin
+          fail($sformatf("%0d slots held at cycle %0d with busy low", held, cycle));
+        end
+      end
+      held <= held + int'(ctx_in_valid && ctx_in_ready)
+              - int'(ctx_out_valid && ctx_out_ready && ctx_out.reason != RSN_NONE)
+              - int'(sym_valid && sym_ready && sym.last);
+    end
+  end
+
+  // The estimate is complete when its context first shows at the output
+  always @(posedge clk) begin
+    if (rst_n && ctx_out_valid && est_cycle[int'(ctx_out.seq) - 100] == 0) begin
+      est_cycle[int'(ctx_out.seq) - 100] = cycle;
+    end
+  end
+
   // Symbol stream: order, count, end flags and decisions at high Es/N0
   always @(posedge clk) begin
     if (rst_n && sym_valid && sym_ready) begin
@@ -443,6 +510,7 @@ module tb_estim;
         open_slot = s;
         sym_count = 0;
         sym_errors = 0;
+        sym_hash = 0;
         evm_acc = 0;
         end_power = 0;
         end_cross_re = 0;
@@ -477,6 +545,7 @@ module tb_estim;
             sym_errors++;
           end
         end
+        sym_hash = sym_hash * 31 + int'({sym.symbol.i, sym.symbol.q});
         sym_count++;
       end
       if (sym.last) begin
@@ -514,9 +583,9 @@ module tb_estim;
                            end_error, END_SYMBOLS, real'(mod_end[s]) / 1.0e6));
           end
           if ($test$plusargs("VERBOSE")) begin
-            $display("slot %0d: %0d symbol errors, rms error %f, end %f (model %f), %0d cycles for %0d symbols",
+            $display("slot %0d: %0d symbol errors, rms error %f, end %f (model %f), %0d cycles for %0d symbols, hash %08x",
                      s, sym_errors, evm, end_error, real'(mod_end[s]) / 1.0e6,
-                     last_sym[s] - first_sym[s], sym_count);
+                     last_sym[s] - first_sym[s], sym_count, sym_hash);
           end
           if (ctx_cycle[s] - pre_last_cycle[s] > estim_max) begin
             estim_max = ctx_cycle[s] - pre_last_cycle[s];
@@ -525,9 +594,10 @@ module tb_estim;
               && real'(last_sym[s] - first_sym[s]) / real'(nsym[s]) > stream_max) begin
             stream_max = real'(last_sym[s] - first_sym[s]) / real'(nsym[s]);
           end
-          if (ctx_cycle[s] - pre_last_cycle[s] > 1500) begin
-            fail($sformatf("slot %0d: estimation over the 1500-cycle budget", s));
+          if (est_cycle[s] - pre_end_cycle[s] > latency_max[pre[s]]) begin
+            latency_max[pre[s]] = est_cycle[s] - pre_end_cycle[s];
           end
+          latency_n[pre[s]]++;
           if (nsym[s] == 1000) begin
             $display("slot %0d (P=%0d, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
                      s, 32 * (pre[s] + 1), esn0[s], refined[s] ? "unique word used" : "preamble only",
@@ -563,6 +633,24 @@ module tb_estim;
              uw_reads, preamble_max);
     $display("estimation at most %0d cycles after the last unique-word sample, stream at most %4.2f cycles per symbol on bursts of 1000 symbols or more",
              estim_max, stream_max);
+
+    // Every sample is already written when a read starts, so the postamble
+    // is there when the preamble read ends, the worst case for the budget
+    for (int p = 0; p < 4; p++) begin
+      $display("P=%0d: estimate at most %0d cycles after the end of the preamble read over %0d bursts, budget %0d",
+               32 * (p + 1), latency_max[p], latency_n[p], ESTIM_BUDGET);
+      if (latency_n[p] == 0) begin
+        fail($sformatf("P=%0d: no burst for the estimation budget", 32 * (p + 1)));
+      end else if (latency_max[p] > ESTIM_BUDGET) begin
+        fail($sformatf("P=%0d: estimation over the %0d-cycle budget", 32 * (p + 1), ESTIM_BUDGET));
+      end
+    end
+
+    $display("busy high on %0d held cycles, %0d of them with a context waiting at the output without a stream, %0d with the tail of a stream queued behind the next slot",
+             held_cycles, held_output_waits, held_tail_waits);
+    if (held_output_waits == 0) begin
+      fail("no context waited at the output without a stream");
+    end
     for (int g = 0; g < GROUPS; g++) begin
       real rt, rf, rp, rd, mt, mf, mp, md;
       if (group_n[g] == 0) continue;
