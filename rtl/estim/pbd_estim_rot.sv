@@ -7,11 +7,12 @@
 module pbd_estim_rot
   import pbd_pkg::*;
 #(
-    localparam int unsigned SEG_W  = 21,
-    localparam int unsigned SEGS   = MAX_PREAMBLE / SEGMENT_LEN,
-    localparam int unsigned CW     = 16,
-    localparam int unsigned CORR_W = 21,
-    localparam int unsigned FREQ_W = 24
+    localparam int unsigned SEG_W      = 21,
+    localparam int unsigned SEGS       = MAX_PREAMBLE / SEGMENT_LEN,
+    localparam int unsigned CW         = 16,
+    localparam int unsigned CORR_W     = 21,
+    localparam int unsigned FREQ_W     = 24,
+    localparam int unsigned PHASE_LEAD = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,10 +62,7 @@ module pbd_estim_rot
 
   assign phase_step = 32'(freq_i) <<< 3;
 
-  // 3.5 df in two registered adds, so the walk waits PHASE_LEAD cycles after
-  // the start. The frequency must hold from the start to the last item.
-  localparam int unsigned PHASE_LEAD = 2;
-
+  // 3.5 df in two registered adds, so the walk starts PHASE_LEAD cycles late
   always_ff @(posedge clk_i) begin
     phase_half_q  <= 32'(freq_i) + (32'(freq_i) >>> 1);
     phase_first_q <= (32'(freq_i) <<< 1) + phase_half_q;
@@ -76,8 +74,7 @@ module pbd_estim_rot
 
   // The on-time segments at the three offsets give three correlations, and
   // the interpolated segments give one sum for the phase. One item a cycle
-  // leaves for the pipelined CORDIC of pbd_estim_seg, and the results return
-  // in the same order.
+  // goes to the pipelined CORDIC of pbd_estim_seg, and results keep order.
   logic                         rot_run_q;
   logic                         second_q;
   logic        [PHASE_LEAD-1:0] lead_q;
@@ -86,7 +83,6 @@ module pbd_estim_rot
   logic        [           1:0] rot_d_q;
   logic        [           3:0] rot_m_q;
   logic        [           1:0] rot_last_d;
-  logic                         walk_last;
   logic signed [          31:0] rot_phase_q;
   word_t                        rot_x_q;
   word_t                        rot_y_q;
@@ -97,7 +93,6 @@ module pbd_estim_rot
   logic                         item_last;
 
   assign rot_last_d = second_q ? 2'd0 : 2'd2;
-  assign walk_last  = load_q && rot_m_q == segs_i && rot_d_q == rot_last_d;
   assign item_done  = rot_run_q && result_valid_i;
   assign item_last  = res_m_q == segs_i && res_d_q == rot_last_d;
 
@@ -105,21 +100,21 @@ module pbd_estim_rot
     if (!rst_ni) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
-      lead_q    <= '0;
       load_q    <= 1'b0;
+      lead_q    <= '0;
       issue_q   <= 1'b0;
     end else if (clear_i) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
-      lead_q    <= '0;
       load_q    <= 1'b0;
+      lead_q    <= '0;
       issue_q   <= 1'b0;
     end else begin
       lead_q  <= PHASE_LEAD'({lead_q, start_i});
       issue_q <= load_q;
       if (lead_q[PHASE_LEAD-1]) begin
         load_q <= 1'b1;
-      end else if (walk_last) begin
+      end else if (load_q && rot_m_q == segs_i && rot_d_q == rot_last_d) begin
         load_q <= 1'b0;
       end
       if (start_i) begin
@@ -131,6 +126,8 @@ module pbd_estim_rot
     end
   end
 
+  // Each offset restarts from phase_first_q, so the frequency must hold from
+  // the start to the last item
   always_ff @(posedge clk_i) begin
     if (lead_q[PHASE_LEAD-1]) begin
       rot_d_q     <= '0;
