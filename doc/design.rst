@@ -326,16 +326,32 @@ out of its sums, because the data symbols ahead of them leak into the outer
 offsets and move the unique-word timing by about 0.025 sample (RMS) at any
 Es/N0.
 
-``pbd_estim_solve`` sequences the estimate. Every rotation and vectoring
-after the segment sums runs on one iterative CORDIC (``pbd_cordic_iter``),
-one item at a time, and every product of the estimate comes from one shared
-27 by 24-bit multiplier. A step presents its operands, which are registered,
-and reads the product two cycles later, so the multiply has a stage of its
-own. The submodules below present their operands to ``pbd_estim_solve`` and
-take the product back. Only ``pbd_estim_seg`` keeps a pipelined CORDIC and
-its own multiplier, because it works at the sample rate. The sharing leaves
-the arithmetic unchanged, so every result is bit for bit that of a datapath
-with one unit per step. ``pbd_estim_solve`` contains three submodules.
+``pbd_estim_solve`` sequences the estimate. Every product of the estimate
+comes from one shared 27 by 24-bit multiplier. A step presents its operands,
+which are registered, and reads the product ``ESTIM_MUL_LATENCY`` cycles
+later (2, set in ``pbd_pkg``), so the multiply has a stage of its own. Every
+schedule names its steps, and each read step is defined as its request step
+plus that latency, so a deeper multiplier moves every schedule with it. The
+submodules below present their operands to ``pbd_estim_solve`` and take the
+product back, and the lag and interpolation products carry their indices
+along a pipeline of the same depth.
+
+The segment rotations run on the pipelined CORDIC of ``pbd_estim_seg``, one
+item per cycle. That CORDIC derotates the samples of a read and is idle once
+the segments are full, which is when the solver starts. Every vectoring runs
+on one iterative CORDIC (``pbd_cordic_iter``), one item at a time.
+``pbd_estim_seg`` keeps a multiplier of its own for the energy, because it
+works at the sample rate. The sharing leaves the arithmetic unchanged, so
+every result is bit for bit that of a datapath with one unit per step.
+
+``pbd_estim_seg`` tracks every entry of its CORDIC along the 16-cycle
+pipeline, both whether it is a rotation of the solver and whether it entered
+after the last clear. A rotation result goes back to the solver and never
+into the segment sums. A sample of an aborted read that leaves the pipeline
+after the clear is dropped, so that it cannot enter the sums of the next
+slot's read.
+
+``pbd_estim_solve`` contains three submodules.
 
 * ``pbd_estim_lag`` forms the segment lag products, four products per term.
   Frequency comes from the lags of 1, P/32 and P/16 segments, each lag
@@ -406,7 +422,13 @@ are counted where the queue is read.
 
 The context leaves for pbd_track once the unique word has been estimated,
 before the burst read starts. pbd_estim holds its protect pointer from the
-slot's arrival until the burst read has delivered its last sample.
+slot's arrival until the burst read has delivered its last sample. It is busy
+for ``STATUS.idle`` from the arrival of a context until the context leaves,
+and for a burst until the last symbol has left the output queue, which can
+still hold the tail of a stream after the sequencer has taken the next
+context. A context without a stream that waits at the output, and such a
+tail, count as watchdog progress, because the stage that stopped is further
+down.
 
 While a read waits for samples that have not yet been written, every move of
 the write counter counts as progress for the watchdog of pbd_estim. The end
@@ -414,19 +436,36 @@ of the read (its start, length and filter tail) and its comparison with the
 write counter take three registered steps, because the sum and the difference
 are 48 bits wide, so the first three cycles of a read count no such progress.
 
-The preamble estimate takes at most 1,903 cycles from the last preamble
-sample to the unique-word read, and the estimate is complete at most 322
-cycles after the last unique-word sample, against the budget of 1,500
-(``make run-estim_unit``). The unit stays well inside its budget because
-after the unique word only its own steps remain: six rotations and one
-vectoring on the CORDIC, the timing ratio, and the refinement with its two
-divisions. A slower schedule would save no area, because the estimate
-already runs on one CORDIC and one multiplier. Note that the budget counts
-from the arrival of the postamble, and the unique word is read only after
-the preamble estimate. At 8 Msym/s with P = 128, a burst shorter than the
-preamble plus about 64 symbols delivers its postamble while the preamble
-estimate still runs, and its estimate can come more than 1,500 cycles after
-the postamble. No test measures this case.
+The budget of 1,500 cycles counts from the arrival of the postamble. The
+unique word is read only after the preamble estimate, and the preamble read
+starts only once pbd_detect hands the slot over, so the longest time in
+pbd_estim is that of a burst whose postamble is already written when its
+preamble read ends. The unit test serves every read from samples that are
+already written, so every burst it runs is that case. It measures the time
+from the end of the preamble read to the estimate and checks it against
+1,500 cycles for each preamble length. For a short burst whose postamble
+arrived earlier, the time from that arrival is longer by the detection
+search and the preamble read, which the Pawcatuck-BDM Known Issues,
+section 4, lists. The results of ``make run-estim_unit`` are given below.
+
+===== ====== ======================================
+P     Bursts Cycles from the preamble read, at most
+===== ====== ======================================
+32    21     684
+64    38     764
+96    4      839
+128   61     936
+===== ====== ======================================
+
+Of the 936 cycles at P = 128, the preamble estimate takes at most 659 from
+the last preamble sample to the unique-word read, and the estimate is
+complete at most 220 cycles after the last unique-word sample. The rest is
+the unique-word read. With the segment rotations on the iterative CORDIC the
+same figures were 1,903 and 322 cycles, by the same test. The time left goes
+to the lag products, the vectorings (eight for the preamble and four for the
+unique word), the timing ratios with their interpolation products and the
+refinement with its two divisions, all on the one multiplier and the one
+iterative CORDIC.
 
 The RMS errors below were measured by ``make run-estim_unit`` on six
 1,000-symbol bursts with P = 128 at 15 dB.
@@ -823,10 +862,11 @@ pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make
                beat                       the first raw beat
 pbd_detect     search within 2,000 cycles at most 957 cycles after the    ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    at most 322 cycles after the    ``make run-estim_unit``
-               cycles of the postamble,   unique word, 3,994 to 4,000
-               then one symbol per 4      cycles per 1,000 symbols
-               cycles                     4.000 cycles per symbol at the  ``make run-estim_interp``
+pbd_estim      estimation within 1,500    at most 936 cycles after the    ``make run-estim_unit``
+               cycles of the postamble,   preamble read (P = 128), 3,994
+               then one symbol per 4      to 4,000 cycles per 1,000
+               cycles                     symbols
+                                          4.000 cycles per symbol at the  ``make run-estim_interp``
                                           full sample rate
 pbd_track      one symbol per 4 cycles    3.92 cycles per symbol, pilots  ``make run-track_rate``,
                                           off, 3.93 with pilots, on       ``make run-track_rate_pilots``
@@ -941,7 +981,7 @@ pbd_plan       39,289  5,866     5   639,537 +1.59 ns      0 none               
 pbd_ctrl       12,502  2,697     0   254,157 +2.14 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
 pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 957 cycles            ``make run-detect_unit``
-pbd_estim      76,134  9,080     8 1,132,603 +1.83 ns      0 1,500 cycles, then 4      at most 322 cycles, then at   ``make run-estim_unit``
+pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 936 cycles, then at   ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
@@ -964,7 +1004,7 @@ in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
 buffer macro through the tail-row multiplexer and the SECDED check. The
 standard-cell area of pbd_llr_store includes the 9,216 flip-flops of the tail
 rows. The worst path of pbd_estim runs from the ``drop_i`` input to the read
-cancel, and its worst internal path has +2.79 ns. The worst path of pbd_mf
+cancel, and its worst internal path has +2.57 ns. The worst path of pbd_mf
 runs from the sample counter input through a 48-bit subtract into the output
 queue.
 

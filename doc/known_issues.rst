@@ -165,15 +165,17 @@ The limitations below are known in the design as it stands.
   therefore exceed the bound now and then. On bursts below about 1,000
   symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
   50 ppm, and the interpolator follows a line through two noisy timings.
-* pbd_estim reads the unique word only after its preamble estimate, which
-  takes up to 1,903 cycles after the last preamble sample with P = 128 on the
-  shared CORDIC and multiplier (``make run-estim_unit``). At 8 Msym/s a burst
-  shorter than the preamble plus about 64 symbols can therefore get its
-  estimate more than 1,500 cycles after its postamble. No test measures this
-  case.
-* The busy flag of pbd_estim leaves out a slot that waits at its output
-  without a stream, so ``STATUS.idle`` can read 1 while pbd_estim holds a
-  slot. This was found by reading and is not tested.
+* The estimation budget of pbd_estim is met from the end of its preamble
+  read (at most 936 cycles with P = 128, ``make run-estim_unit``). At
+  8 Msym/s the postamble of a short burst can be written before that read
+  ends, and the time from the postamble's arrival then also holds the search
+  of pbd_detect (at most 957 cycles after the window, ``make
+  run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
+  per two cycles. With the search at that maximum, a burst with P = 128 and
+  fewer than about P + 90 symbols gets its estimate more than 1,500 cycles
+  after its postamble, and the shortest bursts about 2,300 cycles after it.
+  These figures are worked out from the unit measurements and have not been
+  measured at the top level.
 * The timing tables of pbd_estim hold for the root-raised-cosine coefficient
   sets of section 3.3 of the interface specification. Other coefficients in
   a set bias the timing and drift estimates.

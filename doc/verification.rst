@@ -95,12 +95,15 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  symbols of every burst within 1.2 times the
                                  model's plus 0.02, start offsets of plus and
                                  minus 8 symbols with carrier offsets of plus
-                                 and minus 2%, the estimation budget on every
-                                 burst, ``drift`` of every burst at 0 dB or
+                                 and minus 2%, the time from the end of the
+                                 preamble read to the estimate against the
+                                 1,500-cycle budget for each preamble length,
+                                 ``drift`` of every burst at 0 dB or
                                  more within its bound, P = 32 to 128 at
                                  coefficient set 2, symbol stream order,
                                  count, end flags and decisions, drop, flush,
-                                 gap and skipped slots
+                                 gap and skipped slots, and the busy flag on
+                                 every cycle a slot is held
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off
 track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured

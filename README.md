@@ -93,7 +93,7 @@ The unit budgets measured by the unit tests are listed below.
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
 | pbd_mf     | one output per 2 cycles, first within 64 cycles | 2.000 cycles per output, first after 42 cycles | `make run-mf_random` |
 | pbd_detect | 2,000 cycles after the window            | at most 957 cycles                         | `make run-detect_unit`    |
-| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 322 cycles, then at most 4.00 cycles per symbol | `make run-estim_unit` |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 936 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
 | pbd_track  | 4 cycles per symbol                      | 3.92 cycles per symbol                     | `make run-track_rate`     |
 | pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
