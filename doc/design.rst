@@ -328,7 +328,7 @@ Es/N0.
 
 ``pbd_estim_solve`` sequences the estimate. Every product of the estimate
 comes from one shared 27 by 24-bit multiplier. A step presents its operands,
-which are registered, and reads the product ``ESTIM_MUL_LATENCY`` cycles
+which are registered, and reads the product ``MUL_LATENCY`` cycles
 later (2, set in ``pbd_pkg``), so the multiply has a stage of its own. Every
 schedule names its steps, and each read step is defined as its request step
 plus that latency, so a deeper multiplier moves every schedule with it. The

@@ -91,11 +91,11 @@ module pbd_estim_lag
   // ==========================================================================
 
   // Each term lead times conj(back) takes four products of the shared
-  // multiplier, which return ESTIM_MUL_LATENCY cycles after their request:
+  // multiplier, which return MUL_LATENCY cycles after their request:
   // real times real and imaginary times imaginary into the real sum, then
   // imaginary times real and, subtracted, real times imaginary into the
   // imaginary sum. Each request carries its set and product index along.
-  localparam int unsigned LAT = ESTIM_MUL_LATENCY;
+  localparam int unsigned LAT = MUL_LATENCY;
 
   logic [    1:0] lag_k_q;
   logic [LAT-1:0] tag_valid_q;

@@ -82,36 +82,36 @@ module pbd_estim_solve
   // ==========================================================================
 
   // Steps count from 0 on entry to a state. A product requested at one step
-  // is read ESTIM_MUL_LATENCY steps later.
+  // is read MUL_LATENCY steps later.
   typedef logic [4:0] step_t;
 
-  localparam step_t MUL_LATENCY = step_t'(ESTIM_MUL_LATENCY);
+  localparam step_t MUL_STEPS = step_t'(MUL_LATENCY);
 
   // Frequency from the three lags
   localparam step_t FREQ_PRED_REQUEST = step_t'(0);
-  localparam step_t FREQ_PRED_READ = FREQ_PRED_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ_PRED_READ = FREQ_PRED_REQUEST + MUL_STEPS;
   localparam step_t FREQ_PHI_A = FREQ_PRED_READ + step_t'(1);
   localparam step_t FREQ_PHI_B = FREQ_PHI_A + step_t'(1);
   localparam step_t FREQ_SCALE_REQUEST = FREQ_PHI_B + step_t'(1);
-  localparam step_t FREQ_SCALE_READ = FREQ_SCALE_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ_SCALE_READ = FREQ_SCALE_REQUEST + MUL_STEPS;
   localparam step_t FREQ_END = FREQ_SCALE_READ + step_t'(1);
 
   // Frequency from the interpolated segments
   localparam step_t FREQ2_PRED_REQUEST = step_t'(0);
-  localparam step_t FREQ2_PRED_READ = FREQ2_PRED_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ2_PRED_READ = FREQ2_PRED_REQUEST + MUL_STEPS;
   localparam step_t FREQ2_PHI = FREQ2_PRED_READ + step_t'(1);
   localparam step_t FREQ2_SCALE_REQUEST = FREQ2_PHI + step_t'(1);
-  localparam step_t FREQ2_SCALE_READ = FREQ2_SCALE_REQUEST + MUL_LATENCY;
+  localparam step_t FREQ2_SCALE_READ = FREQ2_SCALE_REQUEST + MUL_STEPS;
   localparam step_t FREQ2_END = FREQ2_SCALE_READ + step_t'(1);
 
   // Timing and phase at symbol 0, frequency per symbol index
   localparam step_t PHASE_DRIFT_REQUEST = step_t'(0);
-  localparam step_t PHASE_DRIFT_READ = PHASE_DRIFT_REQUEST + MUL_LATENCY;
+  localparam step_t PHASE_DRIFT_READ = PHASE_DRIFT_REQUEST + MUL_STEPS;
   localparam step_t PHASE_START = PHASE_DRIFT_READ + step_t'(1);
   localparam step_t PHASE_TURN_REQUEST = PHASE_START + step_t'(1);
   localparam step_t PHASE_GROWTH_REQUEST = PHASE_TURN_REQUEST + step_t'(1);
-  localparam step_t PHASE_TURN_READ = PHASE_TURN_REQUEST + MUL_LATENCY;
-  localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_LATENCY;
+  localparam step_t PHASE_TURN_READ = PHASE_TURN_REQUEST + MUL_STEPS;
+  localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_STEPS;
   localparam step_t PHASE_END = PHASE_GROWTH_READ + step_t'(1);
 
   solve_state_e               state_q;
@@ -635,14 +635,14 @@ module pbd_estim_solve
 
   // Every product of the estimate, of pbd_estim_timing and of pbd_estim_uw
   // comes from this multiplier. A step requests a product by its operands,
-  // which are registered, and reads it from mul_q ESTIM_MUL_LATENCY cycles
+  // which are registered, and reads it from mul_q MUL_LATENCY cycles
   // later. The operand selects below and the steps of every user follow that
   // constant.
   logic signed [MUL_A_W-1:0] own_a;
   logic signed [MUL_B_W-1:0] own_b;
   logic signed [MUL_A_W-1:0] mul_a_q;
   logic signed [MUL_B_W-1:0] mul_b_q;
-  logic signed [  MUL_W-1:0] product_q[ESTIM_MUL_LATENCY-1];
+  logic signed [  MUL_W-1:0] product_q[MUL_LATENCY-1];
 
   always_comb begin
     own_a = '0;
@@ -703,12 +703,12 @@ module pbd_estim_solve
       end
     endcase
     product_q[0] <= MUL_W'(mul_a_q) * MUL_W'(mul_b_q);
-    for (int stage = 1; stage < ESTIM_MUL_LATENCY - 1; stage++) begin
+    for (int stage = 1; stage < MUL_LATENCY - 1; stage++) begin
       product_q[stage] <= product_q[stage-1];
     end
   end
 
-  assign mul_q = product_q[ESTIM_MUL_LATENCY-2];
+  assign mul_q = product_q[MUL_LATENCY-2];
 
   // ==========================================================================
   // Unique-word gate and correction

@@ -63,12 +63,12 @@ module pbd_estim_timing
   // ==========================================================================
 
   // Steps count from 0 on entry to a state. A product requested at one step
-  // is read ESTIM_MUL_LATENCY steps later.
+  // is read MUL_LATENCY steps later.
   typedef logic [4:0] step_t;
 
   localparam int unsigned QUOT_W = 15;
   localparam logic [2:0] LAST_PRODUCT = 3'd5;
-  localparam step_t MUL_LATENCY = step_t'(ESTIM_MUL_LATENCY);
+  localparam step_t MUL_STEPS = step_t'(MUL_LATENCY);
 
   // Restoring division of the ratio, one quotient bit a step
   localparam step_t DIVIDE_ABS = step_t'(0);
@@ -81,12 +81,12 @@ module pbd_estim_timing
   localparam step_t SHAPE_POSITION = step_t'(0);
   localparam step_t SHAPE_LOOKUP = SHAPE_POSITION + step_t'(1);
   localparam step_t SHAPE_REQUEST = SHAPE_LOOKUP + step_t'(1);
-  localparam step_t SHAPE_READ = SHAPE_REQUEST + MUL_LATENCY;
+  localparam step_t SHAPE_READ = SHAPE_REQUEST + MUL_STEPS;
   localparam step_t SHAPE_END = SHAPE_READ + step_t'(1);
 
   // Lagrange weights from the square of the timing
   localparam step_t WEIGHT_REQUEST = step_t'(0);
-  localparam step_t WEIGHT_READ = WEIGHT_REQUEST + MUL_LATENCY;
+  localparam step_t WEIGHT_READ = WEIGHT_REQUEST + MUL_STEPS;
   localparam step_t WEIGHT_END = WEIGHT_READ + step_t'(1);
 
   function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
@@ -345,7 +345,7 @@ module pbd_estim_timing
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // Each request carries its segment and product index along
-  localparam int unsigned LAT = ESTIM_MUL_LATENCY;
+  localparam int unsigned LAT = MUL_LATENCY;
 
   logic        [   LAT-1:0] tag_valid_q;
   logic        [       3:0] tag_m_q     [ LAT];

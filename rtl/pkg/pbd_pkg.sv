@@ -47,6 +47,14 @@ package pbd_pkg;
   } pbd_fsample_t;
 
   // ==========================================================================
+  // Shared arithmetic
+  // ==========================================================================
+
+  // Cycles from a multiplier's operand select to its product, with the
+  // operands and the product each registered
+  localparam int unsigned MUL_LATENCY   = 2;
+
+  // ==========================================================================
   // Burst format
   // ==========================================================================
 
@@ -61,10 +69,6 @@ package pbd_pkg;
   localparam int unsigned SEGMENT_LEN   = 8;
   localparam int unsigned SYM_W         = 16;
   localparam int unsigned PHASE_W       = 16;
-
-  // Cycles from the operands of the shared pbd_estim multiplier to its
-  // product, one operand stage and the rest product stages
-  localparam int unsigned ESTIM_MUL_LATENCY = 2;
 
   localparam logic [8:0] PRBS_SEED_PREAMBLE = 9'h1FF;
   localparam logic [8:0] PRBS_SEED_UW       = 9'h0A5;
