@@ -251,6 +251,13 @@ given in section 6 of the Pawcatuck-BDM Verification Plan.
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.
+* The proof of mutant 33 was made before the rotations of pbd_estim_rot moved
+  to the pipelined CORDIC of pbd_estim_seg, and it has not been completed on
+  the current RTL. Each applied to a copy of the current RTL and run on the
+  testbench and cases of ``estim_unit``, mutant 6 is killed by the cycle
+  watchdog of the testbench, control c2 by the assertion
+  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes, as an
+  equivalent mutant must.
 * Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
   pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
   black boxes. The bits are the same in both trees and outside the proved
