@@ -500,8 +500,10 @@ module pbd_estim
 
   // A read that waits for samples not yet written progresses with every
   // sample written, so a long burst at 0.25 Msym/s keeps its watchdog quiet
-  // while a held stream still trips it. The end of the read takes three
-  // registered steps, so the first three cycles of a read never count.
+  // while a held stream still trips it. The end of the read takes WAIT_STEPS
+  // registered steps, so the first WAIT_STEPS cycles of a read never count.
+  localparam logic [1:0] WAIT_STEPS = 2'd3;
+
   logic     [RD_LEN_W-1:0] wait_len_q;
   pbd_cnt_t                wait_end_q;
   pbd_cnt_t                wait_left;
@@ -529,13 +531,13 @@ module pbd_estim
       written_q     <= wr_cnt_valid_i && (wr_cnt_i != last_wr_cnt_q);
       if (!receiving) begin
         wait_age_q <= '0;
-      end else if (wait_age_q != 2'd3) begin
+      end else if (wait_age_q != WAIT_STEPS) begin
         wait_age_q <= wait_age_q + 2'd1;
       end
     end
   end
 
-  assign write_progress = receiving && (wait_age_q == 2'd3) && unwritten_q && written_q;
+  assign write_progress = receiving && (wait_age_q == WAIT_STEPS) && unwritten_q && written_q;
 
   // ==========================================================================
   // Outputs
