@@ -242,22 +242,27 @@ pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
 11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
 drawn in their place (two data faults and one control fault, as the rows
 that left). A run of the mutation script on the merged RTL killed 23 of the
-30. Of the seven survivors, mutants 15, 19, 21, 22 and 33 are proved
-equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``), and
-mutants 7 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its
-reason. No survivor is open. The last run of each proof and its control is
+30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
+equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``),
+mutant 33 was proved on an earlier RTL and is open (below), and mutants 7
+and 18 are waived in ``dv/mutants/waivers.tsv``, each with its reason. The
+last run of each proof and its control is
 given in section 6 of the Pawcatuck-BDM Verification Plan.
 
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.
-* The proof of mutant 33 was made before the rotations of pbd_estim_rot moved
-  to the pipelined CORDIC of pbd_estim_seg, and it has not been completed on
-  the current RTL. Each applied to a copy of the current RTL and run on the
-  testbench and cases of ``estim_unit``, mutant 6 is killed by the cycle
-  watchdog of the testbench, control c2 by the assertion
-  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes, as an
-  equivalent mutant must.
+* Mutant 33 is open on the current RTL. Its proof was made before the
+  rotations of pbd_estim_rot moved to the pipelined CORDIC of
+  pbd_estim_seg. Rerun alone by the script of ``make mutants-equiv``, it
+  proves every partition but those of ``rot_d_q``, ``rot_m_q`` and
+  ``rot_phase_q``. These walk registers have no reset, and with ``load_q``
+  set by the fault they step once on the first edge after reset. They are
+  loaded again before any use, but the setup compares them as they stand.
+  Control c2 was not rerun. Each applied to a copy of the current RTL and run
+  on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
+  cycle watchdog of the testbench, control c2 by the assertion
+  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
 * Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
   pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
   black boxes. The bits are the same in both trees and outside the proved
