@@ -259,7 +259,8 @@ given in section 6 of the Pawcatuck-BDM Verification Plan.
   ``rot_phase_q``. These walk registers have no reset, and with ``load_q``
   set by the fault they step once on the first edge after reset. They are
   loaded again before any use, but the setup compares them as they stand.
-  Control c2 was not rerun. Each applied to a copy of the current RTL and run
+  A rerun of control c2 was stopped unfinished after 269 partitions, none
+  refuted. Each applied to a copy of the current RTL and run
   on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
   cycle watchdog of the testbench, control c2 by the assertion
   ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
