@@ -192,16 +192,17 @@ The limitations below are known in the design as it stands.
   therefore exceed the bound now and then. On bursts below about 1,000
   symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
   50 ppm, and the interpolator follows a line through two noisy timings.
-* pbd_estim reads the unique word only after its preamble estimate, which
-  takes up to 1,903 cycles after the last preamble sample with P = 128 on the
-  shared CORDIC and multiplier (``make run-estim_unit``). At 8 Msym/s a burst
-  shorter than the preamble plus about 64 symbols can therefore get its
-  estimate more than 1,500 cycles after its postamble. No test measures this
-  case.
-* The busy flag of pbd_estim leaves out a slot that waits at its output
-  without a stream, so ``STATUS.idle`` can read 1 while pbd_estim holds a
-  slot. This was found by reading. ``top_idle_poll`` reads such a 1 at the
-  ports (section 1), but which stage holds the slots is not visible there.
+* The estimation budget of pbd_estim is met from the end of its preamble
+  read (at most 936 cycles with P = 128, ``make run-estim_unit``). At
+  8 Msym/s the postamble of a short burst can be written before that read
+  ends, and the time from the postamble's arrival then also holds the search
+  of pbd_detect (at most 957 cycles after the window, ``make
+  run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
+  per two cycles. With the search at that maximum, a burst with P = 128 and
+  fewer than about P + 90 symbols gets its estimate more than 1,500 cycles
+  after its postamble, and the shortest bursts about 2,300 cycles after it.
+  These figures are worked out from the unit measurements and have not been
+  measured at the top level.
 * A first version of ``top_out_budget`` sent 16APSK bursts of N = 800 with
   P = 32, pilots off and A = 2,300 at 15 dB. Of the eight such bursts, tag 10
   (seed 1) decoded BAD after 20 iterations with all 16 unique-word symbols in
@@ -292,15 +293,28 @@ pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
 11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
 drawn in their place (two data faults and one control fault, as the rows
 that left). A run of the mutation script on the merged RTL killed 23 of the
-30. Of the seven survivors, mutants 15, 19, 21, 22 and 33 are proved
-equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``), and
-mutants 7 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its
-reason. No survivor is open. The last run of each proof and its control is
+30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
+equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``),
+mutant 33 was proved on an earlier RTL and is open (below), and mutants 7
+and 18 are waived in ``dv/mutants/waivers.tsv``, each with its reason. The
+last run of each proof and its control is
 given in section 6 of the Pawcatuck-BDM Verification Plan.
 
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.
+* Mutant 33 is open on the current RTL. Its proof was made before the
+  rotations of pbd_estim_rot moved to the pipelined CORDIC of
+  pbd_estim_seg. Rerun alone by the script of ``make mutants-equiv``, it
+  proves every partition but those of ``rot_d_q``, ``rot_m_q`` and
+  ``rot_phase_q``. These walk registers have no reset, and with ``load_q``
+  set by the fault they step once on the first edge after reset. They are
+  loaded again before any use, but the setup compares them as they stand.
+  A rerun of control c2 was stopped unfinished after 269 partitions, none
+  refuted. Each applied to a copy of the current RTL and run
+  on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
+  cycle watchdog of the testbench, control c2 by the assertion
+  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
 * Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
   pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
   black boxes. The bits are the same in both trees and outside the proved
