@@ -303,7 +303,8 @@ given in section 6 of the Pawcatuck-BDM Verification Plan.
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.
-* Mutant 33 is open on the current RTL. Its proof was made before the
+* Mutant 33 is open on the current RTL and is listed in
+  ``dv/mutants/open_survivors.tsv``. Its proof was made before the
   rotations of pbd_estim_rot moved to the pipelined CORDIC of
   pbd_estim_seg. Rerun alone by the script of ``make mutants-equiv``, it
   proves every partition but those of ``rot_d_q``, ``rot_m_q`` and
@@ -315,6 +316,9 @@ given in section 6 of the Pawcatuck-BDM Verification Plan.
   on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
   cycle watchdog of the testbench, control c2 by the assertion
   ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
+* Mutant 19 (pbd_track_loop) was proved on the loop before it gained the
+  acquisition gains of bursts without pilots. Its line is unchanged, but the
+  proof has not been rerun on the changed module.
 * Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
   pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
   black boxes. The bits are the same in both trees and outside the proved
