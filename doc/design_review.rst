@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and rows 18 to 21 from cases found after the RTL was
+of the architecture, and rows 18 to 27 from cases found after the RTL was
 written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
@@ -230,3 +230,60 @@ The faults are listed below.
      - The search starts the CORDIC only while it is idle, and a done that
        belongs to an abandoned search is ignored and checked by an assertion.
      - top_flush_random, detect_unit
+   * - 22
+     - Two RAMs of one unit find errors in the same cycle (a scrub read of the
+       same word in both LLR buffers). The unit merges its RAMs into one
+       event, so the ECC counter moves by one where two reads found errors.
+     - medium
+     - Every SECDED RAM sends its own event to pbd_ctrl, which adds the
+       events of one cycle in a registered sum ahead of the 32-bit counters.
+     - ctrl_unit, top_ecc_multi
+   * - 23
+     - A double-bit error in one LLR row mid-decode at high Es/N0. The
+       decoder reads the word as zero once, but goes on subtracting the old
+       check messages of those bits, so after convergence eight bits hold
+       strong values of the wrong sign and the slot decodes BAD after every
+       iteration.
+     - medium
+     - The lanes of an uncorrectable word take the layer's previous message,
+       and their old messages are not subtracted until that layer comes
+       round again, so the values are rebuilt from check messages alone.
+     - ldpc_sweep, top_ecc
+   * - 24
+     - pbd_estim holds a context that waits at its output without a stream,
+       or the tail of a stream after its sequencer went idle. Its busy flag
+       leaves both out, so ``STATUS.idle`` reads 1 while a slot is held.
+     - low
+     - The busy flag covers every state but idle and any symbol still
+       offered at the output.
+     - estim_unit, top_idle_poll
+   * - 25
+     - 16APSK, N = 323, P = 32, pilots off, 16 dB. The postamble may refine
+       the frequency only from about 22 dB, the preamble-only error of
+       1.4 standard deviations is inside the bound, and the
+       decision-directed loop at the register gains does not pull it in, so
+       the slot decodes BAD.
+     - medium
+     - The refinement rule takes the preamble's own Es/N0, capped at 20 dB,
+       against 48 D^2/P^3, in the RTL and the floating-point receiver alike.
+       Bursts without pilots start the loop at wide acquisition gains that
+       narrow every 256 symbols down to the register gains.
+     - top_cover, top_pilots_off
+   * - 26
+     - Back-to-back 192-symbol bursts with P = 128 at 8 Msym/s. The preamble
+       estimate of pbd_estim takes up to 1,903 cycles on the shared CORDIC,
+       more than the slot time allows, so the instance falls behind and the
+       sample buffer overflows.
+     - medium
+     - The 64 segment rotations go one per cycle through the pipelined
+       CORDIC of the segment unit, which is idle while the solver runs. The
+       worst estimate takes 936 cycles after the preamble read.
+     - estim_unit, top_b2b_p128
+   * - 27
+     - Back-to-back pilots-on bursts whose data region has no pilot block.
+       Every data symbol waits for the unique-word anchor at the burst end,
+       so pbd_track needs 4.04 to 4.11 cycles per symbol on those streams.
+     - low
+     - pbd_track takes the next context while the loop and output finish
+       the slot before, keeping the old slot's few settings in registers.
+     - track_pilots, track_overlap
