@@ -1189,7 +1189,26 @@ driven placement missed setup after global routing (by 0.16 ns in pbd_ctrl
 up to 2.50 ns in pbd_ingest). Timing is repaired after placement, after
 clock tree synthesis and again after global routing on the routed
 parasitics. Every OpenROAD step, the detailed router included, runs on
-``NUM_CORES`` threads (4 by default).
+``NUM_CORES`` threads (4 by default). ``make -j2 pnr`` runs two flows side
+by side, each flow's own steps in turn, because the flow's Makefile is not
+safe to run in parallel.
+
+Global routing reduces the capacity of every routing layer by 50%, the
+flow's default, in place of the 5% of the platform's own global-route
+script. With 5% the global router packed Metal2 and Metal3 and the detailed
+router shorted there (section 7.5). A run of pbd_ctrl with 50% reached zero
+violations in six iterations, against eight, with about three times the
+wire on Metal4 and Metal5.
+
+Hold is repaired with a margin of 0.2 ns after CTS and after global
+routing, and not after detailed routing. The routed parasitics took 0.21 ns
+off the fast-corner hold slack of a pbd_ctrl output, which then failed by
+4 ps. A margin of 0.4 ns on every path made CTS pad over 3,000 register
+paths and stop at the flow's buffer limit, so output ports alone get an
+extra 0.3 ns. ``syn/grt_hold_pre.tcl`` reads ``syn/pbd.sdc`` again with
+that margin before the global-route step, and ``syn/grt_hold_post.tcl``
+reads it without the margin before the step writes its constraints, so
+every later step and the sign-off reports use the real port bounds.
 
 7.4 Results
 -----------
