@@ -10,46 +10,33 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-No test is listed as a known failure. A test that fails is kept in the
-suite, named in ``dv/known_failures.txt`` and listed here with its reason, so
-that ``make test`` reports it as a known failure and not as a pass.
+The tests below fail on the current design. Each is kept in the suite,
+named in ``dv/known_failures.txt`` and listed here with its reason, so that
+``make test`` reports it as a known failure and not as a pass.
 
 * ``top_idle_poll`` fails. With the first payload write of slot 0 (QPSK,
   N = 400) held after two beats, and slots 1 and 2 (empty, later reported
   NOT_DETECTED) past their windows without a report, ``STATUS.idle`` reads 1
-  at cycle 47,748 and on 93 of the 1,495 polls that found three or more
-  slots held. Section 3.3 of the Pawcatuck-BDM Interface Specification
-  requires 0 while a stage from pbd_detect to pbd_ldpc holds a slot. Every
-  wrong read came with exactly three slots held, none with more. The flag
-  reads 1 correctly once the slots are reported.
-* ``top_ecc_multi`` fails. Single-bit errors planted in one cycle in word 60
-  of both LLR buffers are found by the scrub in one cycle (write-backs seen
-  at cycles 24,228 and 24,229, one poll apart) and move the corrected
-  counter by 1, where the test expects 2. Double-bit errors in the same word
-  of both buffers move the uncorrectable counter by 1, where it expects 2. A
-  single-bit error in one buffer with a double-bit error in the other counts
-  1 and 1, as expected. Section 9.5 of the interface specification says a
-  read access covering several code words counts once, and does not yet
-  state the case of several RAMs in one cycle. The test expects each RAM's
-  event to count once.
+  at cycle 47,760 and on 93 of the 1,494 polls that found three or more
+  slots held (``make run-top_idle_poll``). The count is the same as before
+  the busy flag of pbd_estim was fixed, so these reads come from another
+  stage. By reading, the flag leaves out pbd_ldpc while it passes a finished
+  slot towards pbd_out (its pass state), and the two empty slots are
+  probably held there and in the decoder job queue. Section 9.3 of the
+  Pawcatuck-BDM Interface Specification counts such finished slots waiting
+  for pbd_out as idle, so that a flush can end while pbd_out is held, but
+  the ``STATUS.idle`` row of section 3.3 says that no stage from pbd_detect
+  to pbd_ldpc holds a slot. The two sections disagree, and neither the
+  specification nor the RTL has been changed.
 * ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
-  at 8 Msym/s and 8-symbol guards, the first 43 decode GOOD, and from report
-  43 (tag 43) every later burst is DROPPED with reason OVERFLOW, 77 in a row.
-  The report lag behind the burst end grows from at most 4,097 samples over
-  the first ten bursts to 15,938 over the last ten, so the instance falls
-  behind the air time on these bursts and does not recover once the sample
-  buffer overflows. The stage that falls behind is not visible at the ports.
-  pbd_estim takes up to 1,903 cycles after the last preamble sample before it
-  reads the unique word (section 4 of this list), against a slot time of
-  2,400 cycles.
-* ``top_pilots_off`` fails on 2 of its 16 bursts, each sent 3 dB above the
-  floating-point receiver's 10% point of its code. Tag 4 (16APSK, P = 32,
-  N = 2,413, A = 1,092, 22.9 dB, offset -150 in steps of 2^-16) decodes BAD
-  after 20 iterations with a frequency of -163, which matches the known
-  weakness of long pilots-off bursts with P = 32. Tag 12 (pi/2-BPSK, P = 96,
-  N = 1,314, A = 302, 1.4 dB, offset +271) decodes BAD after 20 iterations,
-  reports 1.41 dB and a frequency of 192. The other 14, among them the
-  P = 32 bursts of the other three constellations, are GOOD.
+  at 8 Msym/s and 8-symbol guards (2,400 cycles of air time each), the first
+  115 decode GOOD and the last five are DROPPED with reason OVERFLOW
+  (``make run-top_b2b_p128``). Reports follow each other about 3,200 cycles
+  apart, and the report lag behind the burst end grows from at most 1,850
+  samples over the first ten bursts to 15,947 over the last ten. Before the
+  estimation rework of pbd_estim the drops began at burst 43. The stage
+  that now sets the 3,200-cycle pace is not visible at the ports and has not
+  been found.
 
 2 Requirement targets
 =====================
@@ -167,16 +154,21 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* The wall time of ``.ci/run`` has not been measured on two or on eight
-  cores since the top-level tests moved to one binary and the builds to
-  split, parallel compiles. The estimate in the Pawcatuck-BDM Verification
-  Plan, section 8.3, is about 80 minutes on two cores and 25 on eight, close
-  to the bounds of 90 and 30 minutes, which are not shown to hold.
+* ``.ci/run`` took 77 minutes on two cores (``taskset -c 0,1``, commit
+  ``b29a3a4``), inside the bound of 90, but failed there in its mutant step
+  on a stale line number, which is now corrected and was checked by a rerun
+  of ``make mutants`` alone (Pawcatuck-BDM Verification Plan, section 8.3).
+  The complete run has not been repeated on the final commit. The bound of
+  30 minutes on eight cores has not been measured, because the layout flows
+  held six of the eight cores for the whole session, and the estimate of 20
+  to 25 minutes rests on processor times.
 * The merged coverage report of a complete ``make test`` on the two-instance
   top-level binary has not been compared with the one of the earlier
   one-instance binary. The random initial state of instance 0 differs between
   the two builds, and one test changed 61 hit lines and 41 hit branches of
-  ``rtl/`` in both directions.
+  ``rtl/`` in both directions. The complete report on the current RTL gives
+  95.6% of lines and 96.4% of branches, against 95.6% and 96.5% on the RTL
+  before this change and the RTL changes made with it.
 
 4 Design limitations
 ====================

@@ -1281,30 +1281,54 @@ Two instances in one binary cost 176 processor seconds more to build than
 one, and save the whole second build. A single-instance test runs as fast on
 it as on a binary of one instance.
 
-8.3 Expected run time
----------------------
+8.3 Complete runs
+-----------------
 
-Neither ``make test`` nor ``.ci/run`` has been run complete on two or on eight
-cores since the change, so the wall times below are estimates and the 90-
-and 30-minute bounds are not shown to hold.
+``.ci/run`` was run on a clean clone of commit ``b29a3a4`` with an empty
+``HOME`` and ``CI=true`` under ``taskset -c 0,1``. No other process ran on
+cores 0 and 1, while cores 2 to 7 ran two layout flows, a second
+``.ci/run`` and the full campaigns, so memory and caches were shared. The
+steps took the wall times below.
 
-* ``make test`` took 8,423 processor seconds before. Dropping the second
-  top-level build and building the first with split output takes about
-  1,600 s off, leaving about 6,800 s. On two cores that is at least 57
-  minutes. On eight cores the top-level build ends after about 2.5 minutes,
-  and the longest runs that follow it (the regression seeds, 450 to 490 s
-  each) end near minute 11, inside about 14 minutes of total work per core.
-* ``make mutants`` builds 30 unit copies without line coverage. At 30 to 50
-  processor seconds for a small unit and about 100 s for a copy of
-  ``ldpc_sim``, it comes to roughly 1,500 s, or about 13 minutes on two
-  cores and 4 minutes on eight.
-* ``make lint``, ``make coverage`` and ``make elab`` were not timed here, and
-  the proofs of ``make formal`` take about 120 processor seconds (section 7).
+================== ============ ==========================================
+Step               Wall time    Result
+================== ============ ==========================================
+``make lint``      18 s         clean
+``make test``      3,793 s      102 passed, 2 known failures
+``make times``     1 s          7,287 processor seconds in 165 steps
+``make coverage``  8 s          95.6% of lines, 96.4% of branches, PASS
+``make elab``      46 s         clean
+``make formal``    86 s         7 of 7 proofs PASS
+``make mutants``   685 s        22 killed, 8 survivors, FAIL
+Whole run          4,640 s      77 minutes
+================== ============ ==========================================
 
-The estimate for ``.ci/run`` is therefore about 80 minutes on two cores and
-about 25 minutes on eight, with lint, coverage and elab guessed at 10 minutes
-on two cores. The margin on two cores is small, and the bound on two cores
-depends on the idle machine that these figures assume.
+``make mutants`` failed because mutant 12 survived. The script takes the
+line nearest to a row's recorded line that holds the row's old text, and
+after 74 lines were added above it in pbd_ldpc the nearest such line was the
+reset value of ``ecc_uncorrectable_q`` and not its clear on a new job. The
+table now records the current line of every row, found by following each
+row's line from the commit at which it last ran. ``make mutants`` run again
+on the same clone with the corrected table, under ``taskset -c 0,1`` with
+the compiler cache of the first run, killed 23 and listed 7 survivors (6
+proved or waived, mutant 33 open) and passed in 227 s. The commits after
+``b29a3a4`` change that table, the known-failure list and documents only.
+
+``make test`` used 7,287 processor seconds against 8,423 before. Its
+slowest steps were the top-level build (761 s wall, 797 processor seconds,
+while unit builds shared the two cores), the three regression seeds (450 to
+493 s each) and the reduced loss campaigns (437 and 482 s over seven parts
+each).
+
+The 30-minute bound on eight cores has not been measured. The second run on
+cores 2 to 7 shared them with the two layout flows and the campaigns, and
+its ``make test`` took 4,027 s, which says nothing about eight idle cores.
+From the figures above, eight idle cores need at least 7,287 / 8 s, about
+15 minutes, for ``make test``, and its longest chain is the top-level build
+followed by a regression seed, about 11 minutes. With the other steps
+(about 4 minutes on two cores for all but the mutants, and the mutants at
+about a quarter of their two-core time) the run should take about 20 to
+25 minutes, which is an estimate and not a measurement.
 
 8.4 Earlier step times
 ----------------------
