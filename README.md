@@ -62,8 +62,8 @@ The requirement targets are measured by `make test` in reduced campaigns, with
 fewer bursts per point than the requirements ask for. The full campaigns run
 with `make -j N targets-full`, as one simulation per Es/N0 point or detection
 chunk. The reduced figures below were measured on the
-merged design at seed 1, and the full ones on earlier designs, as the notes
-under the table say. The Pawcatuck-BDM Known Issues list what is reduced,
+current design at seed 1 by `.ci/run`, and the full ones as the notes under
+the table say. The Pawcatuck-BDM Known Issues list what is reduced,
 failing or not yet run.
 
 | Target              | Requirement                                  | Result                                                        | Make target                    |
@@ -73,16 +73,17 @@ failing or not yet run.
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.04 dB (full, 300 bursts per point)         | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point)        | `make run-target_loss_apsk_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
-| Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window) | `make run-target_detect_full` |
+| Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point); P = 32: +0.43 dB | `make run-target_esn0_full` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, current RTL); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
-The full loss and detection campaigns ran once, at seed 1, before pbd_estim
-took its timing from a bounded ratio with tables per coefficient set, and
-the full Es/N0 campaign ran on that estimator but before the front-end
-rework, in which pbd_track began to round its loop sums. No full campaign
-has run on the current RTL.
+The full detection and Es/N0 campaigns ran on the current RTL at seed 1,
+each as seven simulations under `make -j 4`, and their figures were computed
+from those runs by the campaign script with the arguments of the make
+target. The full loss campaigns ran once, at seed 1, before pbd_estim took
+its timing from a bounded ratio with tables per coefficient set, and have
+not been run on the current RTL.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
