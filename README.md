@@ -180,18 +180,24 @@ negative slack at either corner or a port without both delay bounds. The
 Pawcatuck-BDM Design Description, section 7, gives the setup and its
 reasons.
 
-No unit has finished the flow, so no unit passes `make pnr`. pbd_ctrl has passed
-global routing with this setup, and its detailed routing has not finished.
-Its figures after global routing, with global-route parasitics, are listed below.
+No unit has finished the flow, so no unit passes `make pnr`. With the
+setup above, two flows at a time on six of the eight cores, pbd_ctrl and
+pbd_out passed global routing and were still in detailed routing when this
+release candidate was made. Their figures after global routing, from the
+flow's global-route metrics of `make pnr`, are listed below. Setup is the
+worst over both corners. Hold includes the repair margin of 0.2 ns, and on
+the output ports a further 0.3 ns, so the real slack is larger.
 
-| Unit     | Cells  | Cell area (um2) | Setup, slow | Hold, slow | Setup, fast | Hold, fast | Router DRC | Make target         |
-|----------|--------|-----------------|-------------|------------|-------------|------------|------------|---------------------|
-| pbd_ctrl | 16,900 | 294,180         | +1.03 ns    | +0.42 ns   | +4.92 ns    | +0.21 ns   | not routed | `make pnr-pbd_ctrl` |
+| Unit     | Cells  | Cell area (um2) | Worst setup | Worst hold, with margin | Hold buffers (CTS, global route) | Router DRC | Make target         |
+|----------|--------|-----------------|-------------|-------------------------|----------------------------------|------------|---------------------|
+| pbd_ctrl | 17,650 | 328,555         | +0.89 ns    | +0.20 ns                | 46, 252                          | not routed | `make pnr-pbd_ctrl` |
+| pbd_out  | 21,051 | 412,437         | +0.28 ns    | +0.20 ns                | 149, 504                         | not routed | `make pnr-pbd_out`  |
 
-pbd_out, pbd_plan and pbd_ingest were synthesized by the flow with this
-setup but not placed, and the other units have not been laid out. pbd_ldpc
-and pbd_plan are above the 40,000 cells up to which the flow lays a unit out
-at full size, and their reduced builds do not exist yet.
+The RTL of pbd_ctrl and pbd_out has not changed since these runs started.
+pbd_ingest, pbd_plan and the other units have not been laid out with this
+setup. pbd_ldpc and pbd_plan are above the 40,000 cells up to which the
+flow lays a unit out at full size, and their reduced builds do not exist
+yet.
 
 `make gate` tests the flow's synthesized netlists of pbd_ctrl, pbd_plan,
 pbd_ingest and pbd_out in Icarus from unknown state, with one register or
