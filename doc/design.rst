@@ -1214,28 +1214,32 @@ every later step and the sign-off reports use the real port bounds.
 -----------
 
 No unit has finished ``make pnr`` with this setup yet, so no unit passes.
-pbd_ctrl has passed global routing with ``make pnr-pbd_ctrl``, and the
-detailed router was still running. Its figures after global routing are
-given below, read from the global-route database by ``syn/pnr_report.tcl``
-(``PBD_STAGE=5_1_grt``) with global-route parasitics. Cells exclude fill.
+pbd_ctrl and pbd_out, laid out side by side with three threads each, passed
+global routing and were in detailed routing when this candidate was made.
+Their figures after global routing come from the flow's global-route
+metrics of ``make pnr-pbd_ctrl`` and ``make pnr-pbd_out``. Setup is the
+worst over both corners. Hold is given with the repair margins in force
+(0.2 ns, and 0.5 ns on output ports), so the real slack is larger. Cells
+exclude fill.
 
-============================ ==============
-Figure                       pbd_ctrl
-============================ ==============
-Cells                        16,900
-Standard-cell area           294,180 um2
-Die                          1,205,604 um2
-Setup slack, slow corner     +1.03 ns
-Hold slack, slow corner      +0.42 ns
-Setup slack, fast corner     +4.92 ns
-Hold slack, fast corner      +0.21 ns
-Global-route overflow        none
-Hold buffers after CTS       60
-============================ ==============
+============================ ============== ==============
+Figure                       pbd_ctrl       pbd_out
+============================ ============== ==============
+Cells                        17,650         21,051
+Standard-cell area           328,555 um2    412,437 um2
+Die                          1,214,400 um2  1,263,380 um2
+Worst setup slack            +0.89 ns       +0.28 ns
+Worst hold slack, margins in +0.20 ns       +0.20 ns
+Hold buffers after CTS       46             149
+Hold buffers, global route   252            504
+Global-route wall time       33 minutes     19 minutes
+============================ ============== ==============
 
-The same unit missed setup by 0.16 ns after global routing with the earlier
-setup. pbd_out, pbd_plan and pbd_ingest have been synthesized by the flow
-but not placed with this setup.
+The detailed router of pbd_ctrl left 9,590 violations after its first
+iteration and that of pbd_out 8,361, 2,278 and 1,792 after its first three,
+against 23,076 and 12,983 after the first two iterations of pbd_ctrl with
+the earlier adjustment. Each iteration took about 40 minutes while the
+machine also ran the regression, so the runs did not reach their end.
 
 ``make gate`` passes on the netlists of the flow's synthesis of pbd_ctrl,
 pbd_plan, pbd_ingest and pbd_out. No routed netlist exists yet, so no routed

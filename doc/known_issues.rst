@@ -87,25 +87,20 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` has not finished on any unit. The third attempt changed the
-  setup: the die of a unit is sized from its pin count, the minimum port
-  delays include the clock insertion delay, placement is timing driven, and
-  timing is repaired again after global routing. pbd_ctrl meets setup and
-  hold at both corners after global routing (+1.03 and +0.42 ns at the slow
-  corner, +4.92 and +0.21 ns at the fast one), with no routing overflow, and
-  its detailed routing has not finished. pbd_out,
-  pbd_plan and pbd_ingest were synthesized by the flow but not placed.
-  pbd_detect, pbd_demap, pbd_estim, pbd_track, pbd_mf, pbd_rrec,
-  pbd_llr_store and pbd_ldpc have not been laid out with either setup.
-* The detailed router of pbd_ctrl left 23,076 violations after its first
-  iteration and 12,983 after its second, nearly all shorts and spacing
-  violations on Metal2 and a few hundred on Metal3, while it routed 635 mm
-  of wire on Metal2 and 579 mm on Metal3 against 67 mm on Metal4 and
-  Metal5 together. Global routing sees no overflow at 25% use of Metal2 and
-  Metal3, so its capacity model of those layers is the likely cause, and a
-  larger capacity adjustment on them is the next step. The places of the
-  violations have not been classified (section 7.5 of the Pawcatuck-BDM
-  Design Description).
+* ``make pnr`` has not finished on any unit. With the flow's routing-layer
+  adjustment of 0.5 and an extra hold margin on output ports during the
+  global-route repair, pbd_ctrl and pbd_out passed global routing with
+  positive setup and hold slack and no overflow, and their detailed routers
+  were at 9,590 violations after the first iteration (pbd_ctrl) and 1,792
+  after the third (pbd_out) when this candidate was made, about 40 minutes
+  an iteration on a loaded machine. Whether the extra output margin holds
+  the fast-corner hold of the ports after detailed routing is not known yet.
+  pbd_ingest, pbd_plan, pbd_detect, pbd_demap, pbd_estim, pbd_track,
+  pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with
+  this setup. The first two runs of this session stopped in CTS (a hold
+  margin of 0.4 ns on every path reached the flow's buffer limit) and at the
+  start of global routing (the hook read a variable that the stage clears),
+  and were restarted from the beginning with the setting corrected.
 * Pin access of the standard cells took most of an hour of the global-route
   step of pbd_ctrl on a loaded machine and runs again at the start of
   detailed routing.
