@@ -229,6 +229,9 @@ The limitations below are known in the design as it stands.
   without pilots (two per constellation and preamble length, 293 to 3,199
   symbols, carrier offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK,
   QPSK, 8PSK and 16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
+* pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
+  linear terms, where the specification and the floating-point receiver
+  use 100 (20 dB), a difference of 0.04 dB at the cap.
 * The preamble frequency estimate of pbd_estim is not efficient at P = 32.
   Its RMS error of 44.5 in 2^-16 at 15 dB (``make run-estim_unit``) is 1.8
   times the Cramér-Rao bound, so the bound of section 4.5 of the
@@ -327,14 +330,13 @@ given.
 7 Coverage
 ==========
 
-``make coverage`` on the complete ``make test`` of the merged RTL gave 95.6%
-of lines (8,593 of 8,991) and 96.5% of branches (5,544 of 5,747) against the
-limit of 90%, with no code exclusion, and every cover bin of the
-verification plan that is not excluded was hit, the transition cross of both
-instances included (384 of 384 each). The 16 lifting-size bins that no
-supported code can select are excluded in section 5.1 of the Pawcatuck-BDM
-Verification Plan. That run included the failing tests of section 1 and the
-pbd_detect fault of section 3, whose test left no database. The limits of
+``make coverage`` on the complete ``make test`` of ``.ci/run`` at commit
+``b29a3a4`` gave 95.6% of lines (8,704 of 9,102) and 96.4% of branches
+(5,591 of 5,801) against the limit of 90%, with no code exclusion, and every
+cover bin of the verification plan that is not excluded was hit. The 16
+lifting-size bins that no supported code can select are excluded in section
+5.1 of the Pawcatuck-BDM Verification Plan. The two failing tests of
+section 1 left no database. The limits of
 the cover points are listed below.
 
 * The watchdog that started a flush is not visible at the ports, so the Flush
