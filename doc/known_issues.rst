@@ -53,11 +53,11 @@ figures carry more statistical noise. The full campaigns are run by
   -0.19 dB at P = 64 and 128 with +0.43 dB at P = 32
   (``make run-target_esn0_full``). Their simulations ran under the make
   target, and the figures were computed by the campaign script with the
-  target's arguments. The full loss campaigns have not finished on the
-  current RTL. They ran once, at seed 1, before pbd_estim took its timing
-  from the ratio tables, and gave -0.04 dB for QPSK rate 1/3 and 0.01 dB for
-  16APSK rate 3/4 (``make run-target_loss_qpsk_full``,
-  ``make run-target_loss_apsk_full``). The reduced campaigns of
+  target's arguments. The full QPSK rate-1/3 loss campaign ran the same way
+  and gave -0.07 dB (``make run-target_loss_qpsk_full``). The full 16APSK
+  rate-3/4 campaign has not finished on the current RTL. It ran once, at
+  seed 1, before pbd_estim took its timing from the ratio tables, and gave
+  0.01 dB (``make run-target_loss_apsk_full``). The reduced campaigns of
   ``make test`` pass on the current RTL.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the

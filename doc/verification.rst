@@ -584,27 +584,29 @@ with the number of noise-only slots. The targets are listed below.
 ================== ======================================== ================================== =================
 Target             Requirement                              Make target (full form)            Status
 ================== ======================================== ================================== =================
-Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` no RTL result
-loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` recorded
+Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` QPSK met on the
+loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` current RTL
                    QPSK rate 1/3 and 16APSK rate 3/4,
                    1,000-symbol bursts, 1% carrier offset,
                    300 bursts per point, 0.2 dB steps
-Detection          at most 1% missed bursts over 500 QPSK   ``make run-target_detect_full``    no RTL result
-                   rate-1/5 bursts at that code's 10%                                          recorded
+Detection          at most 1% missed bursts over 500 QPSK   ``make run-target_detect_full``    met on the
+                   rate-1/5 bursts at that code's 10%                                          current RTL
                    error-rate point, at most 2 false alarms
                    in 2,000 noise-only slots
-Throughput         back-to-back bursts of 1,000 symbols or  ``make run-target_throughput``     no RTL result
-                   more at 8 Msym/s with 8-symbol guards                                       recorded
+Throughput         back-to-back bursts of 1,000 symbols or  ``make run-target_throughput``     met on the
+                   more at 8 Msym/s with 8-symbol guards                                       current RTL
                    and 20 iterations, none dropped for lack
                    of decoder time
-Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_esn0_full``      no RTL result
-                   15 dB on 1,000-symbol bursts, judged at                                     recorded
+Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_esn0_full``      met on the
+                   15 dB on 1,000-symbol bursts, judged at                                     current RTL
                    P = 64 and 128, P = 32 listed only
 ================== ======================================== ================================== =================
 
 The throughput campaign has one form, which is the full one and also runs in
 ``make test``. ``make float-<test>`` runs the floating-point receiver alone
-on a campaign's stimulus.
+on a campaign's stimulus. The figures and the runs behind each status are
+given in the README and the Pawcatuck-BDM Known Issues. The 16APSK loss
+campaign has not finished on the current RTL.
 
 5 Coverage model
 ================
