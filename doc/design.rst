@@ -1235,11 +1235,13 @@ Hold buffers, global route   252            504
 Global-route wall time       33 minutes     19 minutes
 ============================ ============== ==============
 
-The detailed router of pbd_ctrl left 9,590 violations after its first
-iteration and that of pbd_out 8,361, 2,278 and 1,792 after its first three,
-against 23,076 and 12,983 after the first two iterations of pbd_ctrl with
-the earlier adjustment. Each iteration took about 40 minutes while the
-machine also ran the regression, so the runs did not reach their end.
+The detailed router of pbd_out left 8,361, 2,278, 1,792, 41 and 0
+violations after its five iterations and then found 5 antenna violations,
+which the flow repairs with further routing passes. That of pbd_ctrl left
+9,590 and 2,794 after its first two iterations, against 23,076 and 12,983
+with the earlier adjustment. An iteration took up to 40 minutes while the
+machine also ran the regression, and neither run had reached its end, so
+neither has slack after detailed routing.
 
 ``make gate`` passes on the netlists of the flow's synthesis of pbd_ctrl,
 pbd_plan, pbd_ingest and pbd_out. No routed netlist exists yet, so no routed

@@ -90,10 +90,11 @@ The sign-off targets below exist but are not met, or run with limits.
 * ``make pnr`` has not finished on any unit. With the flow's routing-layer
   adjustment of 0.5 and an extra hold margin on output ports during the
   global-route repair, pbd_ctrl and pbd_out passed global routing with
-  positive setup and hold slack and no overflow, and their detailed routers
-  were at 9,590 violations after the first iteration (pbd_ctrl) and 1,792
-  after the third (pbd_out) when this candidate was made, about 40 minutes
-  an iteration on a loaded machine. Whether the extra output margin holds
+  positive setup and hold slack and no overflow. The detailed router of
+  pbd_out reached zero violations after five iterations and was repairing
+  5 antenna violations, and that of pbd_ctrl was at 2,794 after its second
+  iteration, when this candidate was made, up to 40 minutes an iteration on
+  a loaded machine. Whether the extra output margin holds
   the fast-corner hold of the ports after detailed routing is not known yet.
   pbd_ingest, pbd_plan, pbd_detect, pbd_demap, pbd_estim, pbd_track,
   pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with

@@ -183,7 +183,9 @@ reasons.
 No unit has finished the flow, so no unit passes `make pnr`. With the
 setup above, two flows at a time on six of the eight cores, pbd_ctrl and
 pbd_out passed global routing and were still in detailed routing when this
-release candidate was made. Their figures after global routing, from the
+release candidate was made. The detailed router of pbd_out had reached zero
+violations and was repairing antenna violations, and that of pbd_ctrl had
+2,794 violations left after its second iteration. Their figures after global routing, from the
 flow's global-route metrics of `make pnr`, are listed below. Setup is the
 worst over both corners. Hold includes the repair margin of 0.2 ns, and on
 the output ports a further 0.3 ns, so the real slack is larger.
