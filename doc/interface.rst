@@ -15,7 +15,8 @@ of 0.25 to 8 Msym/s. One instance serves one carrier. It receives samples at
 two samples per symbol, fetches a plan of slot descriptors from memory, and
 writes one report for every descriptor and a payload for every decoded burst
 into rings in memory. Bursts use pi/2-BPSK, QPSK, 8PSK or 16APSK with the 5G NR
-LDPC codes of base graphs 1 and 2 at lifting sizes up to 128.
+LDPC codes of base graphs 1 and 2 at lifting sizes up to 128. A burst carries
+one code block, or up to nine code blocks when its payload does not fit one.
 
 The instance runs on one clock (``clk_i``, 96 MHz) with one asynchronous
 active-low reset (``rst_ni``). There is no other clock or reset domain.
@@ -25,8 +26,9 @@ given by their 48-bit sample counter. Each descriptor fetched from the plan ring
 becomes one slot, which is accepted or rejected and then travels through the
 stages in ring order. For an accepted slot the instance searches the preamble,
 estimates timing, frequency and phase, demodulates the burst, recovers the
-code word and decodes it. Every descriptor yields exactly one report, in ring
-order. No payload is marked good unless both the LDPC syndrome and CRC24A pass.
+code blocks and decodes them. Every descriptor yields exactly one report, in
+ring order. No payload is marked good unless the LDPC syndrome of every code
+block and every CRC pass.
 
 2 Ports
 =======
@@ -211,12 +213,12 @@ W1C    Write 1 to clear. Writing 0 leaves a bit unchanged.
 WO     Write only. Reads return zero.
 ====== ======================================================================
 
-Static registers hold the ring addresses and sizes, the matched-filter
-coefficient sets, the watchdog limits and the scrub interval. Hardware checks
-only ``CTRL.enable``. Software clears ``CTRL.enable`` and then waits for the
-instance to drain (``STATUS.idle`` is 1 and ``RPT_PROD`` equals ``DESC_CONS``)
-before it changes a static register, because slots already fetched still use
-them.
+Static registers hold the ring addresses and sizes, the payload slot size,
+the matched-filter coefficient sets, the watchdog limits and the scrub
+interval. Hardware checks only ``CTRL.enable``. Software clears
+``CTRL.enable`` and then waits for the instance to drain (``STATUS.idle`` is 1
+and ``RPT_PROD`` equals ``DESC_CONS``) before it changes a static register,
+because slots already fetched still use them.
 
 Shadow registers hold the per-superframe processing parameters. Software
 writes the shadow set and then writes ``COMMIT`` with the superframe number
@@ -260,6 +262,7 @@ Address      Name               Access Reset       Description
                                                    entries
 0x054        RPT_PROD           RO     0x00000000  Report producer index
 0x058        RPT_CONS           RW     0x00000000  Report consumer index
+0x05C        PAY_SLOT           ST     0x00000000  Payload slot size
 0x060        IRQ_ENABLE         RW     0x00000000  Interrupt enables
 0x064        IRQ_STATUS         W1C    0x00000000  Interrupt status
 0x068        IRQ_COALESCE       RW     0x00000000  Report interrupt
@@ -326,13 +329,15 @@ DESC_CONS         [15:0]  RO      Index of the next descriptor to fetch, free
                                   running
 RPT_BASE_LO       [31:0]  ST      Address bits [31:0], 32-byte aligned
 RPT_BASE_HI       [7:0]   ST      Address bits [39:32]
-PAY_BASE_LO       [31:0]  ST      Address bits [31:0], 512-byte aligned
+PAY_BASE_LO       [31:0]  ST      Address bits [31:0], aligned to the
+                                  payload slot size
 PAY_BASE_HI       [7:0]   ST      Address bits [39:32]
 RING_SIZE         [15:0]  ST      Entries, a power of two from 2 to 32,768
 RPT_PROD          [15:0]  RO      Index of the next report to write, free
                                   running
 RPT_CONS          [15:0]  RW      Index of the next report software will
                                   read, free running
+PAY_SLOT          [1:0]   ST      Payload slot size, see below
 IRQ_ENABLE        [4:0]   RW      One enable per ``IRQ_STATUS`` bit
 IRQ_STATUS        [0]     W1C     ``report``. Coalesced report event.
 IRQ_STATUS        [1]     W1C     ``error``. AXI write error response
@@ -353,6 +358,18 @@ COMMIT            [16]    RO      Reads 1 while a set is pending.
 
 The reset value of ``STATUS`` is 0x00000001 until the RAM clears finish and
 0x00000005 after.
+
+``PAY_SLOT`` sets the size of every payload slot, as listed below. It reads
+back the value written, including the reserved value.
+
+======== ======================================
+PAY_SLOT Slot size
+======== ======================================
+0        512 bytes
+1        1,024 bytes
+2        2,048 bytes
+3        Reserved, used as 512 bytes
+======== ======================================
 
 The shadow register fields are given below. Each set of values is copied into
 one of two banks at a superframe change, and every slot uses the bank of its
@@ -507,8 +524,8 @@ Bits       Field        Meaning
 [68]       pilots       1 inserts pilot blocks
 [69]       contention   1 marks a contention slot
 [71:70]    rv           Redundancy version, must be 0
-[83:72]    a_bits       Payload length A in bits
-[95:84]    rsvd1        Reserved, must be 0
+[85:72]    a_bits       Payload length A in bits, 1 to 16,383
+[95:86]    rsvd1        Reserved, must be 0
 [111:96]   superframe   Superframe number
 [126:112]  user_tag     Copied to the report
 [127]      parity       Even parity, the XOR of all 128 bits is 0
@@ -522,7 +539,9 @@ number.
 
 The report and payload rings share ``RING_SIZE`` and one index. The report
 with index ``i`` is the 32 bytes at ``RPT_BASE + 32 (i mod RING_SIZE)``, and
-its payload starts at ``PAY_BASE + 512 (i mod RING_SIZE)``. The ring is full
+its payload starts at ``PAY_BASE + L (i mod RING_SIZE)``, L being the payload
+slot size in bytes that ``PAY_SLOT`` selects. ``PAY_BASE`` must be aligned to
+L, so that no payload slot crosses a 4 KB boundary. The ring is full
 when ``(RPT_PROD - RPT_CONS) mod 2^16`` equals ``RING_SIZE``, and pbd_out then
 waits. Software reads reports from ``RPT_CONS`` up to ``RPT_PROD - 1`` and
 hands entries back by advancing ``RPT_CONS``. It must never advance
@@ -550,8 +569,11 @@ Bits      Word Word bits  Field              Meaning
 [82:80]   1    [18:16]    outcome            See below
 [86:83]   1    [22:19]    reason             See below
 [87]      1    [23]       payload_good       Payload passed every check
-[88]      1    [24]       crc_ok             CRC24A of the decoder passed
-[89]      1    [25]       syndrome_ok        Final hard decisions satisfy
+[88]      1    [24]       crc_ok             Every code block passed its
+                                             own CRC and the payload
+                                             passed CRC24A
+[89]      1    [25]       syndrome_ok        The final hard decisions of
+                                             every code block satisfy
                                              every parity check
 [90]      1    [26]       esn0_valid         ``esn0`` holds an estimate
 [91]      1    [27]       collision          Collision decided
@@ -564,7 +586,9 @@ Bits      Word Word bits  Field              Meaning
 [95]      1    [31]       axi_error          A payload write got an error
                                              response
 [100:96]  1    [36:32]    uw_errors          Unique-word symbols in error
-[106:101] 1    [42:37]    iterations         Decoder iterations run
+[106:101] 1    [42:37]    iterations         Decoder iterations run, the
+                                             largest count of any code
+                                             block
 [108:107] 1    [44:43]    modulation         From the descriptor
 [109]     1    [45]       bg2                1 for base graph 2
 [117:110] 1    [53:46]    zc                 Lifting size
@@ -583,8 +607,11 @@ Bits      Word Word bits  Field              Meaning
                                              unsigned Q0.16
 [239:224] 3    [47:32]    second             Second normalized metric,
                                              unsigned Q0.16
-[251:240] 3    [59:48]    a_bits             From the descriptor
-[255:252] 3    [63:60]    rsvd3              Zero
+[243:240] 3    [51:48]    cb_failed          Code blocks that failed their
+                                             syndrome or their own CRC
+[247:244] 3    [55:52]    cb_last            Number of code blocks C,
+                                             less one
+[255:248] 3    [63:56]    rsvd3              Zero
 ========= ==== ========== ================== ================================
 
 The measurements are defined as follows. The received burst is modelled as
@@ -608,8 +635,10 @@ Value Outcome       Meaning
 1     BAD           Decoded, payload written and not good
 2     NOT_DETECTED  No burst found, no payload
 3     REJECTED      Descriptor rejected, no payload
-4     DROPPED       Slot dropped whole, no payload
-5     FLUSHED       Slot abandoned by a flush, no payload
+4     DROPPED       Slot dropped whole, no payload or part of one
+                    (4.6)
+5     FLUSHED       Slot abandoned by a flush, no payload or part of
+                    one (4.6)
 ===== ============= ==========================================================
 
 The reason codes, and the outcome that each one gives, are listed below.
@@ -630,6 +659,14 @@ Value Reason        Outcome       Cause
 9     NOT_DETECTED  NOT_DETECTED  Below threshold, or zero metric or energy
 ===== ============= ============= =============================================
 
+A code block fails when the final hard decisions of its decode do not satisfy
+every parity check, or do not pass its own CRC, which is CRC24B when C > 1 and
+CRC24A when C = 1 (section 6.6). ``cb_failed`` counts the failed blocks, so it
+is 0 or 1 when C = 1. ``crc_ok`` is 1 when no block fails its own CRC and,
+when C > 1, the payload and its CRC24A, taken from the blocks in order, also
+pass CRC24A. ``syndrome_ok`` is 1 when the hard decisions of every block
+satisfy every parity check.
+
 The outcome of a decoded slot is GOOD exactly when ``payload_good`` is 1, and
 ``payload_good`` is 1 only when all of the following hold:
 
@@ -640,12 +677,16 @@ The outcome of a decoded slot is GOOD exactly when ``payload_good`` is 1, and
 
 The ECC flags and ``axi_error`` never change the outcome. Fields belonging to a
 stage that the slot did not reach read as zero. The descriptor copies
-(``start``, ``user_tag``, ``superframe``, ``modulation``, ``a_bits``) hold the
-fetched values for every outcome, and are undefined for reason FETCH. The
-measurement fields of a DROPPED or FLUSHED slot are not defined. ``epoch``
-is meaningful only for slots that were accepted. ``bg2`` and ``zc`` are zero
-for reasons PARITY, FETCH and UNSUPPORTED. ``peak`` and ``second`` are valid
-for every slot that detection searched, including NOT_DETECTED.
+(``start``, ``user_tag``, ``superframe``, ``modulation``) hold the fetched
+values for every outcome, and are undefined for reason FETCH. The report
+holds no copy of A, which software keeps with the descriptor it posted. The
+measurement fields of a DROPPED or FLUSHED slot are not defined, and neither
+are its ``crc_ok``, ``syndrome_ok``, ``iterations`` and ``cb_failed``, because
+they depend on how many of its blocks were decoded before it ended. Its
+``payload_good`` is 0. ``epoch`` is meaningful only for slots that were
+accepted. ``bg2``, ``zc`` and ``cb_last`` are zero for reasons PARITY, FETCH
+and UNSUPPORTED. ``peak`` and ``second`` are valid for every slot that
+detection searched, including NOT_DETECTED.
 
 4.5 Measurement accuracy
 ------------------------
@@ -751,10 +792,22 @@ need a close frequency or drift report use the longer preambles.
 The payload bits ``a_0`` to ``a_(A-1)`` are packed most significant bit first
 into bytes, so ``a_n`` is bit ``7 - (n mod 8)`` of byte ``floor(n / 8)`` of the
 payload slot. The instance writes ``ceil(A / 64)`` 64-bit words from the start
-of the slot, and the unused bits of the last word are zero. CRC bits are not
-written. A payload is written only for outcomes GOOD and BAD. For other
-outcomes the payload slot is left as it was, except that a slot flushed while
-its payload was being written can hold part of a payload.
+of the slot, and the unused bits of the last word are zero. The payload is
+taken from the code blocks in order, without the known bits of block 0 and
+without any CRC bits, so the bits of consecutive blocks follow one another
+with no gap and a block boundary need not fall on a byte or word boundary.
+A payload must fit its slot (section 6.5), so a slot of 512 bytes holds A up
+to 4,096, one of 1,024 bytes up to 8,192 and one of 2,048 bytes up to 16,383.
+
+A whole payload is written for outcomes GOOD and BAD. For NOT_DETECTED and
+REJECTED the payload slot is left as it was. The payload of a DROPPED or
+FLUSHED slot is written block by block as far as its blocks were decoded
+before the drop or flush. The slot is left as it was when no block had been
+written, and otherwise keeps the words already written. The instance never
+writes a FLUSHED or DROPPED slot's payload beyond the first ``ceil(A / 64)``
+words, and the content of the words it wrote is not defined. With C = 1 a
+DROPPED slot writes no payload, and a FLUSHED slot writes part of one only
+when the flush meets its payload write.
 
 5 Burst format
 ==============
@@ -835,10 +888,16 @@ position of the data region is a data symbol.
 ----------------------------------
 
 Each data symbol carries Qm bits, Qm being 1, 2, 3 and 4 for pi/2-BPSK, QPSK,
-8PSK and 16APSK. Data symbol ``m`` (counted over data symbols only) carries the
-bits ``f_(Qm m)`` to ``f_(Qm m + Qm - 1)`` of the interleaved sequence of
-section 6.4, the first of them being ``b0``. Every constellation has unit
-average energy.
+8PSK and 16APSK. The code blocks follow one another in the data symbols, block
+0 first, and block ``r`` takes ``E_r / Qm`` data symbols (section 6.1). Let
+``m_r`` be the number of data symbols taken by the blocks before block ``r``.
+Data symbol ``m_r + i`` (counted over data symbols only) carries the bits
+``f_(Qm i)`` to ``f_(Qm i + Qm - 1)`` of the interleaved sequence of block
+``r`` (section 6.4), the first of them being ``b0``. Every block boundary
+therefore falls on a symbol boundary. Pilots are skipped as in section 5.3, so
+a pilot block can lie between the last symbol of one block and the first
+symbol of the next. With C = 1 every data symbol belongs to block 0. Every
+constellation has unit average energy.
 
 pi/2-BPSK maps ``b0`` to ``(1 - 2 b0) exp(j pi/4)`` when the burst symbol index
 ``k`` is even and to ``(1 - 2 b0) exp(j 3pi/4)`` when it is odd. The index
@@ -890,8 +949,9 @@ Label     Ring    Angle
 
 A positive LLR means bit 0. Channel LLRs are 6-bit signed values saturated to
 +-31. The values held in an LLR buffer are 8-bit signed values saturated to
-+-127, and filler positions hold +127. Channel LLRs are max-log values scaled
-by the inverse of the estimated noise variance and by ``SH_LLR_SCALE``.
++-127, and filler and known-bit positions hold +127. Channel LLRs are max-log
+values scaled by the inverse of the estimated noise variance and by
+``SH_LLR_SCALE``.
 
 6 Code parameters
 =================
@@ -899,28 +959,45 @@ by the inverse of the estimated noise variance and by ``SH_LLR_SCALE``.
 6.1 Derivation
 --------------
 
-Coding follows 3GPP TS 38.212 "Multiplexing and channel coding" for exactly
-one code block, with CRC24A on every payload. pbd_plan derives every code
-parameter from the descriptor as follows:
+Coding follows 3GPP TS 38.212 "Multiplexing and channel coding", with CRC24A
+on every payload. A payload that fits one code block is coded as one block
+(C = 1). A longer payload is segmented into C code blocks of equal size, each
+with a CRC24B of its own (section 6.6). pbd_plan derives every code parameter
+from the descriptor as follows:
 
-1. Qm is 1, 2, 3 or 4 for pi/2-BPSK, QPSK, 8PSK and 16APSK, and E is the
-   number of data symbols (section 5.3) times Qm.
-2. K' = A + 24. The CRC is CRC24A of section 5.1 (generator 0x864CFB,
+1. Qm is 1, 2, 3 or 4 for pi/2-BPSK, QPSK, 8PSK and 16APSK, S is the number of
+   data symbols (section 5.3), and G = Qm S is the number of coded bits of the
+   burst.
+2. B = A + 24. The CRC is CRC24A of section 5.1 (generator 0x864CFB,
    register starting at zero, no inversion) over the A payload bits. The
    instance uses CRC24A at every A, unlike the transport-block rule.
-3. The base graph follows the selection rule of sections 6.2.2 and 7.2.2 with
-   R = A / E. Base graph 2 is used if A <= 292, or if A <= 3824 and
-   100 A <= 67 E, or if 4 A <= E. Otherwise base graph 1 is used.
-4. Kb follows section 5.2.2. For base graph 1 Kb is 22. For base graph 2 Kb is
-   10 if K' > 640, 9 if K' > 560, 8 if K' > 192, and 6 otherwise.
-5. Zc is the smallest lifting size Z of Table 5.3.2-1 of section 5.3.2 with
+3. Base graph 2 is used if A <= 292 or 100 A <= 67 G, and base graph 1
+   otherwise. This is the selection rule of sections 6.2.2 and 7.2.2 with
+   R = A / G, except that base graph 2 is kept up to rate 0.67 whatever A is,
+   so that the heaviest decode stays at base graph 2 with 42 layers.
+4. The largest code block Kcb is 2,816 for base graph 1 and 1,280 for base
+   graph 2, the largest K of lifting sizes up to 128.
+5. If B <= Kcb, then C = 1 and K' = B. Otherwise C = ceil(B / (Kcb - 24)),
+   K' = ceil((B + 24 C) / C), and block 0 holds C K' - B - 24 C known bits
+   (0 to C - 1). With C = 1 there are no known bits and no CRC24B.
+6. Kb follows section 5.2.2. For base graph 1 Kb is 22. For base graph 2 Kb is
+   10 if B > 640, 9 if B > 560, 8 if B > 192, and 6 otherwise, so it is 10
+   whenever C > 1.
+7. Zc is the smallest lifting size Z of Table 5.3.2-1 of section 5.3.2 with
    Kb Z >= K', taken from the sizes up to 128 in section 6.2. Its set index
    iLS selects the shift values.
-6. K is 22 Zc for base graph 1 and 10 Zc for base graph 2, and the filler
+8. K is 22 Zc for base graph 1 and 10 Zc for base graph 2, and the filler
    count is F = K - K'.
-7. N is 66 Zc for base graph 1 and 50 Zc for base graph 2. There is no limited
+9. N is 66 Zc for base graph 1 and 50 Zc for base graph 2. There is no limited
    buffer, so Ncb = N, and k0 = 0 because only redundancy version 0 is
    supported.
+10. Block ``r`` (0 to C - 1) gets E_r coded bits. E_r is Qm floor(S / C) for
+    r < C - (S mod C) and Qm floor(S / C) + Qm for the other blocks, as in
+    section 5.4.2.1 for one layer. The first blocks thus take the smaller
+    share, E_0 is the smallest E_r, and with C = 1, E_0 = G.
+
+The base graph, Kb, Zc, K, F and N are the same for every block of a burst.
+Because K' never exceeds Kcb, Zc never exceeds 128.
 
 6.2 Lifting sizes
 -----------------
@@ -946,30 +1023,34 @@ iLS   Lifting sizes
 
 The decoder runs only the layers whose parity columns carry transmitted bits,
 and never fewer than the four core layers. The number of base-graph columns
-that hold a transmitted bit is ``cols = 2 + ceil(min(E + F, N) / Zc)``, because
-columns 0 and 1 are punctured. The layer count is ``max(4, cols - 22)``, at
-most 46, for base graph 1, and ``max(4, cols - 10)``, at most 42, for base
-graph 2. Under the rules of section 6.1 base graph 1 is used only above rate
-0.67, so a base-graph-1 decode needs at most 13 layers, and the heaviest
-supported decode is base graph 2 with all 42 layers.
+that hold a transmitted bit is ``cols = 2 + ceil(min(Emax + F, N) / Zc)``,
+because columns 0 and 1 are punctured. Emax is the largest E_r of the burst,
+and the layer count is computed once per burst, so every code block of a
+burst runs the same layers. The layer count is ``max(4, cols - 22)``, at most
+46, for base graph 1, and ``max(4, cols - 10)``, at most 42, for base graph 2.
+Under the rules of section 6.1 base graph 1 is used only above rate 0.67, so a
+base-graph-1 decode needs at most 13 layers, and the heaviest supported
+decode is base graph 2 with all 42 layers.
 
 6.4 Rate matching and bit interleaving
 --------------------------------------
 
-The code word ``d`` is the LDPC code word ``c`` of section 5.3.2 from column 2
-on, so its first 2 Zc systematic bits are punctured, and it holds F filler bits
-at positions K' - 2 Zc to K - 2 Zc - 1. Bit selection follows section 5.4.2.1
-with k0 = 0 and Ncb = N. The sequence ``e_0`` to ``e_(E-1)`` takes
-``d_(j mod Ncb)`` for j = 0, 1, 2 and so on, skipping filler positions, so
-bits repeat when E exceeds N - F.
+Rate matching and interleaving apply to each code block on its own, with the
+block's E_r as the E of sections 5.4.2.1 and 5.4.2.2. The code word ``d`` of a
+block is its LDPC code word ``c`` of section 5.3.2 from column 2 on, so its
+first 2 Zc systematic bits are punctured, and it holds F filler bits at
+positions K' - 2 Zc to K - 2 Zc - 1. Bit selection follows section 5.4.2.1 with k0 = 0 and Ncb = N.
+The sequence ``e_0`` to ``e_(E_r-1)`` takes ``d_(j mod Ncb)`` for j = 0, 1, 2
+and so on, skipping filler positions, so bits repeat when E_r exceeds N - F.
 
-Bit interleaving follows section 5.4.2.2. With ``E / Qm`` symbols,
-``f_(i Qm + t) = e_(t E / Qm + i)`` for symbol ``i`` and bit ``t`` of that
-symbol.
+Bit interleaving follows section 5.4.2.2. With ``E_r / Qm`` symbols,
+``f_(i Qm + t) = e_(t E_r / Qm + i)`` for symbol ``i`` and bit ``t`` of that
+symbol. Section 5.4 places the symbols of the blocks in the burst.
 
-On reception, every position of ``d`` starts at zero and filler positions at
-+127. The LLRs of repeated bits are added to the same position, saturating to
-+-127 after each addition.
+On reception, every position of the code word ``c`` of a block starts at zero,
+and filler positions and the known bits of block 0 start at +127. The LLRs of
+repeated bits are added to the same position, saturating to +-127 after each
+addition.
 
 6.5 Acceptance checks
 ---------------------
@@ -984,10 +1065,15 @@ gives the reject reason:
    * N < 64 or N > 4,096
    * rv is not 0, or rsvd0 or rsvd1 is not 0
    * A = 0
+   * ceil(A / 8) is larger than the payload slot size in bytes (section 3.3)
    * the data region holds no data symbol
-   * K' > E
-   * Zc would exceed 128, that is K' > 2,816 for base graph 1 or K' > 1,280
-     for base graph 2.
+   * K' > E_0, the smallest E_r.
+
+   The segmentation of section 6.1 keeps K' within Kcb, so no entry is
+   refused for its lifting size. Under these checks C is at most 9 and block 0
+   holds at most 8 known bits. A burst carries at most 16,192 coded bits, and
+   base graph 2 above A = 292 needs 100 A <= 67 G, which limits A to 10,848
+   and C to ceil(10,872 / 1,256) = 9. Base graph 1 gives at most C = 6.
 
 4. LATE, when ``(W - window start) mod 2^48`` is greater than 14,336 and less
    than 2^47, W being the write counter. 14,336 is the buffer size of 16,384
@@ -1001,6 +1087,74 @@ gives the reject reason:
 
 An entry that starts exactly at the previous end is accepted. Accepted entries
 therefore start in increasing order, and ring order is slot order for them.
+
+6.6 Code blocks
+---------------
+
+The payload bits ``a_0`` to ``a_(A-1)`` followed by the 24 bits of CRC24A form
+the sequence ``u_0`` to ``u_(B-1)``. With C = 1 the information bits of the
+one block are ``c_k = u_k`` for k = 0 to K' - 1, and the decoder checks
+CRC24A on them.
+
+With C > 1 the sequence is cut into C parts in order, and each block carries
+its part followed by a CRC24B of its own. With n = K' - 24 and q known bits,
+the information bits ``c_0`` to ``c_(K'-1)`` of block ``r`` hold the values
+below.
+
+=========== ========================== =========================================
+Block       Bits                       Value
+=========== ========================== =========================================
+0           ``c_0`` to ``c_(q-1)``     0 (known bits)
+0           ``c_q`` to ``c_(n-1)``     ``u_0`` to ``u_(n-q-1)``
+1 to C - 1  ``c_0`` to ``c_(n-1)``     ``u_(r n - q)`` to ``u_(r n + n - q - 1)``
+0 to C - 1  ``c_n`` to ``c_(K'-1)``    CRC24B of ``c_0`` to ``c_(n-1)``
+=========== ========================== =========================================
+
+CRC24B follows section 5.1 with the generator D^24 + D^23 + D^6 + D^5 + D + 1
+(0x800063), the register starting at zero and no inversion, and it covers the
+known bits of block 0. Positions K' to K - 1 of every block hold the F filler
+bits. When C > 1, Zc is at least 72, so the known bits lie in the punctured
+columns 0 and 1 and are never transmitted. The receiver sets them to +127
+like fillers (section 6.4).
+
+A block passes when its hard decisions satisfy every parity check and its own
+CRC. The payload is ``u_0`` to ``u_(A-1)`` taken back from the blocks, and with
+C > 1 it must also pass CRC24A together with ``u_A`` to ``u_(B-1)`` (section
+4.4).
+
+6.7 Examples
+------------
+
+The bursts below serve as worked examples of sections 6.1 and 6.6. S counts
+the data symbols of section 5.3.
+
+======= ======= ====== ==== ====== ====== ======
+A       Burst   N      P    Pilots S      G
+======= ======= ====== ==== ====== ====== ======
+1,257   QPSK    1,201  64   off    1,121  2,242
+1,368   8PSK    801    32   on     709    2,127
+2,489   16APSK  1,234  64   on     1,082  4,328
+4,000   16APSK  1,500  64   off    1,420  5,680
+10,840  16APSK  4,096  32   off    4,048  16,192
+1,000   QPSK    1,000  64   on     864    1,728
+======= ======= ====== ==== ====== ====== ======
+
+Their code parameters are listed below.
+
+======= ====== == = ===== ===== == === == ====== ===================================
+A       B      BG C K'    Known Kb Zc  F  Layers E_r
+======= ====== == = ===== ===== == === == ====== ===================================
+1,257   1,281  2  2 665   1     10 72  55 9      1,120 and 1,122
+1,368   1,392  2  2 720   0     10 72  0  7      1,062 and 1,065
+2,489   2,513  2  3 862   1     10 88  18 9      1,440, then 1,444 twice
+4,000   4,024  1  2 2,036 0     22 96  76 11     2,840 twice
+10,840  10,864 2  9 1,232 8     10 128 48 7      1,796 twice, then 1,800 seven times
+1,000   1,024  2  1 1,024 0     10 104 16 9      1,728
+======= ====== == = ===== ===== == === == ====== ===================================
+
+In the third burst block 1 begins at data symbol 360, which is position 384 of
+the data region, directly after a pilot block, and block 2 begins at data
+symbol 721 (position 769). The fifth burst needs a payload slot of 2,048 bytes.
 
 7 Slot processing
 =================
@@ -1050,21 +1204,32 @@ one is NOT_DETECTED with ``collision`` clear.
 Detected slots are demodulated at the detected timing. ``uw_errors`` counts the
 unique-word symbols whose hard decision differs from the sent symbol.
 
-The decoder is a layered normalized min-sum decoder. It runs at most
-``SH_DEC_CTRL`` iterations. With early stop on, it stops after the first
-iteration whose hard decisions satisfy every parity check. ``syndrome_ok``
-describes the final hard decisions exactly, and CRC24A is checked on their
-first K' bits.
+The decoder is a layered normalized min-sum decoder. It decodes the code
+blocks of a slot one at a time in block order, and runs at most
+``SH_DEC_CTRL`` iterations on each. With early stop on, it stops a block after
+the first iteration whose hard decisions satisfy every parity check. The
+syndrome result of a block describes its final hard decisions exactly, and
+the block's own CRC (section 6.6) is checked on their first K' bits. The
+report combines the results of the blocks as section 4.4 states.
 
 7.4 LLR buffer ownership
 ------------------------
 
 The two LLR buffers are each owned either by rate recovery or by the decoder,
-never both. A buffer passes to the decoder with its slot when rate recovery
-has completed the last write of the slot. It passes back when the decoder has
-handed its hard decisions to pbd_out, or when rate recovery takes the last
-beat of a slot dropped while it held the buffer. A flush returns both buffers
-to rate recovery at once (section 9.3). An access by the non-owner is blocked.
+never both. Rate recovery fills one buffer per code block. A buffer passes to
+the decoder with its block when rate recovery has completed the last write of
+that block, and rate recovery then takes the other buffer for the next block
+of the slot or for the next slot. While the decoder holds that buffer, rate
+recovery waits, and the stall backs up through the demodulator to the sample
+buffer, where the overflow rule of section 9.2 applies.
+
+A buffer passes back when the decoder has handed the block's hard decisions
+to pbd_out, when the decoder gives up a block of a dropped or flushed slot,
+or when rate recovery takes the last beat of a slot dropped while it held the
+buffer. When a slot is dropped, its blocks that wait for the decoder are
+given up without a decode, and a block of that slot being decoded is
+abandoned at its next layer. A flush returns both buffers to rate recovery
+at once (section 9.3). An access by the non-owner is blocked.
 
 8 Requests that meet
 ====================
@@ -1127,6 +1292,13 @@ Two cursors on one LLR row      Both contributions are added. A row update
                                 can depend on the order.
 Superframe change while the     pbd_plan holds the descriptor until the older
 target bank is in use           slots retire.
+Drop or flush against the code  The blocks that wait for the decoder are
+blocks of one slot              given up, and a block being decoded is
+                                abandoned at its next layer. Blocks decoded
+                                before can still be written to the payload
+                                slot, and blocks given up or abandoned are
+                                not (section 4.6). The slot gets one report,
+                                DROPPED or FLUSHED.
 =============================== ==============================================
 
 9 Errors, flush and reset
@@ -1159,7 +1331,8 @@ Every channel LLR of the slot is  BAD, payload written, never GOOD
 zero
 Two peaks above threshold on a    ``collision`` set, strongest burst
 contention slot                   decoded, outcome from the decode
-Decode failure                    BAD, payload written
+Decode failure of one or more     BAD, payload written, ``cb_failed``
+code blocks                       counts the failed blocks
 CRC recheck in pbd_out fails      BAD, payload written
 AXI write error response          ``axi_error`` set in the report of that
                                   slot, counted, ``IRQ_STATUS.error`` set,
@@ -1175,7 +1348,8 @@ Watchdog on pbd_out               Counted and ``IRQ_STATUS.watchdog`` set
 ================================= ============================================
 
 A slot dropped or flushed after rate recovery has taken an LLR buffer releases
-that buffer when its last beat reaches rate recovery.
+that buffer when its last beat reaches rate recovery. The buffers of its
+blocks that the decoder holds are released as section 7.4 states.
 
 9.2 Overflow
 ------------

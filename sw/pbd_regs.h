@@ -32,6 +32,7 @@
 #define PBD_REG_RING_SIZE        0x050u
 #define PBD_REG_RPT_PROD         0x054u
 #define PBD_REG_RPT_CONS         0x058u
+#define PBD_REG_PAY_SLOT         0x05Cu
 #define PBD_REG_IRQ_ENABLE       0x060u
 #define PBD_REG_IRQ_STATUS       0x064u
 #define PBD_REG_IRQ_COALESCE     0x068u
@@ -83,10 +84,15 @@
 #define PBD_RING_SIZE_MIN             2u
 #define PBD_RING_SIZE_MAX             32768u
 
-/* Base address alignment in bytes */
+/* Base address alignment in bytes, PAY_BASE to the payload slot size */
 #define PBD_DESC_BASE_ALIGN           128u
 #define PBD_RPT_BASE_ALIGN            32u
-#define PBD_PAY_BASE_ALIGN            512u
+
+/* PAY_SLOT, the reserved value 3 is used as 512 bytes */
+#define PBD_PAY_SLOT_MASK             0x00000003u
+#define PBD_PAY_SLOT_512              0u
+#define PBD_PAY_SLOT_1024             1u
+#define PBD_PAY_SLOT_2048             2u
 
 /* IRQ_ENABLE and IRQ_STATUS */
 #define PBD_IRQ_REPORT                (1u << 0)
@@ -253,10 +259,10 @@ enum pbd_reason {
 #define PBD_DESC_RV_WIDTH           2u
 #define PBD_DESC_A_BITS_WORD        1u
 #define PBD_DESC_A_BITS_SHIFT       8u
-#define PBD_DESC_A_BITS_WIDTH       12u
+#define PBD_DESC_A_BITS_WIDTH       14u
 #define PBD_DESC_RSVD1_WORD         1u
-#define PBD_DESC_RSVD1_SHIFT        20u
-#define PBD_DESC_RSVD1_WIDTH        12u
+#define PBD_DESC_RSVD1_SHIFT        22u
+#define PBD_DESC_RSVD1_WIDTH        10u
 #define PBD_DESC_SUPERFRAME_WORD    1u
 #define PBD_DESC_SUPERFRAME_SHIFT   32u
 #define PBD_DESC_SUPERFRAME_WIDTH   16u
@@ -363,9 +369,12 @@ enum pbd_reason {
 #define PBD_RPT_SECOND_WORD            3u
 #define PBD_RPT_SECOND_SHIFT           32u
 #define PBD_RPT_SECOND_WIDTH           16u
-#define PBD_RPT_A_BITS_WORD            3u
-#define PBD_RPT_A_BITS_SHIFT           48u
-#define PBD_RPT_A_BITS_WIDTH           12u
+#define PBD_RPT_CB_FAILED_WORD         3u
+#define PBD_RPT_CB_FAILED_SHIFT        48u
+#define PBD_RPT_CB_FAILED_WIDTH        4u
+#define PBD_RPT_CB_LAST_WORD           3u
+#define PBD_RPT_CB_LAST_SHIFT          52u
+#define PBD_RPT_CB_LAST_WIDTH          4u
 
 /* Scales of the measurements */
 #define PBD_ESN0_FRAC_BITS             8u
@@ -375,11 +384,12 @@ enum pbd_reason {
 #define PBD_METRIC_FRAC_BITS           16u
 
 /* ============================================================================
- * Payload slots
+ * Payload slots and code blocks
  * ============================================================================
  */
 
-#define PBD_PAY_SLOT_BYTES             512u
+#define PBD_A_BITS_MAX                 16383u
+#define PBD_CODE_BLOCKS_MAX            9u
 
 /* ============================================================================
  * Field access
@@ -406,6 +416,22 @@ static inline void pbd_field_set(uint64_t *words, unsigned word,
   pbd_field_set((words), PBD_DESC_##f##_WORD, PBD_DESC_##f##_SHIFT, PBD_DESC_##f##_WIDTH, (v))
 #define PBD_RPT_GET(words, f) \
   pbd_field_get((words), PBD_RPT_##f##_WORD, PBD_RPT_##f##_SHIFT, PBD_RPT_##f##_WIDTH)
+
+/* Payload slot size in bytes for a PAY_SLOT value */
+static inline uint32_t pbd_pay_slot_bytes(uint32_t pay_slot)
+{
+  switch (pay_slot & PBD_PAY_SLOT_MASK) {
+    case PBD_PAY_SLOT_1024: return 1024u;
+    case PBD_PAY_SLOT_2048: return 2048u;
+    default:                return 512u;
+  }
+}
+
+/* Whether A payload bits fit the payload slot that PAY_SLOT selects */
+static inline int pbd_pay_slot_fits(uint32_t a_bits, uint32_t pay_slot)
+{
+  return (a_bits + 7u) / 8u <= pbd_pay_slot_bytes(pay_slot);
+}
 
 /* Set the parity bit so that the XOR of all 128 descriptor bits is 0 */
 static inline void pbd_desc_set_parity(uint64_t *words)
