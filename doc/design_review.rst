@@ -287,3 +287,88 @@ The faults are listed below.
      - pbd_track takes the next context while the loop and output finish
        the slot before, keeping the old slot's few settings in registers.
      - track_pilots, track_overlap
+
+2 Multi-code-block bursts
+=========================
+
+The extension to bursts of up to nine code blocks changes the architecture,
+so it was checked in the same way before its design work began, against the
+whole architecture and the Pawcatuck-BDM Interface Specification. The faults
+found are listed below. Each fix is in the architecture and the
+specification. The tests and proofs that are to cover them do not exist yet,
+so every row is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 7 29 20 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+     - Status
+   * - M1
+     - 16APSK, N = 1,786, P = 32, pilots off, A = 1,260 gives C = 2,
+       K' = 666, Zc = 72 and E_r = 3,476, and both blocks run all 42 layers.
+       At 11,000 decoder cycles per block the slot needs 22,000 cycles
+       against 21,528 of air time, so the backlog grows and slots are dropped.
+     - high
+     - A block of full base graph 2 at 20 iterations must finish within
+       10,400 cycles, setup and handoff included, which holds the layer cost
+       near 11 cycles per iteration. The shift values are reduced once per
+       burst, because every block shares the base graph and Zc.
+     - ldpc_budget with the 10,400-cycle bound, and the throughput target in
+       a top_mcb_* test on back-to-back bursts of this kind with early stop
+       off
+     - open
+   * - M2
+     - C = 3 with block 0 in the decoder, block 1 queued and rate recovery
+       waiting for a buffer for block 2. A flush marks three contexts flushed
+       and pbd_out writes three reports for one descriptor, or waits forever
+       for a last block. An overflow drop in the same state does the same.
+     - high
+     - Each block job carries its slot's sequence number and its block
+       index. The slot's final status travels once, on one slot-end item
+       from pbd_rrec that pbd_ldpc passes on in order behind the slot's
+       blocks, and pbd_out writes the report only on that item.
+     - top_mcb_flush (flush, overflow drop and reset in each split state),
+       and the llr_store and out proofs of ``make formal`` at C of 2 and 3
+       with a flush and a drop in each split state
+     - open
+   * - M3
+     - Overload at 32 iterations without early stop, 16APSK, N = 3,270,
+       A = 2,490, C = 3, Zc = 88. The protect rule drops a slot whose first
+       two blocks are already with the decoder, which decodes them anyway and
+       so spends the time that later slots need.
+     - medium
+     - A drop is passed to the decoder. The LLR store gives up the queued
+       blocks of the dropped slot, and pbd_ldpc abandons a running block of
+       that slot at its next layer.
+     - top_mcb_overload, which checks that the dropped slot's blocks are
+       abandoned and that later slots decode
+     - open
+   * - M4
+     - A = 8,000 in a 4,096-symbol 16APSK burst gives C = 7, and the report
+       has no room for a 14-bit copy of A next to the block count and the
+       failed-block count, because only 4 bits are reserved.
+     - medium
+     - The copy of A leaves the report, and ``cb_last`` and ``cb_failed``
+       take its place, 4 bits each. C is at most 9 under the acceptance
+       checks.
+     - The reference model checks both fields on every report of
+       top_mcb_basic and top_mcb_fail
+     - open
+   * - M5
+     - py3gpp segments with Kcb of 3,840 and 8,448 and changes to base graph
+       1 above A = 3,824. For A = 1,260 it gives C = 1 and Zc = 144 where the
+       specification gives C = 2 and Zc = 72, so a generator built on it
+       makes codes that the instance rejects or decodes differently.
+     - medium
+     - The generator and the reference model implement segmentation,
+       base-graph choice and known bits from the specification and call
+       py3gpp for one block at a time.
+     - The generator self-check against the worked examples of the
+       specification, section 6.7 (B = 1,281, 1,392 and 2,513, and known
+       bits from a B + 24 C that is not a multiple of C), and top_mcb_basic
+     - open
