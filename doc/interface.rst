@@ -800,14 +800,13 @@ A payload must fit its slot (section 6.5), so a slot of 512 bytes holds A up
 to 4,096, one of 1,024 bytes up to 8,192 and one of 2,048 bytes up to 16,383.
 
 A whole payload is written for outcomes GOOD and BAD. For NOT_DETECTED and
-REJECTED the payload slot is left as it was. The payload of a DROPPED or
-FLUSHED slot is written block by block as far as its blocks were decoded
-before the drop or flush. The slot is left as it was when no block had been
-written, and otherwise keeps the words already written. The instance never
-writes a FLUSHED or DROPPED slot's payload beyond the first ``ceil(A / 64)``
-words, and the content of the words it wrote is not defined. With C = 1 a
-DROPPED slot writes no payload, and a FLUSHED slot writes part of one only
-when the flush meets its payload write.
+REJECTED the payload slot is left as it was. A DROPPED or FLUSHED slot can
+hold part of a payload, because the blocks decoded before the drop or flush
+can still be written. Its slot is left as it was when none was written. Its
+writes stay within the first ``ceil(A / 64)`` words of the slot, and the
+content of the words written is not defined. With C = 1 a DROPPED slot writes
+no payload, because a slot is dropped only before its last beat reaches rate
+recovery, and its one block reaches the decoder only after that beat.
 
 5 Burst format
 ==============
