@@ -10,7 +10,7 @@ module pbd_plan
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the enable and the descriptor ring fields are used here
+    // Only the enable, the descriptor ring and the payload slot are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input pbd_static_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -70,16 +70,19 @@ module pbd_plan
   logic                       enable_q;
   logic      [AXI_ADDR_W-1:0] desc_base_q;
   logic      [          15:0] desc_size_q;
+  logic      [           1:0] pay_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q    <= 1'b0;
       desc_base_q <= '0;
       desc_size_q <= '0;
+      pay_slot_q  <= '0;
     end else begin
       enable_q    <= cfg_i.enable;
       desc_base_q <= cfg_i.desc_base;
       desc_size_q <= cfg_i.desc_size;
+      pay_slot_q  <= cfg_i.pay_slot;
     end
   end
 
@@ -147,6 +150,7 @@ module pbd_plan
       .rst_ni        (rst_ni),
       .wr_cnt_i      (wr_cnt_i),
       .wr_cnt_valid_i(wr_cnt_valid_i),
+      .pay_slot_i    (pay_slot_q),
       .check_valid_i (check_valid),
       .check_desc_i  (check_desc),
       .check_error_i (check_error),

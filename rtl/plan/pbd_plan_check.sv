@@ -10,8 +10,9 @@ module pbd_plan_check
     input logic clk_i,
     input logic rst_ni,
 
-    input pbd_cnt_t   wr_cnt_i,
-    input logic       wr_cnt_valid_i,
+    input pbd_cnt_t       wr_cnt_i,
+    input logic           wr_cnt_valid_i,
+    input logic     [1:0] pay_slot_i,
 
     // Oldest unchecked queue entry
     input  logic      check_valid_i,
@@ -71,6 +72,7 @@ module pbd_plan_check
       .rst_ni       (rst_ni),
       .start_i      (code_start_q),
       .desc_i       (desc_q),
+      .pay_slot_i   (pay_slot_i),
       .done_o       (code_done),
       .unsupported_o(code_unsupported),
       .code_o       (code)

@@ -11,6 +11,11 @@ module tb_pbd_plan;
   localparam logic [39:0] RING_BASE = 40'h12_3456_7F80;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
   localparam pbd_cnt_t WINDOW_LEAD = 48'(SEARCH_HALF + MF_HALF);
+  localparam int unsigned INPUT_FIELDS = 6;
+  localparam int unsigned CODE_FIELDS = 16;
+  // One descriptor must be checked within the shortest slot at the top
+  // symbol rate: 64 symbols of 12 cycles
+  localparam int unsigned CHECK_BUDGET = 64 * 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -195,7 +200,7 @@ module tb_pbd_plan;
     pbd_desc_t   desc;
     pbd_reason_e reason;
     bit          check_code;
-    int          code[13];
+    int          code[CODE_FIELDS];
     bit          epoch;
     bit          parity_good;
   } expect_t;
@@ -252,7 +257,7 @@ module tb_pbd_plan;
 
   // Post one descriptor: waits for ring space, writes memory, rings the doorbell
   task automatic post(input pbd_desc_t d, input pbd_reason_e reason, input bit fetch_error = 0,
-                      input bit check_code = 0, input int code[13] = '{default: 0});
+                      input bit check_code = 0, input int code[CODE_FIELDS] = '{default: 0});
     expect_t e;
     int unsigned slot;
     logic [39:0] a;
@@ -303,7 +308,9 @@ module tb_pbd_plan;
             ctx.code.kprime != K_W'(e.code[5]) || ctx.code.k != K_W'(e.code[6]) ||
             ctx.code.filler != K_W'(e.code[7]) || ctx.code.ncb != NCB_W'(e.code[8]) ||
             ctx.code.e != E_W'(e.code[9]) || ctx.code.data_syms != NSYM_W'(e.code[10]) ||
-            ctx.code.qm != 3'(e.code[11]) || ctx.code.layers != LAYER_W'(e.code[12]))
+            ctx.code.qm != 3'(e.code[11]) || ctx.code.layers != LAYER_W'(e.code[12]) ||
+            ctx.code.cb_last != CB_W'(e.code[13]) || ctx.code.known != 4'(e.code[14]) ||
+            ctx.code.e_split != CB_W'(e.code[15]))
           fail($sformatf(
                "code mismatch on context %0d: got %p, expected %p", received, ctx.code, e.code));
       end
@@ -314,6 +321,47 @@ module tb_pbd_plan;
   // Protect pointer: oldest accepted queued context, compared when stable
   always @(posedge clk) begin
     if (rst_n && protect.valid && protect.start == '0) fail("protect pointer without start");
+  end
+
+  // ==========================================================================
+  // Cycles per descriptor
+  // ==========================================================================
+
+  // A check runs from leaving idle to the context write, less the cycles
+  // spent waiting for the superframe handshake
+  int unsigned check_cycles;
+  int unsigned check_max;
+  int unsigned checks;
+  int unsigned code_start;
+  int unsigned code_max           [MAX_CB];
+  int unsigned code_min           [MAX_CB];
+  int unsigned code_seen          [MAX_CB];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_dut.u_check.state_q) == 0) begin
+        check_cycles <= 0;
+      end else if (!sf_req.valid) begin
+        check_cycles <= check_cycles + 1;
+      end
+      if (u_dut.u_check.check_done_o) begin
+        checks <= checks + 1;
+        if (check_cycles > check_max) check_max <= check_cycles;
+        if (check_cycles > CHECK_BUDGET)
+          fail($sformatf("descriptor checked in %0d cycles, budget %0d", check_cycles,
+                         CHECK_BUDGET));
+      end
+      if (u_dut.u_check.u_code.start_i) code_start <= cycle;
+      if (u_dut.u_check.u_code.done_o && !u_dut.u_check.u_code.unsupported_o) begin
+        int unsigned blocks;
+        int unsigned spent;
+        blocks = int'(u_dut.u_check.u_code.code_o.cb_last);
+        spent  = cycle - code_start;
+        if (code_seen[blocks] == 0 || spent < code_min[blocks]) code_min[blocks] <= spent;
+        if (spent > code_max[blocks]) code_max[blocks] <= spent;
+        code_seen[blocks] <= code_seen[blocks] + 1;
+      end
+    end
   end
 
   // ==========================================================================
@@ -371,39 +419,38 @@ module tb_pbd_plan;
   pbd_cnt_t next_start;
   logic [15:0] sf_number;
 
+  // The payload slot is static, so the instance is drained and disabled
+  // around a change
+  task automatic set_pay_slot(input int unsigned setting);
+    wait_drained();
+    cfg.enable = 1'b0;
+    repeat (4) @(posedge clk);
+    cfg.pay_slot = 2'(setting);
+    repeat (4) @(posedge clk);
+    cfg.enable = 1'b1;
+  endtask
+
   task automatic code_phase(input string path);
     int fd;
-    int values[18];
-    int code[13];
+    int values[INPUT_FIELDS+CODE_FIELDS];
+    int code[CODE_FIELDS];
+    int fields;
     int count;
     pbd_desc_t d;
     fd = $fopen(path, "r");
     if (fd == 0) fail({"cannot open ", path});
     follow_mode = 1;
     count = 0;
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8],
-        values[9],
-        values[10],
-        values[11],
-        values[12],
-        values[13],
-        values[14],
-        values[15],
-        values[16],
-        values[17]
-    ) == 18) begin
-      for (int i = 0; i < 13; i++) code[i] = values[5+i];
+    forever begin
+      fields = 0;
+      for (int i = 0; i < INPUT_FIELDS + CODE_FIELDS; i++) begin
+        if ($fscanf(fd, "%d", values[i]) == 1) fields++;
+      end
+      if (fields == 0) break;
+      if (fields != INPUT_FIELDS + CODE_FIELDS)
+        fail($sformatf("vector %0d has %0d fields", count, fields));
+      for (int i = 0; i < CODE_FIELDS; i++) code[i] = values[INPUT_FIELDS+i];
+      if (values[5] != int'(cfg.pay_slot)) set_pay_slot(values[5]);
       if (count % 50 == 0) sf_number = sf_number + 1;
       d = make_desc(next_start, values[0], values[1], values[2], values[3], values[4], sf_number,
                     count);
@@ -411,8 +458,8 @@ module tb_pbd_plan;
       if ($urandom_range(99) < 3) begin
         post(d, RSN_FETCH, 1);
       end else begin
-        post(d, values[5] != 0 ? RSN_NONE : RSN_UNSUPPORTED, 0, values[5] != 0, code);
-        if (values[5] != 0) next_start = next_start + 48'(2 * values[0]);
+        post(d, code[0] != 0 ? RSN_NONE : RSN_UNSUPPORTED, 0, code[0] != 0, code);
+        if (code[0] != 0) next_start = next_start + 48'(2 * values[0]);
       end
       count++;
     end
@@ -479,6 +526,7 @@ module tb_pbd_plan;
     // Code parameters against the Python model, with ring wrap and backpressure
     // ------------------------------------------------------------------------
     code_phase(vector_path);
+    set_pay_slot(0);
 
     // ------------------------------------------------------------------------
     // Reject reasons with a fixed write counter
@@ -514,7 +562,8 @@ module tb_pbd_plan;
     d = make_desc(next_start, 100, 0, 1, 0, 50, sf_number, 16);
     d.parity = !d.parity;
     post(d, RSN_PARITY);
-    // unsupported: short, long, rv, reserved, A = 0, K' > E, Zc > 128, no data
+    // unsupported: short, long, rv, reserved, A = 0, K' > E, no data, K' above the smallest
+    // E_r of two blocks, A one bit over the 512-byte slot
     d = make_desc(next_start, 63, 0, 1, 0, 8, sf_number, 17);
     post(d, RSN_UNSUPPORTED);
     d = make_desc(next_start, 4097, 0, 1, 0, 8, sf_number, 18);
@@ -530,7 +579,7 @@ module tb_pbd_plan;
     d.parity = ^d;
     post(d, RSN_UNSUPPORTED);
     d = make_desc(next_start, 100, 0, 1, 0, 50, sf_number, 21);
-    d.rsvd1 = 12'h800;
+    d.rsvd1 = 10'h200;
     d.parity = 1'b0;
     d.parity = ^d;
     post(d, RSN_UNSUPPORTED);
@@ -538,9 +587,11 @@ module tb_pbd_plan;
     post(d, RSN_UNSUPPORTED);
     d = make_desc(next_start, 100, 0, 0, 0, 60, sf_number, 23);
     post(d, RSN_UNSUPPORTED);
-    d = make_desc(next_start, 4096, 3, 3, 1, 2792, sf_number, 24);
+    d = make_desc(next_start, 144, 3, 1, 0, 8, sf_number, 24);
     post(d, RSN_UNSUPPORTED);
-    d = make_desc(next_start, 144, 3, 1, 0, 8, sf_number, 25);
+    d = make_desc(next_start, 415, 0, 3, 0, 2809, sf_number, 25);
+    post(d, RSN_UNSUPPORTED);
+    d = make_desc(next_start, 4096, 0, 3, 0, 4097, sf_number, 28);
     post(d, RSN_UNSUPPORTED);
     // unsupported and late: unsupported wins
     d = make_desc(base - 48'd20000, 63, 0, 1, 0, 8, sf_number, 26);
@@ -548,7 +599,7 @@ module tb_pbd_plan;
     // late and overlapping: late wins
     d = make_desc(base - 48'd20000, 100, 0, 1, 0, 50, sf_number, 27);
     post(d, RSN_LATE);
-    wait_issued(issued_base + 19);
+    wait_issued(issued_base + 20);
     set_count(next_start + 48'd10);
     wait_drained();
 
@@ -568,7 +619,7 @@ module tb_pbd_plan;
     post(d, RSN_OVERLAP);
     d = make_desc(next_start + 48'd400, 100, 0, 1, 0, 50, sf_number, 33);
     post(d, RSN_NONE);
-    wait_issued(issued_base + 23);
+    wait_issued(issued_base + 24);
     set_count(next_start + 48'd500);
     wait_drained();
     next_start = next_start + 48'd600;
@@ -583,7 +634,7 @@ module tb_pbd_plan;
     // This start reads as before the old end modulo 2^48, yet is accepted
     d = make_desc(next_start + 48'h8000_0000_2000, 100, 0, 1, 0, 50, sf_number, 34);
     post(d, RSN_NONE);
-    wait_issued(issued_base + 24);
+    wait_issued(issued_base + 25);
     set_count(next_start + 48'h8000_0000_2000);
     wait_drained();
     next_start = next_start + 48'h8000_0000_3000;
@@ -637,6 +688,13 @@ module tb_pbd_plan;
           "%0d superframe requests for %0d parity-good descriptors", sf_requests, parity_good_posted
           ));
     if (doorbell_in_fetch == 0) fail("no doorbell write during a fetch");
+    for (int i = 0; i < MAX_CB; i++) begin
+      if (code_seen[i] == 0) fail($sformatf("no supported descriptor with %0d blocks", i + 1));
+      $display("code parameters, C = %0d: %0d descriptors, %0d to %0d cycles", i + 1,
+               code_seen[i], code_min[i], code_max[i]);
+    end
+    $display("checks %0d, at most %0d cycles per descriptor, budget %0d", checks, check_max,
+             CHECK_BUDGET);
     $display("contexts %0d, superframe requests %0d, doorbells during a fetch %0d", received,
              sf_requests, doorbell_in_fetch);
     $display("TEST PASSED");
