@@ -109,6 +109,7 @@ module pbd_ctrl
   logic        [ AXI_ADDR_W-1:0]                      rpt_base_q;
   logic        [ AXI_ADDR_W-1:0]                      pay_base_q;
   logic        [           15:0]                      ring_size_q;
+  logic        [            1:0]                      pay_slot_q;
   logic        [           15:0]                      rpt_cons_q;
   logic        [      IRQ_W-1:0]                      irq_enable_q;
   logic        [           31:0]                      irq_coalesce_q;
@@ -196,7 +197,7 @@ module pbd_ctrl
       REG_IRQ_STATUS, REG_IRQ_COALESCE:
       ;
       REG_DESC_BASE_LO, REG_DESC_BASE_HI, REG_DESC_SIZE, REG_RPT_BASE_LO, REG_RPT_BASE_HI,
-      REG_PAY_BASE_LO, REG_PAY_BASE_HI, REG_RING_SIZE, REG_SCRUB_INTERVAL:
+      REG_PAY_BASE_LO, REG_PAY_BASE_HI, REG_RING_SIZE, REG_PAY_SLOT, REG_SCRUB_INTERVAL:
       write_static = 1'b1;
       REG_SH_MF_SEL, REG_SH_DET_THR, REG_SH_DET_THR + 12'h004, REG_SH_DET_THR + 12'h008,
       REG_SH_DET_THR + 12'h00C, REG_SH_COLL_RATIO, REG_SH_UW_THR, REG_SH_LOOP_GAIN,
@@ -241,6 +242,7 @@ module pbd_ctrl
       rpt_base_q       <= '0;
       pay_base_q       <= '0;
       ring_size_q      <= '0;
+      pay_slot_q       <= '0;
       rpt_cons_q       <= '0;
       irq_enable_q     <= '0;
       irq_coalesce_q   <= '0;
@@ -290,6 +292,7 @@ module pbd_ctrl
                 8'(merge(32'(pay_base_q[AXI_ADDR_W-1:32]), w_data_q, w_strb_q));
           end
           REG_RING_SIZE: ring_size_q <= 16'(merge(32'(ring_size_q), w_data_q, w_strb_q));
+          REG_PAY_SLOT: pay_slot_q <= 2'(merge(32'(pay_slot_q), w_data_q, w_strb_q));
           REG_RPT_CONS: rpt_cons_q <= 16'(merge(32'(rpt_cons_q), w_data_q, w_strb_q));
           REG_IRQ_ENABLE: begin
             irq_enable_q <= IRQ_W'(merge(32'(irq_enable_q), w_data_q, w_strb_q));
@@ -454,6 +457,7 @@ module pbd_ctrl
       REG_PAY_BASE_LO: read_data = pay_base_q[31:0];
       REG_PAY_BASE_HI: read_data = 32'(pay_base_q[AXI_ADDR_W-1:32]);
       REG_RING_SIZE: read_data = 32'(ring_size_q);
+      REG_PAY_SLOT: read_data = 32'(pay_slot_q);
       REG_RPT_PROD: read_data = 32'(rpt_prod_i);
       REG_RPT_CONS: read_data = 32'(rpt_cons_q);
       REG_IRQ_ENABLE: read_data = 32'(irq_enable_q);
@@ -530,6 +534,7 @@ module pbd_ctrl
     static_o.rpt_base       = rpt_base_q;
     static_o.pay_base       = pay_base_q;
     static_o.ring_size      = ring_size_q;
+    static_o.pay_slot       = pay_slot_q;
     static_o.mf_coef        = mf_coef_q;
     static_o.wdog_limit     = wdog_limit_q;
     static_o.scrub_interval = scrub_interval_q;

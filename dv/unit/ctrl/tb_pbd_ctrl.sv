@@ -346,6 +346,21 @@ module tb_pbd_ctrl;
         static_cfg.wdog_limit[STG_OUT] != 32'h100)
       fail("configuration outputs");
     expect_read(REG_DESC_BASE_LO, 32'hCAFE_0080);
+
+    // Payload slot: reset value, the reserved setting reads back, bits above
+    // [1:0] are dropped, and a write without its low byte lane leaves it
+    expect_read(REG_PAY_SLOT, 32'h0);
+    if (static_cfg.pay_slot != 2'd0) fail("payload slot reset value");
+    axil_write(REG_PAY_SLOT, 32'h0000_0003);
+    expect_read(REG_PAY_SLOT, 32'h3);
+    if (static_cfg.pay_slot != 2'd3) fail("payload slot output, reserved setting");
+    axil_write(REG_PAY_SLOT, 32'hFFFF_FFFE);
+    expect_read(REG_PAY_SLOT, 32'h2);
+    axil_write(REG_PAY_SLOT, 32'h0000_0001, AXI_RESP_OKAY, ORDER_TOGETHER, 4'b1110);
+    expect_read(REG_PAY_SLOT, 32'h2);
+    axil_write(REG_PAY_SLOT, 32'h0000_0001, AXI_RESP_OKAY, ORDER_W_FIRST);
+    expect_read(REG_PAY_SLOT, 32'h1);
+    if (static_cfg.pay_slot != 2'd1) fail("payload slot output");
     expect_read(REG_MF_COEF_BASE + 12'(REG_MF_COEF_STRIDE) * 12'd3 + 12'd64, 32'h0000_7FFF);
     expect_read(REG_WDOG_BASE + 12'd24, 32'h100);
 
@@ -371,11 +386,14 @@ module tb_pbd_ctrl;
     axil_write(REG_CTRL, 32'h1);
     axil_write(REG_DESC_BASE_LO, 32'h0, AXI_RESP_SLVERR);
     axil_write(REG_RING_SIZE, 32'h0, AXI_RESP_SLVERR);
+    axil_write(REG_PAY_SLOT, 32'h2, AXI_RESP_SLVERR);
     axil_write(REG_SCRUB_INTERVAL, 32'h0, AXI_RESP_SLVERR);
     axil_write(REG_WDOG_BASE, 32'h5, AXI_RESP_SLVERR);
     axil_write(REG_MF_COEF_BASE, 32'h5, AXI_RESP_SLVERR);
     axil_write(REG_DESC_PROD, 32'h9);
     expect_read(REG_DESC_BASE_LO, 32'hCAFE_0080);
+    expect_read(REG_PAY_SLOT, 32'h1);
+    if (static_cfg.pay_slot != 2'd1) fail("payload slot written while enabled");
     expect_read(REG_CTRL, 32'h1);
     if (!static_cfg.enable || desc_prod != 16'h9) fail("enable or doorbell");
     axil_write(REG_CTRL, 32'h0);
