@@ -111,6 +111,11 @@ register ports stay not ready until the first cycle out of reset.
   its 32-bit counter, so an event reaches the counter two cycles after it
   leaves its RAM.
 
+``PAY_SLOT`` is a static register like the ring registers. Its two bits go
+to ``pay_slot`` of the static configuration as written, so the reserved
+setting 3 reads back as 3, and the units that use the setting take 3 as the
+512-byte slot.
+
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
 unchanged, and a read of ``COMMIT`` returns the pending flag in bit 16 and the
@@ -140,6 +145,47 @@ queue. It contains four submodules.
 * ``pbd_plan_code`` derives the code parameters of section 6 of the
   Pawcatuck-BDM Interface Specification sequentially, from a lifting-size
   table and a table of Kb times Zc, with no divider.
+
+The ring settings and the payload slot setting are registered once in
+pbd_plan before use. They change only while the instance is disabled.
+
+pbd_plan_code takes the steps below in order, one cycle each unless the
+table gives more. Every product and every sum wider than 16 bits is
+registered in a step of its own.
+
+=========== =========== ======================================================
+Step        Cycles      Result
+=========== =========== ======================================================
+REGION      1           data region, Qm, B = A + 24, field and payload slot
+                        checks
+PILOTS      1           data symbols S
+BITS        1           G = Qm S
+RATE        1           100 A and 67 G
+GRAPH       1           base graph
+COUNT       C           block count C
+DIVIDE      15          bits and symbols per block, with their remainders
+SHARE       1           K', known bits, first block of the larger E_r
+BLOCK       1           E_r of block 0 (one product), Kb
+LIFT        1 to 39     Zc and iLS, one table entry per cycle
+SIZES       1           K, Ncb, largest E_r, K' against the smallest E_r
+FILLER      1           F
+SPAN        1           min(largest E_r + F, Ncb)
+COLUMNS     1 to 67     transmitted columns, one Zc per cycle
+LAYERS      1           layer count
+DONE        1           parameters valid
+=========== =========== ======================================================
+
+COUNT compares B with a constant table of the most bits that C blocks carry
+(Kcb for one block and C (Kcb - 24) beyond), one candidate per cycle from
+C = 1. DIVIDE then divides B + 24 C (B alone for one block) and S by C. It is
+a restoring division with a four-bit remainder, run on both 15-bit dividends
+side by side, one quotient bit per cycle. A remainder r of the block length
+gives K' one above the quotient and C - r known bits, and a remainder of the
+symbol division gives the number of blocks that take one symbol more. Kb is
+taken from K', which gives the same value as B does, because K' = B for one
+block and K' is above 640 for more. The segmentation adds C + 17 cycles to a
+descriptor. ``make run-plan_unit`` measures 45 to 119 cycles from start to
+done over one to nine blocks.
 
 3.3 pbd_ingest
 --------------
@@ -935,6 +981,9 @@ figure measured on the RTL and the make target that measured it.
 ============== ========================== =============================== =========================
 Stage          Budget                     Measured                        Make target
 ============== ========================== =============================== =========================
+pbd_plan       one descriptor checked     at most 143 cycles per          ``make run-plan_unit``
+               within 768 cycles          descriptor, over one to nine
+                                          blocks
 pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make run-ingest_random``
                for writes                 4,037 cycles, writes not
                                           measured
@@ -972,6 +1021,10 @@ pbd_out        report and payload within  at most 95 cycles per slot for  ``make
                                           with and without backpressure
 ============== ========================== =============================== =========================
 
+The pbd_plan budget is the shortest slot (64 symbols at 8 Msym/s), so that
+back-to-back bursts of any length are checked as fast as they arrive. The
+plan test counts a check from the start of the descriptor's checks to its
+context write, less the superframe handshake, and fails above 768 cycles.
 The decoder test fails if either decoder budget is exceeded, and the three
 pbd_track rate tests fail if any stream takes more than 4 cycles per symbol.
 A stream is counted from the last output beat of the stream before it, or
@@ -1067,8 +1120,8 @@ Unit          Cells   Flops  Mult. Area      Setup    Macros Budget             
                                    (um2)     slack
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycle      4,032 samples in 4,037 cycles ``make run-ingest_random``
-pbd_plan       39,289  5,866     5   639,537 +1.59 ns      0 none                      none                          none
-pbd_ctrl       12,502  2,697     0   254,157 +2.14 ns      0 none                      none                          none
+pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per descriptor at most 143 cycles            ``make run-plan_unit``
+pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
 pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 957 cycles            ``make run-detect_unit``
 pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 936 cycles, then at   ``make run-estim_unit``

@@ -55,11 +55,21 @@ ctrl_unit         pbd_ctrl       access in the first cycle after reset, reset
                                  the interrupt line,
                                  coalescing by count and timeout, flush by
                                  register, watchdogs, scrub ticks, commits
-                                 before, during and after their superframe
-plan_unit         pbd_plan       code parameters of 600 random descriptors
-                                 against an independent derivation, with
-                                 ring wrap, backpressure, read errors and
-                                 doorbells during a fetch; every reject
+                                 before, during and after their superframe,
+                                 ``PAY_SLOT`` reset value, read-back of
+                                 every setting, strobes and the lock while
+                                 enabled
+plan_unit         pbd_plan       code parameters of 600 descriptors against
+                                 an independent derivation, with one to nine
+                                 code blocks, both base graphs, known bits
+                                 and even and uneven E_r splits, the rate
+                                 0.67 boundary above A = 3,824, A at the
+                                 limit of the 512- and 1,024-byte payload
+                                 slots (settings 0, 1 and 3) and one bit
+                                 over, the largest A in the 2,048-byte
+                                 slot, ring wrap, backpressure, read
+                                 errors and doorbells during a fetch; the
+                                 cycles per descriptor; every reject
                                  reason, a parity-bad first descriptor,
                                  entries across the counter wrap, the stored
                                  end ageing out and kept across a flush, drop

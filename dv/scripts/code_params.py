@@ -219,8 +219,10 @@ def main():
     cases += [(2000, 0, 3, 0, 1256, 0), (2000, 0, 3, 0, 1257, 0),
               (1000, 0, 3, 0, 2792, 0), (1000, 0, 3, 0, 2793, 0),
               (1786, 0, 3, 0, 1260, 0), (3270, 0, 3, 0, 2490, 0)]
-    # Rate 0.67 boundary above A = 3,824 (G = 6,000)
-    cases += [(3048, 0, 1, 0, 4020, 0), (3048, 0, 1, 0, 4021, 0)]
+    # Rate 0.67 boundary above A = 3,824 (G = 6,000), and one where 100 A lies
+    # within 67 of 67 G (QPSK, G = 2,002)
+    cases += [(3048, 0, 1, 0, 4020, 0), (3048, 0, 1, 0, 4021, 0),
+              (1049, 0, 1, 0, 1341, 0), (1049, 0, 1, 0, 1342, 0)]
     # Payload slot limits: A at the limit of each setting and one bit over
     for pay_slot, limit in SLOT_BYTES.items():
         for a_bits in (8 * limit, 8 * limit + 1):
