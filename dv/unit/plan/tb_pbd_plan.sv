@@ -333,9 +333,9 @@ module tb_pbd_plan;
   int unsigned check_max;
   int unsigned checks;
   int unsigned code_start;
-  int unsigned code_max           [MAX_CB];
-  int unsigned code_min           [MAX_CB];
-  int unsigned code_seen          [MAX_CB];
+  int unsigned code_max     [MAX_CB];
+  int unsigned code_min     [MAX_CB];
+  int unsigned code_seen    [MAX_CB];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -348,8 +348,8 @@ module tb_pbd_plan;
         checks <= checks + 1;
         if (check_cycles > check_max) check_max <= check_cycles;
         if (check_cycles > CHECK_BUDGET)
-          fail($sformatf("descriptor checked in %0d cycles, budget %0d", check_cycles,
-                         CHECK_BUDGET));
+          fail($sformatf("descriptor checked in %0d cycles, budget %0d", check_cycles, CHECK_BUDGET
+               ));
       end
       if (u_dut.u_check.u_code.start_i) code_start <= cycle;
       if (u_dut.u_check.u_code.done_o && !u_dut.u_check.u_code.unsupported_o) begin
@@ -690,8 +690,8 @@ module tb_pbd_plan;
     if (doorbell_in_fetch == 0) fail("no doorbell write during a fetch");
     for (int i = 0; i < MAX_CB; i++) begin
       if (code_seen[i] == 0) fail($sformatf("no supported descriptor with %0d blocks", i + 1));
-      $display("code parameters, C = %0d: %0d descriptors, %0d to %0d cycles", i + 1,
-               code_seen[i], code_min[i], code_max[i]);
+      $display("code parameters, C = %0d: %0d descriptors, %0d to %0d cycles", i + 1, code_seen[i],
+               code_min[i], code_max[i]);
     end
     $display("checks %0d, at most %0d cycles per descriptor, budget %0d", checks, check_max,
              CHECK_BUDGET);
