@@ -11,6 +11,7 @@ module pbd_llr_store
     input logic rst_ni,
 
     input  pbd_flush_t flush_i,
+    input  pbd_drop_t  drop_i,
     input  logic       scrub_tick_i,
     output logic       init_done_o,
 
@@ -26,7 +27,7 @@ module pbd_llr_store
     input pbd_llr_wr_t ldpc_wr_i,
     input pbd_release_t ldpc_release_i,
 
-    // Decoder queue, two entries
+    // Decoder queue of block jobs and slot-end items
     input  logic         job_valid_i,
     output logic         job_ready_o,
     input  pbd_dec_job_t job_i,
@@ -43,7 +44,8 @@ module pbd_llr_store
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned ROW_WORDS = LLR_WORDS;
-  localparam int unsigned QUEUE = 2;
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE);
 
   localparam logic OWNER_RREC = 1'b0;
   localparam logic OWNER_LDPC = 1'b1;
@@ -180,59 +182,79 @@ module pbd_llr_store
   // Decoder queue
   // ==========================================================================
 
-  // Entries are edited in place by a flush, so the queue is kept here in
-  // registers instead of in a pbd_fifo.
-  pbd_dec_job_t [QUEUE-1:0] queue_q;
-  logic                     head_q;
-  logic         [      1:0] count_q;
-  logic                     push;
-  logic                     pop;
-  pbd_dec_job_t             push_job;
-  pbd_dec_job_t             head_job;
-  logic                     tail;
+  // Entries are edited in place by a flush or a drop, so the queue is kept
+  // here in registers instead of in a pbd_fifo.
+  pbd_dec_job_t [  QUEUE-1:0] queue_q;
+  logic         [QUEUE_W-1:0] head_q;
+  logic         [  QUEUE_W:0] count_q;
+  logic         [  QUEUE-1:0] entry_valid;
+  logic         [  QUEUE-1:0] entry_dropped;
+  logic                       push;
+  logic                       pop;
+  logic         [QUEUE_W-1:0] tail;
+  logic                       push_dropped;
+  pbd_dec_job_t               push_job;
+  pbd_dec_job_t               head_job;
 
+  // A block job handed back without a decode holds no buffer
   function automatic pbd_dec_job_t flushed(input pbd_dec_job_t job);
     pbd_dec_job_t marked;
     marked = job;
-    if (marked.ctx.reason == RSN_NONE) begin
+    if (!marked.slot_end) begin
+      marked.flushed       = 1'b1;
+      marked.ctx.buf_valid = 1'b0;
+    end else if (marked.ctx.reason == RSN_NONE) begin
       marked.ctx.reason = RSN_FLUSH;
     end
-    marked.ctx.buf_valid = 1'b0;
     return marked;
   endfunction
 
-  assign job_ready_o = (count_q != 2'(QUEUE));
+  assign job_ready_o = (count_q != (QUEUE_W + 1)'(QUEUE));
   assign job_valid_o = (count_q != '0);
   assign push        = job_valid_i && job_ready_o;
   assign pop         = job_valid_o && job_ready_i;
-  assign tail        = head_q ^ count_q[0];
+  assign tail        = head_q + count_q[QUEUE_W-1:0];
 
-  assign push_job    = (flushing && job_i.ctx.buf_valid) ? flushed(job_i) : job_i;
-  assign head_job    = queue_q[head_q];
+  always_comb begin
+    for (int entry = 0; entry < QUEUE; entry++) begin
+      entry_valid[entry]   = (QUEUE_W'(entry - int'(head_q)) < count_q[QUEUE_W-1:0])
+                           || (count_q == (QUEUE_W + 1)'(QUEUE));
+      entry_dropped[entry] = entry_valid[entry] && drop_i.valid && !queue_q[entry].slot_end
+                           && !queue_q[entry].flushed && (queue_q[entry].ctx.seq == drop_i.seq);
+    end
+  end
 
-  // No job leaves with a buffer in the cycle that the buffers return
-  assign job_o       = (flush_i.start && head_job.ctx.buf_valid) ? flushed(head_job) : head_job;
+  // The store needs only the sequence number of a drop
+  logic unused_inputs;
+  assign unused_inputs = ^drop_i.reason;
+
+  assign push_dropped = drop_i.valid && !job_i.slot_end && !job_i.flushed
+                      && (job_i.ctx.seq == drop_i.seq);
+  assign push_job = (flushing || push_dropped) ? flushed(job_i) : job_i;
+  assign head_job = queue_q[head_q];
+
+  // No job leaves with a buffer in the cycle that the buffers return or its
+  // slot is dropped
+  assign job_o = (flush_i.start || entry_dropped[head_q]) ? flushed(head_job) : head_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= 1'b0;
+      head_q  <= '0;
       count_q <= '0;
       queue_q <= '0;
     end else begin
-      if (flush_i.start) begin
-        for (int entry = 0; entry < QUEUE; entry++) begin
-          if (queue_q[entry].ctx.buf_valid) begin
-            queue_q[entry] <= flushed(queue_q[entry]);
-          end
+      for (int entry = 0; entry < QUEUE; entry++) begin
+        if (flush_i.start || entry_dropped[entry]) begin
+          queue_q[entry] <= flushed(queue_q[entry]);
         end
       end
       if (push) begin
         queue_q[tail] <= push_job;
       end
       if (pop) begin
-        head_q <= !head_q;
+        head_q <= head_q + 1'b1;
       end
-      count_q <= count_q + 2'(push) - 2'(pop);
+      count_q <= count_q + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(pop);
     end
   end
 
@@ -241,6 +263,7 @@ module pbd_llr_store
   // ==========================================================================
 
   logic [BUFFERS-1:0] decoder_holds_q;
+  logic [BUFFERS-1:0] drop_return;
   logic               take_buf;
   logic               ldpc_release_ok;
   logic               rrec_release_ok;
@@ -248,6 +271,16 @@ module pbd_llr_store
   assign take_buf        = push && push_job.ctx.buf_valid;
   assign ldpc_release_ok = ldpc_release_i.valid && decoder_holds_q[ldpc_release_i.buf_idx];
   assign rrec_release_ok = rrec_release_i.valid && (owner_q[rrec_release_i.buf_idx] == OWNER_RREC);
+
+  // Queued jobs of a dropped slot give their buffers straight back
+  always_comb begin
+    drop_return = '0;
+    for (int entry = 0; entry < QUEUE; entry++) begin
+      if (entry_dropped[entry] && queue_q[entry].ctx.buf_valid) begin
+        drop_return[queue_q[entry].buf_idx] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,6 +290,11 @@ module pbd_llr_store
       owner_q         <= '0;
       decoder_holds_q <= '0;
     end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (drop_return[buffer]) begin
+          owner_q[buffer] <= OWNER_RREC;
+        end
+      end
       if (take_buf) begin
         owner_q[push_job.buf_idx] <= OWNER_LDPC;
       end
@@ -280,14 +318,58 @@ module pbd_llr_store
 
   logic [BUFFERS-1:0] queued;
   logic [BUFFERS-1:0] queued_twice;
+  logic               stray_buffer;
 
   always_comb begin
     queued       = '0;
     queued_twice = '0;
+    stray_buffer = 1'b0;
     for (int entry = 0; entry < QUEUE; entry++) begin
-      if ((2'(entry) < count_q) && queue_q[head_q^entry[0]].ctx.buf_valid) begin
-        queued_twice[queue_q[head_q^entry[0]].buf_idx] = queued[queue_q[head_q^entry[0]].buf_idx];
-        queued[queue_q[head_q^entry[0]].buf_idx] = 1'b1;
+      if (entry_valid[entry] && queue_q[entry].ctx.buf_valid) begin
+        queued_twice[queue_q[entry].buf_idx] = queued[queue_q[entry].buf_idx];
+        queued[queue_q[entry].buf_idx] = 1'b1;
+        if (queue_q[entry].slot_end || queue_q[entry].flushed) begin
+          stray_buffer = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot order at the push: block 0 up, then the slot-end item, whose
+  // sequence number follows the previous one
+  logic             end_seen_q;
+  logic [SEQ_W-1:0] end_seq_q;
+  logic [ CB_W-1:0] next_block_q;
+  logic             drop_seen_q;
+  logic [SEQ_W-1:0] drop_seq_q;
+  logic             dropped_buffered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_seen_q   <= 1'b0;
+      end_seq_q    <= '0;
+      next_block_q <= '0;
+      drop_seen_q  <= 1'b0;
+      drop_seq_q   <= '0;
+    end else begin
+      drop_seen_q <= drop_i.valid;
+      drop_seq_q  <= drop_i.seq;
+      if (push && job_i.slot_end) begin
+        end_seen_q   <= 1'b1;
+        end_seq_q    <= job_i.ctx.seq;
+        next_block_q <= '0;
+      end else if (push) begin
+        next_block_q <= job_i.block + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    dropped_buffered = 1'b0;
+    for (int entry = 0; entry < QUEUE; entry++) begin
+      if (entry_valid[entry] && queue_q[entry].ctx.buf_valid && !queue_q[entry].slot_end
+          && (queue_q[entry].ctx.seq == drop_seq_q)) begin
+        dropped_buffered = 1'b1;
       end
     end
   end
@@ -307,17 +389,33 @@ module pbd_llr_store
   `PBD_ASSERT(ldpc_release_stray, (ldpc_release_i.valid && !ldpc_release_ok) |-> flushing)
   `PBD_ASSERT(rrec_release_stray, (rrec_release_i.valid && !rrec_release_ok) |-> flushing)
   `PBD_ASSERT(response_in_step, rrec_tag.valid |-> ram_rd_valid[rrec_tag.buf_idx])
-  `PBD_ASSERT(job_out_held, (job_valid_o && !job_ready_i) |=> (job_valid_o && ($stable(job_o)
-                            || flushing)))
+  `PBD_ASSERT(job_out_held, ($past(job_valid_o && !job_ready_i)
+                            && !drop_i.valid) |-> (job_valid_o && ($stable(job_o) || flushing)))
   `PBD_ASSERT(release_only_held,
               ldpc_release_ok |-> (owner_q[ldpc_release_i.buf_idx] == OWNER_LDPC))
   `PBD_ASSERT(flush_returns_both, flush_i.start |=> (owner_q == '0 && decoder_holds_q == '0))
   `PBD_ASSERT(flush_clears_queue, flush_i.start |=> (queued == '0))
   `PBD_ASSERT(flush_job_unbuffered, (flush_i.start && job_valid_o) |-> !job_o.ctx.buf_valid)
   `PBD_ASSERT(idle_owned_by_rrec, idle_o |-> (owner_q == '0))
+
+  // Block jobs and slot-end items
+  `PBD_ASSERT(end_unbuffered, (push && job_i.slot_end) |-> !job_i.ctx.buf_valid)
+  `PBD_ASSERT(flushed_unbuffered, (push && job_i.flushed) |-> !job_i.ctx.buf_valid)
+  `PBD_ASSERT(queued_items_unbuffered, !stray_buffer)
+  `PBD_ASSERT(end_once_in_order,
+              (push && job_i.slot_end && end_seen_q) |-> (job_i.ctx.seq == end_seq_q + 1'b1))
+  `PBD_ASSERT(block_in_order, (push && !job_i.slot_end) |-> (job_i.block == next_block_q))
+  `PBD_ASSERT(block_of_next_slot,
+              (push && !job_i.slot_end && end_seen_q) |-> (job_i.ctx.seq == end_seq_q + 1'b1))
+  `PBD_ASSERT(block_within_code,
+              (push && !job_i.slot_end) |-> (job_i.block <= job_i.ctx.code.cb_last))
+  `PBD_ASSERT(drop_returns_queued, drop_seen_q |-> !dropped_buffered)
+
   `PBD_COVER(push_on_full_queue, job_valid_i && !job_ready_o)
   `PBD_COVER(flush_with_queued_buffer, flush_i.start && (queued != '0))
   `PBD_COVER(flush_with_decoder_buffer, flush_i.start && (decoder_holds_q != '0))
+  `PBD_COVER(drop_with_queued_buffer, drop_return != '0)
+  `PBD_COVER(drop_at_push, push && push_dropped && job_i.ctx.buf_valid)
 
   `PBD_ASSERT_KNOWN(owner_known, owner_o)
   `PBD_ASSERT_KNOWN(queue_known, {job_valid_o, job_ready_o, idle_o})

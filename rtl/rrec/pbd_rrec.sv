@@ -11,6 +11,7 @@ module pbd_rrec
     input logic rst_ni,
 
     input pbd_flush_t flush_i,
+    input pbd_drop_t  drop_i,
 
     input  logic     ctx_valid_i,
     output logic     ctx_ready_o,
@@ -27,7 +28,7 @@ module pbd_rrec
     output pbd_llr_wr_t        wr_o,
     output pbd_release_t       release_o,
 
-    // Decoder queue push, every context in order
+    // Decoder queue push: block jobs, then one slot-end item per context
     output logic         job_valid_o,
     input  logic         job_ready_i,
     output pbd_dec_job_t job_o,
@@ -45,14 +46,19 @@ module pbd_rrec
   localparam logic [ROW_W-1:0] RESUME_BG2 = ROW_W'(BG2_SYS_COLS);
   localparam logic [APP_W-1:0] APP_FILLER = APP_W'(127);
 
-  typedef enum logic [2:0] {
+  // Exact quotient by 3 of a multiple of 3, as a product modulo 2^NSYM_W
+  localparam logic [NSYM_W-1:0] INVERSE_3 = NSYM_W'(((1 << NSYM_W) + 1) / 3);
+
+  typedef enum logic [3:0] {
     ST_IDLE,
+    ST_SETUP,
     ST_ALLOC,
     ST_CLEAR,
     ST_DATA,
     ST_CLOSE,
+    ST_BLOCK,
     ST_DISCARD,
-    ST_PUSH
+    ST_END
   } state_e;
 
   function automatic pbd_ctx_t mark_flushed(input pbd_ctx_t ctx);
@@ -83,13 +89,19 @@ module pbd_rrec
   logic [   K_W-1:0] k_q;
   logic [   K_W-1:0] filler_q;
   logic [       2:0] qm_q;
-  logic [NSYM_W-1:0] stride_q;
+  logic [   E_W-1:0] e_q;
+  logic [NSYM_W-1:0] share_q;
+  logic [NSYM_W-1:0] share;
+  logic [NSYM_W-1:0] stride;
   logic [ NCB_W-1:0] span_q;
   logic [ NCB_W-1:0] filler_start_q;
   logic [ ROW_W-1:0] last_row_q;
   logic [ ROW_W-1:0] resume_row_q;
   logic [ ROW_W-1:0] filler_row_q;
   logic [LANE_W-1:0] filler_lane_q;
+  logic [  CB_W-1:0] cb_last_q;
+  logic [  CB_W-1:0] e_split_q;
+  logic [       3:0] known_q;
   logic              accept_ctx;
 
   assign ctx_ready_o = (state_q == ST_IDLE);
@@ -102,22 +114,71 @@ module pbd_rrec
       k_q            <= '0;
       filler_q       <= '0;
       qm_q           <= '0;
-      stride_q       <= '0;
+      e_q            <= '0;
       span_q         <= '0;
       filler_start_q <= '0;
       last_row_q     <= '0;
       resume_row_q   <= '0;
+      cb_last_q      <= '0;
+      e_split_q      <= '0;
+      known_q        <= '0;
     end else if (accept_ctx) begin
       zc_q           <= ctx_i.code.zc;
       kprime_q       <= ctx_i.code.kprime;
       k_q            <= ctx_i.code.k;
       filler_q       <= ctx_i.code.filler;
       qm_q           <= ctx_i.code.qm;
-      stride_q       <= ctx_i.code.data_syms;
+      e_q            <= ctx_i.code.e;
       span_q         <= ctx_i.code.ncb - NCB_W'(ctx_i.code.filler);
       filler_start_q <= NCB_W'(ctx_i.code.kprime) - NCB_W'({ctx_i.code.zc, 1'b0});
       last_row_q     <= ctx_i.code.bg2 ? LAST_ROW_BG2 : LAST_ROW_BG1;
       resume_row_q   <= ctx_i.code.bg2 ? RESUME_BG2 : RESUME_BG1;
+      cb_last_q      <= ctx_i.code.cb_last;
+      e_split_q      <= ctx_i.code.e_split;
+      known_q        <= ctx_i.code.known;
+    end
+  end
+
+  // ==========================================================================
+  // Block shares
+  // ==========================================================================
+
+  // Symbols of a block before the split: E_r / Qm of block 0
+  always_comb begin
+    unique case (qm_q)
+      3'd2:    share = NSYM_W'(e_q >> 1);
+      3'd3:    share = NSYM_W'(e_q[NSYM_W-1:0] * INVERSE_3);
+      3'd4:    share = NSYM_W'(e_q >> 2);
+      default: share = NSYM_W'(e_q);
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_q <= '0;
+    end else if (state_q == ST_SETUP) begin
+      share_q <= share;
+    end
+  end
+
+  logic [CB_W-1:0] block_q;
+  logic            late_q;
+  logic            last_block;
+  logic            next_block;
+
+  assign last_block = (block_q == cb_last_q);
+  assign stride     = share_q + NSYM_W'(late_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+      late_q  <= 1'b0;
+    end else if (state_q == ST_SETUP) begin
+      block_q <= '0;
+      late_q  <= (e_split_q == '0);
+    end else if (next_block) begin
+      block_q <= block_q + 1'b1;
+      late_q  <= (block_q + 1'b1 >= e_split_q);
     end
   end
 
@@ -139,6 +200,7 @@ module pbd_rrec
   logic                     row_has_kprime;
   logic         [ ZC_W-1:0] kprime_offset;
   logic         [ ZC_W-1:0] filler_from;
+  logic                     row_has_known;
   pbd_llr_row_t             clear_data;
 
   assign buf_free       = ~owner_i;
@@ -150,11 +212,15 @@ module pbd_rrec
   assign row_has_kprime = (clear_base_q <= NCB_W'(kprime_q)) && (NCB_W'(kprime_q) < base_end);
   assign kprime_offset  = ZC_W'(NCB_W'(kprime_q) - clear_base_q);
   assign filler_from    = row_has_kprime ? kprime_offset : '0;
+  assign row_has_known  = (block_q == '0) && (clear_row_q == '0);
 
-  // Fillers are known zeros, so they start at the largest APP value
+  // Fillers and the known bits at the start of block 0 are zeros, so they
+  // start at the largest APP value
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (row_has_filler && (ZC_W'(lane) >= filler_from) && (ZC_W'(lane) < zc_q)) begin
+        clear_data[lane] = APP_FILLER;
+      end else if (row_has_known && (lane < 32'(known_q))) begin
         clear_data[lane] = APP_FILLER;
       end else begin
         clear_data[lane] = '0;
@@ -203,7 +269,7 @@ module pbd_rrec
       .start_i       (start_go),
       .kill_i        (kill),
       .cursors_i     (qm_q),
-      .stride_i      (stride_q),
+      .stride_i      (stride),
       .span_i        (span_q),
       .filler_start_i(filler_start_q),
       .filler_i      (filler_q),
@@ -291,29 +357,39 @@ module pbd_rrec
   // ==========================================================================
 
   logic              drop_beat;
+  logic              drop_hit;
+  logic              abandoned_q;
+  logic              abandon;
   logic              stall;
   logic              beat_take;
   logic              drop_take;
   logic              nonzero_beat;
   logic              nonzero_q;
-  logic [NSYM_W-1:0] beats_q;
+  logic              zero_block_q;
+  logic [NSYM_W-1:0] left_q;
   logic              drained;
+  logic              block_push;
 
   assign drop_beat = llr_valid_i && llr_i.last && llr_i.fin.drop;
-  assign stall     = ((active & seg_end & hold_valid & ~hold_take) != '0);
+  assign stall = ((active & seg_end & hold_valid & ~hold_take) != '0);
+
+  // A drop of the open slot ends its blocks at once, ahead of its last beat
+  assign drop_hit  = drop_i.valid && (drop_i.seq == ctx_q.seq) && !abandoned_q
+                   && (state_q != ST_IDLE) && (state_q != ST_END);
+  assign abandon = abandoned_q || flushing || drop_hit;
 
   // A dropped slot can end while the buffer is still being prepared
   always_comb begin
     unique case (state_q)
-      ST_ALLOC, ST_CLEAR: llr_ready_o = drop_beat && !flushing;
-      ST_DATA:            llr_ready_o = !flushing && (drop_beat || !stall);
+      ST_ALLOC, ST_CLEAR: llr_ready_o = drop_beat && !flushing && !drop_hit;
+      ST_DATA:            llr_ready_o = !flushing && !drop_hit && (drop_beat || !stall);
       ST_DISCARD:         llr_ready_o = 1'b1;
       default:            llr_ready_o = 1'b0;
     endcase
   end
 
   assign beat_take = llr_valid_i && llr_ready_o;
-  assign drop_take = drop_beat && !flushing
+  assign drop_take = beat_take && drop_beat
                    && ((state_q == ST_ALLOC) || (state_q == ST_CLEAR) || (state_q == ST_DATA));
   assign data_take = beat_take && !drop_beat && (state_q == ST_DATA);
 
@@ -326,18 +402,29 @@ module pbd_rrec
     end
   end
 
-  assign drained = (open == '0) && (hold_valid == '0) && !rmw_busy;
+  assign drained    = (open == '0) && (hold_valid == '0) && !rmw_busy;
+  assign block_push = (state_q == ST_BLOCK) && job_ready_i;
+  assign next_block = block_push && !last_block && !abandon;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nonzero_q <= 1'b0;
-      beats_q   <= '0;
-    end else if (accept_ctx) begin
-      nonzero_q <= 1'b0;
-      beats_q   <= '0;
-    end else if (data_take) begin
-      nonzero_q <= nonzero_q || nonzero_beat;
-      beats_q   <= beats_q + 1'b1;
+      nonzero_q    <= 1'b0;
+      left_q       <= '0;
+      zero_block_q <= 1'b0;
+    end else begin
+      if (load) begin
+        nonzero_q <= 1'b0;
+        left_q    <= stride;
+      end else if (data_take) begin
+        nonzero_q <= nonzero_q || nonzero_beat;
+        left_q    <= left_q - 1'b1;
+      end
+
+      if (accept_ctx) begin
+        zero_block_q <= 1'b0;
+      end else if (block_push) begin
+        zero_block_q <= zero_block_q || !nonzero_q;
+      end
     end
   end
 
@@ -345,13 +432,20 @@ module pbd_rrec
   // Slot sequencer
   // ==========================================================================
 
-  assign start_go = (state_q == ST_ALLOC) && (buf_free != '0) && !flushing && !drop_take;
-  assign load     = (state_q == ST_CLEAR) && clear_done_q && start_done && !flushing && !drop_take;
+  logic accept_drop;
+  logic abandoned_d;
+
+  assign start_go    = (state_q == ST_ALLOC) && (buf_free != '0) && !flushing && !drop_hit
+                     && !drop_take;
+  assign load        = (state_q == ST_CLEAR) && clear_done_q && start_done && !flushing && !drop_hit
+                     && !drop_take;
+  assign accept_drop = drop_i.valid && (drop_i.seq == ctx_i.seq);
 
   always_comb begin
-    state_d = state_q;
-    ctx_d   = ctx_q;
-    kill    = 1'b0;
+    state_d     = state_q;
+    ctx_d       = ctx_q;
+    abandoned_d = abandoned_q;
+    kill        = 1'b0;
 
     unique case (state_q)
       ST_IDLE: begin
@@ -360,17 +454,26 @@ module pbd_rrec
           ctx_d.buf_valid = 1'b0;
           ctx_d.buf_idx   = 1'b0;
           ctx_d.llr_zero  = 1'b0;
+          abandoned_d     = 1'b0;
           if (flushing) begin
-            ctx_d = mark_flushed(ctx_d);
+            ctx_d       = mark_flushed(ctx_d);
+            abandoned_d = 1'b1;
+          end else if (accept_drop && (ctx_i.reason == RSN_NONE)) begin
+            ctx_d.reason = drop_i.reason;
+            abandoned_d  = 1'b1;
           end
           if (ctx_i.reason != RSN_NONE) begin
-            state_d = ST_PUSH;
-          end else if (flushing) begin
+            state_d = ST_END;
+          end else if (abandoned_d) begin
             state_d = ST_DISCARD;
           end else begin
-            state_d = ST_ALLOC;
+            state_d = ST_SETUP;
           end
         end
+      end
+
+      ST_SETUP: begin
+        state_d = ST_ALLOC;
       end
 
       ST_ALLOC: begin
@@ -386,27 +489,37 @@ module pbd_rrec
       end
 
       ST_DATA: begin
-        if (data_take && llr_i.last) begin
+        if (data_take && (left_q == NSYM_W'(1))) begin
           state_d = ST_CLOSE;
         end
       end
 
       ST_CLOSE: begin
         if (drained) begin
-          ctx_d.buf_valid = 1'b1;
-          ctx_d.buf_idx   = buf_q;
-          ctx_d.llr_zero  = !nonzero_q;
-          state_d         = ST_PUSH;
+          state_d = ST_BLOCK;
+        end
+      end
+
+      // Blocks after an abandoned one are never filled, so their beats go
+      ST_BLOCK: begin
+        if (job_ready_i) begin
+          if (last_block) begin
+            state_d = ST_END;
+          end else if (abandon) begin
+            state_d = ST_DISCARD;
+          end else begin
+            state_d = ST_ALLOC;
+          end
         end
       end
 
       ST_DISCARD: begin
         if (beat_take && llr_i.last) begin
-          state_d = ST_PUSH;
+          state_d = ST_END;
         end
       end
 
-      ST_PUSH: begin
+      ST_END: begin
         if (job_ready_i) begin
           state_d = ST_IDLE;
         end
@@ -416,7 +529,7 @@ module pbd_rrec
     endcase
 
     // End-of-slot results ride on the last beat
-    if ((data_take || drop_take || ((state_q == ST_DISCARD) && beat_take)) && llr_i.last) begin
+    if (beat_take && llr_i.last) begin
       ctx_d.fin               = llr_i.fin.fin;
       ctx_d.ecc_corrected     = ctx_d.ecc_corrected || llr_i.fin.ecc_corrected;
       ctx_d.ecc_uncorrectable = ctx_d.ecc_uncorrectable || llr_i.fin.ecc_uncorrectable;
@@ -432,20 +545,41 @@ module pbd_rrec
     if (drop_take) begin
       ctx_d.reason = llr_i.fin.reason;
       kill         = 1'b1;
-      state_d      = ST_PUSH;
+      state_d      = ST_END;
     end
 
-    // Flush abandons the slot. Remaining beats are swallowed up to the last.
-    if (flushing && (state_q != ST_IDLE)) begin
-      ctx_d = mark_flushed(ctx_d);
+    // A drop seen on drop_i abandons the block being filled. A block whose
+    // beats are all in still goes out, flushed.
+    if (drop_hit) begin
+      if (ctx_d.reason == RSN_NONE) begin
+        ctx_d.reason = drop_i.reason;
+      end
+      abandoned_d = 1'b1;
       unique case (state_q)
-        ST_ALLOC, ST_CLEAR, ST_DATA: begin
+        ST_SETUP, ST_ALLOC, ST_CLEAR, ST_DATA: begin
           kill    = 1'b1;
           state_d = ST_DISCARD;
         end
         ST_CLOSE: begin
           kill    = 1'b1;
-          state_d = ST_PUSH;
+          state_d = ST_BLOCK;
+        end
+        default: ;
+      endcase
+    end
+
+    // Flush abandons the slot. Remaining beats are swallowed up to the last.
+    if (flushing && (state_q != ST_IDLE)) begin
+      ctx_d       = mark_flushed(ctx_d);
+      abandoned_d = 1'b1;
+      unique case (state_q)
+        ST_SETUP, ST_ALLOC, ST_CLEAR, ST_DATA: begin
+          kill    = 1'b1;
+          state_d = ST_DISCARD;
+        end
+        ST_CLOSE: begin
+          kill    = 1'b1;
+          state_d = ST_BLOCK;
         end
         default: ;
       endcase
@@ -454,16 +588,18 @@ module pbd_rrec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= ST_IDLE;
-      ctx_q      <= '0;
-      buf_q      <= 1'b0;
-      last_buf_q <= 1'b1;
-      held_q     <= 1'b0;
-      release_o  <= '0;
+      state_q     <= ST_IDLE;
+      ctx_q       <= '0;
+      abandoned_q <= 1'b0;
+      buf_q       <= 1'b0;
+      last_buf_q  <= 1'b1;
+      held_q      <= 1'b0;
+      release_o   <= '0;
     end else begin
-      state_q   <= state_d;
-      ctx_q     <= ctx_d;
-      release_o <= '0;
+      state_q     <= state_d;
+      ctx_q       <= ctx_d;
+      abandoned_q <= abandoned_d;
+      release_o   <= '0;
 
       if (start_go) begin
         buf_q      <= buf_pick;
@@ -471,10 +607,12 @@ module pbd_rrec
         held_q     <= 1'b1;
       end else if (flushing || (state_q == ST_IDLE)) begin
         held_q <= 1'b0;
-      end else if (drop_take) begin
+      end else if (drop_take || drop_hit) begin
         held_q            <= 1'b0;
         release_o.valid   <= held_q;
         release_o.buf_idx <= buf_q;
+      end else if (block_push) begin
+        held_q <= 1'b0;
       end
     end
   end
@@ -483,9 +621,24 @@ module pbd_rrec
   // Outputs
   // ==========================================================================
 
+  // A block job takes the buffer unless its slot was abandoned. The slot-end
+  // item holds none and marks the slot if any block had only zero LLRs.
   always_comb begin
-    job_valid_o = (state_q == ST_PUSH);
-    job_o.ctx = flushing ? mark_flushed(ctx_q) : ctx_q;
+    job_valid_o        = (state_q == ST_BLOCK) || (state_q == ST_END);
+    job_o              = '0;
+    job_o.ctx          = flushing ? mark_flushed(ctx_q) : ctx_q;
+    job_o.ctx.llr_zero = zero_block_q;
+    job_o.slot_end     = (state_q != ST_BLOCK);
+    if (state_q == ST_BLOCK) begin
+      job_o.block        = block_q;
+      job_o.ctx.llr_zero = !nonzero_q;
+      if (abandon) begin
+        job_o.flushed = 1'b1;
+      end else begin
+        job_o.ctx.buf_valid = 1'b1;
+        job_o.ctx.buf_idx   = buf_q;
+      end
+    end
     job_o.buf_idx = job_o.ctx.buf_idx;
   end
 
@@ -496,12 +649,12 @@ module pbd_rrec
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(job_held, (job_valid_o && !job_ready_i && !flushing) |=> (job_valid_o && ($stable
-                        (job_o) || flushing)))
+  `PBD_ASSERT(job_held, ($past(job_valid_o && !job_ready_i)
+                        && !flushing && !drop_hit) |-> (job_valid_o && $stable(job_o)))
   `PBD_ASSERT(write_own_buffer, wr_o.valid |-> !owner_i[wr_o.buf_idx])
   `PBD_ASSERT(read_own_buffer, rd_o.valid |-> !owner_i[rd_o.buf_idx])
   `PBD_ASSERT(beat_width, data_take |-> (llr_i.count == qm_q))
-  `PBD_ASSERT(beats_in_slot, data_take |-> (llr_i.last == (beats_q == stride_q - 1'b1)))
+  `PBD_ASSERT(beats_in_slot, data_take |-> (llr_i.last == (last_block && (left_q == NSYM_W'(1)))))
   `PBD_ASSERT(last_drop_reason, drop_take |-> (llr_i.fin.reason != RSN_NONE))
   `PBD_ASSERT(
       filler_after_punctured,
@@ -509,7 +662,20 @@ module pbd_rrec
   `PBD_ASSERT(
       cursor_count,
       accept_ctx && (ctx_i.reason == RSN_NONE) |-> ((ctx_i.code.qm >= 3'd1) && (ctx_i.code.qm <= 3'(CURSORS))))
+  `PBD_ASSERT(
+      block_count,
+      accept_ctx && (ctx_i.reason == RSN_NONE) |-> ((ctx_i.code.cb_last < CB_W'(MAX_CB)) && (ctx_i.code.e_split <= ctx_i.code.cb_last + 1'b1)))
+  `PBD_ASSERT(
+      known_in_first_row,
+      accept_ctx && (ctx_i.reason == RSN_NONE) |-> ((ctx_i.code.known <= ctx_i.code.cb_last) && (ZC_W'(ctx_i.code.known) < ctx_i.code.zc)))
+  `PBD_ASSERT(share_exact, (state_q == ST_ALLOC) |-> (32'(share_q) * 32'(qm_q) == 32'(e_q)))
+  `PBD_ASSERT(single_block_share,
+              ((state_q == ST_ALLOC) && (cb_last_q == '0)) |-> (share_q == ctx_q.code.data_syms))
   `PBD_ASSERT(job_buffer_owned, (job_valid_o && job_o.ctx.buf_valid) |-> !owner_i[job_o.buf_idx])
+  `PBD_ASSERT(end_holds_no_buffer, (job_valid_o && job_o.slot_end) |-> !job_o.ctx.buf_valid)
+  `PBD_COVER(drop_while_filling, drop_hit && (state_q == ST_DATA))
+  `PBD_COVER(drop_on_waiting_block, drop_hit && (state_q == ST_BLOCK))
+  `PBD_COVER(wait_for_buffer, (state_q == ST_ALLOC) && (buf_free == '0) && (block_q != '0))
   `PBD_ASSERT_KNOWN(job_valid_known, job_valid_o)
   `PBD_ASSERT_KNOWN(llr_ready_known, llr_ready_o)
   `PBD_ASSERT_KNOWN(ctx_ready_known, ctx_ready_o)

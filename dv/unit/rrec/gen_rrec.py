@@ -4,14 +4,18 @@
 # ============================================================================
 """Writes slots.txt, beats.hex and expect.hex for one pbd_rrec test case.
 
-The forward direction (circular buffer, filler skip, bit interleaving) comes
-from py3gpp's TS 38.212 rate matcher, run on codeword indices instead of bits,
-and is cross-checked against a direct NumPy implementation of sections 5.4.2.1
-and 5.4.2.2. The recovered buffer is the sum of the channel LLRs of every
-transmitted copy of a bit, saturated to +-127, with fillers at +127.
+Code parameters follow the multi-code-block rules of the interface
+specification: segmentation with Kcb of 2,816 (BG1) and 1,280 (BG2), known
+bits at the start of block 0, and the E_r split of TS 38.212 section
+5.4.2.1. The forward direction of each block (circular buffer, filler skip,
+bit interleaving) comes from py3gpp's TS 38.212 rate matcher, run on codeword
+indices instead of bits, and is cross-checked against a direct NumPy
+implementation of sections 5.4.2.1 and 5.4.2.2. A recovered block buffer is
+the sum of the channel LLRs of every transmitted copy of a bit, saturated to
++-127, with fillers and known bits at +127.
 
 Saturating accumulation depends on the order of the additions when partial
-sums leave the APP range. Slots with more than four copies of a bit therefore
+sums leave the APP range. Blocks with more than four copies of a bit therefore
 give all copies of one bit the same sign, so every order gives the same result.
 """
 
@@ -44,24 +48,49 @@ MODULATION = {1: 'pi/2-BPSK', 2: 'QPSK', 4: '16QAM'}
 
 
 # ----------------------------------------------------------------------------
-# Code parameters, as derived for one code block with CRC24A
+# Code parameters: segmentation, base graph and E_r split
 # ----------------------------------------------------------------------------
 
+KCB_BG1 = 2816
+KCB_BG2 = 1280
+
+
 def code_params(a_bits, qm, data_syms):
-    e_bits = qm * data_syms
-    kprime = a_bits + 24
-    bg2 = (a_bits <= 292 or (a_bits <= 3824 and 100 * a_bits <= 67 * e_bits)
-           or 4 * a_bits <= e_bits)
-    if bg2:
-        kb = 10 if kprime > 640 else 9 if kprime > 560 else 8 if kprime > 192 else 6
+    g_bits = qm * data_syms
+    bg2 = a_bits <= 292 or 100 * a_bits <= 67 * g_bits
+    kcb = KCB_BG2 if bg2 else KCB_BG1
+    b_bits = a_bits + 24
+    if b_bits <= kcb:
+        blocks, kprime, known = 1, b_bits, 0
     else:
+        blocks = -(-b_bits // (kcb - 24))
+        kprime = -(-(b_bits + 24 * blocks) // blocks)
+        known = blocks * kprime - b_bits - 24 * blocks
+    if not bg2:
         kb = 22
+    elif blocks > 1 or b_bits > 640:
+        kb = 10
+    else:
+        kb = 9 if b_bits > 560 else 8 if b_bits > 192 else 6
     zc = min(z for z in LIFTING_SIZES if kb * z >= kprime)
     k = (10 if bg2 else 22) * zc
     ncb = (50 if bg2 else 66) * zc
-    assert kprime <= e_bits, 'K\' above E is unsupported'
+    share, extra = divmod(data_syms, blocks)
+    e_split = blocks - extra
+    e_list = [qm * (share if r < e_split else share + 1) for r in range(blocks)]
+    assert 0 <= known < blocks
+    assert kprime <= min(e_list), 'K\' above the smallest E_r is unsupported'
     return dict(zc=zc, kprime=kprime, k=k, filler=k - kprime, ncb=ncb,
-                e=e_bits, data_syms=data_syms, qm=qm, bg2=int(bg2))
+                e=e_list[0], e_list=e_list, data_syms=data_syms, qm=qm,
+                bg2=int(bg2), blocks=blocks, known=known, e_split=e_split)
+
+
+def block_code(code, block):
+    """One block's view: its own E_r, and known bits only in block 0."""
+    view = dict(code)
+    view['e'] = code['e_list'][block]
+    view['known'] = code['known'] if block == 0 else 0
+    return view
 
 
 # ----------------------------------------------------------------------------
@@ -125,6 +154,7 @@ def recover(code, f, llrs):
     np.add.at(app, f + 2 * zc, llrs)
     app = np.clip(app, -APP_MAX, APP_MAX)
     app[code['kprime']:code['k']] = APP_MAX
+    app[:code['known']] = APP_MAX
     buf = np.zeros((ROWS, LANES), dtype=np.int64)
     buf[:, :zc] = app.reshape(ROWS, zc)
     return buf
@@ -214,8 +244,50 @@ def owner_cases():
     ]
 
 
+def block_cases():
+    # C of 1 to 9, uneven E_r, known bits, both base graphs and every Qm
+    return [
+        (KIND_DATA, RSN_NONE, 1000, 2, 1500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1321, 4, 3741, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1987, 3, 2003, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2000, 1, 3901, 'random', 0),
+        (KIND_EMPTY, RSN_NOT_DETECTED, 2000, 4, 1000, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2542, 4, 3001, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2690, 3, 2500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 3763, 4, 3741, 'random', 0),
+        (KIND_DATA, RSN_NONE, 11015, 4, 3001, 'random', 0),
+        (KIND_DROP, RSN_OVERFLOW, 4000, 2, 3899, 'random', 2400),
+        (KIND_DATA, RSN_NONE, 5058, 4, 3001, 'random', 0),
+        (KIND_DATA, RSN_NONE, 11829, 4, 3001, 'random', 0),
+        (KIND_DATA, RSN_NONE, 6279, 4, 3001, 'random', 0),
+        (KIND_DATA, RSN_NONE, 7537, 4, 3900, 'random', 0),
+        (KIND_DATA, RSN_NONE, 8795, 4, 3741, 'random', 0),
+        (KIND_DATA, RSN_NONE, 10053, 4, 3900, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1300, 4, 1006, 'zero1', 0),
+        (KIND_DATA, RSN_NONE, 3000, 1, 3901, 'random', 0),
+        (KIND_DROP, RSN_GAP, 1500, 2, 1499, 'random', 749),
+        (KIND_DATA, RSN_NONE, 100, 2, 500, 'random', 0),
+    ]
+
+
+def split_cases():
+    # Slot 1 (C = 3) and slot 2 (C = 2) are the targets of the flush and drop
+    # runs, the rest must come through untouched
+    return [
+        (KIND_DATA, RSN_NONE, 1000, 2, 1500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2542, 4, 3001, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1300, 4, 1006, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2690, 3, 2500, 'random', 0),
+        (KIND_EMPTY, RSN_LATE, 1500, 2, 1499, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1500, 2, 1499, 'random', 0),
+        (KIND_DATA, RSN_NONE, 100, 2, 500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 2600, 4, 1001, 'random', 0),
+    ]
+
+
 CASES = {'offsets': offset_cases, 'cursor': cursor_cases, 'mix': mix_cases,
-         'flush': flush_cases, 'rate': rate_cases, 'owner': owner_cases}
+         'flush': flush_cases, 'rate': rate_cases, 'owner': owner_cases,
+         'blocks': block_cases, 'split': split_cases}
 
 
 # ----------------------------------------------------------------------------
@@ -252,17 +324,25 @@ def main():
             slots.write(' '.join(str(v) for v in (
                 kind, reason, drop_beat, code['zc'], code['kprime'], code['k'],
                 code['filler'], code['ncb'], code['e'], code['data_syms'], code['qm'],
-                code['bg2'], esn0 & 0xFFFF, ecc, a_bits)) + '\n')
+                code['bg2'], esn0 & 0xFFFF, ecc, a_bits, code['blocks'] - 1,
+                code['known'], code['e_split'])) + '\n')
             if kind == KIND_EMPTY:
                 continue
-            f, llrs = make_llrs(code, rng, mode)
-            symbols = llrs.reshape(data_syms, qm)
+            # Blocks follow one another in the data symbols, block 0 first
+            symbols = []
+            for block in range(code['blocks']):
+                view = block_code(code, block)
+                block_mode = mode
+                if mode == 'zero1':
+                    block_mode = 'zero' if block == 1 else 'random'
+                f, llrs = make_llrs(view, rng, block_mode)
+                symbols.extend(llrs.reshape(-1, qm))
+                for row in recover(view, f, llrs):
+                    expect.write(row_hex(row) + '\n')
+            assert len(symbols) == data_syms
             count = data_syms if kind == KIND_DATA else drop_beat + 1
             for symbol in symbols[:count]:
                 beats.write('%06x\n' % beat_word(symbol))
-            if kind == KIND_DATA:
-                for row in recover(code, f, llrs):
-                    expect.write(row_hex(row) + '\n')
     return 0
 
 

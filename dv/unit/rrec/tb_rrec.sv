@@ -26,8 +26,21 @@ module tb_rrec;
     int          beat_first;
     int          beat_count;
     int          expect_first;
+    int          blocks;
+    int          block_end[MAX_CB];
+    bit          block_zero[MAX_CB];
     bit          all_zero;
+    bit          any_zero;
   } slot_t;
+
+  // Split states of a slot at which a flush or drop is applied
+  typedef enum {
+    SPLIT_NONE,
+    SPLIT_FILL,
+    SPLIT_QUEUED,
+    SPLIT_WAIT,
+    SPLIT_ENDED
+  } split_e;
 
   // ==========================================================================
   // Clock, reset and plusargs
@@ -56,6 +69,11 @@ module tb_rrec;
   int     reset_slot;
   int     reset_beat;
   longint max_cycles;
+  int     hold;
+  string  abort_kind;
+  int     abort_slot;
+  string  split_name;
+  split_e split;
 
   initial begin
     if (!$value$plusargs("data=%s", data_dir)) data_dir = ".";
@@ -73,6 +91,20 @@ module tb_rrec;
     collide = $test$plusargs("collide");
     if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = 0;
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
+    if (!$value$plusargs("abort=%s", abort_kind)) abort_kind = "";
+    if (!$value$plusargs("abort_slot=%d", abort_slot)) abort_slot = -1;
+    if (!$value$plusargs("split=%s", split_name)) split_name = "";
+    case (split_name)
+      "fill":   split = SPLIT_FILL;
+      "queued": split = SPLIT_QUEUED;
+      "wait":   split = SPLIT_WAIT;
+      "ended":  split = SPLIT_ENDED;
+      default:  split = SPLIT_NONE;
+    endcase
+    if ((abort_kind != "") && ((split == SPLIT_NONE) || (abort_slot < 1))) begin
+      $fatal(1, "abort needs +split=fill|queued|wait|ended and +abort_slot of 1 or more");
+    end
   end
 
   // ==========================================================================
@@ -80,6 +112,7 @@ module tb_rrec;
   // ==========================================================================
 
   pbd_flush_t                          flush = '0;
+  pbd_drop_t                           drop = '0;
   logic                                ctx_valid;
   logic                                ctx_ready;
   pbd_ctx_t                            ctx;
@@ -110,6 +143,7 @@ module tb_rrec;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .flush_i    (flush),
+      .drop_i     (drop),
       .ctx_valid_i(ctx_valid),
       .ctx_ready_o(ctx_ready),
       .ctx_i      (ctx),
@@ -131,6 +165,7 @@ module tb_rrec;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .flush_i       (flush),
+      .drop_i        (drop),
       .scrub_tick_i  (1'b0),
       .init_done_o   (init_done),
       .rrec_rd_i     (rrec_rd),
@@ -160,11 +195,36 @@ module tb_rrec;
   logic  [       23:0] beats      [$];
   logic  [ROW_HEX-1:0] expect_rows[$];
 
+  localparam int unsigned FIELDS = 18;
+
+  // Beats of each block from the E_r split: the first blocks take the floor
+  // of the symbols per block, the blocks from e_split on one symbol more
+  task automatic split_blocks(ref slot_t slot);
+    int share;
+    int end_beat;
+    slot.blocks = int'(slot.code.cb_last) + 1;
+    share       = int'(slot.code.data_syms) / slot.blocks;
+    end_beat    = -1;
+    for (int block = 0; block < slot.blocks; block++) begin
+      end_beat += share + ((block >= int'(slot.code.e_split)) ? 1 : 0);
+      slot.block_end[block] = end_beat;
+    end
+    if (end_beat != int'(slot.code.data_syms) - 1) fail("block split does not cover the slot");
+    if (share * int'(slot.code.qm) != int'(slot.code.e)) fail("E_r of block 0 is not its share");
+  endtask
+
+  function automatic int block_of(input slot_t slot, input int beat);
+    for (int block = 0; block < slot.blocks; block++) begin
+      if (beat <= slot.block_end[block]) return block;
+    end
+    return slot.blocks - 1;
+  endfunction
+
   task automatic load_data();
     int                  fd;
     int                  beats_fd;
     int                  expect_fd;
-    int                  fields    [15];
+    int                  fields    [FIELDS];
     int                  got;
     slot_t               slot;
     logic  [       23:0] beat;
@@ -177,28 +237,13 @@ module tb_rrec;
       fail($sformatf("cannot open the case files in %s", data_dir));
     end
     forever begin
-      got = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
-          fields[0],
-          fields[1],
-          fields[2],
-          fields[3],
-          fields[4],
-          fields[5],
-          fields[6],
-          fields[7],
-          fields[8],
-          fields[9],
-          fields[10],
-          fields[11],
-          fields[12],
-          fields[13],
-          fields[14]
-      );
-      if ((got <= 0) && $feof(fd)) break;
-      if (got != 15) fail("unparsed line in slots.txt");
-      slot = '{default: 0, code: '0, esn0: '0};
+      got = 0;
+      for (int n = 0; n < FIELDS; n++) begin
+        if ($fscanf(fd, "%d", fields[n]) == 1) got++;
+      end
+      if ((got == 0) && $feof(fd)) break;
+      if (got != FIELDS) fail("unparsed line in slots.txt");
+      slot = '{default: 0, code: '0, esn0: '0, block_end: '{default: 0}, block_zero: '{default: 0}};
       slot.kind = fields[0];
       slot.reason = fields[1];
       slot.drop_beat = fields[2];
@@ -214,20 +259,32 @@ module tb_rrec;
       slot.code.kb = (fields[11] != 0) ? 5'd10 : 5'd22;
       slot.esn0 = 16'(fields[12]);
       slot.ecc = fields[13];
+      slot.code.cb_last = CB_W'(fields[15]);
+      slot.code.known = 4'(fields[16]);
+      slot.code.e_split = CB_W'(fields[17]);
+      split_blocks(slot);
       slot.beat_first = beats.size();
       slot.beat_count     = (slot.kind == KIND_DATA) ? fields[9]
                           : (slot.kind == KIND_DROP) ? fields[2] + 1 : 0;
       slot.expect_first = expect_rows.size();
       slot.all_zero = 1'b1;
+      for (int block = 0; block < slot.blocks; block++) slot.block_zero[block] = 1'b1;
       for (int n = 0; n < slot.beat_count; n++) begin
         if ($fscanf(beats_fd, "%h\n", beat) != 1) fail("beats file short");
         beats.push_back(beat);
         for (int t = 0; t < fields[10]; t++) begin
-          if (beat[6*t+:6] != '0) slot.all_zero = 1'b0;
+          if (beat[6*t+:6] != '0) begin
+            slot.all_zero = 1'b0;
+            slot.block_zero[block_of(slot, n)] = 1'b0;
+          end
         end
       end
-      if (slot.kind == KIND_DATA) begin
-        for (int r = 0; r < LLR_ROWS; r++) begin
+      slot.any_zero = 1'b0;
+      for (int block = 0; block < slot.blocks; block++) begin
+        slot.any_zero = slot.any_zero || slot.block_zero[block];
+      end
+      if (slot.kind != KIND_EMPTY) begin
+        for (int r = 0; r < slot.blocks * LLR_ROWS; r++) begin
           if ($fscanf(expect_fd, "%h\n", row) != 1) fail("expect file short");
           expect_rows.push_back(row);
         end
@@ -333,6 +390,123 @@ module tb_rrec;
   endfunction
 
   // ==========================================================================
+  // Drop and split-state aborts
+  // ==========================================================================
+
+  // A drop is applied as pbd_ingest gives it: one cycle of drop_i naming the
+  // slot, after which the source ends the slot with a dropped last beat
+  int     drops = 0;
+  int     cut_slot = -1;
+  longint drop_time[int];
+  longint abort_time = -1;
+
+  task automatic fire_drop(input int index);
+    drop <= '{valid: 1'b1, seq: SEQ_W'(index), reason: RSN_OVERFLOW};
+    @(posedge clk);
+    drop_time[index] = $time;
+    cut_slot         = index;
+    drops++;
+    drop <= '0;
+  endtask
+
+  // Decoder model state seen by the trigger
+  int dec_slot = -1;
+  int dec_block = -1;
+  bit dec_holding = 1'b0;
+  int queued_blocks[int];
+
+  function automatic bit split_reached();
+    logic [SEQ_W-1:0] seq;
+    seq = SEQ_W'(abort_slot);
+    unique case (split)
+      SPLIT_FILL:
+      return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
+          && (u_rrec.state_q == u_rrec.ST_DATA) && (u_rrec.ctx_q.seq == seq)
+          && (u_rrec.block_q == 1) && (u_rrec.left_q == NSYM_W'(64));
+      SPLIT_QUEUED:
+      return dec_holding && (dec_slot == abort_slot - 1) && (u_rrec.state_q == u_rrec.ST_ALLOC)
+          && (u_rrec.ctx_q.seq == seq) && (u_rrec.block_q == 1) && (owner == 2'b11);
+      SPLIT_WAIT:
+      return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
+          && (u_rrec.state_q == u_rrec.ST_ALLOC) && (u_rrec.ctx_q.seq == seq)
+          && (u_rrec.block_q == 2) && (owner == 2'b11);
+      SPLIT_ENDED:
+      return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
+          && queued_blocks.exists(abort_slot) && (queued_blocks[abort_slot] == 1)
+          && push_time.exists(abort_slot);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  initial begin
+    wait (rst_n && init_done);
+    if (abort_kind != "") begin
+      forever begin
+        @(negedge clk);
+        if (split_reached()) break;
+      end
+      @(posedge clk);
+      $display("%0t %s of slot %0d in split state %s: rrec %s block %0d, owner %b, queue %0d",
+               $time, abort_kind, abort_slot, split.name(), u_rrec.state_q.name(), u_rrec.block_q,
+               owner, u_store.count_q);
+      if (abort_kind == "drop") begin
+        fire_drop(abort_slot);
+        abort_time = $time;
+        // The queued block gives its buffer back in the cycle of the drop
+        @(posedge clk);
+        if ((split == SPLIT_WAIT || split == SPLIT_QUEUED) && (owner == 2'b11)) begin
+          error("queued block of the dropped slot kept its buffer");
+        end
+      end else begin
+        flush_go = 1'b1;
+        wait (flushes > 0 || flush.start);
+        @(posedge clk);
+        abort_time = flush_start_time[0];
+      end
+    end
+  end
+
+  // Earliest flush or drop that meets the slot while rate recovery may still
+  // hold it. Blocks whose last beat was taken before it are pushed.
+  function automatic longint first_abort(input int index);
+    longint first;
+    first = drop_time.exists(index) ? drop_time[index] : -1;
+    for (int n = 0; n < MAX_FLUSHES; n++) begin
+      if (n < flushes || (n == flushes && flush.active)) begin
+        if (((flush_end_time[n] < 0) || (accept_time[index] <= flush_end_time[n]))
+            && ((first < 0) || (flush_start_time[n] < first))) begin
+          first = flush_start_time[n];
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic int expect_blocks(input int index);
+    slot_t  slot;
+    longint first;
+    int     count;
+    slot  = slots[index];
+    first = first_abort(index);
+    count = 0;
+    if (slot.kind == KIND_EMPTY) return 0;
+    for (int block = 0; block < slot.blocks; block++) begin
+      if ((slot.kind == KIND_DROP) && (slot.block_end[block] >= slot.drop_beat)) break;
+      if ((first >= 0) && !(block_end_time.exists(index) && block_end_time[index].exists(block)
+                            && (block_end_time[index][block] < first))) begin
+        break;
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit item_flushed(input int index, input longint popped);
+    if (drop_time.exists(index) && (popped >= drop_time[index])) return 1'b1;
+    return expect_flushed(accept_time[index], popped);
+  endfunction
+
+  // ==========================================================================
   // Reset in mid-traffic
   // ==========================================================================
 
@@ -362,6 +536,7 @@ module tb_rrec;
   longint accept_time[$];
   longint first_beat_time[$];
   longint last_beat_time[$];
+  longint block_end_time[int][int];
 
   function automatic pbd_ctx_t make_ctx(input int index);
     pbd_ctx_t value;
@@ -371,6 +546,18 @@ module tb_rrec;
     value.reason = (slots[index].kind == KIND_EMPTY) ? pbd_reason_e'(slots[index].reason) : RSN_NONE;
     value.desc.a_bits = A_W'(index * 3);
     return value;
+  endfunction
+
+  function automatic pbd_end_t slot_end_results(input int index);
+    pbd_end_t results;
+    results                   = '0;
+    results.fin.esn0          = slots[index].esn0;
+    results.fin.esn0_valid    = 1'b1;
+    results.fin.uw_ok         = slots[index].esn0[0];
+    results.fin.uw_errors     = slots[index].esn0[5:1];
+    results.ecc_corrected     = slots[index].ecc[0];
+    results.ecc_uncorrectable = slots[index].ecc[1];
+    return results;
   endfunction
 
   task automatic gap();
@@ -417,12 +604,7 @@ module tb_rrec;
         beat.count = slots[index].code.qm;
         beat.last  = (n == slots[index].beat_count - 1);
         if (beat.last) begin
-          beat.fin.fin.esn0          = slots[index].esn0;
-          beat.fin.fin.esn0_valid    = 1'b1;
-          beat.fin.fin.uw_ok         = slots[index].esn0[0];
-          beat.fin.fin.uw_errors     = slots[index].esn0[5:1];
-          beat.fin.ecc_corrected     = slots[index].ecc[0];
-          beat.fin.ecc_uncorrectable = slots[index].ecc[1];
+          beat.fin = slot_end_results(index);
           if (slots[index].kind == KIND_DROP) begin
             beat.fin.drop   = 1'b1;
             beat.fin.reason = pbd_reason_e'(slots[index].reason);
@@ -434,9 +616,27 @@ module tb_rrec;
         while (!llr_ready) @(posedge clk);
         if (n == 0) first_beat_time[index] = $time;
         last_beat_time[index] = $time;
+        if (n == slots[index].block_end[block_of(slots[index], n)]) begin
+          block_end_time[index][block_of(slots[index], n)] = $time;
+        end
         if ((index == flush_slot) && (n == flush_beat)) flush_go = 1'b1;
         if ((index == reset_slot) && (n == reset_beat)) begin
           apply_reset();
+          break;
+        end
+        // The front end ends a dropped slot early with a marked last beat
+        if ((cut_slot == index) && !beat.last) begin
+          beat            = '0;
+          beat.count      = slots[index].code.qm;
+          beat.last       = 1'b1;
+          beat.fin        = slot_end_results(index);
+          beat.fin.drop   = 1'b1;
+          beat.fin.reason = RSN_OVERFLOW;
+          llr_valid <= 1'b1;
+          llr       <= beat;
+          @(posedge clk);
+          while (!llr_ready) @(posedge clk);
+          last_beat_time[index] = $time;
           break;
         end
       end
@@ -452,7 +652,16 @@ module tb_rrec;
   int     queue_full_cycles = 0;
 
   always @(posedge clk) begin
-    if (rst_n && push_valid && push_ready) push_time[int'(push_job.ctx.seq)] = $time;
+    if (rst_n && push_valid && push_ready) begin
+      if (push_job.slot_end) begin
+        push_time[int'(push_job.ctx.seq)] = $time;
+      end else if (queued_blocks.exists(int'(push_job.ctx.seq))) begin
+        queued_blocks[int'(push_job.ctx.seq)]++;
+      end else begin
+        queued_blocks[int'(push_job.ctx.seq)] = 1;
+      end
+    end
+    if (rst_n && job_valid && job_ready && !job.slot_end) queued_blocks[int'(job.ctx.seq)]--;
     if (rst_n && push_valid && !push_ready) queue_full_cycles++;
   end
 
@@ -464,6 +673,7 @@ module tb_rrec;
   int decoded = 0;
   int abandoned = 0;
   int flushed_jobs = 0;
+  int flushed_ends = 0;
   bit decoder_done = 1'b0;
 
   function automatic bit flush_since(input longint since);
@@ -475,38 +685,83 @@ module tb_rrec;
     return flush.start;
   endfunction
 
-  task automatic check_job(input pbd_dec_job_t got, input int index, input bit flushed);
-    slot_t    slot;
+  function automatic bit drop_since(input int index, input longint since);
+    return (drop.valid && (drop.seq == SEQ_W'(index)))
+        || (drop_time.exists(index) && (drop_time[index] >= since));
+  endfunction
+
+  // Fields common to block jobs and slot-end items
+  task automatic check_item(input pbd_dec_job_t got, input int index);
     pbd_ctx_t want;
-    slot = slots[index];
     want = make_ctx(index);
     if (got.ctx.seq != want.seq) begin
       fail($sformatf("slot order: got seq %0d, expected %0d", got.ctx.seq, want.seq));
     end
     if (got.ctx.code != want.code) error($sformatf("slot %0d code changed", index));
     if (got.ctx.desc != want.desc) error($sformatf("slot %0d descriptor changed", index));
-    if (flushed && (slot.reason == int'(RSN_NONE))) begin
-      if (got.ctx.reason != RSN_FLUSH || got.ctx.buf_valid) begin
-        error($sformatf(
-              "slot %0d: expected flushed, got reason %s buf_valid %0b",
-              index,
-              got.ctx.reason.name(),
-              got.ctx.buf_valid
-              ));
+  endtask
+
+  task automatic check_block(input pbd_dec_job_t got, input int index, input int block,
+                             input bit flushed);
+    slot_t slot;
+    slot = slots[index];
+    check_item(got, index);
+    if (got.block != CB_W'(block)) begin
+      fail($sformatf("slot %0d: block %0d, expected %0d", index, got.block, block));
+    end
+    if (block >= expect_blocks(index)) begin
+      error($sformatf("slot %0d: block %0d pushed, %0d expected", index, block, expect_blocks(index)));
+    end
+    if (flushed) begin
+      if (!got.flushed || got.ctx.buf_valid) begin
+        error($sformatf("slot %0d block %0d: expected flushed, got flushed %0b buf_valid %0b", index,
+                        block, got.flushed, got.ctx.buf_valid));
       end
       flushed_jobs++;
       return;
     end
-    if (got.ctx.reason != pbd_reason_e'(slot.reason)) begin
+    if (got.flushed || !got.ctx.buf_valid) begin
+      error($sformatf("slot %0d block %0d: flushed %0b buf_valid %0b", index, block, got.flushed,
+                      got.ctx.buf_valid));
+    end
+    if (got.buf_idx != got.ctx.buf_idx) begin
+      error($sformatf("slot %0d block %0d: job buffer %0d, context buffer %0d", index, block,
+                      got.buf_idx, got.ctx.buf_idx));
+    end
+    if (got.ctx.llr_zero != slot.block_zero[block]) begin
+      error($sformatf("slot %0d block %0d: llr_zero %0b", index, block, got.ctx.llr_zero));
+    end
+  endtask
+
+  task automatic check_end(input pbd_dec_job_t got, input int index, input int blocks,
+                           input bit flushed);
+    slot_t slot;
+    bit    dropped;
+    slot    = slots[index];
+    dropped = drop_time.exists(index);
+    check_item(got, index);
+    if (got.ctx.buf_valid || got.flushed) begin
+      error($sformatf("slot %0d: slot-end item with buf_valid %0b flushed %0b", index,
+                      got.ctx.buf_valid, got.flushed));
+    end
+    if (blocks != expect_blocks(index)) begin
+      error($sformatf("slot %0d: %0d blocks before the slot end, expected %0d", index, blocks,
+                      expect_blocks(index)));
+    end
+    if (flushed && (slot.reason == int'(RSN_NONE))) begin
+      if (got.ctx.reason != RSN_FLUSH) begin
+        error($sformatf("slot %0d: expected flushed, got reason %s", index, got.ctx.reason.name()));
+      end
+      flushed_ends++;
+      return;
+    end
+    if (dropped) begin
+      if (got.ctx.reason != RSN_OVERFLOW) begin
+        error($sformatf("slot %0d: expected dropped, got reason %s", index, got.ctx.reason.name()));
+      end
+    end else if (got.ctx.reason != pbd_reason_e'(slot.reason)) begin
       error($sformatf("slot %0d: reason %s, expected %0d", index, got.ctx.reason.name(), slot.reason
             ));
-    end
-    if (got.ctx.buf_valid != (slot.kind == KIND_DATA)) begin
-      error($sformatf("slot %0d: buf_valid %0b", index, got.ctx.buf_valid));
-    end
-    if (got.ctx.buf_valid && (got.buf_idx != got.ctx.buf_idx)) begin
-      error($sformatf(
-            "slot %0d: job buffer %0d, context buffer %0d", index, got.buf_idx, got.ctx.buf_idx));
     end
     if (slot.kind != KIND_EMPTY) begin
       if (got.ctx.fin.esn0 != slot.esn0 || !got.ctx.fin.esn0_valid
@@ -524,22 +779,26 @@ module tb_rrec;
               ));
       end
     end
-    if ((slot.kind == KIND_DATA) && (got.ctx.llr_zero != slot.all_zero)) begin
-      error($sformatf("slot %0d: llr_zero %0b", index, got.ctx.llr_zero));
+    if ((slot.kind == KIND_DATA) && !dropped && (got.ctx.llr_zero != slot.any_zero)) begin
+      error($sformatf("slot %0d: llr_zero %0b on the slot end", index, got.ctx.llr_zero));
     end
   endtask
 
   // Reads every row of the buffer and compares it with the model
-  task automatic check_buffer(input int index, input logic buf_idx, output bit abandon);
+  task automatic check_buffer(input int index, input int block, input logic buf_idx,
+                              output bit abandon, output bit dropped);
     int     issued;
     int     received;
     int     mismatches;
+    int     first_row;
     longint since;
     issued     = 0;
     received   = 0;
     mismatches = 0;
     abandon    = 1'b0;
+    dropped    = 1'b0;
     since      = $time;
+    first_row  = slots[index].expect_first + block * LLR_ROWS;
     while (received < LLR_ROWS) begin
       if (issued < LLR_ROWS) begin
         ldpc_rd <= '{valid: 1'b1, buf_idx: buf_idx, row: ROW_W'(issued)};
@@ -548,16 +807,17 @@ module tb_rrec;
         ldpc_rd <= '0;
       end
       @(posedge clk);
-      if (flush_since(since) || reset_since(since)) begin
+      if (flush_since(since) || reset_since(since) || drop_since(index, since)) begin
         ldpc_rd <= '0;
         abandon = 1'b1;
+        dropped = drop_since(index, since) && !flush_since(since) && !reset_since(since);
         return;
       end
       if (ldpc_rsp.valid) begin
         logic [ROW_HEX-1:0] want;
         bit                 erased;
-        want   = expect_rows[slots[index].expect_first+received];
-        erased = (index == ecc_slot) && (received == ECC_ROW);
+        want   = expect_rows[first_row+received];
+        erased = (index == ecc_slot) && (block == 0) && (received == ECC_ROW);
         if (erased) want[ECC_WORD*64+:64] = '0;
         if (ldpc_rsp.ecc_uncorrectable != erased) begin
           error($sformatf(
@@ -581,8 +841,9 @@ module tb_rrec;
             want_app = want[APP_W*lane+:APP_W];
             if ((got_app != want_app) && (mismatches < 8)) begin
               error($sformatf(
-                    "slot %0d row %0d lane %0d: got %0d, expected %0d",
+                    "slot %0d block %0d row %0d lane %0d: got %0d, expected %0d",
                     index,
+                    block,
                     received,
                     lane,
                     got_app,
@@ -597,11 +858,35 @@ module tb_rrec;
     end
   endtask
 
+  // Holds a decoded buffer as a decode would. A flush or a reset takes the
+  // buffer back, and a drop of the slot ends the decode early.
+  task automatic hold_buffer(input int index, input longint since, output bit abandon,
+                             output bit dropped);
+    int cycles_left;
+    abandon     = 1'b0;
+    dropped     = 1'b0;
+    cycles_left = (hold > 0) ? hold : (release_delay > 0) ? $urandom % (release_delay + 1) : 0;
+    repeat (cycles_left) begin
+      @(posedge clk);
+      if (flush.start || reset_since(since)) begin
+        abandon = 1'b1;
+        return;
+      end
+      if (drop_since(index, since)) begin
+        dropped = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  int next_block = 0;
+
   initial begin
     pbd_dec_job_t got;
     longint       popped;
     bit           flushed;
     bit           abandon;
+    bit           dropped;
     job_ready    = 1'b0;
     ldpc_rd      = '0;
     ldpc_wr      = '0;
@@ -610,6 +895,7 @@ module tb_rrec;
     decoded      = 0;
     abandoned    = 0;
     flushed_jobs = 0;
+    flushed_ends = 0;
     decoder_done = 1'b0;
     wait (rst_n && init_done);
     while (next_slot < slots.size()) begin
@@ -621,38 +907,47 @@ module tb_rrec;
       popped = $time;
       job_ready <= 1'b0;
       // A reset loses every context that rate recovery or the queue held
-      if ((resets > 0) && (next_slot <= reset_slot)) next_slot = reset_slot + 1;
-      flushed = expect_flushed(accept_time[next_slot], popped);
-      check_job(got, next_slot, flushed);
+      if ((resets > 0) && (next_slot <= reset_slot)) begin
+        next_slot  = reset_slot + 1;
+        next_block = 0;
+      end
+      flushed = item_flushed(next_slot, popped);
+      if (got.slot_end) begin
+        flushed = expect_flushed(accept_time[next_slot], popped);
+        check_end(got, next_slot, next_block, flushed);
+        next_slot++;
+        next_block = 0;
+        @(posedge clk);
+        continue;
+      end
+      check_block(got, next_slot, next_block, flushed);
       if (!got.ctx.buf_valid) begin
         @(posedge clk);
       end else begin
-        if (next_slot == ecc_slot) begin
+        dec_slot    = next_slot;
+        dec_block   = next_block;
+        dec_holding = 1'b1;
+        if ((next_slot == ecc_slot) && (next_block == 0)) begin
           $display("%0t upset: two bits in row %0d word %0d of buffer %0d", $time, ECC_ROW,
                    ECC_WORD, got.buf_idx);
           flip(got.buf_idx, ECC_ROW, ECC_WORD * CODE_W);
           flip(got.buf_idx, ECC_ROW, ECC_WORD * CODE_W + 5);
         end
-        check_buffer(next_slot, got.buf_idx, abandon);
-        if (!abandon && (release_delay > 0)) begin
-          repeat ($urandom % (release_delay + 1)) begin
-            @(posedge clk);
-            if (flush.start || reset_since(popped)) begin
-              abandon = 1'b1;
-              break;
-            end
-          end
-        end
-        if (abandon) begin
+        check_buffer(next_slot, next_block, got.buf_idx, abandon, dropped);
+        if (!abandon) hold_buffer(next_slot, popped, abandon, dropped);
+        dec_holding = 1'b0;
+        // A decode abandoned for a drop still hands its buffer back
+        if (abandon && !dropped) begin
           abandoned++;
         end else begin
           ldpc_release <= '{valid: 1'b1, buf_idx: got.buf_idx};
           @(posedge clk);
           ldpc_release <= '0;
-          decoded++;
+          if (dropped) abandoned++;
+          else decoded++;
         end
       end
-      next_slot++;
+      next_block++;
     end
     decoder_done = 1'b1;
   end
@@ -832,11 +1127,16 @@ module tb_rrec;
     end
     if (flush_busy || flush_slot >= 0) begin
       if (flushes == 0) error("no flush happened");
-      if (flushed_jobs == 0) error("no context came out flushed");
+      if (flushed_jobs + flushed_ends == 0) error("no context came out flushed");
+    end
+    if (abort_kind != "") begin
+      if (abort_time < 0) error($sformatf("split state %s never reached", split.name()));
+      if (abandoned + flushed_jobs == 0) error("the abort reached no decode and no queued block");
     end
 
-    $display("slots %0d, decoded %0d, abandoned %0d, flushed %0d, flushes %0d", slots.size(),
-             decoded, abandoned, flushed_jobs, flushes);
+    $display("slots %0d, decoded %0d, abandoned %0d, flushed blocks %0d, flushed slot ends %0d",
+             slots.size(), decoded, abandoned, flushed_jobs, flushed_ends);
+    $display("flushes %0d, drops %0d", flushes, drops);
     $display("cycles with a push waiting on a full decoder queue: %0d", queue_full_cycles);
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("TEST PASSED");

@@ -14,7 +14,7 @@ $(RREC_DATA)/$(1)/slots.txt: $(RREC_GEN)
 	@$(PYTHON) $(RREC_GEN) --case $(1) --out $(RREC_DATA)/$(1) --seed $(SEED)
 endef
 
-$(foreach case,offsets cursor mix flush rate owner,$(eval $(call rrec_case,$(case))))
+$(foreach case,offsets cursor mix flush rate owner blocks split,$(eval $(call rrec_case,$(case))))
 
 $(eval $(call vl_build,rrec_sim,tb_rrec,$(RREC_LIST)))
 $(eval $(call vl_run,rrec_offsets,rrec_sim,+data=$(RREC_DATA)/offsets))
@@ -27,12 +27,32 @@ $(eval $(call vl_run,rrec_flush,rrec_sim,+data=$(RREC_DATA)/flush +flush_busy +f
 $(eval $(call vl_run,rrec_rate,rrec_sim,+data=$(RREC_DATA)/rate +rate_check))
 $(eval $(call vl_run,rrec_reset,rrec_sim,+data=$(RREC_DATA)/offsets +pop_delay=300 +release_delay=800 +reset_slot=6 +reset_beat=100))
 $(eval $(call vl_run,rrec_collide,rrec_sim,+data=$(RREC_DATA)/offsets +collide))
+$(eval $(call vl_run,rrec_blocks,rrec_sim,+data=$(RREC_DATA)/blocks))
+$(eval $(call vl_run,rrec_blocks_wait,rrec_sim,+data=$(RREC_DATA)/blocks +src_gap=20 +pop_delay=400 +hold=2500 +max_cycles=1500000))
+
+# A flush or a drop of one slot in each split state of its blocks: block 0
+# decoding with block 1 filling (fill), block 0 queued behind the previous
+# slot with rate recovery waiting for a buffer (queued), block 0 decoding
+# with block 1 queued and rate recovery waiting for a buffer for block 2
+# (wait), and, for a flush only, block 0 decoding with the last block and the
+# slot end queued (ended)
+RREC_SPLIT := +data=$(RREC_DATA)/split +hold=3000 +max_cycles=600000
+$(eval $(call vl_run,rrec_split_flush_fill,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=fill))
+$(eval $(call vl_run,rrec_split_flush_queued,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=queued))
+$(eval $(call vl_run,rrec_split_flush_wait,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=wait))
+$(eval $(call vl_run,rrec_split_flush_ended,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=2 +split=ended))
+$(eval $(call vl_run,rrec_split_drop_fill,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=fill))
+$(eval $(call vl_run,rrec_split_drop_queued,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=queued))
+$(eval $(call vl_run,rrec_split_drop_wait,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=wait))
 
 run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide: $(RREC_DATA)/offsets/slots.txt
 run-rrec_cursor run-rrec_cursor_spaced run-rrec_cursor_gaps: $(RREC_DATA)/cursor/slots.txt
 run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
 run-rrec_rate: $(RREC_DATA)/rate/slots.txt
+run-rrec_blocks run-rrec_blocks_wait: $(RREC_DATA)/blocks/slots.txt
+$(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended drop_fill drop_queued drop_wait): \
+  $(RREC_DATA)/split/slots.txt
 
 # The ownership probe makes the store's ownership assertions fire on purpose.
 # It runs the rrec_rate binary and passes only if exactly the expected
