@@ -710,11 +710,21 @@ shifter into an LLR register.
 3.9 pbd_rrec and pbd_llr_store
 ------------------------------
 
-pbd_rrec handles one slot at a time with a state machine (idle, allocate,
-clear, data, close, discard, push). It takes a free buffer, alternating
-between the two, and clears its 68 rows at one row per cycle with filler
-lanes set to +127. In parallel, ``pbd_rrec_start`` computes the start
-position of each cursor by shift and subtract, in about 22 cycles per cursor.
+pbd_rrec handles one slot at a time and fills one LLR buffer per code block.
+Its state machine steps through idle, setup, allocate, clear, data, close,
+block push, discard and slot end. In setup it derives the symbols of a block
+from E_r of block 0 (``code.e``) and Qm. For Qm of 1, 2 and 4 this is a
+shift. For Qm = 3 it is the product with the inverse of 3 modulo 2^13, which
+gives the exact quotient because E_r is a multiple of Qm. The product has a
+stage of its own. Blocks from ``code.e_split`` on take one symbol more.
+
+For each block pbd_rrec takes a free buffer, alternating between the two, and
+clears its 68 rows at one row per cycle. Filler lanes are set to +127, and so
+are the first ``code.known`` lanes of row 0 in block 0, which hold the known
+bits. Row 0 lies in the first 2Zc columns, which are never transmitted, so no
+cursor writes the known bits afterwards. In parallel, ``pbd_rrec_start``
+computes the start position of each cursor from the symbols of the block by
+shift and subtract, in about 22 cycles per cursor.
 
 Each of the four cursors (``pbd_rrec_cursor``) serves one interleaver row, so
 Qm of them are used. A cursor steps through the circular buffer, wrapping at
@@ -728,26 +738,72 @@ write issued up to the cycle before the read. Only the sums written in the
 two cycles after the read can be missing from it, and these two are
 forwarded to an update of the same row. The ECC flags of a forwarded read are
 dropped.
-When the last beat has drained, pbd_rrec sets ``llr_zero`` if every channel
-LLR was zero and pushes the context with its buffer into the decoder queue. A
-slot that ends with a drop releases the buffer it holds. A flush abandons the
-slot and swallows its remaining beats up to the last.
+
+When the last beat of a block has drained, pbd_rrec pushes a block job
+(``pbd_dec_job_t``) with the buffer and the block index into the decoder
+queue. The next block waits in allocate until a buffer is free, and its beats
+wait with it, so the stall backs up through pbd_demap into the sample buffer.
+After the last block pbd_rrec pushes the slot-end item, which holds no buffer
+and carries the final context: reason, end-of-slot results and ECC flags.
+``llr_zero`` is set on a block job whose channel LLRs were all zero and on the
+slot-end item if any block had only zero LLRs. A context that arrives with a
+reason gives only its slot-end item.
+
+The items pushed for one context are listed below.
+
+=========================== ================================== ==============
+Case                        Block jobs                         Slot-end item
+=========================== ================================== ==============
+Slot filled                 blocks 0 to ``code.cb_last``       reason NONE
+Context with a reason       none                               that reason
+Dropped last beat           every block completed before the   drop reason
+                            dropped beat
+Drop of the slot on         every block whose last beat was    drop reason
+``drop_i``                  taken before the drop, flushed if
+                            not yet pushed
+Flush                       every block whose last beat was    FLUSH
+                            taken before the flush started,
+                            flushed if not yet pushed
+=========================== ================================== ==============
+
+A drop on ``drop_i`` names the slot by its sequence number. A block being
+filled is abandoned and its buffer released. A block whose beats have all
+been taken is pushed flushed, without its buffer, which pbd_rrec releases.
+The remaining beats are swallowed up to the last. A flush does the same,
+except that the flush itself returns both buffers.
 
 pbd_llr_store holds the two buffers (``pbd_ecc_ram_1r1w``) and one owner bit
 per buffer, which steers the buffer's ports to rate recovery or the decoder.
 A blocked access gets no response and trips an assertion. Ownership passes to
-the decoder when a job with a buffer is pushed into the two-entry decoder
-queue, and back to rate recovery on a release from pbd_ldpc. The queue is
-kept in registers so that a flush can edit it in place. A flush returns both
-buffers in one cycle and clears the buffer reference of every queued job.
-Until both RAM clears finish, the owner output shows both buffers taken. A
-double-bit error reads as zero in the lanes of its 64-bit word and is
-repaired by the owner's next write of that row. The decoder's response
-(``pbd_llr_dec_rsp_t``) also marks each such word in ``erased``, one bit per
-code word.
+the decoder when a block job with a buffer is pushed into the decoder queue,
+and back to rate recovery on a release from pbd_ldpc. Until both RAM clears
+finish, the owner output shows both buffers taken. A double-bit error reads
+as zero in the lanes of its 64-bit word and is repaired by the owner's next
+write of that row. The decoder's response (``pbd_llr_dec_rsp_t``) also marks
+each such word in ``erased``, one bit per code word.
 
-A new slot's clear cannot start while the previous slot's push waits on a full
-decoder queue.
+The decoder queue holds block jobs and slot-end items in push order. It is
+kept in registers so that a flush or a drop can edit it in place. A flush
+returns both buffers in one cycle, marks every queued block job flushed and
+without a buffer, and gives every queued slot-end item with reason NONE the
+reason FLUSH. A drop marks the queued block jobs of its slot flushed and
+returns their buffers in the same cycle. A block job pushed or popped in the
+cycle of a flush start, or of a drop of its slot, is marked on the way. A job
+that pbd_ldpc has already taken keeps its buffer until pbd_ldpc releases it.
+
+The queue holds four items. Two buffers allow at most two block jobs with a
+buffer between rate recovery and the end of a decode. With the decoder on the
+last block of one slot, the queue can hold that slot's slot-end item, the
+block job and slot-end item of the next slot and, once the decoder releases
+its buffer, the first block job of the slot after. Rate recovery therefore
+never waits on the queue with a buffer free while every slot carries data
+that is decoded. Items without a buffer take entries too: one slot-end item
+for a slot without data, and up to one flushed block job and a slot-end item
+for a dropped or flushed slot. Three such items behind a running decode fill
+the queue, and a fourth waits while a buffer is free.
+
+A block's clear cannot start while the previous item waits on a full decoder
+queue.
 
 3.10 pbd_ldpc
 -------------
@@ -961,8 +1017,8 @@ pbd_demap      one symbol per 4 cycles    4.000 cycles per symbol from    ``make
                                           the first to the last LLR beat
                                           of each of 32 slots
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
-               (Zc of 8 or more)          data, 1.080 from context to
-                                          push
+               (Zc of 8 or more)          data, 1.082 from context to
+                                          slot-end push
 pbd_ldpc       20 iterations within       at most 9,452 cycles, 450 per   ``make run-ldpc_budget``
                11,000 cycles, at most     iteration of full base graph 2
                500 per iteration of full

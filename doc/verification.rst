@@ -158,6 +158,22 @@ rrec_reset        pbd_rrec       reset in mid-traffic, next context in the
                                  first cycle after reset
 rrec_owner        pbd_llr_store  blocked decoder-side accesses trip exactly
                                  the expected ownership assertions
+rrec_blocks       pbd_rrec,      block buffers and jobs for C of 1 to 9,
+                  pbd_llr_store  uneven E_r, known bits, both base graphs,
+                                 every Qm, a block of zero LLRs, dropped
+                                 last beats inside a later block
+rrec_blocks_wait  pbd_rrec       the same with source gaps and a decoder
+                                 that holds each buffer 2,500 cycles, so
+                                 blocks wait for a buffer
+rrec_split_*      pbd_rrec,      a flush or a drop of one slot in each split
+                  pbd_llr_store  state: block 0 decoding with block 1
+                                 filling (``fill``), block 0 queued behind
+                                 the previous slot's decode (``queued``),
+                                 block 0 decoding with block 1 queued and
+                                 the wait for block 2's buffer (``wait``),
+                                 and for a flush only, block 0 decoding with
+                                 block 1 and the slot end queued
+                                 (``ended``)
 ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
                                  against a bit-true model, contexts without a
                                  buffer, early stop on and off, bad CRC, a
@@ -1080,13 +1096,29 @@ plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the ord
                                                        issued, drops and flushes included
 llr_store     pbd_llr_store, both       abc pdr,       each owner bit matches a holder model
               buffers and the           unbounded      (rate recovery, decoder queue,
-              two-entry queue                          decoder); a queued job names a queued
-                                                       buffer; a release of a buffer the
-                                                       decoder does not hold has no effect;
-                                                       the cycle after a flush starts both
-                                                       buffers belong to rate recovery and no
-                                                       job carries a buffer; idle only with
-                                                       both buffers in rate recovery
+              four-entry queue, slots                  decoder) that a drop of a queued
+              of two or three blocks                   job's slot returns to rate recovery;
+                                                       a queued job names a queued buffer; a
+                                                       release of a buffer the decoder does
+                                                       not hold has no effect; the cycle
+                                                       after a flush starts both buffers
+                                                       belong to rate recovery and no job
+                                                       carries a buffer; idle only with both
+                                                       buffers in rate recovery; items leave
+                                                       in push order, each once, slot-end
+                                                       items in sequence order and block
+                                                       indices in order within a slot; no
+                                                       slot-end item or flushed job holds a
+                                                       buffer; a block job of a dropped slot
+                                                       leaves flushed
+llr_store     the same                  smtbmc cover,  a flush and a drop reached in each
+cover                                   depth 24       split state at C of 2 and 3 (block 0
+                                                       decoding with block 1 filling, block 0
+                                                       queued behind the previous slot,
+                                                       block 0 decoding with block 1 queued
+                                                       and rate recovery waiting), and a
+                                                       flush with a slot of C = 2 decoding
+                                                       block 0 with the rest queued
 flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
@@ -1110,9 +1142,12 @@ The harnesses assume the following of the neighbours:
   only a waiting entry and numbers entries consecutively (checked in
   simulation by ``a_check_numbered``).
 * llr_store: rate recovery hands over only a buffer that it owns, under the
-  same index in the job and its context. Decoder releases and all buffer
-  accesses are free. The RAM wrapper is replaced by a stand-in without storage
-  whose read data are free values.
+  same index in the job and its context. It pushes, per slot, block jobs from
+  block 0 up and then one slot-end item, numbers slots consecutively, gives
+  each slot two or three blocks, and pushes only flushed block jobs without a
+  buffer once a flush or a drop of the slot has been seen. Drops, decoder
+  releases and all buffer accesses are free. The RAM wrapper is replaced by a
+  stand-in without storage whose read data are free values.
 * flush: stage activity, watchdog limits and flush requests are free. The
   bound of 31,999 cycles on the stages is the specification's flush bound less
   the cycle the sequencer needs to see them idle.
@@ -1136,7 +1171,11 @@ llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_m
                                           ``buf0_single_holder``, ``buf1_single_holder``,
                                           ``release_only_held``, ``flush_returns_both``,
                                           ``flush_clears_queue``, ``flush_job_unbuffered``,
-                                          ``idle_owned_by_rrec``
+                                          ``idle_owned_by_rrec``, ``end_unbuffered``,
+                                          ``flushed_unbuffered``,
+                                          ``queued_items_unbuffered``,
+                                          ``end_once_in_order``, ``block_in_order``,
+                                          ``block_of_next_slot``, ``drop_returns_queued``
 flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
 out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``

@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_llr_store.sv : formal harness, LLR buffer ownership
+// fv_llr_store.sv : formal harness, LLR buffer ownership and job order
 // ============================================================================
 
 module fv_llr_store
@@ -9,6 +9,7 @@ module fv_llr_store
     input logic rst_ni,
 
     input pbd_flush_t   flush_i,
+    input pbd_drop_t    drop_i,
     input logic         scrub_tick_i,
     input pbd_llr_rd_t  rrec_rd_i,
     input pbd_llr_wr_t  rrec_wr_i,
@@ -21,20 +22,21 @@ module fv_llr_store
     input logic         job_ready_i
 );
 
-  logic           init_done;
-  pbd_llr_rsp_t   rrec_rsp;
+  logic             init_done;
+  pbd_llr_rsp_t     rrec_rsp;
   pbd_llr_dec_rsp_t ldpc_rsp;
-  logic           job_ready;
-  logic           job_valid;
-  pbd_dec_job_t   job;
-  logic     [1:0] owner;
-  logic           idle;
+  logic             job_ready;
+  logic             job_valid;
+  pbd_dec_job_t     job;
+  logic       [1:0] owner;
+  logic             idle;
   pbd_ecc_event_t [LLR_ECC_RAMS-1:0] ecc;
 
   pbd_llr_store u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
+      .drop_i        (drop_i),
       .scrub_tick_i  (scrub_tick_i),
       .init_done_o   (init_done),
       .rrec_rd_i     (rrec_rd_i),
@@ -60,42 +62,129 @@ module fv_llr_store
   // Holder model
   // ==========================================================================
 
-  // Each buffer is held by rate recovery, the decoder queue or the decoder.
-  // The model moves it on the handshakes at the store's ports only.
+  // Each buffer is held by rate recovery, the decoder queue or the decoder,
+  // with the slot and block of the job that holds it. The model moves it on
+  // the handshakes at the store's ports and on a drop of that slot.
   typedef enum logic [1:0] {
     HOLD_RREC,
     HOLD_QUEUE,
     HOLD_LDPC
   } holder_e;
 
-  holder_e [1:0] holder_q;
-  logic          flushing;
-  logic          push;
-  logic          pop;
-  logic          flushed_q;
+  holder_e [1:0]            holder_q;
+  logic    [1:0][SEQ_W-1:0] held_seq_q;
+  logic    [1:0][ CB_W-1:0] held_block_q;
+  logic                     flushing;
+  logic                     push;
+  logic                     pop;
+  logic                     flushed_q;
+  logic                     push_takes;
+  logic                     pop_takes;
 
-  assign flushing = flush_i.start || flush_i.active;
-  assign push     = job_valid_i && job_ready;
-  assign pop      = job_valid && job_ready_i;
+  assign flushing   = flush_i.start || flush_i.active;
+  assign push       = job_valid_i && job_ready;
+  assign pop        = job_valid && job_ready_i;
+  assign push_takes = push && job_i.ctx.buf_valid && !flushing
+                    && !(drop_i.valid && (drop_i.seq == job_i.ctx.seq));
+  assign pop_takes  = pop && (holder_q[job.buf_idx] == HOLD_QUEUE) && !flush_i.start
+                    && !(drop_i.valid && (drop_i.seq == held_seq_q[job.buf_idx]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      holder_q  <= {HOLD_RREC, HOLD_RREC};
-      flushed_q <= 1'b0;
+      holder_q     <= {HOLD_RREC, HOLD_RREC};
+      held_seq_q   <= '0;
+      held_block_q <= '0;
+      flushed_q    <= 1'b0;
     end else begin
       flushed_q <= flush_i.start;
       if (flush_i.start) begin
         holder_q <= {HOLD_RREC, HOLD_RREC};
       end else begin
-        if (push && job_i.ctx.buf_valid && !flushing) begin
-          holder_q[job_i.buf_idx] <= HOLD_QUEUE;
+        for (int buffer = 0; buffer < 2; buffer++) begin
+          if (drop_i.valid && (holder_q[buffer] == HOLD_QUEUE)
+              && (held_seq_q[buffer] == drop_i.seq)) begin
+            holder_q[buffer] <= HOLD_RREC;
+          end
         end
-        if (pop && job.ctx.buf_valid) begin
+        if (push_takes) begin
+          holder_q[job_i.buf_idx]     <= HOLD_QUEUE;
+          held_seq_q[job_i.buf_idx]   <= job_i.ctx.seq;
+          held_block_q[job_i.buf_idx] <= job_i.block;
+        end
+        if (pop_takes && job.ctx.buf_valid) begin
           holder_q[job.buf_idx] <= HOLD_LDPC;
         end
         if (ldpc_release_i.valid && holder_q[ldpc_release_i.buf_idx] == HOLD_LDPC) begin
           holder_q[ldpc_release_i.buf_idx] <= HOLD_RREC;
         end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Item order
+  // ==========================================================================
+
+  // Rate recovery pushes, per slot, blocks 0 up and then one slot-end item,
+  // and numbers the slots. The decoder side must see the same order.
+  localparam int unsigned QUEUE = 4;
+
+  logic [SEQ_W-1:0] in_seq_q;
+  logic [ CB_W-1:0] in_block_q;
+  logic [ CB_W-1:0] in_cb_last_q;
+  logic [ CB_W-1:0] previous_cb_last_q;
+  logic             in_abandoned_q;
+  logic [SEQ_W-1:0] out_seq_q;
+  logic [ CB_W-1:0] out_block_q;
+  logic [      2:0] items_q;
+  logic             drop_pending_q;
+  logic [SEQ_W-1:0] drop_seq_q;
+  logic             drop_in_slot;
+
+  assign drop_in_slot = drop_i.valid && (drop_i.seq == in_seq_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_seq_q       <= '0;
+      in_block_q     <= '0;
+      in_cb_last_q   <= '0;
+      previous_cb_last_q <= '0;
+      in_abandoned_q <= 1'b0;
+      out_seq_q      <= '0;
+      out_block_q    <= '0;
+      items_q        <= '0;
+      drop_pending_q <= 1'b0;
+      drop_seq_q     <= '0;
+    end else begin
+      items_q <= items_q + 3'(push) - 3'(pop);
+
+      if (push && job_i.slot_end) begin
+        in_seq_q       <= in_seq_q + 1'b1;
+        in_block_q     <= '0;
+        previous_cb_last_q <= in_cb_last_q;
+        in_abandoned_q <= 1'b0;
+      end else begin
+        if (push) begin
+          in_block_q   <= in_block_q + 1'b1;
+          in_cb_last_q <= job_i.ctx.code.cb_last;
+        end
+        if (flush_i.start || drop_in_slot) begin
+          in_abandoned_q <= 1'b1;
+        end
+      end
+
+      if (pop && job.slot_end) begin
+        out_seq_q   <= out_seq_q + 1'b1;
+        out_block_q <= '0;
+      end else if (pop) begin
+        out_block_q <= out_block_q + 1'b1;
+      end
+
+      if (drop_in_slot) begin
+        drop_pending_q <= 1'b1;
+        drop_seq_q     <= drop_i.seq;
+      end else if (pop && job.slot_end && (job.ctx.seq == drop_seq_q)) begin
+        drop_pending_q <= 1'b0;
       end
     end
   end
@@ -110,15 +199,32 @@ module fv_llr_store
     started_q <= 1'b1;
   end
 
-  // Rate recovery hands over only a buffer it owns, under its own index.
-  // Releases and accesses from either side are left free.
+  // Rate recovery hands over only a buffer it owns, under its own index, and
+  // only for a block of a slot that it has not abandoned. Slots have two or
+  // three blocks. Releases and accesses from either side are left free.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
-    if (rst_ni && job_valid_i && job_i.ctx.buf_valid) begin
-      assume (owner[job_i.buf_idx] == 1'b0);
-      assume (job_i.buf_idx == job_i.ctx.buf_idx);
+    if (rst_ni && job_valid_i) begin
+      assume (job_i.ctx.seq == in_seq_q);
+      assume (!(job_i.slot_end && job_i.flushed));
+      if (job_i.slot_end) begin
+        assume (!job_i.ctx.buf_valid);
+      end else begin
+        assume (job_i.block == in_block_q);
+        assume ((job_i.ctx.code.cb_last == CB_W'(1)) || (job_i.ctx.code.cb_last == CB_W'(2)));
+        assume ((in_block_q == '0) || (job_i.ctx.code.cb_last == in_cb_last_q));
+        assume (job_i.block <= job_i.ctx.code.cb_last);
+        assume (job_i.ctx.buf_valid == !job_i.flushed);
+        if (in_abandoned_q || flushing) begin
+          assume (job_i.flushed);
+        end
+        if (job_i.ctx.buf_valid) begin
+          assume (owner[job_i.buf_idx] == 1'b0);
+          assume (job_i.buf_idx == job_i.ctx.buf_idx);
+        end
+      end
     end
   end
 
@@ -139,6 +245,82 @@ module fv_llr_store
     if (rst_ni) begin
       p_holder0    : assert (holder_q[0] != 2'd3);
       p_holder1    : assert (holder_q[1] != 2'd3);
+      p_count      : assert (job_valid == (items_q != '0));
+      p_room       : assert (job_ready == (items_q != 3'(QUEUE)));
+      p_items      : assert (items_q <= 3'(QUEUE));
+      p_end_free   : assert (!(job_valid && job.slot_end) || !job.ctx.buf_valid);
+      p_flush_free_job : assert (!(job_valid && job.flushed) || !job.ctx.buf_valid);
+      p_out_seq    : assert (!job_valid || (job.ctx.seq == out_seq_q));
+      p_out_block  : assert (!(job_valid && !job.slot_end) || (job.block == out_block_q));
+      p_drop_marks : assert (!(job_valid && !job.slot_end && (drop_in_slot || drop_pending_q)
+                               && (job.ctx.seq == (drop_in_slot ? drop_i.seq : drop_seq_q)))
+                             || (job.flushed && !job.ctx.buf_valid));
+    end
+  end
+
+  // ==========================================================================
+  // Split states
+  // ==========================================================================
+
+  // Block jobs of the slot in rate recovery (in_seq_q) and of the one before
+  // it, by holder, at C of 2 and 3
+  logic             decoding_0;
+  logic             queued_1;
+  logic             queued_0;
+  logic             decoding_previous;
+  logic             ended_decoding_0;
+  logic             ended_queued_1;
+  logic [SEQ_W-1:0] previous_seq;
+
+  assign previous_seq = in_seq_q - 1'b1;
+
+  always_comb begin
+    decoding_0        = 1'b0;
+    queued_1          = 1'b0;
+    queued_0          = 1'b0;
+    decoding_previous = 1'b0;
+    ended_decoding_0  = 1'b0;
+    ended_queued_1    = 1'b0;
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      if (held_seq_q[buffer] == in_seq_q) begin
+        decoding_0 |= (holder_q[buffer] == HOLD_LDPC) && (held_block_q[buffer] == '0);
+        queued_1   |= (holder_q[buffer] == HOLD_QUEUE) && (held_block_q[buffer] == CB_W'(1));
+        queued_0   |= (holder_q[buffer] == HOLD_QUEUE) && (held_block_q[buffer] == '0);
+      end
+      if (held_seq_q[buffer] == previous_seq) begin
+        decoding_previous |= (holder_q[buffer] == HOLD_LDPC);
+        ended_decoding_0  |= (holder_q[buffer] == HOLD_LDPC) && (held_block_q[buffer] == '0);
+        ended_queued_1    |= (holder_q[buffer] == HOLD_QUEUE) && (held_block_q[buffer] == CB_W'(1));
+      end
+    end
+  end
+
+  logic split_fill;
+  logic split_queued;
+  logic split_wait;
+  logic split_ended;
+  logic drop_open;
+
+  assign split_fill   = decoding_0 && (in_block_q == CB_W'(1)) && !in_abandoned_q;
+  assign split_queued = queued_0 && decoding_previous && (in_block_q == CB_W'(1)) && !in_abandoned_q;
+  assign split_wait   = decoding_0 && queued_1 && (in_block_q == CB_W'(2)) && !in_abandoned_q;
+  assign split_ended  = ended_decoding_0 && ended_queued_1 && (in_block_q == '0)
+                      && (previous_cb_last_q == CB_W'(1));
+  assign drop_open    = drop_in_slot;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && init_done) begin
+      c_fill_flush_c2   : cover (split_fill && (in_cb_last_q == 1) && flush_i.start);
+      c_fill_drop_c2    : cover (split_fill && (in_cb_last_q == 1) && drop_open);
+      c_fill_flush_c3   : cover (split_fill && (in_cb_last_q == 2) && flush_i.start);
+      c_fill_drop_c3    : cover (split_fill && (in_cb_last_q == 2) && drop_open);
+      c_queued_flush_c2 : cover (split_queued && (in_cb_last_q == 1) && flush_i.start);
+      c_queued_drop_c2  : cover (split_queued && (in_cb_last_q == 1) && drop_open);
+      c_queued_flush_c3 : cover (split_queued && (in_cb_last_q == 2) && flush_i.start);
+      c_queued_drop_c3  : cover (split_queued && (in_cb_last_q == 2) && drop_open);
+      c_wait_flush_c3   : cover (split_wait && (in_cb_last_q == 2) && flush_i.start);
+      c_wait_drop_c3    : cover (split_wait && (in_cb_last_q == 2) && drop_open);
+      c_ended_flush_c2  : cover (split_ended && flush_i.start);
     end
   end
 

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv fv_ecc_ram_stub.sv rtl/rrec/pbd_llr_store.sv fv_llr_store.sv --top fv_llr_store

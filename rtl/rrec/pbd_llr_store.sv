@@ -415,7 +415,6 @@ module pbd_llr_store
   `PBD_COVER(flush_with_queued_buffer, flush_i.start && (queued != '0))
   `PBD_COVER(flush_with_decoder_buffer, flush_i.start && (decoder_holds_q != '0))
   `PBD_COVER(drop_with_queued_buffer, drop_return != '0)
-  `PBD_COVER(drop_at_push, push && push_dropped && job_i.ctx.buf_valid)
 
   `PBD_ASSERT_KNOWN(owner_known, owner_o)
   `PBD_ASSERT_KNOWN(queue_known, {job_valid_o, job_ready_o, idle_o})

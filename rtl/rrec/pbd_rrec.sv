@@ -624,9 +624,12 @@ module pbd_rrec
   // A block job takes the buffer unless its slot was abandoned. The slot-end
   // item holds none and marks the slot if any block had only zero LLRs.
   always_comb begin
-    job_valid_o        = (state_q == ST_BLOCK) || (state_q == ST_END);
-    job_o              = '0;
-    job_o.ctx          = flushing ? mark_flushed(ctx_q) : ctx_q;
+    job_valid_o = (state_q == ST_BLOCK) || (state_q == ST_END);
+    job_o       = '0;
+    job_o.ctx   = flushing ? mark_flushed(ctx_q) : ctx_q;
+    if (drop_hit && (job_o.ctx.reason == RSN_NONE)) begin
+      job_o.ctx.reason = drop_i.reason;
+    end
     job_o.ctx.llr_zero = zero_block_q;
     job_o.slot_end     = (state_q != ST_BLOCK);
     if (state_q == ST_BLOCK) begin

@@ -285,9 +285,22 @@ def split_cases():
     ]
 
 
+def queue_cases():
+    # Three slots without data behind slot 0 fill the decoder queue while
+    # slot 0 decodes, so slot 4 waits to push its first block
+    return [
+        (KIND_DATA, RSN_NONE, 1000, 2, 1500, 'random', 0),
+        (KIND_EMPTY, RSN_NOT_DETECTED, 1000, 2, 1500, 'random', 0),
+        (KIND_EMPTY, RSN_LATE, 1000, 2, 1500, 'random', 0),
+        (KIND_EMPTY, RSN_NOT_DETECTED, 1000, 2, 1500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 1300, 4, 1006, 'random', 0),
+        (KIND_DATA, RSN_NONE, 100, 2, 500, 'random', 0),
+    ]
+
+
 CASES = {'offsets': offset_cases, 'cursor': cursor_cases, 'mix': mix_cases,
          'flush': flush_cases, 'rate': rate_cases, 'owner': owner_cases,
-         'blocks': block_cases, 'split': split_cases}
+         'blocks': block_cases, 'split': split_cases, 'queue': queue_cases}
 
 
 # ----------------------------------------------------------------------------

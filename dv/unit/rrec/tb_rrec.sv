@@ -39,7 +39,8 @@ module tb_rrec;
     SPLIT_FILL,
     SPLIT_QUEUED,
     SPLIT_WAIT,
-    SPLIT_ENDED
+    SPLIT_ENDED,
+    SPLIT_BLOCKED
   } split_e;
 
   // ==========================================================================
@@ -100,10 +101,11 @@ module tb_rrec;
       "queued": split = SPLIT_QUEUED;
       "wait":   split = SPLIT_WAIT;
       "ended":  split = SPLIT_ENDED;
+      "blocked": split = SPLIT_BLOCKED;
       default:  split = SPLIT_NONE;
     endcase
     if ((abort_kind != "") && ((split == SPLIT_NONE) || (abort_slot < 1))) begin
-      $fatal(1, "abort needs +split=fill|queued|wait|ended and +abort_slot of 1 or more");
+      $fatal(1, "abort needs +split=fill|queued|wait|ended|blocked and +abort_slot of 1 or more");
     end
   end
 
@@ -434,6 +436,9 @@ module tb_rrec;
       return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
           && queued_blocks.exists(abort_slot) && (queued_blocks[abort_slot] == 1)
           && push_time.exists(abort_slot);
+      SPLIT_BLOCKED:
+      return (u_rrec.state_q == u_rrec.ST_BLOCK) && (u_rrec.ctx_q.seq == seq) && push_valid
+          && !push_ready;
       default: return 1'b0;
     endcase
   endfunction

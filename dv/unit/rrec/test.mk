@@ -14,7 +14,7 @@ $(RREC_DATA)/$(1)/slots.txt: $(RREC_GEN)
 	@$(PYTHON) $(RREC_GEN) --case $(1) --out $(RREC_DATA)/$(1) --seed $(SEED)
 endef
 
-$(foreach case,offsets cursor mix flush rate owner blocks split,$(eval $(call rrec_case,$(case))))
+$(foreach case,offsets cursor mix flush rate owner blocks split queue,$(eval $(call rrec_case,$(case))))
 
 $(eval $(call vl_build,rrec_sim,tb_rrec,$(RREC_LIST)))
 $(eval $(call vl_run,rrec_offsets,rrec_sim,+data=$(RREC_DATA)/offsets))
@@ -45,6 +45,11 @@ $(eval $(call vl_run,rrec_split_drop_fill,rrec_sim,$(RREC_SPLIT) +abort=drop +ab
 $(eval $(call vl_run,rrec_split_drop_queued,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=queued))
 $(eval $(call vl_run,rrec_split_drop_wait,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=wait))
 
+# The same with a full decoder queue and the first block waiting to be pushed
+RREC_QUEUE := +data=$(RREC_DATA)/queue +hold=3000 +max_cycles=300000
+$(eval $(call vl_run,rrec_split_flush_blocked,rrec_sim,$(RREC_QUEUE) +abort=flush +abort_slot=4 +split=blocked))
+$(eval $(call vl_run,rrec_split_drop_blocked,rrec_sim,$(RREC_QUEUE) +abort=drop +abort_slot=4 +split=blocked))
+
 run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide: $(RREC_DATA)/offsets/slots.txt
 run-rrec_cursor run-rrec_cursor_spaced run-rrec_cursor_gaps: $(RREC_DATA)/cursor/slots.txt
 run-rrec_mix: $(RREC_DATA)/mix/slots.txt
@@ -53,6 +58,7 @@ run-rrec_rate: $(RREC_DATA)/rate/slots.txt
 run-rrec_blocks run-rrec_blocks_wait: $(RREC_DATA)/blocks/slots.txt
 $(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended drop_fill drop_queued drop_wait): \
   $(RREC_DATA)/split/slots.txt
+run-rrec_split_flush_blocked run-rrec_split_drop_blocked: $(RREC_DATA)/queue/slots.txt
 
 # The ownership probe makes the store's ownership assertions fire on purpose.
 # It runs the rrec_rate binary and passes only if exactly the expected
