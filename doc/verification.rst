@@ -1072,6 +1072,17 @@ They are proof aids and have no concurrent twin. The link harness counts open
 contexts in five bits, because eight FIFO words and four core tags can each
 hold the last beat of a different context.
 
+The llr_store proof closes by k-induction at depth 3 with lemmas that read the
+queue entries, the head and the count of pbd_llr_store and the decoder's hold
+bits. They state that the queue holds a run of the pushed items in push
+order, with its head the next item the decoder side expects and its tail the
+last item pushed, that each queued or decoded buffer is the one in the holder
+model, that the flags of each entry are consistent, and that a pending drop
+has marked its slot's queued block jobs and is still open or has its slot-end
+item queued. Its cover task reaches every split state with a flush and a drop
+within 6 steps. ``make formal-llr_store`` took 71 s of wall time for both
+tasks.
+
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
 slot queue head that is offered while empty, an LLR release without a held
@@ -1079,7 +1090,12 @@ buffer, a flush that leaves the decoder's hold bits, a flush end that waits
 for requests to stop, a producer index of pbd_out that steps by two, a report
 address of pbd_out off its ring slot, and an abort end beat of pbd_demap
 without its last flag. The last three fail in the induction step, on the
-lemmas and on ``p_index`` for the producer index.
+lemmas and on ``p_index`` for the producer index. The two LLR store faults
+were run on the earlier harness with a two-entry queue. On the present
+harness, a drop that leaves a queued buffer with the decoder fails
+``p_owner0`` and a drop that leaves the head job unmarked fails
+``p_drop_marks``, each in a bounded check of 14 steps, and both fail the
+induction step of the proof.
 
 The proofs are listed below.
 
@@ -1094,10 +1110,10 @@ plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the ord
                                                        after their check; the count equals
                                                        descriptors fetched less contexts
                                                        issued, drops and flushes included
-llr_store     pbd_llr_store, both       abc pdr,       each owner bit matches a holder model
-              buffers and the           unbounded      (rate recovery, decoder queue,
-              four-entry queue, slots                  decoder) that a drop of a queued
-              of two or three blocks                   job's slot returns to rate recovery;
+llr_store     pbd_llr_store, both       smtbmc         each owner bit matches a holder model
+              buffers and the           k-induction,   (rate recovery, decoder queue,
+              four-entry queue, slots   depth 3,       decoder) that a drop of a queued
+              of two or three blocks    unbounded      job's slot returns to rate recovery;
                                                        a queued job names a queued buffer; a
                                                        release of a buffer the decoder does
                                                        not hold has no effect; the cycle

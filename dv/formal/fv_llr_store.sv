@@ -259,6 +259,99 @@ module fv_llr_store
   end
 
   // ==========================================================================
+  // Induction lemmas
+  // ==========================================================================
+
+  // The queue holds a contiguous run of the pushed items: its head is the
+  // next item the decoder side expects, each entry follows the one before as
+  // rate recovery pushes them, and its tail is the last item pushed. Buffers
+  // in the queue or the decoder are those of the holder model.
+  logic         [      1:0] head;
+  logic         [      2:0] count;
+  pbd_dec_job_t [QUEUE-1:0] entry;
+  logic         [QUEUE-1:0] entry_valid;
+  logic         [      1:0] decoder_holds;
+
+  assign head          = u_dut.head_q;
+  assign count         = u_dut.count_q;
+  assign decoder_holds = u_dut.decoder_holds_q;
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      entry[k]       = u_dut.queue_q[2'(head+2'(k))];
+      entry_valid[k] = (3'(k) < count);
+    end
+  end
+
+  function automatic logic follows(input pbd_dec_job_t later, input pbd_dec_job_t earlier);
+    if (earlier.slot_end) begin
+      return (later.ctx.seq == earlier.ctx.seq + 1'b1) && (later.slot_end || (later.block == '0));
+    end
+    return (later.ctx.seq == earlier.ctx.seq)
+        && (later.slot_end || (later.block == earlier.block + 1'b1));
+  endfunction
+
+  logic [1:0] queued_here;
+  logic [1:0] queued_twice;
+  logic [1:0] held_match;
+
+  always_comb begin
+    queued_here  = '0;
+    queued_twice = '0;
+    held_match   = '1;
+    for (int k = 0; k < QUEUE; k++) begin
+      if (entry_valid[k] && entry[k].ctx.buf_valid) begin
+        queued_twice[entry[k].buf_idx] = queued_here[entry[k].buf_idx];
+        queued_here[entry[k].buf_idx]  = 1'b1;
+        held_match[entry[k].buf_idx]   = (held_seq_q[entry[k].buf_idx] == entry[k].ctx.seq)
+                                       && (held_block_q[entry[k].buf_idx] == entry[k].block);
+      end
+    end
+  end
+
+  logic [QUEUE-1:0] chain_ok;
+  logic [QUEUE-1:0] flags_ok;
+  logic [QUEUE-1:0] dropped_ok;
+  logic [QUEUE-1:0] tail_ok;
+  logic [QUEUE-1:0] dropped_end;
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      chain_ok[k]   = (k == 0) || !entry_valid[k] || follows(entry[k], entry[(k+QUEUE-1)%QUEUE]);
+      flags_ok[k]   = !entry_valid[k] || (entry[k].slot_end
+                    ? (!entry[k].ctx.buf_valid && !entry[k].flushed)
+                    : (entry[k].ctx.buf_valid != entry[k].flushed));
+      dropped_ok[k] = !(entry_valid[k] && drop_pending_q && !entry[k].slot_end
+                        && (entry[k].ctx.seq == drop_seq_q)) || entry[k].flushed;
+      dropped_end[k] = entry_valid[k] && entry[k].slot_end && (entry[k].ctx.seq == drop_seq_q);
+      tail_ok[k]    = !(entry_valid[k] && (3'(k) + 1'b1 == count))
+                    || (entry[k].slot_end
+                        ? ((in_seq_q == entry[k].ctx.seq + 1'b1) && (in_block_q == '0))
+                        : ((in_seq_q == entry[k].ctx.seq) && (in_block_q == entry[k].block + 1'b1)));
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      l_count   : assert (count == items_q);
+      l_empty   : assert ((count != '0) || ((in_seq_q == out_seq_q) && (in_block_q == out_block_q)));
+      l_head    : assert (!entry_valid[0] || ((entry[0].ctx.seq == out_seq_q)
+                          && (entry[0].slot_end || (entry[0].block == out_block_q))));
+      l_chain   : assert (&chain_ok);
+      l_flags   : assert (&flags_ok);
+      l_dropped : assert (&dropped_ok);
+      l_tail    : assert (&tail_ok);
+      l_queued0 : assert ((holder_q[0] == HOLD_QUEUE) == queued_here[0]);
+      l_queued1 : assert ((holder_q[1] == HOLD_QUEUE) == queued_here[1]);
+      l_once    : assert ((queued_twice == '0) && (held_match == '1));
+      l_decoder0: assert ((holder_q[0] == HOLD_LDPC) == decoder_holds[0]);
+      l_decoder1: assert ((holder_q[1] == HOLD_LDPC) == decoder_holds[1]);
+      l_pending : assert (!drop_pending_q || (drop_seq_q == in_seq_q) || (dropped_end != '0));
+      l_abandon : assert (!(drop_pending_q && (drop_seq_q == in_seq_q)) || in_abandoned_q);
+    end
+  end
+
+  // ==========================================================================
   // Split states
   // ==========================================================================
 

@@ -4,12 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv fv_ecc_ram_stub.sv rtl/rrec/pbd_llr_store.sv fv_llr_store.sv --top fv_llr_store
