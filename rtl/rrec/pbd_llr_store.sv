@@ -389,8 +389,9 @@ module pbd_llr_store
   `PBD_ASSERT(ldpc_release_stray, (ldpc_release_i.valid && !ldpc_release_ok) |-> flushing)
   `PBD_ASSERT(rrec_release_stray, (rrec_release_i.valid && !rrec_release_ok) |-> flushing)
   `PBD_ASSERT(response_in_step, rrec_tag.valid |-> ram_rd_valid[rrec_tag.buf_idx])
-  `PBD_ASSERT(job_out_held, ($past(job_valid_o && !job_ready_i)
-                            && !drop_i.valid) |-> (job_valid_o && ($stable(job_o) || flushing)))
+  `PBD_ASSERT(job_out_held,
+              (job_valid_o && !job_ready_i) |=> (job_valid_o && (drop_i.valid || $stable(job_o)
+              || flushing)))
   `PBD_ASSERT(release_only_held,
               ldpc_release_ok |-> (owner_q[ldpc_release_i.buf_idx] == OWNER_LDPC))
   `PBD_ASSERT(flush_returns_both, flush_i.start |=> (owner_q == '0 && decoder_holds_q == '0))
