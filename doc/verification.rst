@@ -1080,8 +1080,8 @@ last item pushed, that each queued or decoded buffer is the one in the holder
 model, that the flags of each entry are consistent, and that a pending drop
 has marked its slot's queued block jobs and is still open or has its slot-end
 item queued. Its cover task reaches every split state with a flush and a drop
-within 6 steps. ``make formal-llr_store`` took 71 s of wall time for both
-tasks.
+within 6 steps. ``make formal-llr_store`` took 122 s of wall time for both
+tasks on a shared machine.
 
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
@@ -1113,7 +1113,7 @@ plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the ord
 llr_store     pbd_llr_store, both       smtbmc         each owner bit matches a holder model
               buffers and the           k-induction,   (rate recovery, decoder queue,
               four-entry queue, slots   depth 3,       decoder) that a drop of a queued
-              of two or three blocks    unbounded      job's slot returns to rate recovery;
+              of one to three blocks    unbounded      job's slot returns to rate recovery;
                                                        a queued job names a queued buffer; a
                                                        release of a buffer the decoder does
                                                        not hold has no effect; the cycle
@@ -1160,7 +1160,7 @@ The harnesses assume the following of the neighbours:
 * llr_store: rate recovery hands over only a buffer that it owns, under the
   same index in the job and its context. It pushes, per slot, block jobs from
   block 0 up and then one slot-end item, numbers slots consecutively, gives
-  each slot two or three blocks, and pushes only flushed block jobs without a
+  each slot one to three blocks, and pushes only flushed block jobs without a
   buffer once a flush or a drop of the slot has been seen. Drops, decoder
   releases and all buffer accesses are free. The RAM wrapper is replaced by a
   stand-in without storage whose read data are free values.

@@ -200,7 +200,7 @@ module fv_llr_store
   end
 
   // Rate recovery hands over only a buffer it owns, under its own index, and
-  // only for a block of a slot that it has not abandoned. Slots have two or
+  // only for a block of a slot that it has not abandoned. Slots have one to
   // three blocks. Releases and accesses from either side are left free.
   always_comb begin
     if (!started_q) begin
@@ -213,7 +213,7 @@ module fv_llr_store
         assume (!job_i.ctx.buf_valid);
       end else begin
         assume (job_i.block == in_block_q);
-        assume ((job_i.ctx.code.cb_last == CB_W'(1)) || (job_i.ctx.code.cb_last == CB_W'(2)));
+        assume (job_i.ctx.code.cb_last <= CB_W'(2));
         assume ((in_block_q == '0) || (job_i.ctx.code.cb_last == in_cb_last_q));
         assume (job_i.block <= job_i.ctx.code.cb_last);
         assume (job_i.ctx.buf_valid == !job_i.flushed);
