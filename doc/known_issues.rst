@@ -258,8 +258,29 @@ The limitations below are known in the design as it stands.
   where its read span meets no skipped counter (section 2.2 of the interface
   specification). The reference model accepts such a GAP drop, but whether
   the slot's later reads started below the floor is not visible at the ports.
-* pbd_rrec handles one slot at a time, so the clear of the next slot cannot
-  overlap a push that waits on a full decoder queue.
+* pbd_rrec handles one code block at a time, so the clear of the next block
+  cannot overlap a push that waits on a full decoder queue, and every block
+  boundary holds the beats for about 80 cycles of clear and cursor set-up.
+  A slot of nine blocks in 3,900 16APSK symbols takes 1.164 cycles per
+  symbol from its first to its last beat (``make run-rrec_blocks``), within
+  the budget of 4.
+* The decoder queue of pbd_llr_store holds four items. Three items without a
+  buffer (slot-end items of slots without data, or the flushed block job and
+  slot-end item of a dropped or flushed slot) behind a running decode fill
+  it, and pbd_rrec then waits to push the next item although a buffer is
+  free. This follows from the queue depth and has no test.
+* pbd_rrec learns of a drop on ``drop_i`` only while it holds the slot or in
+  the cycle it takes the context. A drop while the slot is still in
+  pbd_track or pbd_demap reaches it only on the dropped last beat, so blocks
+  completed before that beat are pushed unflushed and decoded, and only the
+  report says DROPPED. This follows from reading the RTL and has no test.
+* A drop or flush while pbd_rrec drains the writes of a completed block
+  pushes that block flushed. The unit tests apply a drop and a flush while a
+  block fills, while it waits for a buffer and while it waits on a full
+  queue. None is aimed at the few cycles of the drain.
+* pbd_llr_store marks a block job that is pushed in the cycle of a drop of
+  its slot. pbd_rrec already marks such a job itself, so this path is reached
+  only by the llr_store proof and by no simulation.
 * A drop or flush can change the reason of a context that pbd_plan or
   pbd_detect is already offering on its output. The sequence number and the
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
