@@ -548,29 +548,16 @@ module pbd_rrec
       state_d      = ST_END;
     end
 
-    // A drop seen on drop_i abandons the block being filled. A block whose
-    // beats are all in still goes out, flushed.
-    if (drop_hit) begin
-      if (ctx_d.reason == RSN_NONE) begin
-        ctx_d.reason = drop_i.reason;
-      end
-      abandoned_d = 1'b1;
-      unique case (state_q)
-        ST_SETUP, ST_ALLOC, ST_CLEAR, ST_DATA: begin
-          kill    = 1'b1;
-          state_d = ST_DISCARD;
-        end
-        ST_CLOSE: begin
-          kill    = 1'b1;
-          state_d = ST_BLOCK;
-        end
-        default: ;
-      endcase
+    // A drop seen on drop_i or a flush abandons the block being filled, and
+    // the remaining beats are swallowed up to the last. A block whose beats
+    // are all in still goes out, flushed.
+    if (drop_hit && (ctx_d.reason == RSN_NONE)) begin
+      ctx_d.reason = drop_i.reason;
     end
-
-    // Flush abandons the slot. Remaining beats are swallowed up to the last.
     if (flushing && (state_q != ST_IDLE)) begin
-      ctx_d       = mark_flushed(ctx_d);
+      ctx_d = mark_flushed(ctx_d);
+    end
+    if (drop_hit || (flushing && (state_q != ST_IDLE))) begin
       abandoned_d = 1'b1;
       unique case (state_q)
         ST_SETUP, ST_ALLOC, ST_CLEAR, ST_DATA: begin
