@@ -44,6 +44,7 @@ $(eval $(call vl_run,rrec_split_flush_ended,rrec_sim,$(RREC_SPLIT) +abort=flush 
 $(eval $(call vl_run,rrec_split_drop_fill,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=fill))
 $(eval $(call vl_run,rrec_split_drop_queued,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=queued))
 $(eval $(call vl_run,rrec_split_drop_wait,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=wait))
+$(eval $(call vl_run,rrec_split_reset,rrec_sim,$(RREC_SPLIT) +reset_slot=1 +reset_beat=1100))
 
 # The same with a full decoder queue and the first block waiting to be pushed
 RREC_QUEUE := +data=$(RREC_DATA)/queue +hold=3000 +max_cycles=300000
@@ -56,7 +57,7 @@ run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
 run-rrec_rate: $(RREC_DATA)/rate/slots.txt
 run-rrec_blocks run-rrec_blocks_wait: $(RREC_DATA)/blocks/slots.txt
-$(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended drop_fill drop_queued drop_wait): \
+$(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended drop_fill drop_queued drop_wait reset): \
   $(RREC_DATA)/split/slots.txt
 run-rrec_split_flush_blocked run-rrec_split_drop_blocked: $(RREC_DATA)/queue/slots.txt
 
