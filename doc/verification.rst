@@ -171,12 +171,12 @@ rrec_split_*      pbd_rrec,      a flush or a drop of one slot in each split
                                  the previous slot's decode (``queued``),
                                  block 0 decoding with block 1 queued and
                                  the wait for block 2's buffer (``wait``),
-                                 and for a flush only, block 0 decoding with
-                                 block 1 and the slot end queued
-                                 (``ended``), and with the first block
-                                 waiting on a full queue (``blocked``);
-                                 ``rrec_split_reset`` resets with block 0
-                                 decoding and block 1 filling
+                                 block 0 waiting on a full queue
+                                 (``blocked``), and for a flush only, block
+                                 0 decoding with block 1 and the slot end
+                                 queued (``ended``). ``rrec_split_reset``
+                                 resets with block 0 decoding and block 1
+                                 filling.
 ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
                                  against a bit-true model, contexts without a
                                  buffer, early stop on and off, bad CRC, a
