@@ -1194,7 +1194,9 @@ llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_m
                                           ``flushed_unbuffered``,
                                           ``queued_items_unbuffered``,
                                           ``end_once_in_order``, ``block_in_order``,
-                                          ``block_of_next_slot``, ``drop_returns_queued``
+                                          ``block_of_next_slot``, ``drop_returns_queued``,
+                                          ``pop_end_in_order``, ``pop_block_in_order``,
+                                          ``drop_marks_head``
 flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
 out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``

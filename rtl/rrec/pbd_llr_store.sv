@@ -44,6 +44,7 @@ module pbd_llr_store
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned ROW_WORDS = LLR_WORDS;
+  // Room for the block jobs of both buffers with a slot-end item each
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE);
 
@@ -196,7 +197,8 @@ module pbd_llr_store
   pbd_dec_job_t               push_job;
   pbd_dec_job_t               head_job;
 
-  // A block job handed back without a decode holds no buffer
+  // A flushed block job holds no buffer. Only a flush reaches a slot-end
+  // item, which then reports the slot flushed.
   function automatic pbd_dec_job_t flushed(input pbd_dec_job_t job);
     pbd_dec_job_t marked;
     marked = job;
@@ -335,22 +337,28 @@ module pbd_llr_store
     end
   end
 
-  // Slot order at the push: block 0 up, then the slot-end item, whose
-  // sequence number follows the previous one
+  // Slot order at the push and at the pop: block 0 up, then the slot-end
+  // item, whose sequence number follows the previous one
   logic             end_seen_q;
   logic [SEQ_W-1:0] end_seq_q;
   logic [ CB_W-1:0] next_block_q;
+  logic             out_end_seen_q;
+  logic [SEQ_W-1:0] out_end_seq_q;
+  logic [ CB_W-1:0] out_block_q;
   logic             drop_seen_q;
   logic [SEQ_W-1:0] drop_seq_q;
   logic             dropped_buffered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      end_seen_q   <= 1'b0;
-      end_seq_q    <= '0;
-      next_block_q <= '0;
-      drop_seen_q  <= 1'b0;
-      drop_seq_q   <= '0;
+      end_seen_q     <= 1'b0;
+      end_seq_q      <= '0;
+      next_block_q   <= '0;
+      out_end_seen_q <= 1'b0;
+      out_end_seq_q  <= '0;
+      out_block_q    <= '0;
+      drop_seen_q    <= 1'b0;
+      drop_seq_q     <= '0;
     end else begin
       drop_seen_q <= drop_i.valid;
       drop_seq_q  <= drop_i.seq;
@@ -360,6 +368,13 @@ module pbd_llr_store
         next_block_q <= '0;
       end else if (push) begin
         next_block_q <= job_i.block + 1'b1;
+      end
+      if (pop && job_o.slot_end) begin
+        out_end_seen_q <= 1'b1;
+        out_end_seq_q  <= job_o.ctx.seq;
+        out_block_q    <= '0;
+      end else if (pop) begin
+        out_block_q <= job_o.block + 1'b1;
       end
     end
   end
@@ -411,6 +426,12 @@ module pbd_llr_store
   `PBD_ASSERT(block_within_code,
               (push && !job_i.slot_end) |-> (job_i.block <= job_i.ctx.code.cb_last))
   `PBD_ASSERT(drop_returns_queued, drop_seen_q |-> !dropped_buffered)
+  `PBD_ASSERT(pop_end_in_order,
+              (pop && job_o.slot_end && out_end_seen_q) |-> (job_o.ctx.seq == out_end_seq_q + 1'b1))
+  `PBD_ASSERT(pop_block_in_order, (pop && !job_o.slot_end) |-> (job_o.block == out_block_q))
+  `PBD_ASSERT(
+      drop_marks_head,
+      (job_valid_o && drop_i.valid && !job_o.slot_end && (job_o.ctx.seq == drop_i.seq)) |-> (job_o.flushed && !job_o.ctx.buf_valid))
 
   `PBD_COVER(push_on_full_queue, job_valid_i && !job_ready_o)
   `PBD_COVER(flush_with_queued_buffer, flush_i.start && (queued != '0))
