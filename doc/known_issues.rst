@@ -274,10 +274,6 @@ The limitations below are known in the design as it stands.
   pbd_track or pbd_demap reaches it only on the dropped last beat, so blocks
   completed before that beat are pushed unflushed and decoded, and only the
   report says DROPPED. This follows from reading the RTL and has no test.
-* A drop or flush while pbd_rrec drains the writes of a completed block
-  pushes that block flushed. The unit tests apply a drop and a flush while a
-  block fills, while it waits for a buffer and while it waits on a full
-  queue. None is aimed at the few cycles of the drain.
 * pbd_llr_store marks a block job that is pushed in the cycle of a drop of
   its slot. pbd_rrec already marks such a job itself, so this path is reached
   only by the llr_store proof and by no simulation.

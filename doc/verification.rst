@@ -172,9 +172,11 @@ rrec_split_*      pbd_rrec,      a flush or a drop of one slot in each split
                                  block 0 decoding with block 1 queued and
                                  the wait for block 2's buffer (``wait``),
                                  block 0 waiting on a full queue
-                                 (``blocked``), and for a flush only, block
-                                 0 decoding with block 1 and the slot end
-                                 queued (``ended``). ``rrec_split_reset``
+                                 (``blocked``), block 0 decoding with the
+                                 writes of block 1 draining (``close``), and
+                                 for a flush only, block 0 decoding with
+                                 block 1 and the slot end queued
+                                 (``ended``). ``rrec_split_reset``
                                  resets with block 0 decoding and block 1
                                  filling.
 ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC

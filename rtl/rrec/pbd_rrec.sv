@@ -664,6 +664,7 @@ module pbd_rrec
   `PBD_ASSERT(job_buffer_owned, (job_valid_o && job_o.ctx.buf_valid) |-> !owner_i[job_o.buf_idx])
   `PBD_ASSERT(end_holds_no_buffer, (job_valid_o && job_o.slot_end) |-> !job_o.ctx.buf_valid)
   `PBD_COVER(drop_while_filling, drop_hit && (state_q == ST_DATA))
+  `PBD_COVER(drop_while_draining, drop_hit && (state_q == ST_CLOSE))
   `PBD_COVER(drop_on_waiting_block, drop_hit && (state_q == ST_BLOCK))
   `PBD_COVER(wait_for_buffer, (state_q == ST_ALLOC) && (buf_free == '0) && (block_q != '0))
   `PBD_ASSERT_KNOWN(job_valid_known, job_valid_o)

@@ -40,7 +40,8 @@ module tb_rrec;
     SPLIT_QUEUED,
     SPLIT_WAIT,
     SPLIT_ENDED,
-    SPLIT_BLOCKED
+    SPLIT_BLOCKED,
+    SPLIT_CLOSE
   } split_e;
 
   // ==========================================================================
@@ -102,10 +103,11 @@ module tb_rrec;
       "wait":   split = SPLIT_WAIT;
       "ended":  split = SPLIT_ENDED;
       "blocked": split = SPLIT_BLOCKED;
+      "close":   split = SPLIT_CLOSE;
       default:  split = SPLIT_NONE;
     endcase
     if ((abort_kind != "") && ((split == SPLIT_NONE) || (abort_slot < 1))) begin
-      $fatal(1, "abort needs +split=fill|queued|wait|ended|blocked and +abort_slot of 1 or more");
+      $fatal(1, "abort needs +split=fill|queued|wait|ended|blocked|close and +abort_slot of 1 or more");
     end
   end
 
@@ -436,6 +438,12 @@ module tb_rrec;
       return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
           && queued_blocks.exists(abort_slot) && (queued_blocks[abort_slot] == 1)
           && push_time.exists(abort_slot);
+      // The last beat of block 1 is taken at the next edge, so the abort meets
+      // the drain of its writes
+      SPLIT_CLOSE:
+      return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
+          && (u_rrec.state_q == u_rrec.ST_DATA) && (u_rrec.ctx_q.seq == seq)
+          && (u_rrec.block_q == 1) && (u_rrec.left_q == NSYM_W'(1)) && llr_valid && llr_ready;
       SPLIT_BLOCKED:
       return (u_rrec.state_q == u_rrec.ST_BLOCK) && (u_rrec.ctx_q.seq == seq) && push_valid
           && !push_ready;

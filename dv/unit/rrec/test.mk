@@ -34,8 +34,9 @@ $(eval $(call vl_run,rrec_blocks_wait,rrec_sim,+data=$(RREC_DATA)/blocks +src_ga
 # decoding with block 1 filling (fill), block 0 queued behind the previous
 # slot with rate recovery waiting for a buffer (queued), block 0 decoding
 # with block 1 queued and rate recovery waiting for a buffer for block 2
-# (wait), and, for a flush only, block 0 decoding with the last block and the
-# slot end queued (ended)
+# (wait), block 0 decoding with the writes of block 1 draining (close), and,
+# for a flush only, block 0 decoding with the last block and the slot end
+# queued (ended)
 RREC_SPLIT := +data=$(RREC_DATA)/split +hold=3000 +max_cycles=600000
 $(eval $(call vl_run,rrec_split_flush_fill,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=fill))
 $(eval $(call vl_run,rrec_split_flush_queued,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=queued))
@@ -44,6 +45,8 @@ $(eval $(call vl_run,rrec_split_flush_ended,rrec_sim,$(RREC_SPLIT) +abort=flush 
 $(eval $(call vl_run,rrec_split_drop_fill,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=fill))
 $(eval $(call vl_run,rrec_split_drop_queued,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=queued))
 $(eval $(call vl_run,rrec_split_drop_wait,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=wait))
+$(eval $(call vl_run,rrec_split_flush_close,rrec_sim,$(RREC_SPLIT) +abort=flush +abort_slot=1 +split=close))
+$(eval $(call vl_run,rrec_split_drop_close,rrec_sim,$(RREC_SPLIT) +abort=drop +abort_slot=1 +split=close))
 $(eval $(call vl_run,rrec_split_reset,rrec_sim,$(RREC_SPLIT) +reset_slot=1 +reset_beat=1100))
 
 # The same with a full decoder queue and the first block waiting to be pushed
@@ -57,7 +60,7 @@ run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
 run-rrec_rate: $(RREC_DATA)/rate/slots.txt
 run-rrec_blocks run-rrec_blocks_wait: $(RREC_DATA)/blocks/slots.txt
-$(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended drop_fill drop_queued drop_wait reset): \
+$(addprefix run-rrec_split_,flush_fill flush_queued flush_wait flush_ended flush_close drop_fill drop_queued drop_wait drop_close reset): \
   $(RREC_DATA)/split/slots.txt
 run-rrec_split_flush_blocked run-rrec_split_drop_blocked: $(RREC_DATA)/queue/slots.txt
 
