@@ -85,6 +85,18 @@ def code_params(a_bits, qm, data_syms):
                 bg2=int(bg2), blocks=blocks, known=known, e_split=e_split)
 
 
+# Hand-worked segmentations (base graph 2, G large): B, then C, K', known, Zc
+HAND_WORKED = ((1281, 2, 665, 1, 72), (1392, 2, 720, 0, 72), (2513, 3, 862, 1, 88))
+
+
+def check_segmentation():
+    for b_bits, blocks, kprime, known, zc in HAND_WORKED:
+        code = code_params(b_bits - 24, 4, 4000)
+        got = (code['blocks'], code['kprime'], code['known'], code['zc'])
+        if got != (blocks, kprime, known, zc):
+            sys.exit('segmentation of B = %d gives %r' % (b_bits, got))
+
+
 def block_code(code, block):
     """One block's view: its own E_r, and known bits only in block 0."""
     view = dict(code)
@@ -325,6 +337,7 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     args = parser.parse_args()
 
+    check_segmentation()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, 'slots.txt'), 'w') as slots, \
