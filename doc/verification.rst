@@ -168,6 +168,27 @@ rrec_reset        pbd_rrec       reset in mid-traffic, next context in the
                                  first cycle after reset
 rrec_owner        pbd_llr_store  blocked decoder-side accesses trip exactly
                                  the expected ownership assertions
+rrec_blocks       pbd_rrec,      block buffers and jobs for C of 1 to 9,
+                  pbd_llr_store  uneven E_r, known bits, both base graphs,
+                                 every Qm, a block of zero LLRs, dropped
+                                 last beats inside a later block
+rrec_blocks_wait  pbd_rrec       the same with source gaps and a decoder
+                                 that holds each buffer 2,500 cycles, so
+                                 blocks wait for a buffer
+rrec_split_*      pbd_rrec,      a flush or a drop of one slot in each split
+                  pbd_llr_store  state: block 0 decoding with block 1
+                                 filling (``fill``), block 0 queued behind
+                                 the previous slot's decode (``queued``),
+                                 block 0 decoding with block 1 queued and
+                                 the wait for block 2's buffer (``wait``),
+                                 block 0 waiting on a full queue
+                                 (``blocked``), block 0 decoding with the
+                                 writes of block 1 draining (``close``), and
+                                 for a flush only, block 0 decoding with
+                                 block 1 and the slot end queued
+                                 (``ended``). ``rrec_split_reset``
+                                 resets with block 0 decoding and block 1
+                                 filling.
 ldpc_basic        pbd_ldpc       decoded bits, iterations, syndrome and CRC
                                  against a bit-true model, contexts without a
                                  buffer, early stop on and off, bad CRC, a
@@ -1066,6 +1087,17 @@ They are proof aids and have no concurrent twin. The link harness counts open
 contexts in five bits, because eight FIFO words and four core tags can each
 hold the last beat of a different context.
 
+The llr_store proof closes by k-induction at depth 3 with lemmas that read the
+queue entries, the head and the count of pbd_llr_store and the decoder's hold
+bits. They state that the queue holds a run of the pushed items in push
+order, with its head the next item the decoder side expects and its tail the
+last item pushed, that each queued or decoded buffer is the one in the holder
+model, that the flags of each entry are consistent, and that a pending drop
+has marked its slot's queued block jobs and is still open or has its slot-end
+item queued. Its cover task reaches every split state with a flush and a drop
+within 6 steps. ``make formal-llr_store`` took 122 s of wall time for both
+tasks on a shared machine.
+
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
 slot queue head that is offered while empty, an LLR release without a held
@@ -1073,7 +1105,12 @@ buffer, a flush that leaves the decoder's hold bits, a flush end that waits
 for requests to stop, a producer index of pbd_out that steps by two, a report
 address of pbd_out off its ring slot, and an abort end beat of pbd_demap
 without its last flag. The last three fail in the induction step, on the
-lemmas and on ``p_index`` for the producer index.
+lemmas and on ``p_index`` for the producer index. The two LLR store faults
+were run on the earlier harness with a two-entry queue. On the present
+harness, a drop that leaves a queued buffer with the decoder fails
+``p_owner0`` and a drop that leaves the head job unmarked fails
+``p_drop_marks``, each in a bounded check of 14 steps, and both fail the
+induction step of the proof.
 
 The proofs are listed below.
 
@@ -1088,15 +1125,31 @@ plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the ord
                                                        after their check; the count equals
                                                        descriptors fetched less contexts
                                                        issued, drops and flushes included
-llr_store     pbd_llr_store, both       abc pdr,       each owner bit matches a holder model
-              buffers and the           unbounded      (rate recovery, decoder queue,
-              two-entry queue                          decoder); a queued job names a queued
-                                                       buffer; a release of a buffer the
-                                                       decoder does not hold has no effect;
-                                                       the cycle after a flush starts both
-                                                       buffers belong to rate recovery and no
-                                                       job carries a buffer; idle only with
-                                                       both buffers in rate recovery
+llr_store     pbd_llr_store, both       smtbmc         each owner bit matches a holder model
+              buffers and the           k-induction,   (rate recovery, decoder queue,
+              four-entry queue, slots   depth 3,       decoder) that a drop of a queued
+              of one to three blocks    unbounded      job's slot returns to rate recovery;
+                                                       a queued job names a queued buffer; a
+                                                       release of a buffer the decoder does
+                                                       not hold has no effect; the cycle
+                                                       after a flush starts both buffers
+                                                       belong to rate recovery and no job
+                                                       carries a buffer; idle only with both
+                                                       buffers in rate recovery; items leave
+                                                       in push order, each once, slot-end
+                                                       items in sequence order and block
+                                                       indices in order within a slot; no
+                                                       slot-end item or flushed job holds a
+                                                       buffer; a block job of a dropped slot
+                                                       leaves flushed
+llr_store     the same                  smtbmc cover,  a flush and a drop reached in each
+cover                                   depth 24       split state at C of 2 and 3 (block 0
+                                                       decoding with block 1 filling, block 0
+                                                       queued behind the previous slot,
+                                                       block 0 decoding with block 1 queued
+                                                       and rate recovery waiting), and a
+                                                       flush with a slot of C = 2 decoding
+                                                       block 0 with the rest queued
 flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
@@ -1120,9 +1173,12 @@ The harnesses assume the following of the neighbours:
   only a waiting entry and numbers entries consecutively (checked in
   simulation by ``a_check_numbered``).
 * llr_store: rate recovery hands over only a buffer that it owns, under the
-  same index in the job and its context. Decoder releases and all buffer
-  accesses are free. The RAM wrapper is replaced by a stand-in without storage
-  whose read data are free values.
+  same index in the job and its context. It pushes, per slot, block jobs from
+  block 0 up and then one slot-end item, numbers slots consecutively, gives
+  each slot one to three blocks, and pushes only flushed block jobs without a
+  buffer once a flush or a drop of the slot has been seen. Drops, decoder
+  releases and all buffer accesses are free. The RAM wrapper is replaced by a
+  stand-in without storage whose read data are free values.
 * flush: stage activity, watchdog limits and flush requests are free. The
   bound of 31,999 cycles on the stages is the specification's flush bound less
   the cycle the sequencer needs to see them idle.
@@ -1146,7 +1202,13 @@ llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_m
                                           ``buf0_single_holder``, ``buf1_single_holder``,
                                           ``release_only_held``, ``flush_returns_both``,
                                           ``flush_clears_queue``, ``flush_job_unbuffered``,
-                                          ``idle_owned_by_rrec``
+                                          ``idle_owned_by_rrec``, ``end_unbuffered``,
+                                          ``flushed_unbuffered``,
+                                          ``queued_items_unbuffered``,
+                                          ``end_once_in_order``, ``block_in_order``,
+                                          ``block_of_next_slot``, ``drop_returns_queued``,
+                                          ``pop_end_in_order``, ``pop_block_in_order``,
+                                          ``drop_marks_head``
 flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
 out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``
