@@ -478,7 +478,7 @@ module pbd_top
 
   logic          ldpc_ctx_valid;
   logic          ldpc_ctx_ready;
-  pbd_ctx_t      ldpc_ctx;
+  pbd_dec_item_t ldpc_ctx;
   logic          ldpc_pay_valid;
   logic          ldpc_pay_ready;
   pbd_pay_beat_t ldpc_pay;
@@ -488,6 +488,7 @@ module pbd_top
     .rst_ni       (rst_sync_n),
     .bank_i       (bank),
     .flush_i      (flush),
+    .drop_i       (drop),
     .scrub_tick_i (scrub_tick),
     .init_done_o  (ldpc_init_done),
     .job_valid_i  (dec_job_valid),

@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_ldpc.sv : 128-lane layered min-sum LDPC decoder with CRC24A
+// pbd_ldpc.sv : 128-lane layered min-sum LDPC decoder, one block per job
 // ============================================================================
 
 `include "pbd_assert.svh"
@@ -13,6 +13,10 @@ module pbd_ldpc
 
     input  pbd_shadow_t [1:0] bank_i,
     input  pbd_flush_t        flush_i,
+    // Only the slot of a drop matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pbd_drop_t         drop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              scrub_tick_i,
     output logic              init_done_o,
 
@@ -26,10 +30,10 @@ module pbd_ldpc
     output pbd_llr_wr_t wr_o,
     output pbd_release_t release_o,
 
-    // Context with decode results, then payload beats
+    // Block results and slot ends, a decoded block followed by its beats
     output logic          ctx_valid_o,
     input  logic          ctx_ready_i,
-    output pbd_ctx_t      ctx_o,
+    output pbd_dec_item_t ctx_o,
     output logic          pay_valid_o,
     input  logic          pay_ready_i,
     output pbd_pay_beat_t pay_o,
@@ -56,6 +60,9 @@ module pbd_ldpc
   state_e                     state_d;
   pbd_ctx_t                   ctx_q;
   logic                       buf_q;
+  logic     [       CB_W-1:0] block_q;
+  logic                       slot_end_q;
+  logic                       crc24b_q;
   logic                       bg2_q;
   logic     [            2:0] ils_q;
   logic     [       ZC_W-1:0] zc_q;
@@ -69,12 +76,17 @@ module pbd_ldpc
   logic                       ecc_uncorrectable_q;
   logic                       syndrome_ok_q;
   logic                       flush_mark_q;
+  logic                       drop_mark_q;
   logic     [     ITER_W-1:0] iters_done_q;
   logic                       init_done;
   logic                       kill;
   logic                       accept;
   logic                       real_job;
+  logic                       job_holds;
+  logic                       job_dropped;
   logic                       flushing;
+  logic                       drop_hit;
+  logic                       abandon;
   logic     [     ITER_W-1:0] job_max_iter;
   logic                       job_early_stop;
   logic     [LAYER_CNT_W-1:0] job_layers;
@@ -83,7 +95,11 @@ module pbd_ldpc
   assign flushing = flush_i.start || flush_i.active;
   assign job_ready_o = (state_q == ST_IDLE) && init_done;
   assign accept = job_valid_i && job_ready_o;
-  assign real_job = job_i.ctx.buf_valid && (job_i.ctx.reason == RSN_NONE) && !flushing;
+  assign job_holds = job_i.ctx.buf_valid && !job_i.slot_end;
+  assign job_dropped = drop_i.valid && (drop_i.seq == job_i.ctx.seq);
+  assign real_job = job_holds && !job_i.flushed && !job_dropped && (job_i.ctx.reason == RSN_NONE)
+                  && !flushing;
+  assign drop_hit = drop_i.valid && (drop_i.seq == ctx_q.seq);
   assign job_max_iter = bank_i[job_i.ctx.epoch].max_iter;
   assign job_early_stop = bank_i[job_i.ctx.epoch].early_stop;
   assign layer_limit = job_i.ctx.code.bg2 ? LAYER_CNT_W'(BG2_LAYER_MAX)
@@ -112,7 +128,44 @@ module pbd_ldpc
   logic                        s1_valid_q;
   pbd_ldpc_edge_t              s1_edge_q;
 
-  assign shift_start = (state_q == ST_SETUP) && !setup_started_q;
+  // The reduced table is kept while the graph, lifting size and layer count
+  // stay, so only the first block of a burst waits for it
+  typedef struct packed {
+    logic                   bg2;
+    logic [2:0]             ils;
+    logic [ZC_W-1:0]        zc;
+    logic [LAYER_CNT_W-1:0] layers;
+  } table_key_t;
+
+  table_key_t table_key_q;
+  table_key_t job_key;
+  logic       table_valid_q;
+  logic       table_hit_q;
+
+  assign job_key.bg2    = job_i.ctx.code.bg2;
+  assign job_key.ils    = job_i.ctx.code.ils;
+  assign job_key.zc     = job_i.ctx.code.zc;
+  assign job_key.layers = job_layers;
+
+  assign shift_start = (state_q == ST_SETUP) && !setup_started_q && !table_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_valid_q <= 1'b0;
+      table_hit_q   <= 1'b0;
+      table_key_q   <= '0;
+    end else begin
+      if (accept) begin
+        table_hit_q <= table_valid_q && (table_key_q == job_key);
+      end
+      if (shift_start) begin
+        table_valid_q <= 1'b0;
+        table_key_q   <= {bg2_q, ils_q, zc_q, layers_q};
+      end else if ((state_q == ST_SETUP) && setup_started_q && shift_done && !kill) begin
+        table_valid_q <= 1'b1;
+      end
+    end
+  end
 
   pbd_ldpc_shift u_shift (
       .clk_i       (clk_i),
@@ -448,15 +501,14 @@ module pbd_ldpc
   // Packing and output
   // ==========================================================================
 
-  logic     pack_start;
-  logic     pack_done;
-  logic     pack_crc_ok;
-  logic     pack_busy;
-  logic     send;
-  logic     send_payload;
-  pbd_ctx_t send_ctx;
-  logic     collect_done;
-  logic     read_idle;
+  logic          pack_start;
+  logic          pack_done;
+  logic          pack_crc_ok;
+  logic          pack_busy;
+  logic          send;
+  pbd_dec_item_t send_item;
+  logic          collect_done;
+  logic          read_idle;
 
   assign read_idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
   assign pack_start = (state_q == ST_COLLECT_WAIT) && !pack_busy;
@@ -470,14 +522,14 @@ module pbd_ldpc
       .start_i       (pack_start),
       .kprime_i      (kprime_q),
       .zc_i          (zc_q),
+      .crc24b_i      (crc24b_q),
       .row_valid_i   (s3_valid_q && (s3_edge_q.mode == MODE_COLLECT)),
       .row_hard_i    (rsp_hard),
       .row_pop_o     (row_pop),
       .done_o        (pack_done),
       .crc_ok_o      (pack_crc_ok),
       .send_i        (send),
-      .send_payload_i(send_payload),
-      .send_ctx_i    (send_ctx),
+      .send_item_i   (send_item),
       .busy_o        (pack_busy),
       .ctx_valid_o   (ctx_valid_o),
       .ctx_ready_i   (ctx_ready_i),
@@ -488,39 +540,69 @@ module pbd_ldpc
   );
 
   always_comb begin
-    send_ctx                   = ctx_q;
-    send_ctx.ecc_corrected     = ctx_q.ecc_corrected || ecc_corrected_q;
-    send_ctx.ecc_uncorrectable = ctx_q.ecc_uncorrectable || ecc_uncorrectable_q;
-    send_ctx.dec.done          = 1'b1;
-    send_ctx.dec.syndrome_ok   = syndrome_ok_q;
-    send_ctx.dec.crc_ok        = pack_crc_ok;
-    send_ctx.dec.iterations    = iters_done_q;
-    send_payload               = 1'b1;
-    send                       = collect_done;
+    send_item                       = '0;
+    send_item.ctx                   = ctx_q;
+    send_item.block                 = block_q;
+    send_item.slot_end              = slot_end_q;
+    send_item.decoded               = 1'b1;
+    send_item.ctx.ecc_corrected     = ctx_q.ecc_corrected || ecc_corrected_q;
+    send_item.ctx.ecc_uncorrectable = ctx_q.ecc_uncorrectable || ecc_uncorrectable_q;
+    send_item.ctx.dec.done          = 1'b1;
+    send_item.ctx.dec.syndrome_ok   = syndrome_ok_q;
+    send_item.ctx.dec.crc_ok        = pack_crc_ok;
+    send_item.ctx.dec.iterations    = iters_done_q;
+    send                            = collect_done;
     if (state_q == ST_PASS) begin
-      send_ctx     = ctx_q;
-      send_payload = 1'b0;
-      send         = !pack_busy;
+      send_item.ctx     = ctx_q;
+      send_item.decoded = 1'b0;
+      send              = !pack_busy;
+      if (!slot_end_q) begin
+        send_item.ctx.dec       = '0;
+        send_item.ctx.buf_valid = 1'b0;
+      end
       if (flushing || flush_mark_q) begin
         if (ctx_q.reason == RSN_NONE) begin
-          send_ctx.reason = RSN_FLUSH;
+          send_item.ctx.reason = RSN_FLUSH;
         end
-        send_ctx.buf_valid = 1'b0;
+        send_item.ctx.buf_valid = 1'b0;
       end
     end
   end
 
-  assign release_o.valid   = collect_done && !flushing;
-  assign release_o.buf_idx = buf_q;
+  // A buffer goes back after its decode, at once for a block that is not
+  // decoded, or when a dropped slot's job is abandoned. In a flush the store
+  // takes both buffers back itself.
+  logic release_unread;
+
+  assign release_unread = accept && job_holds && !real_job;
+
+  assign release_o.valid   = (collect_done || release_unread || abandon) && !flushing;
+  assign release_o.buf_idx = release_unread ? job_i.buf_idx : buf_q;
 
   // ==========================================================================
   // Control
   // ==========================================================================
 
   logic decode_end;
+  logic dropping;
 
   assign decode_end = upd_iter_done
                     && ((early_stop_q && upd_iter_clean) || (iters_done_q + 1'b1 == max_iter_q));
+  assign dropping = drop_mark_q || drop_hit;
+
+  // A dropped slot's job stops at the end of the layer in flight, or at once
+  // outside the iterations. The release and the kill share the cycle.
+  always_comb begin
+    abandon = 1'b0;
+    if (dropping && !flush_i.start) begin
+      unique case (state_q)
+        ST_SETUP, ST_CHECK, ST_COLLECT_WAIT: abandon = 1'b1;
+        ST_DECODE:  abandon = upd_layer_done || decode_end;
+        ST_COLLECT: abandon = !collect_done;
+        default:    abandon = 1'b0;
+      endcase
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -532,7 +614,7 @@ module pbd_ldpc
         end
       end
       ST_SETUP: begin
-        if (setup_started_q && shift_done) begin
+        if (table_hit_q || (setup_started_q && shift_done)) begin
           state_d = ST_DECODE;
         end
       end
@@ -565,6 +647,11 @@ module pbd_ldpc
       default: state_d = ST_IDLE;
     endcase
 
+    if (abandon) begin
+      kill    = 1'b1;
+      state_d = ST_PASS;
+    end
+
     // Flush abandons the job and reports its context as flushed
     if (flush_i.start) begin
       kill = 1'b1;
@@ -580,6 +667,7 @@ module pbd_ldpc
       setup_started_q     <= 1'b0;
       iters_done_q        <= '0;
       flush_mark_q        <= 1'b0;
+      drop_mark_q         <= 1'b0;
       syndrome_ok_q       <= 1'b0;
       ecc_corrected_q     <= 1'b0;
       ecc_uncorrectable_q <= 1'b0;
@@ -590,6 +678,7 @@ module pbd_ldpc
       if (accept) begin
         iters_done_q        <= '0;
         flush_mark_q        <= flushing;
+        drop_mark_q         <= 1'b0;
         syndrome_ok_q       <= 1'b0;
         ecc_corrected_q     <= 1'b0;
         ecc_uncorrectable_q <= 1'b0;
@@ -600,6 +689,12 @@ module pbd_ldpc
         end
         if (flush_i.start && (state_q != ST_IDLE)) begin
           flush_mark_q <= 1'b1;
+        end
+        if (drop_hit && (state_q != ST_IDLE) && (state_q != ST_PASS)) begin
+          drop_mark_q <= 1'b1;
+        end
+        if (abandon) begin
+          drop_mark_q <= 1'b0;
         end
         if ((state_q == ST_CHECK) && (state_d == ST_COLLECT_WAIT)) begin
           syndrome_ok_q <= !check_fail_q;
@@ -620,6 +715,9 @@ module pbd_ldpc
     if (accept) begin
       ctx_q        <= job_i.ctx;
       buf_q        <= job_i.buf_idx;
+      block_q      <= job_i.block;
+      slot_end_q   <= job_i.slot_end;
+      crc24b_q     <= (job_i.ctx.code.cb_last != '0);
       bg2_q        <= job_i.ctx.code.bg2;
       ils_q        <= job_i.ctx.code.ils;
       zc_q         <= job_i.ctx.code.zc;
@@ -649,6 +747,9 @@ module pbd_ldpc
   `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
   `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
+  `PBD_ASSERT(no_access_after_abandon, (state_q == ST_PASS) |-> !wr_o.valid && !rd_o.valid)
+  `PBD_ASSERT(slot_end_not_decoded, (state_q != ST_IDLE && state_q != ST_PASS) |-> !slot_end_q)
+  `PBD_ASSERT(block_in_burst, accept && !job_i.slot_end |-> job_i.block <= job_i.ctx.code.cb_last)
   `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
                                     pay_valid_o, job_ready_o})
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_ldpc_pack.sv : hard-decision packing, CRC24A check and output
+// pbd_ldpc_pack.sv : hard-decision packing, block CRC check and output
 // ============================================================================
 
 `include "pbd_assert.svh"
@@ -16,21 +16,21 @@ module pbd_ldpc_pack
     input  logic             start_i,
     input  logic [  K_W-1:0] kprime_i,
     input  logic [ ZC_W-1:0] zc_i,
+    input  logic             crc24b_i,
     input  logic             row_valid_i,
     input  logic [LANES-1:0] row_hard_i,
     output logic             row_pop_o,
     output logic             done_o,
     output logic             crc_ok_o,
 
-    // Hand-over of a context, with or without the staged payload
-    input  logic     send_i,
-    input  logic     send_payload_i,
-    input  pbd_ctx_t send_ctx_i,
-    output logic     busy_o,
+    // Hand-over of an item, with the staged payload if it was decoded
+    input  logic          send_i,
+    input  pbd_dec_item_t send_item_i,
+    output logic          busy_o,
 
     output logic          ctx_valid_o,
     input  logic          ctx_ready_i,
-    output pbd_ctx_t      ctx_o,
+    output pbd_dec_item_t ctx_o,
     output logic          pay_valid_o,
     input  logic          pay_ready_i,
     output pbd_pay_beat_t pay_o
@@ -48,26 +48,27 @@ module pbd_ldpc_pack
 
   localparam int unsigned CRC_IN_W = CRC_W + PAY_WORD_W;
 
-  // Serial CRC24A over 64 stream bits, bit 0 first, evaluated only for the
-  // constant matrix below
-  function automatic logic [CRC_W-1:0] crc_serial(input logic [CRC_IN_W-1:0] state_bits);
+  // Serial CRC over 64 stream bits, bit 0 first, evaluated only for the
+  // constant matrices below
+  function automatic logic [CRC_W-1:0] crc_serial(input logic [CRC_W-1:0] poly,
+                                                  input logic [CRC_IN_W-1:0] state_bits);
     logic [CRC_W-1:0] state;
     logic             feedback;
     state = state_bits[CRC_IN_W-1:PAY_WORD_W];
     for (int unsigned n = 0; n < PAY_WORD_W; n++) begin
       feedback = state[CRC_W-1] ^ state_bits[n];
-      state    = {state[CRC_W-2:0], 1'b0} ^ (feedback ? CRC24A_POLY : '0);
+      state    = {state[CRC_W-2:0], 1'b0} ^ (feedback ? poly : '0);
     end
     return state;
   endfunction
 
   // Row i selects the {crc, word} bits whose sum is bit i of the next CRC
-  function automatic logic [CRC_W-1:0][CRC_IN_W-1:0] crc_rows();
+  function automatic logic [CRC_W-1:0][CRC_IN_W-1:0] crc_rows(input logic [CRC_W-1:0] poly);
     logic [CRC_W-1:0][CRC_IN_W-1:0] rows;
     logic [CRC_W-1:0]               column;
     rows = '0;
     for (int unsigned j = 0; j < CRC_IN_W; j++) begin
-      column = crc_serial(CRC_IN_W'(1) << j);
+      column = crc_serial(poly, CRC_IN_W'(1) << j);
       for (int unsigned i = 0; i < CRC_W; i++) begin
         rows[i][j] = column[i];
       end
@@ -75,13 +76,15 @@ module pbd_ldpc_pack
     return rows;
   endfunction
 
-  localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC_ROWS = crc_rows();
+  localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC24A_ROWS = crc_rows(CRC24A_POLY);
+  localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC24B_ROWS = crc_rows(CRC24B_POLY);
 
-  function automatic logic [CRC_W-1:0] crc_word(input logic [CRC_W-1:0] crc,
+  // CRC24A for a single block, CRC24B for each block of a segmented burst
+  function automatic logic [CRC_W-1:0] crc_word(input logic crc24b, input logic [CRC_W-1:0] crc,
                                                 input logic [PAY_WORD_W-1:0] bits);
     logic [CRC_W-1:0] next;
     for (int unsigned i = 0; i < CRC_W; i++) begin
-      next[i] = ^(CRC_ROWS[i] &{crc, bits});
+      next[i] = crc24b ? ^(CRC24B_ROWS[i] & {crc, bits}) : ^(CRC24A_ROWS[i] & {crc, bits});
     end
     return next;
   endfunction
@@ -134,6 +137,7 @@ module pbd_ldpc_pack
   logic [     ZC_W-1:0]                 zc_q;
   logic [PAY_IDX_W-1:0]                 words_q;
   logic [    CRC_W-1:0]                 crc_q;
+  logic                                 crc24b_q;
   logic                                 emit;
   logic [     ZC_W-1:0]                 take;
   logic [    LANES-1:0]                 take_mask;
@@ -158,6 +162,7 @@ module pbd_ldpc_pack
       zc_q      <= '0;
       words_q   <= '0;
       crc_q     <= '0;
+      crc24b_q  <= 1'b0;
     end else if (kill_i) begin
       collect_q <= 1'b0;
     end else if (start_i) begin
@@ -167,10 +172,11 @@ module pbd_ldpc_pack
       zc_q      <= zc_i;
       words_q   <= '0;
       crc_q     <= '0;
+      crc24b_q  <= crc24b_i;
     end else if (emit) begin
       fill_q  <= (fill_q >= FILL_W'(PAY_WORD_W)) ? fill_q - FILL_W'(PAY_WORD_W) : '0;
       words_q <= words_q + 1'b1;
-      crc_q   <= crc_word(crc_q, acc_q[PAY_WORD_W-1:0]);
+      crc_q   <= crc_word(crc24b_q, crc_q, acc_q[PAY_WORD_W-1:0]);
     end else if (absorb) begin
       fill_q   <= fill_q + FILL_W'(take);
       remain_q <= remain_q - K_W'(take);
@@ -200,7 +206,7 @@ module pbd_ldpc_pack
   send_state_e                 send_state_q;
   logic        [PAY_IDX_W-1:0] beat_q;
   logic        [PAY_IDX_W-1:0] beats_q;
-  pbd_ctx_t                    ctx_q;
+  pbd_dec_item_t               item_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,7 +219,7 @@ module pbd_ldpc_pack
           if (send_i) begin
             send_state_q <= SEND_CTX;
             beat_q       <= '0;
-            beats_q      <= send_payload_i ? words_q : '0;
+            beats_q      <= send_item_i.decoded ? words_q : '0;
           end
         end
         SEND_CTX: begin
@@ -236,12 +242,12 @@ module pbd_ldpc_pack
 
   always_ff @(posedge clk_i) begin
     if (send_i && (send_state_q == SEND_IDLE)) begin
-      ctx_q <= send_ctx_i;
+      item_q <= send_item_i;
     end
   end
 
   assign ctx_valid_o = (send_state_q == SEND_CTX);
-  assign ctx_o       = ctx_q;
+  assign ctx_o       = item_q;
   assign pay_valid_o = (send_state_q == SEND_PAY);
   assign pay_o.data  = stage_q[beat_q];
   assign pay_o.last  = (beat_q == beats_q - 1'b1);

@@ -149,13 +149,17 @@ package pbd_pkg;
   localparam int unsigned LAYER_W       = 6;
   localparam int unsigned MAX_ITER      = 32;
   localparam int unsigned ITER_W        = 6;
-  localparam int unsigned A_W           = 12;
+  localparam int unsigned A_W           = 14;
   localparam int unsigned K_W           = 12;
   localparam int unsigned NCB_W         = 14;
   localparam int unsigned E_W           = 15;
   localparam int unsigned CRC_W         = 24;
   localparam logic [CRC_W-1:0] CRC24A_POLY = 24'h864CFB;
   localparam int unsigned MAX_KPRIME    = 2816;
+  localparam int unsigned CB_W          = 4;
+  localparam int unsigned MAX_CB        = 9;
+  localparam int unsigned KCB_BG1       = 2816;
+  localparam int unsigned KCB_BG2       = 1280;
   localparam int unsigned PAY_WORD_W    = 64;
   localparam int unsigned PAY_SLOT_BYTES = 512;
   localparam int unsigned LLR_RD_LAT    = 2;
@@ -176,6 +180,9 @@ package pbd_pkg;
     logic [NSYM_W-1:0] data_syms;
     logic [2:0]        qm;
     logic [LAYER_W-1:0] layers;
+    logic [CB_W-1:0]    cb_last;
+    logic [3:0]         known;
+    logic [CB_W-1:0]    e_split;
   } pbd_code_t;
 
   // ==========================================================================
@@ -186,7 +193,7 @@ package pbd_pkg;
     logic              parity;
     logic [14:0]       user_tag;
     logic [15:0]       superframe;
-    logic [11:0]       rsvd1;
+    logic [9:0]        rsvd1;
     logic [A_W-1:0]    a_bits;
     logic [1:0]        rv;
     logic              contention;
@@ -325,8 +332,11 @@ package pbd_pkg;
   } pbd_pay_beat_t;
 
   typedef struct packed {
-    pbd_ctx_t ctx;
-    logic     buf_idx;
+    pbd_ctx_t        ctx;
+    logic            buf_idx;
+    logic [CB_W-1:0] block;
+    logic            slot_end;
+    logic            flushed;
   } pbd_dec_job_t;
 
   // ==========================================================================
@@ -558,6 +568,7 @@ package pbd_pkg;
     logic [AXI_ADDR_W-1:0]         rpt_base;
     logic [AXI_ADDR_W-1:0]         pay_base;
     logic [15:0]                   ring_size;
+    logic [1:0]                    pay_slot;
     logic [MF_SETS-1:0][MF_UNIQUE-1:0][MF_COEF_W-1:0] mf_coef;
     logic [STAGES-1:0][31:0]       wdog_limit;
     logic [31:0]                   scrub_interval;
@@ -617,13 +628,31 @@ package pbd_pkg;
   localparam int unsigned ECC_RAMS        = INGEST_ECC_RAMS + LLR_ECC_RAMS + LDPC_ECC_RAMS;
 
   // ==========================================================================
+  // Decoder to output stage
+  // ==========================================================================
+
+  // Per-block CRC of a segmented burst
+  localparam logic [CRC_W-1:0] CRC24B_POLY = 24'h800063;
+
+  // One item per block job, then one per slot end. A block item carries the
+  // block's own results in ctx.dec and its ECC flags in ctx, and is followed
+  // by ceil(K' / 64) payload beats only if it was decoded.
+  typedef struct packed {
+    pbd_ctx_t        ctx;
+    logic [CB_W-1:0] block;
+    logic            slot_end;
+    logic            decoded;
+  } pbd_dec_item_t;
+
+  // ==========================================================================
   // Report (256 bits, word 0 in bits 63:0)
   // ==========================================================================
 
   typedef struct packed {
     // word 3
-    logic [3:0]         rsvd3;
-    logic [A_W-1:0]     a_bits;
+    logic [7:0]         rsvd3;
+    logic [CB_W-1:0]    cb_last;
+    logic [CB_W-1:0]    cb_failed;
     logic [15:0]        second;
     logic [15:0]        peak;
     logic [15:0]        ring_index;

@@ -6,8 +6,10 @@
 
 Code blocks are encoded with the py3gpp TS 38.212 base graphs, sent as BPSK
 over AWGN, quantized to 6-bit channel LLRs and laid out as LLR buffer rows.
-The expected results come from a layered normalized min-sum model written
-here from the decoder specification. Usage:
+Bursts of several code blocks are segmented here by the rules of the
+interface specification, and py3gpp is called per block only. The expected
+results come from a layered normalized min-sum model written here from the
+decoder specification. Usage:
 ldpc_cases.py <test> <output file> <ROM file>
 """
 
@@ -33,6 +35,12 @@ LLR_WORD_LANES = 8
 KIND_DATA = 0
 KIND_EMPTY = 1
 KIND_REJECTED = 2
+KIND_FLUSHED = 3
+KIND_SLOT_END = 4
+
+# Segmentation figures from the interface specification
+KCB = {0: 2816, 1: 1280}
+CRC_BITS = 24
 
 
 # ============================================================================
@@ -54,15 +62,59 @@ def base_graph(bg2, zc):
     return _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
 
 
-def crc24a_ok(bits):
-    padded = nrCRCEncode(np.asarray(bits[:-24], dtype=int), "24A")[:, 0]
+def crc_ok(bits, kind):
+    padded = nrCRCEncode(np.asarray(bits[:-24], dtype=int), kind)[:, 0]
     return bool(np.array_equal(padded[-24:], np.asarray(bits[-24:], dtype=int)))
 
 
-def encode(bg2, zc, kprime, rng, crc_good=True):
+def segment(a_bits, bg2):
+    """C, K', known bits, Zc and the blocks' share of the B bits."""
+    b_bits = a_bits + CRC_BITS
+    if b_bits <= KCB[bg2]:
+        blocks, kprime, known = 1, b_bits, 0
+    else:
+        blocks = -(-b_bits // (KCB[bg2] - CRC_BITS))
+        kprime = -(-(b_bits + CRC_BITS * blocks) // blocks)
+        known = blocks * kprime - b_bits - CRC_BITS * blocks
+    if not bg2:
+        k_b = 22
+    elif blocks > 1 or b_bits > 640:
+        k_b = 10
+    elif b_bits > 560:
+        k_b = 9
+    elif b_bits > 192:
+        k_b = 8
+    else:
+        k_b = 6
+    sizes = sorted({z for group in getZarray() for z in group if z <= 128})
+    zc = min(z for z in sizes if k_b * z >= kprime)
+    return blocks, kprime, known, zc
+
+
+def burst_blocks(a_bits, bg2, rng):
+    """Code block bits c_0 .. c_{K'-1} of every block of one burst."""
+    blocks, kprime, known, _ = segment(a_bits, bg2)
+    sequence = nrCRCEncode(rng.integers(0, 2, a_bits), "24A")[:, 0].astype(int)
+    if blocks == 1:
+        return [sequence]
+    result = []
+    start = 0
+    for block in range(blocks):
+        lead = known if block == 0 else 0
+        share = kprime - CRC_BITS - lead
+        bits = np.concatenate([np.zeros(lead, dtype=int), sequence[start:start + share]])
+        start += share
+        result.append(nrCRCEncode(bits, "24B")[:, 0].astype(int))
+    assert start == sequence.size
+    return result
+
+
+def encode(bg2, zc, kprime, rng, crc_good=True, block=None):
     """Code block c (all columns) with payload, CRC24A and zero fillers."""
-    payload = rng.integers(0, 2, kprime - 24)
-    block = nrCRCEncode(payload, "24A")[:, 0].astype(int)
+    if block is None:
+        payload = rng.integers(0, 2, kprime - 24)
+        block = nrCRCEncode(payload, "24A")[:, 0].astype(int)
+    block = np.array(block, dtype=int)
     if not crc_good:
         block[-1] ^= 1
     sys_cols = systematic_columns(bg2)
@@ -78,7 +130,7 @@ def encode(bg2, zc, kprime, rng, crc_good=True):
     return code
 
 
-def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng):
+def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng, known=0):
     """LLR buffer rows: lane l of row r holds bit r * Zc + l."""
     sys_cols = systematic_columns(bg2)
     cols_tx = sys_cols + layers
@@ -91,7 +143,7 @@ def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng):
         if 2 <= row < cols_tx:
             values = llr[row * zc:(row + 1) * zc]
         rows[row, :zc] = values
-    for bit in range(kprime, sys_cols * zc):
+    for bit in list(range(known)) + list(range(kprime, sys_cols * zc)):
         rows[bit // zc, bit % zc] = FILLER
     return rows
 
@@ -242,9 +294,31 @@ def case_list(test, rng):
 
     def add(**fields):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
-                    snr=4.0, crc_good=True, inject=None, erase=None, kprime=None)
+                    snr=4.0, crc_good=True, inject=None, erase=None, kprime=None,
+                    slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None)
         base.update(fields)
         cases.append(base)
+
+    def add_burst(a_bits, bg2, layers, snr=8.0, max_iter=6, early_stop=1, weak=None,
+                  bad_crc=None, flushed_from=None, drop_at=0, reason_end=KIND_SLOT_END):
+        """Every block job of one burst, then its slot end.
+
+        weak decodes one block at low SNR, bad_crc flips one block's last
+        CRC24B bit, flushed_from hands the blocks from there on back unread,
+        and drop_at drops the slot that many cycles after block 0 is taken.
+        """
+        slot = len(cases)
+        blocks = burst_blocks(a_bits, bg2, rng)
+        count, kprime, known, zc = segment(a_bits, bg2)
+        for block, bits in enumerate(blocks):
+            if flushed_from is not None and block >= flushed_from:
+                add(kind=KIND_FLUSHED, slot=slot, block=block, cb_last=count - 1)
+                continue
+            add(bg2=bg2, zc=zc, layers=layers, kprime=kprime, bits=bits, slot=slot, block=block,
+                cb_last=count - 1, known=known if block == 0 else 0,
+                snr=-4.0 if block == weak else snr, max_iter=max_iter, early_stop=early_stop,
+                crc_good=block != bad_crc, drop_at=drop_at if block == 0 else 0)
+        add(kind=reason_end, slot=slot, cb_last=count - 1)
 
     if test == "ldpc_basic":
         add(bg2=1, zc=16, layers=8, snr=6.0)
@@ -292,11 +366,39 @@ def case_list(test, rng):
             if rng.random() < 0.4:
                 add(kind=KIND_EMPTY)
     elif test == "ldpc_budget":
+        # Back-to-back blocks of two-block bursts at Zc = 72 (A = 1,260 and
+        # 1,261, the second with a known bit) and Zc = 128 (A = 2,400)
+        add_burst(1260, 1, 42, snr=-3.0, max_iter=20, early_stop=0)
+        add_burst(1261, 1, 42, snr=-3.0, max_iter=20, early_stop=0)
+        add_burst(2400, 1, 42, snr=-9.0, max_iter=20, early_stop=0)
         add(bg2=1, zc=128, layers=42, snr=-3.0, max_iter=20, early_stop=0)
         add(bg2=1, zc=128, layers=42, snr=-9.0, max_iter=20, early_stop=0)
         add(bg2=0, zc=128, layers=13, snr=-3.0, max_iter=20, early_stop=0)
         add(bg2=1, zc=3, layers=42, snr=-3.0, max_iter=20, early_stop=0)
         add(bg2=0, zc=2, layers=13, snr=-3.0, max_iter=20, early_stop=0)
+    elif test == "ldpc_blocks":
+        # C = 1, then C = 2 to 9 over both graphs with every known-bit count
+        # from 0 to 4, one weak block, one bad CRC24B and flushed tails
+        add_burst(1000, 1, 6)
+        add_burst(1261, 1, 8)
+        add_burst(3001, 0, 6, snr=10.0)
+        add_burst(2700, 1, 6, weak=1, max_iter=4)
+        add_burst(3900, 1, 5, bad_crc=2)
+        add_burst(5002, 1, 4, flushed_from=3)
+        add_burst(6300, 0, 4, snr=10.0)
+        add_burst(7000, 1, 4, flushed_from=0, reason_end=KIND_REJECTED)
+        add_burst(8500, 1, 4)
+        add_burst(10100, 1, 8)
+    elif test == "ldpc_drop":
+        # A drop of the running block's slot, its later blocks already
+        # flushed by rate recovery, then bursts that must decode
+        add_burst(1261, 1, 42, snr=-3.0, max_iter=12, early_stop=0, drop_at=400,
+                  flushed_from=1, reason_end=KIND_REJECTED)
+        add_burst(2700, 1, 10, max_iter=4)
+        add_burst(2500, 1, 42, snr=-3.0, max_iter=12, early_stop=0, drop_at=2500,
+                  flushed_from=2, reason_end=KIND_REJECTED)
+        add_burst(2000, 1, 30, drop_at=30, reason_end=KIND_REJECTED)
+        add_burst(1800, 1, 8)
     else:
         raise ValueError(f"unknown test {test}")
     return cases
@@ -309,33 +411,36 @@ def case_list(test, rng):
 def main():
     test, out_path, rom_path = sys.argv[1], sys.argv[2], sys.argv[3]
     seeds = {"ldpc_basic": 101, "ldpc_sweep": 202, "ldpc_budget": 303, "ldpc_flush": 404,
-             "ldpc_reset": 505}
+             "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707}
     rng = np.random.default_rng(seeds[test])
     order = rom_order(rom_path)
     cases = case_list(test, rng)
     lines = [f"{len(cases)}"]
     for case in cases:
+        slot_fields = (f"{case['slot']} {case['block']} {case['cb_last']} {case['known']} "
+                       f"{case['drop_at']}")
         if case["kind"] != KIND_DATA:
-            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0")
+            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 {slot_fields}")
             continue
         bg2, zc = case["bg2"], case["zc"]
         ils = lifting_set(zc)
         kprime = case["kprime"] or kprime_for(bg2, zc, rng)
         max_iter = case["max_iter"] if case["max_iter"] else 32
-        code = encode(bg2, zc, kprime, rng, case["crc_good"])
-        rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng)
+        code = encode(bg2, zc, kprime, rng, case["crc_good"], case["bits"])
+        rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng,
+                            case["known"])
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
                                                case["early_stop"], order, case["inject"],
                                                case["erase"])
-        crc_ok = crc24a_ok(hard[:kprime])
+        block_crc_ok = crc_ok(hard[:kprime], "24B" if case["cb_last"] else "24A")
         words = payload_words(hard[:kprime])
         inject = case["inject"] or (0, 0, 0)
         erase = case["erase"] or (0, 0, 0)
         lines.append(
             f"{KIND_DATA} {bg2} {ils} {zc} {kprime} {case['layers']} {case['max_iter']} "
             f"{case['early_stop']} {1 if case['inject'] else 0} {inject[0]} {inject[1]} "
-            f"{inject[2]} {iterations} {int(syndrome_ok)} {int(crc_ok)} "
-            f"{erase[0]} {erase[1]} {erase[2]}")
+            f"{inject[2]} {iterations} {int(syndrome_ok)} {int(block_crc_ok)} "
+            f"{erase[0]} {erase[1]} {erase[2]} {slot_fields}")
         for row in range(ROWS):
             value = 0
             for lane in range(LANES):
@@ -343,8 +448,10 @@ def main():
             lines.append(f"{value:0256x}")
         lines.append(f"{len(words)}")
         lines.extend(f"{word:016x}" for word in words)
-        print(f"{test}: BG{2 if bg2 else 1} Zc={zc} K'={kprime} layers={case['layers']} "
-              f"iterations={iterations} syndrome_ok={int(syndrome_ok)} crc_ok={int(crc_ok)}"
+        print(f"{test}: slot {case['slot']} block {case['block']} of {case['cb_last'] + 1} "
+              f"BG{2 if bg2 else 1} Zc={zc} K'={kprime} known={case['known']} "
+              f"layers={case['layers']} iterations={iterations} "
+              f"syndrome_ok={int(syndrome_ok)} crc_ok={int(block_crc_ok)}"
               f"{' erase ' + str(case['erase']) if case['erase'] else ''}")
     with open(out_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")

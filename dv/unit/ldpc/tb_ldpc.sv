@@ -8,23 +8,29 @@ module tb_ldpc;
   localparam int unsigned CODE_W = 72;
   localparam int unsigned MAX_WORDS = 64;
   localparam int unsigned ITER_BUDGET = 500;
-  localparam int unsigned DECODE_BUDGET = 11000;
+  localparam int unsigned JOB_BUDGET = 10400;
+  localparam int unsigned DROP_BOUND = 200;
+  localparam int unsigned FIELDS = 23;
 
   typedef enum int {
     KIND_DATA     = 0,
     KIND_EMPTY    = 1,
-    KIND_REJECTED = 2
+    KIND_REJECTED = 2,
+    KIND_FLUSHED  = 3,
+    KIND_SLOT_END = 4
   } kind_e;
 
   typedef struct {
-    pbd_ctx_t    ctx;
-    pbd_ctx_t    flushed;
-    bit          may_flush;
-    bit          must_flush;
-    bit          record_fault;
-    bit          data;
-    int          words;
-    logic [63:0] payload[MAX_WORDS];
+    pbd_dec_item_t item;
+    pbd_dec_item_t flushed;
+    pbd_dec_item_t dropped;
+    bit            may_flush;
+    bit            must_flush;
+    bit            may_drop;
+    bit            record_fault;
+    bit            data;
+    int            words;
+    logic [63:0]   payload[MAX_WORDS];
   } expect_t;
 
   // ==========================================================================
@@ -35,6 +41,7 @@ module tb_ldpc;
   logic                                 rst_n;
   pbd_shadow_t      [              1:0] bank;
   pbd_flush_t                           flush;
+  pbd_drop_t                            drop;
   logic                                 init_done;
   logic                                 job_valid;
   logic                                 job_ready;
@@ -45,7 +52,7 @@ module tb_ldpc;
   pbd_release_t                         release_buf;
   logic                                 ctx_valid;
   logic                                 ctx_ready;
-  pbd_ctx_t                             ctx;
+  pbd_dec_item_t                        ctx;
   logic                                 pay_valid;
   logic                                 pay_ready;
   pbd_pay_beat_t                        pay;
@@ -63,6 +70,7 @@ module tb_ldpc;
       .rst_ni      (rst_n),
       .bank_i      (bank),
       .flush_i     (flush),
+      .drop_i      (drop),
       .scrub_tick_i(scrub_tick),
       .init_done_o (init_done),
       .job_valid_i (job_valid),
@@ -181,6 +189,8 @@ module tb_ldpc;
   // ==========================================================================
 
   expect_t expect_q          [$];
+  int      job_drop_at;
+  longint  presented_at;
   int      bp_percent;
   int      budget_test;
   int      total_jobs;
@@ -204,7 +214,7 @@ module tb_ldpc;
   initial begin
     string                   path;
     int                      count;
-    int                      fields   [18];
+    int                      fields   [FIELDS];
     logic  [LANES*APP_W-1:0] row_bits;
 
     if (!$value$plusargs("cases=%s", path)) begin
@@ -228,6 +238,7 @@ module tb_ldpc;
     job           = '0;
     bank          = '0;
     flush         = '0;
+    drop          = '0;
     owned[0]      = 1'b0;
     owned[1]      = 1'b0;
     cycle         = 0;
@@ -252,13 +263,15 @@ module tb_ldpc;
       pbd_ctx_t job_ctx;
       int       words;
 
-      for (int field = 0; field < 18; field++) begin
+      for (int field = 0; field < FIELDS; field++) begin
         void'($fscanf(fd, "%d", fields[field]));
       end
 
       job_ctx               = '0;
-      job_ctx.seq           = SEQ_W'(index);
-      job_ctx.epoch         = index[0];
+      job_ctx.seq           = SEQ_W'(fields[18]);
+      job_ctx.epoch         = fields[18][0];
+      job_ctx.code.cb_last  = CB_W'(fields[20]);
+      job_ctx.code.known    = 4'(fields[21]);
       job_ctx.desc.user_tag = 15'($urandom);
       job_ctx.est.freq      = 16'($urandom);
       job_ctx.reason        = RSN_NONE;
@@ -290,32 +303,56 @@ module tb_ldpc;
           void'($fscanf(fd, "%h", exp.payload[word]));
         end
 
-        exp.ctx                        = job_ctx;
-        exp.ctx.dec.done               = 1'b1;
-        exp.ctx.dec.iterations         = ITER_W'(fields[12]);
-        exp.ctx.dec.syndrome_ok        = fields[13][0];
-        exp.ctx.dec.crc_ok             = fields[14][0];
-        exp.ctx.ecc_uncorrectable      = fields[8][0] || (fields[16] != 0);
+        exp.item                       = '0;
+        exp.item.ctx                   = job_ctx;
+        exp.item.block                 = CB_W'(fields[19]);
+        exp.item.decoded               = 1'b1;
+        exp.item.ctx.dec.done          = 1'b1;
+        exp.item.ctx.dec.iterations    = ITER_W'(fields[12]);
+        exp.item.ctx.dec.syndrome_ok   = fields[13][0];
+        exp.item.ctx.dec.crc_ok        = fields[14][0];
+        exp.item.ctx.ecc_uncorrectable = fields[8][0] || (fields[16] != 0);
         exp.record_fault               = fields[8][0];
-        exp.ctx.ecc_corrected          = (index % 4 == 1);
+        exp.item.ctx.ecc_corrected     = (index % 4 == 1);
 
         bank[job_ctx.epoch].max_iter   = ITER_W'(fields[6]);
         bank[job_ctx.epoch].early_stop = fields[7][0];
         owned[next_buf]                = 1'b1;
         next_buf                       = 1 - next_buf;
+      end else if (fields[0] == KIND_FLUSHED) begin
+        // Handed back unread, so the buffer contents do not matter
+        while (owned[next_buf]) begin
+          @(posedge clk);
+        end
+        job_ctx.buf_idx         = next_buf[0];
+        owned[next_buf]         = 1'b1;
+        next_buf                = 1 - next_buf;
+        exp.item                = '0;
+        exp.item.ctx            = job_ctx;
+        exp.item.ctx.buf_valid  = 1'b0;
+        exp.item.block          = CB_W'(fields[19]);
       end else begin
         job_ctx.buf_valid = 1'b0;
         if (fields[0] == KIND_REJECTED) begin
           job_ctx.reason = RSN_UNSUPPORTED;
         end
-        exp.ctx = job_ctx;
+        exp.item          = '0;
+        exp.item.ctx      = job_ctx;
+        exp.item.slot_end = 1'b1;
       end
 
-      exp.flushed           = job_ctx;
-      exp.flushed.reason    = RSN_FLUSH;
-      exp.flushed.buf_valid = 1'b0;
-      exp.may_flush         = 1'b0;
-      exp.must_flush        = 1'b0;
+      exp.flushed                   = exp.item;
+      exp.flushed.decoded           = 1'b0;
+      exp.flushed.ctx.reason        = (job_ctx.reason == RSN_NONE) ? RSN_FLUSH : job_ctx.reason;
+      exp.flushed.ctx.buf_valid     = 1'b0;
+      exp.flushed.ctx.dec           = '0;
+      exp.flushed.ctx.ecc_corrected = 1'b0;
+      exp.flushed.ctx.ecc_uncorrectable = 1'b0;
+      exp.dropped                   = exp.flushed;
+      exp.dropped.ctx.reason        = job_ctx.reason;
+      exp.may_flush                 = 1'b0;
+      exp.must_flush                = 1'b0;
+      exp.may_drop                  = 1'b0;
       // Most jobs wait for the end of a flush, the others arrive during it
       if ($urandom_range(3) != 0) begin
         while (flush.active) begin
@@ -324,10 +361,15 @@ module tb_ldpc;
       end
       expect_q.push_back(exp);
       @(negedge clk);
-      job.ctx     = job_ctx;
-      job.buf_idx = job_ctx.buf_idx;
-      job_valid   = 1'b1;
-      presenting  = 1'b1;
+      job.ctx      = job_ctx;
+      job.buf_idx  = job_ctx.buf_idx;
+      job.block    = CB_W'(fields[19]);
+      job.slot_end = (fields[0] != KIND_DATA) && (fields[0] != KIND_FLUSHED);
+      job.flushed  = (fields[0] == KIND_FLUSHED);
+      job_drop_at  = fields[22];
+      presented_at = cycle;
+      job_valid    = 1'b1;
+      presenting   = 1'b1;
       do begin
         @(negedge clk);
       end while (!accepted);
@@ -351,6 +393,57 @@ module tb_ldpc;
         $display("job %0d accepted during a flush at cycle %0d", index, cycle);
         expect_q[$].must_flush = 1'b1;
         owned[job.ctx.buf_idx] = owned[job.ctx.buf_idx] && !job.ctx.buf_valid;
+      end
+      if (job_drop_at != 0) begin
+        fork
+          drop_slot(job.ctx.seq, job_drop_at);
+        join_none
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drop of a slot while one of its blocks decodes
+  // ==========================================================================
+
+  longint           drop_cycle;
+  logic [SEQ_W-1:0] drop_seq;
+  bit               drop_pending;
+
+  // The store marks the slot's queued job as flushed, as the one offered here
+  task automatic drop_slot(input logic [SEQ_W-1:0] seq, input int after);
+    repeat (after) @(posedge clk);
+    @(negedge clk);
+    foreach (expect_q[index]) begin
+      if (expect_q[index].item.ctx.seq == seq) begin
+        expect_q[index].may_drop = 1'b1;
+      end
+    end
+    if (presenting && (job.ctx.seq == seq) && !job.slot_end) begin
+      job.flushed          = 1'b1;
+      expect_q[$].item     = expect_q[$].dropped;
+      expect_q[$].data     = 1'b0;
+    end
+    drop.valid   = 1'b1;
+    drop.seq     = seq;
+    drop.reason  = RSN_OVERFLOW;
+    drop_cycle   = cycle;
+    drop_seq     = seq;
+    drop_pending = (u_dut.state_q != u_dut.ST_IDLE) && (u_dut.state_q != u_dut.ST_PASS)
+                 && (u_dut.ctx_q.seq == seq);
+    $display("drop of slot %0d at cycle %0d, decoder state %0d", seq, cycle, u_dut.state_q);
+    @(negedge clk);
+    drop = '0;
+  endtask
+
+  // An abandoned job releases its buffer within a layer or so of the drop
+  always @(posedge clk) begin
+    if (rst_n && drop_pending && release_buf.valid) begin
+      drop_pending = 1'b0;
+      $display("dropped job released %0d cycles after the drop", cycle - drop_cycle);
+      if (cycle - drop_cycle > DROP_BOUND) begin
+        fail($sformatf("dropped job released after %0d cycles, bound %0d", cycle - drop_cycle,
+                       DROP_BOUND));
       end
     end
   end
@@ -377,10 +470,11 @@ module tb_ldpc;
           expect_q[index].may_flush = 1'b1;
         end
         if (presenting) begin
-          job.ctx.buf_valid = 1'b0;
-          job.ctx.reason    = RSN_FLUSH;
-          expect_q[$].ctx   = job.ctx;
-          expect_q[$].data  = 1'b0;
+          job.ctx.buf_valid     = 1'b0;
+          job.ctx.reason        = RSN_FLUSH;
+          job.flushed           = !job.slot_end;
+          expect_q[$].item      = expect_q[$].flushed;
+          expect_q[$].data      = 1'b0;
         end
         @(negedge clk);
         $display("flush starts at cycle %0d, decoder state %0d", cycle, u_dut.state_q);
@@ -481,17 +575,37 @@ module tb_ldpc;
   bit     ecc_event_expected;
   longint last_iter_cycle;
   longint job_start;
+  longint last_release;
+  longint last_decode_start;
+  bit     last_was_decode;
+  longint worst_cost;
+  longint worst_handoff;
 
   always @(posedge clk) begin
     ctx_ready <= ($urandom_range(99) >= bp_percent);
     pay_ready <= ($urandom_range(99) >= bp_percent);
   end
 
+  // A job's cost runs from its acceptance to the acceptance of the next job,
+  // where that one was already waiting when the buffer was released
   always @(posedge clk) begin
     if (rst_n && (ecc[1].uncorrectable || ecc[0].uncorrectable)) begin
       ecc_event_seen = 1'b1;
     end
     if (rst_n && job_valid && job_ready) begin
+      if (last_was_decode && (presented_at <= last_release)) begin
+        longint cost;
+        longint handoff;
+        cost    = cycle - last_decode_start;
+        handoff = cycle - last_release;
+        $display("back to back: %0d cycles from job to job, handoff %0d cycles", cost, handoff);
+        if (cost > worst_cost) worst_cost = cost;
+        if (handoff > worst_handoff) worst_handoff = handoff;
+        if ((budget_test != 0) && (cost > JOB_BUDGET)) begin
+          fail($sformatf("job took %0d cycles to the next, budget %0d", cost, JOB_BUDGET));
+        end
+      end
+      last_was_decode    = 1'b0;
       ecc_event_seen     = 1'b0;
       ecc_event_expected = (expect_q.size() != 0) && expect_q[$].record_fault;
       job_start          = cycle;
@@ -502,7 +616,7 @@ module tb_ldpc;
       iter_cycles.push_back(cycle - last_iter_cycle);
       last_iter_cycle = cycle;
     end
-    if (rst_n && release_buf.valid) begin
+    if (rst_n && release_buf.valid && u_dut.collect_done) begin
       longint total;
       longint worst;
       total = cycle - job_start;
@@ -512,16 +626,19 @@ module tb_ldpc;
           worst = iter_cycles[i];
         end
       end
+      last_release      = cycle;
+      last_decode_start = job_start;
+      last_was_decode   = 1'b1;
       $display(
-          "decode: BG%0d layers %0d, %0d iterations, %0d cycles accept to release, %0d cycles per iteration (worst after the first)",
-          u_dut.bg2_q ? 2 : 1, u_dut.layers_q, iter_cycles.size(), total, worst);
+          "decode: BG%0d Zc %0d layers %0d, %0d iterations, %0d cycles accept to release, %0d cycles per iteration (worst after the first)",
+          u_dut.bg2_q ? 2 : 1, u_dut.zc_q, u_dut.layers_q, iter_cycles.size(), total, worst);
       if (ecc_event_seen != ecc_event_expected) begin
         fail($sformatf(
              "check memory ECC event %0d, expected %0d", ecc_event_seen, ecc_event_expected));
       end
       if (budget_test != 0) begin
-        if (total > DECODE_BUDGET) begin
-          fail($sformatf("decode took %0d cycles, budget %0d", total, DECODE_BUDGET));
+        if (total + 1 > JOB_BUDGET) begin
+          fail($sformatf("decode took %0d cycles, budget %0d", total + 1, JOB_BUDGET));
         end
         if (u_dut.bg2_q && (worst > ITER_BUDGET)) begin
           fail($sformatf("iteration took %0d cycles, budget %0d", worst, ITER_BUDGET));
@@ -532,28 +649,40 @@ module tb_ldpc;
 
   int beat;
 
+  function automatic void show(input string label, input pbd_dec_item_t item);
+    $display("%s seq %0d block %0d end %0d decoded %0d reason %0d buf_valid %0d dec %b ecc %b%b",
+             label, item.ctx.seq, item.block, item.slot_end, item.decoded, item.ctx.reason,
+             item.ctx.buf_valid, item.ctx.dec, item.ctx.ecc_corrected, item.ctx.ecc_uncorrectable);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && ctx_valid && ctx_ready) begin
       if (expect_q.size() == 0) begin
-        fail("context without a job");
+        fail("item without a job");
       end
-      if (expect_q[0].must_flush || (expect_q[0].may_flush && (ctx.reason == RSN_FLUSH))) begin
+      if (expect_q[0].must_flush || (expect_q[0].may_flush && (ctx.ctx.reason == RSN_FLUSH))) begin
         if (ctx !== expect_q[0].flushed) begin
-          fail($sformatf("context %0d not reported as flushed", checked_jobs));
+          show("got     ", ctx);
+          show("expected", expect_q[0].flushed);
+          fail($sformatf("item %0d not reported as flushed", checked_jobs));
         end
         expect_q[0].data = 1'b0;
-      end else if (ctx !== expect_q[0].ctx) begin
-        $display("got      seq %0d reason %0d buf_valid %0d dec %b ecc %b%b", ctx.seq, ctx.reason,
-                 ctx.buf_valid, ctx.dec, ctx.ecc_corrected, ctx.ecc_uncorrectable);
-        $display("expected seq %0d reason %0d buf_valid %0d dec %b ecc %b%b", expect_q[0].ctx.seq,
-                 expect_q[0].ctx.reason, expect_q[0].ctx.buf_valid, expect_q[0].ctx.dec,
-                 expect_q[0].ctx.ecc_corrected, expect_q[0].ctx.ecc_uncorrectable);
-        fail($sformatf("context %0d differs", checked_jobs));
+      end else if (expect_q[0].may_drop && !ctx.decoded && !ctx.slot_end) begin
+        if (ctx !== expect_q[0].dropped) begin
+          show("got     ", ctx);
+          show("expected", expect_q[0].dropped);
+          fail($sformatf("item %0d not reported as abandoned", checked_jobs));
+        end
+        expect_q[0].data = 1'b0;
+      end else if (ctx !== expect_q[0].item) begin
+        show("got     ", ctx);
+        show("expected", expect_q[0].item);
+        fail($sformatf("item %0d differs", checked_jobs));
       end
       beat = 0;
-      $display("report %0d: reason %0d, buf_valid %0d, iterations %0d, syndrome %0d, crc %0d",
-               ctx.seq, ctx.reason, ctx.buf_valid, ctx.dec.iterations, ctx.dec.syndrome_ok,
-               ctx.dec.crc_ok);
+      $display("item %0d: slot %0d block %0d%s, decoded %0d, reason %0d, iterations %0d, syndrome %0d, crc %0d",
+               checked_jobs, ctx.ctx.seq, ctx.block, ctx.slot_end ? " slot end" : "", ctx.decoded,
+               ctx.ctx.reason, ctx.ctx.dec.iterations, ctx.ctx.dec.syndrome_ok, ctx.ctx.dec.crc_ok);
       if (!expect_q[0].data) begin
         void'(expect_q.pop_front());
         checked_jobs++;
@@ -561,7 +690,7 @@ module tb_ldpc;
     end
     if (rst_n && pay_valid && pay_ready) begin
       if ((expect_q.size() == 0) || !expect_q[0].data) begin
-        fail("payload beat without a decoded context");
+        fail("payload beat without a decoded block");
       end
       if (pay.data !== expect_q[0].payload[beat]) begin
         fail($sformatf(
@@ -606,6 +735,10 @@ module tb_ldpc;
       fail("a buffer was never released");
     end
     $display("%0d jobs checked, %0d lost to a reset", checked_jobs, dropped_jobs);
+    if (worst_cost != 0) begin
+      $display("JOB_BUDGET worst %0d cycles from job to job, worst handoff %0d cycles, budget %0d",
+               worst_cost, worst_handoff, JOB_BUDGET);
+    end
     $display("TEST PASSED");
     $finish;
   end

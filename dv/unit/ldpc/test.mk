@@ -15,10 +15,14 @@ run-ldpc_sweep: $(BUILD)/gen_ldpc/ldpc_sweep.txt
 run-ldpc_budget: $(BUILD)/gen_ldpc/ldpc_budget.txt
 run-ldpc_flush: $(BUILD)/gen_ldpc/ldpc_flush.txt
 run-ldpc_reset: $(BUILD)/gen_ldpc/ldpc_reset.txt
+run-ldpc_blocks: $(BUILD)/gen_ldpc/ldpc_blocks.txt
+run-ldpc_drop: $(BUILD)/gen_ldpc/ldpc_drop.txt
 
 $(eval $(call vl_build,ldpc_sim,tb_ldpc,$(LDPC_F)))
 $(eval $(call vl_run,ldpc_basic,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_basic.txt +watchdog=200000))
 $(eval $(call vl_run,ldpc_sweep,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_sweep.txt +bp=30 +scrub=7 +watchdog=600000))
-$(eval $(call vl_run,ldpc_budget,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_budget.txt +budget=1 +watchdog=100000))
+$(eval $(call vl_run,ldpc_budget,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_budget.txt +budget=1 +watchdog=300000))
 $(eval $(call vl_run,ldpc_flush,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_flush.txt +flush=1 +bp=20 +watchdog=300000))
 $(eval $(call vl_run,ldpc_reset,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_reset.txt +reset=1 +bp=20 +watchdog=300000))
+$(eval $(call vl_run,ldpc_blocks,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_blocks.txt +bp=20 +watchdog=400000))
+$(eval $(call vl_run,ldpc_drop,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_drop.txt +bp=20 +watchdog=300000))
