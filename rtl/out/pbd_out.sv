@@ -10,14 +10,14 @@ module pbd_out
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the report ring fields are used here
+    // Only the ring fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input pbd_static_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic          ctx_valid_i,
     output logic          ctx_ready_o,
-    input  pbd_ctx_t      ctx_i,
+    input  pbd_dec_item_t ctx_i,
     input  logic          pay_valid_i,
     output logic          pay_ready_o,
     input  pbd_pay_beat_t pay_i,
@@ -47,6 +47,8 @@ module pbd_out
   localparam int unsigned STAGE_WORDS = MAX_KPRIME / PAY_WORD_W;
   localparam int unsigned REPORT_WORDS = 4;
   localparam int unsigned WORD_SHIFT = $clog2(PAY_WORD_W);
+  localparam int unsigned POS_W = A_W + 1;
+  localparam int unsigned WORD_POS_W = POS_W - WORD_SHIFT;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -55,7 +57,10 @@ module pbd_out
     ST_ADDR,
     ST_PAY_START,
     ST_PAY_RUN,
-    ST_CRC_TAIL,
+    ST_CARRY,
+    ST_TAIL,
+    ST_TAIL_START,
+    ST_TAIL_RUN,
     ST_REPORT,
     ST_RPT_START,
     ST_RPT_RUN,
@@ -65,16 +70,25 @@ module pbd_out
   state_e                       state_q;
   // Sequence number, tracking results and the buffer reference are not reported
   /* verilator lint_off UNUSEDSIGNAL */
+  pbd_dec_item_t                item_q;
   pbd_ctx_t                     ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         has_payload_q;
-  logic        [   WORDS_W-1:0] pay_words_q;
-  logic        [   WORDS_W-1:0] crc_words_q;
   logic        [          15:0] index_q;
   logic        [AXI_ADDR_W-1:0] pay_addr_q;
   logic        [AXI_ADDR_W-1:0] rpt_addr_q;
   logic                         pay_error_q;
   pbd_report_t                  report_q;
+
+  // Slot state across its block items
+  logic                         open_q;
+  logic                         stopped_q;
+  logic        [      CB_W-1:0] blocks_q;
+  logic        [      CB_W-1:0] failed_q;
+  logic                         syndrome_all_q;
+  logic                         crc_all_q;
+  logic        [    ITER_W-1:0] iter_max_q;
+  logic                         ecc_corrected_q;
+  logic                         ecc_uncorrectable_q;
 
   // ==========================================================================
   // Burst writer and staging
@@ -89,17 +103,49 @@ module pbd_out
   logic                         word_fire;
   logic        [AXI_DATA_W-1:0] word_data;
   logic                         b_error;
-  logic        [   WORDS_W-1:0] stage_index;
+  logic                         payload_phase;
+  logic                         tail_phase;
+  logic                         take;
+  logic                         take_block;
+  logic        [           3:0] take_lead;
+  logic        [       K_W-1:0] take_bits;
   logic                         stage_fire;
   logic        [AXI_DATA_W-1:0] stage_data;
-  logic                         crc_ok;
-  logic                         payload_phase;
+  logic        [   WORDS_W-1:0] stage_words;
+  logic        [WORD_POS_W-1:0] stage_base;
+  logic                         stage_partial;
+  logic                         stage_crc_ok;
+  logic                         stage_crc_busy;
+  logic        [WORD_POS_W-1:0] a_words;
+  logic        [AXI_ADDR_W-1:0] word_addr;
+  logic                         tail_written;
 
   assign payload_phase = (state_q == ST_PAY_START) || (state_q == ST_PAY_RUN);
-  assign writer_start = (state_q == ST_PAY_START) || (state_q == ST_RPT_START);
-  assign writer_addr = (state_q == ST_PAY_START) ? pay_addr_q : rpt_addr_q;
-  assign writer_words = (state_q == ST_PAY_START) ? pay_words_q : WORDS_W'(REPORT_WORDS);
-  assign word_data = payload_phase ? stage_data : report_q[AXI_DATA_W*word_index[1:0]+:AXI_DATA_W];
+  assign tail_phase    = (state_q == ST_TAIL) || (state_q == ST_TAIL_START)
+                       || (state_q == ST_TAIL_RUN);
+  assign writer_start  = (state_q == ST_PAY_START) || (state_q == ST_TAIL_START)
+                       || (state_q == ST_RPT_START);
+  assign word_addr     = pay_addr_q + AXI_ADDR_W'({stage_base, 3'b000});
+  assign writer_addr   = (state_q == ST_RPT_START) ? rpt_addr_q : word_addr;
+  assign writer_words  = (state_q == ST_PAY_START) ? stage_words
+                       : (state_q == ST_TAIL_START) ? WORDS_W'(1) : WORDS_W'(REPORT_WORDS);
+  assign word_data     = (payload_phase || tail_phase) ? stage_data
+                       : report_q[AXI_DATA_W*word_index[1:0]+:AXI_DATA_W];
+
+  // Only the first block of a burst drops known bits, and only a segmented
+  // burst has a CRC24B to drop from each block
+  assign take       = ctx_valid_i && ctx_ready_o;
+  assign take_block = take && !ctx_i.slot_end && ctx_i.decoded;
+  assign take_lead  = ((ctx_i.ctx.code.cb_last != '0) && (ctx_i.block == '0))
+                    ? ctx_i.ctx.code.known : 4'd0;
+  assign take_bits  = (ctx_i.ctx.code.cb_last != '0)
+                    ? ctx_i.ctx.code.kprime - K_W'(CRC_W) - K_W'(take_lead)
+                    : ctx_i.ctx.code.kprime;
+
+  // The last word of the payload may hold only CRC24A bits, which are
+  // checked but not written
+  assign a_words      = WORD_POS_W'((POS_W'(ctx_q.desc.a_bits) + POS_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+  assign tail_written = stage_base < a_words;
 
   pbd_out_writer #(
       .MAX_OUTSTANDING(4),
@@ -127,25 +173,34 @@ module pbd_out
       .b_error_o   (b_error)
   );
 
-  // The CRC tail reads the one staging word that holds only CRC bits
-  assign stage_index = (state_q == ST_CRC_TAIL) ? pay_words_q : word_index;
-  assign stage_fire  = (payload_phase && word_fire) || (state_q == ST_CRC_TAIL);
+  assign stage_fire = ((payload_phase || tail_phase) && word_fire)
+                    || ((state_q == ST_TAIL) && stage_partial && !tail_written);
 
   pbd_out_stage #(
       .WORDS  (STAGE_WORDS),
-      .WORDS_W(WORDS_W)
+      .WORDS_W(WORDS_W),
+      .POS_W  (POS_W)
   ) u_stage (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctx_valid_i && ctx_ready_o),
-      .fill_i      (pay_valid_i && pay_ready_o),
-      .fill_data_i (pay_i.data),
-      .read_index_i(stage_index),
-      .read_fire_i (stage_fire),
-      .a_bits_i    (ctx_q.desc.a_bits),
-      .kprime_i    (ctx_q.code.kprime),
-      .read_data_o (stage_data),
-      .crc_ok_o    (crc_ok)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (take),
+      .fill_i       (pay_valid_i && pay_ready_o),
+      .fill_data_i  (pay_i.data),
+      .slot_start_i (state_q == ST_FINISH),
+      .block_start_i(take_block),
+      .lead_i       (take_lead),
+      .bits_i       (take_bits),
+      .block_end_i  (state_q == ST_CARRY),
+      .words_o      (stage_words),
+      .word_base_o  (stage_base),
+      .partial_o    (stage_partial),
+      .tail_i       (tail_phase),
+      .read_index_i ((state_q == ST_CARRY) ? stage_words : (tail_phase ? '0 : word_index)),
+      .read_fire_i  (stage_fire),
+      .a_bits_i     (ctx_q.desc.a_bits),
+      .read_data_o  (stage_data),
+      .crc_ok_o     (stage_crc_ok),
+      .crc_busy_o   (stage_crc_busy)
   );
 
   // ==========================================================================
@@ -155,41 +210,81 @@ module pbd_out
   logic        ring_full;
   logic [15:0] ring_used;
   logic [15:0] ring_slot;
+  logic [AXI_ADDR_W-1:0] slot_offset;
 
   assign ring_used   = index_q - rpt_cons_i;
   assign ring_full   = (cfg_i.ring_size != '0) && (ring_used >= cfg_i.ring_size);
   assign ring_slot   = index_q & (cfg_i.ring_size - 16'd1);
+
+  // Slot setting 3 is reserved and takes 512 bytes
+  always_comb begin
+    unique case (cfg_i.pay_slot)
+      2'd1:    slot_offset = AXI_ADDR_W'({ring_slot, 10'd0});
+      2'd2:    slot_offset = AXI_ADDR_W'({ring_slot, 11'd0});
+      default: slot_offset = AXI_ADDR_W'({ring_slot, 9'd0});
+    endcase
+  end
 
   assign ctx_ready_o = (state_q == ST_IDLE);
   assign pay_ready_o = (state_q == ST_LOAD);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      ctx_q         <= '0;
-      has_payload_q <= 1'b0;
-      pay_words_q   <= '0;
-      crc_words_q   <= '0;
-      index_q       <= '0;
-      pay_addr_q    <= '0;
-      rpt_addr_q    <= '0;
-      pay_error_q   <= 1'b0;
+      state_q             <= ST_IDLE;
+      item_q              <= '0;
+      ctx_q               <= '0;
+      index_q             <= '0;
+      pay_addr_q          <= '0;
+      rpt_addr_q          <= '0;
+      pay_error_q         <= 1'b0;
+      open_q              <= 1'b0;
+      stopped_q           <= 1'b0;
+      blocks_q            <= '0;
+      failed_q            <= '0;
+      syndrome_all_q      <= 1'b1;
+      crc_all_q           <= 1'b1;
+      iter_max_q          <= '0;
+      ecc_corrected_q     <= 1'b0;
+      ecc_uncorrectable_q <= 1'b0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
           if (ctx_valid_i) begin
-            ctx_q         <= ctx_i;
-            has_payload_q <= (ctx_i.reason == RSN_NONE) && ctx_i.dec.done;
-            pay_words_q   <= WORDS_W'((ctx_i.desc.a_bits + A_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
-            crc_words_q   <= WORDS_W'((ctx_i.code.kprime + K_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
-            pay_error_q   <= 1'b0;
-            state_q       <= ((ctx_i.reason == RSN_NONE) && ctx_i.dec.done) ? ST_LOAD : ST_RING;
+            item_q              <= ctx_i;
+            ecc_corrected_q     <= ecc_corrected_q || ctx_i.ctx.ecc_corrected;
+            ecc_uncorrectable_q <= ecc_uncorrectable_q || ctx_i.ctx.ecc_uncorrectable;
+            if (ctx_i.slot_end) begin
+              ctx_q   <= ctx_i.ctx;
+              state_q <= open_q ? ST_TAIL : ST_RING;
+            end else if (ctx_i.decoded) begin
+              if (!open_q) begin
+                ctx_q <= ctx_i.ctx;
+              end
+              state_q <= ST_LOAD;
+            end else begin
+              stopped_q <= 1'b1;
+            end
           end
         end
 
+        // A block after one that was not decoded is taken but not written,
+        // so the slot keeps a whole run of blocks from the first
         ST_LOAD: begin
           if (pay_valid_i && pay_i.last) begin
-            state_q <= ST_RING;
+            if (stopped_q) begin
+              state_q <= ST_IDLE;
+            end else begin
+              blocks_q       <= blocks_q + 1'b1;
+              syndrome_all_q <= syndrome_all_q && item_q.ctx.dec.syndrome_ok;
+              crc_all_q      <= crc_all_q && item_q.ctx.dec.crc_ok;
+              if (!item_q.ctx.dec.syndrome_ok || !item_q.ctx.dec.crc_ok) begin
+                failed_q <= failed_q + 1'b1;
+              end
+              if (item_q.ctx.dec.iterations > iter_max_q) begin
+                iter_max_q <= item_q.ctx.dec.iterations;
+              end
+              state_q <= open_q ? ST_PAY_START : ST_RING;
+            end
           end
         end
 
@@ -200,22 +295,46 @@ module pbd_out
         end
 
         ST_ADDR: begin
-          pay_addr_q <= cfg_i.pay_base + AXI_ADDR_W'({ring_slot, 9'd0});
+          pay_addr_q <= cfg_i.pay_base + slot_offset;
           rpt_addr_q <= cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0});
-          state_q    <= has_payload_q ? ST_PAY_START : ST_REPORT;
+          if (item_q.slot_end) begin
+            state_q <= ST_REPORT;
+          end else begin
+            open_q  <= 1'b1;
+            state_q <= ST_PAY_START;
+          end
         end
 
         ST_PAY_START: state_q <= ST_PAY_RUN;
 
         ST_PAY_RUN: begin
           if (!writer_busy) begin
-            pay_error_q <= writer_error;
-            state_q     <= (crc_words_q != pay_words_q) ? ST_CRC_TAIL : ST_REPORT;
+            pay_error_q <= pay_error_q || writer_error;
+            state_q     <= ST_CARRY;
           end
         end
 
-        ST_CRC_TAIL:  state_q <= ST_REPORT;
-        ST_REPORT:    state_q <= ST_RPT_START;
+        ST_CARRY: state_q <= ST_IDLE;
+
+        ST_TAIL: begin
+          state_q <= (stage_partial && tail_written) ? ST_TAIL_START : ST_REPORT;
+        end
+
+        ST_TAIL_START: state_q <= ST_TAIL_RUN;
+
+        ST_TAIL_RUN: begin
+          if (!writer_busy) begin
+            pay_error_q <= pay_error_q || writer_error;
+            state_q     <= ST_REPORT;
+          end
+        end
+
+        ST_REPORT: begin
+          if (!stage_crc_busy) begin
+            state_q <= ST_RPT_START;
+          end
+        end
+
         ST_RPT_START: state_q <= ST_RPT_RUN;
 
         ST_RPT_RUN: begin
@@ -225,8 +344,18 @@ module pbd_out
         end
 
         ST_FINISH: begin
-          index_q <= index_q + 16'd1;
-          state_q <= ST_IDLE;
+          index_q             <= index_q + 16'd1;
+          pay_error_q         <= 1'b0;
+          open_q              <= 1'b0;
+          stopped_q           <= 1'b0;
+          blocks_q            <= '0;
+          failed_q            <= '0;
+          syndrome_all_q      <= 1'b1;
+          crc_all_q           <= 1'b1;
+          iter_max_q          <= '0;
+          ecc_corrected_q     <= 1'b0;
+          ecc_uncorrectable_q <= 1'b0;
+          state_q             <= ST_IDLE;
         end
 
         default: state_q <= ST_IDLE;
@@ -255,8 +384,18 @@ module pbd_out
     end
   end
 
-  assign payload_good = has_payload_q && ctx_q.dec.syndrome_ok && ctx_q.dec.crc_ok && crc_ok &&
-                        !ctx_q.llr_zero;
+  // Block results count only for a slot that ended normally with every block
+  // written. CRC24A over the whole payload is the decoder's own check for a
+  // single block, so there the recheck only guards the staging.
+  logic decoded_all;
+  logic syndrome_ok;
+  logic crc_ok;
+
+  assign decoded_all  = (ctx_q.reason == RSN_NONE) && !stopped_q
+                      && (blocks_q == ctx_q.code.cb_last + 1'b1);
+  assign syndrome_ok  = decoded_all && syndrome_all_q;
+  assign crc_ok       = decoded_all && crc_all_q && ((ctx_q.code.cb_last == '0) || stage_crc_ok);
+  assign payload_good = syndrome_ok && crc_ok && stage_crc_ok && !ctx_q.llr_zero;
 
   always_comb begin
     unique case (ctx_q.reason)
@@ -280,16 +419,16 @@ module pbd_out
       report_q.outcome           <= outcome;
       report_q.reason            <= ctx_q.reason;
       report_q.payload_good      <= payload_good;
-      report_q.crc_ok            <= ctx_q.dec.crc_ok;
-      report_q.syndrome_ok       <= ctx_q.dec.syndrome_ok;
+      report_q.crc_ok            <= crc_ok;
+      report_q.syndrome_ok       <= syndrome_ok;
       report_q.esn0_valid        <= ctx_q.fin.esn0_valid && (ctx_q.reason != RSN_NOT_DETECTED);
       report_q.collision         <= (ctx_q.det.decision == DET_COLLISION);
       report_q.uw_ok             <= ctx_q.fin.uw_ok;
-      report_q.ecc_corrected     <= ctx_q.ecc_corrected;
-      report_q.ecc_uncorrectable <= ctx_q.ecc_uncorrectable;
+      report_q.ecc_corrected     <= ecc_corrected_q;
+      report_q.ecc_uncorrectable <= ecc_uncorrectable_q;
       report_q.axi_error         <= pay_error_q;
       report_q.uw_errors         <= ctx_q.fin.uw_errors;
-      report_q.iterations        <= ctx_q.dec.iterations;
+      report_q.iterations        <= decoded_all ? iter_max_q : '0;
       report_q.modulation        <= ctx_q.desc.modulation;
       report_q.bg2               <= ctx_q.code.bg2;
       report_q.zc                <= ctx_q.code.zc;
@@ -301,7 +440,8 @@ module pbd_out
       report_q.ring_index        <= index_q;
       report_q.peak              <= ctx_q.det.peak;
       report_q.second            <= ctx_q.det.second;
-      report_q.a_bits            <= ctx_q.desc.a_bits;
+      report_q.cb_last           <= ctx_q.code.cb_last;
+      report_q.cb_failed         <= decoded_all ? failed_q : '0;
     end
   end
 
@@ -367,11 +507,18 @@ module pbd_out
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(
-      a_pay_count,
-      (state_q == ST_LOAD && pay_valid_i && pay_i.last) |-> (u_stage.fill_index_q + 1'b1 == crc_words_q))
-  `PBD_ASSERT(a_payload_fits, (state_q == ST_LOAD) |-> crc_words_q <= WORDS_W'(STAGE_WORDS))
+  logic [WORDS_W-1:0] block_beats;
+
+  assign block_beats = WORDS_W'((item_q.ctx.code.kprime + K_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+
+  `PBD_ASSERT(a_pay_count, (state_q == ST_LOAD && pay_valid_i && pay_i.last) |->
+                           (u_stage.fill_index_q + 1'b1 == block_beats))
+  `PBD_ASSERT(a_payload_fits, (state_q == ST_LOAD) |-> block_beats <= WORDS_W'(STAGE_WORDS))
   `PBD_ASSERT(a_ring_not_full, (state_q == ST_ADDR) |-> !ring_full)
+  `PBD_ASSERT(a_block_of_slot, (take && !ctx_i.slot_end && open_q) |-> ctx_i.ctx.seq == ctx_q.seq)
+  `PBD_ASSERT(a_words_in_payload, (state_q == ST_PAY_START) |->
+                                  (stage_base + WORD_POS_W'(stage_words) <= a_words))
+  `PBD_ASSERT(a_blocks_in_burst, blocks_q <= ctx_q.code.cb_last + 1'b1)
   `PBD_ASSERT_KNOWN(a_aw_valid_known, aw_valid_o)
   `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
 
@@ -385,13 +532,13 @@ module pbd_out
       taken_q   <= '0;
       reports_q <= '0;
     end else begin
-      taken_q   <= taken_q + 16'(ctx_valid_i && ctx_ready_o);
+      taken_q   <= taken_q + 16'(take && ctx_i.slot_end);
       reports_q <= reports_q + 16'(state_q == ST_RPT_START);
     end
   end
 `endif
 
-  `PBD_ASSERT(a_index_once, index_q == taken_q - 16'(state_q != ST_IDLE))
+  `PBD_ASSERT(a_index_once, index_q == taken_q - 16'((state_q != ST_IDLE) && item_q.slot_end))
   `PBD_ASSERT(a_report_once,
               reports_q == index_q + 16'((state_q == ST_RPT_RUN) || (state_q == ST_FINISH)))
   `PBD_ASSERT(a_report_slot, (state_q == ST_RPT_START) |->

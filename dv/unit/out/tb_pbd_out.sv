@@ -9,9 +9,9 @@ module tb_pbd_out;
 
   localparam int unsigned RING_SIZE = 8;
   localparam logic [39:0] RPT_BASE = 40'h20_0000_0040;
-  localparam logic [39:0] PAY_BASE = 40'h30_0000_0078;
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
-  localparam int unsigned CONTEXTS = 400;
+  localparam int unsigned OUT_BUDGET = 300;
+  localparam int unsigned BUDGET_SLOTS = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -24,7 +24,7 @@ module tb_pbd_out;
   pbd_static_t            cfg;
   logic                   ctx_valid;
   logic                   ctx_ready;
-  pbd_ctx_t               ctx;
+  pbd_dec_item_t          ctx;
   logic                   pay_valid;
   logic                   pay_ready;
   pbd_pay_beat_t          pay;
@@ -86,7 +86,8 @@ module tb_pbd_out;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) fail($sformatf("cycle watchdog, %0d reports consumed", consumed));
+    if (cycle > CYCLE_LIMIT)
+      fail($sformatf("cycle watchdog, %0d reports consumed, pbd_out state %0d", consumed, u_dut.state_q));
   end
 
   // ==========================================================================
@@ -168,37 +169,131 @@ module tb_pbd_out;
   end
 
   // ==========================================================================
-  // Reference model
+  // Slots and their expected results
   // ==========================================================================
+
+  // Payload, CRCs and report results of every slot come from the case file,
+  // the remaining context fields are drawn here
+  typedef struct {
+    bit          decoded;
+    bit          syndrome_ok;
+    bit          crc_ok;
+    int unsigned iterations;
+    bit          ecc_corrected;
+    bit          ecc_uncorrectable;
+    logic [63:0] words[$];
+  } block_t;
 
   typedef struct {
     pbd_ctx_t    ctx;
-    bit          has_payload;
-    logic [63:0] words[$];
-    int unsigned words_a;
-    bit          recheck_ok;
-    bit          flip;
-    int unsigned flip_bit;
+    int unsigned pay_slot;
+    logic [39:0] pay_base;
+    int unsigned flip;
+    bit          crc_ok;
+    bit          syndrome_ok;
+    bit          good;
+    int unsigned iterations;
+    int unsigned cb_failed;
+    bit          ecc_corrected;
+    bit          ecc_uncorrectable;
+    block_t      blocks[$];
+    logic [63:0] written[$];
   } item_t;
 
-  item_t items[$];
+  item_t       sent[$];
+  int unsigned slots_total;
 
-  function automatic logic [23:0] crc24a(input bit bits[$]);
-    logic [23:0] crc;
-    crc = '0;
-    foreach (bits[i]) begin
-      bit fb;
-      fb  = crc[23] ^ bits[i];
-      crc = {crc[22:0], 1'b0};
-      if (fb) crc = crc ^ 24'h864CFB;
+  // Bases aligned to each slot size, the 512-byte one deliberately not
+  function automatic logic [39:0] base_of(input int unsigned pay_slot);
+    case (pay_slot)
+      1:       return 40'h30_0001_0400;
+      2:       return 40'h30_0002_0800;
+      3:       return 40'h30_0003_0200;
+      default: return 40'h30_0000_0078;
+    endcase
+  endfunction
+
+  function automatic int unsigned slot_bytes(input int unsigned pay_slot);
+    return (pay_slot == 1) ? 1024 : (pay_slot == 2) ? 2048 : 512;
+  endfunction
+
+  task automatic read_cases();
+    string       path;
+    int          fd;
+    int          fields[14];
+    int unsigned words;
+    pbd_reason_e reasons[10];
+    reasons = '{
+        RSN_NONE,
+        RSN_PARITY,
+        RSN_FETCH,
+        RSN_UNSUPPORTED,
+        RSN_LATE,
+        RSN_OVERLAP,
+        RSN_GAP,
+        RSN_OVERFLOW,
+        RSN_FLUSH,
+        RSN_NOT_DETECTED
+    };
+    if (!$value$plusargs("cases=%s", path)) fail("no +cases file");
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    void'($fscanf(fd, "%d", slots_total));
+    for (int unsigned n = 0; n < slots_total; n++) begin
+      item_t it;
+      for (int field = 0; field < 14; field++) void'($fscanf(fd, "%d", fields[field]));
+      it.ctx = '0;
+      void'(std::randomize(it.ctx));
+      it.ctx.seq               = SEQ_W'(n);
+      it.ctx.reason            = reasons[fields[1]];
+      it.ctx.llr_zero          = fields[2][0];
+      it.ctx.desc.a_bits       = A_W'(fields[3]);
+      it.ctx.code.bg2          = fields[4][0];
+      it.ctx.code.cb_last      = CB_W'(fields[5]);
+      it.ctx.code.known        = 4'(fields[6]);
+      it.ctx.code.kprime       = K_W'(fields[7]);
+      it.ctx.dec               = '0;
+      it.pay_slot              = fields[0];
+      it.pay_base              = base_of(fields[0]);
+      it.flip                  = fields[8];
+      it.crc_ok                = fields[9][0];
+      it.syndrome_ok           = fields[10][0];
+      it.good                  = fields[11][0];
+      it.iterations            = fields[12];
+      it.cb_failed             = fields[13];
+      it.ecc_corrected         = it.ctx.ecc_corrected;
+      it.ecc_uncorrectable     = it.ctx.ecc_uncorrectable;
+      if (fields[3] != 0) begin
+        for (int unsigned block = 0; block <= fields[5]; block++) begin
+          block_t bl;
+          int     values[5];
+          for (int field = 0; field < 5; field++) void'($fscanf(fd, "%d", values[field]));
+          bl.decoded           = values[0][0];
+          bl.syndrome_ok       = values[1][0];
+          bl.crc_ok            = values[2][0];
+          bl.iterations        = values[3];
+          bl.ecc_corrected     = ($urandom_range(99) < 5);
+          bl.ecc_uncorrectable = ($urandom_range(99) < 3);
+          for (int unsigned word = 0; word < values[4]; word++) begin
+            logic [63:0] value;
+            void'($fscanf(fd, "%h", value));
+            bl.words.push_back(value);
+          end
+          it.ecc_corrected     |= bl.ecc_corrected;
+          it.ecc_uncorrectable |= bl.ecc_uncorrectable;
+          it.blocks.push_back(bl);
+        end
+      end
+      void'($fscanf(fd, "%d", words));
+      for (int unsigned word = 0; word < words; word++) begin
+        logic [63:0] value;
+        void'($fscanf(fd, "%h", value));
+        it.written.push_back(value);
+      end
+      sent.push_back(it);
     end
-    return crc;
-  endfunction
-
-  // Bit n lands in byte n/8 at bit 7 - n mod 8 of the little-endian word
-  function automatic int unsigned bit_pos(input int unsigned n);
-    return (n / 64) * 64 + ((n % 64) / 8) * 8 + 7 - (n % 8);
-  endfunction
+    $fclose(fd);
+  endtask
 
   function automatic pbd_outcome_e outcome_of(input pbd_reason_e reason, input bit good);
     case (reason)
@@ -216,10 +311,8 @@ module tb_pbd_out;
   function automatic logic [255:0] expected_report(input item_t it, input bit axi_error,
                                                    input int unsigned index);
     logic [255:0] rpt;
-    bit good;
     pbd_ctx_t c;
     c = it.ctx;
-    good = it.has_payload && c.dec.syndrome_ok && c.dec.crc_ok && it.recheck_ok && !c.llr_zero;
     rpt = '0;
     // word 0
     rpt[47:0] = c.desc.start;
@@ -227,19 +320,19 @@ module tb_pbd_out;
     rpt[63] = c.epoch;
     // word 1
     rpt[79:64] = c.desc.superframe;
-    rpt[82:80] = outcome_of(c.reason, good);
+    rpt[82:80] = outcome_of(c.reason, it.good);
     rpt[86:83] = c.reason;
-    rpt[87] = good;
-    rpt[88] = c.dec.crc_ok;
-    rpt[89] = c.dec.syndrome_ok;
+    rpt[87] = it.good;
+    rpt[88] = it.crc_ok;
+    rpt[89] = it.syndrome_ok;
     rpt[90] = c.fin.esn0_valid && c.reason != RSN_NOT_DETECTED;
     rpt[91] = c.det.decision == DET_COLLISION;
     rpt[92] = c.fin.uw_ok;
-    rpt[93] = c.ecc_corrected;
-    rpt[94] = c.ecc_uncorrectable;
+    rpt[93] = it.ecc_corrected;
+    rpt[94] = it.ecc_uncorrectable;
     rpt[95] = axi_error;
     rpt[100:96] = c.fin.uw_errors;
-    rpt[106:101] = c.dec.iterations;
+    rpt[106:101] = 6'(it.iterations);
     rpt[108:107] = c.desc.modulation;
     rpt[109] = c.code.bg2;
     rpt[117:110] = c.code.zc;
@@ -255,80 +348,48 @@ module tb_pbd_out;
     rpt[207:192] = 16'(index);
     rpt[223:208] = c.det.peak;
     rpt[239:224] = c.det.second;
-    rpt[251:240] = c.desc.a_bits;
+    rpt[243:240] = 4'(it.cb_failed);
+    rpt[247:244] = c.code.cb_last;
     return rpt;
   endfunction
 
   // ==========================================================================
-  // Context source
+  // Item source
   // ==========================================================================
 
   int unsigned ctx_gap_pct = 30;
-  int unsigned flip_at = 8;
+  bit          budget_mode;
+  int unsigned drained;
 
-  function automatic item_t make_item(input int unsigned n);
-    item_t it;
-    bit bits[$];
-    logic [23:0] crc;
-    int unsigned a_bits;
-    int unsigned kprime;
-    int unsigned words_k;
-    pbd_reason_e reasons[10];
-    reasons = '{
-        RSN_NONE,
-        RSN_PARITY,
-        RSN_FETCH,
-        RSN_UNSUPPORTED,
-        RSN_LATE,
-        RSN_OVERLAP,
-        RSN_GAP,
-        RSN_OVERFLOW,
-        RSN_FLUSH,
-        RSN_NOT_DETECTED
-    };
-    it.ctx = '0;
-    void'(std::randomize(it.ctx));
-    it.ctx.reason = ($urandom_range(99) < 55) ? RSN_NONE : reasons[$urandom_range(9)];
-    if (n == flip_at) it.ctx.reason = RSN_NONE;
-    it.has_payload  = (it.ctx.reason == RSN_NONE);
-    it.ctx.dec.done = it.has_payload;
-    it.flip         = 0;
-    it.recheck_ok   = 1;
-    it.words_a      = 0;
-    if (it.has_payload) begin
-      a_bits                 = (n % 5 == 0) ? 2792 : $urandom_range(1, 2792);
-      kprime                 = a_bits + 24;
-      it.ctx.desc.a_bits     = A_W'(a_bits);
-      it.ctx.code.kprime     = K_W'(kprime);
-      it.ctx.dec.crc_ok      = ($urandom_range(99) < 85);
-      it.ctx.dec.syndrome_ok = ($urandom_range(99) < 85);
-      it.ctx.llr_zero        = ($urandom_range(99) < 5);
-      for (int unsigned i = 0; i < a_bits; i++) bits.push_back(1'($urandom_range(1)));
-      crc = crc24a(bits);
-      for (int i = 23; i >= 0; i--) bits.push_back(crc[i]);
-      // Some decoder outputs whose CRC bits do not match, as after an upset
-      if ($urandom_range(99) < 5) begin
-        bits[a_bits+$urandom_range(23)] ^= 1'b1;
-        it.recheck_ok = 0;
+  task automatic send_item(input pbd_dec_item_t item, input logic [63:0] words[$]);
+    while ($urandom_range(99) < ctx_gap_pct) @(negedge clk);
+    ctx_valid = 1'b1;
+    ctx       = item;
+    while (!ctx_ready) @(negedge clk);
+    @(negedge clk);
+    ctx_valid = 1'b0;
+    ctx       = '0;
+    for (int unsigned wi = 0; wi < words.size(); wi++) begin
+      while ($urandom_range(99) < ctx_gap_pct) begin
+        pay_valid = 1'b0;
+        @(negedge clk);
       end
-      words_k = (kprime + 63) / 64;
-      it.words_a = (a_bits + 63) / 64;
-      for (int unsigned wi = 0; wi < words_k; wi++) it.words.push_back('0);
-      foreach (bits[i]) begin
-        int unsigned p;
-        p = bit_pos(i);
-        it.words[p/64][p%64] = bits[i];
-      end
-      if (n == flip_at) begin
-        it.flip       = 1;
-        it.flip_bit   = $urandom_range(a_bits - 1);
-        it.recheck_ok = 0;
-      end
+      pay_valid = 1'b1;
+      pay.data  = words[wi];
+      pay.last  = (wi + 1 == words.size());
+      while (!pay_ready) @(negedge clk);
+      @(negedge clk);
     end
-    return it;
-  endfunction
+    pay_valid = 1'b0;
+  endtask
 
-  item_t sent[$];
+  longint unsigned slot_taken[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_valid && ctx_ready && !slot_taken.exists(int'(ctx.ctx.seq))) begin
+      slot_taken[int'(ctx.ctx.seq)] = cycle;
+    end
+  end
 
   initial begin
     ctx_valid = 1'b0;
@@ -339,42 +400,57 @@ module tb_pbd_out;
     // Stimulus changes at the falling edge, a transfer happens at the next rising
     // edge when ready is seen high at the falling edge
     @(negedge clk);
-    for (int unsigned n = 0; n < CONTEXTS; n++) begin
-      item_t it;
-      it = make_item(n);
-      sent.push_back(it);
-      while ($urandom_range(99) < ctx_gap_pct) @(negedge clk);
-      ctx_valid = 1'b1;
-      ctx       = it.ctx;
-      while (!ctx_ready) @(negedge clk);
-      @(negedge clk);
-      ctx_valid = 1'b0;
-      ctx       = '0;
-      if (it.has_payload) begin
-        for (int unsigned wi = 0; wi < it.words.size(); wi++) begin
-          while ($urandom_range(
-              99
-          ) < ctx_gap_pct) begin
-            pay_valid = 1'b0;
-            @(negedge clk);
-          end
-          pay_valid = 1'b1;
-          pay.data  = it.words[wi];
-          pay.last  = (wi + 1 == it.words.size());
-          while (!pay_ready) @(negedge clk);
-          @(negedge clk);
+    for (int unsigned n = 0; n < slots_total; n++) begin
+      pbd_dec_item_t item;
+      logic [63:0]   none[$];
+
+      // Slot size and base are static, so they change only with pbd_out idle
+      if ((sent[n].pay_slot != cfg.pay_slot) || (n == slots_total - BUDGET_SLOTS)) begin
+        drained = n;
+        while (consumed != n || u_dut.state_q != u_dut.ST_IDLE) @(negedge clk);
+        cfg.pay_slot = 2'(sent[n].pay_slot);
+        cfg.pay_base = sent[n].pay_base;
+        if (n == slots_total - BUDGET_SLOTS) begin
+          budget_mode  = 1'b1;
+          ctx_gap_pct  = 0;
+          aw_ready_pct = 100;
+          w_ready_pct  = 100;
+          b_delay_max  = 0;
+          consume_pct  = 100;
         end
-        pay_valid = 1'b0;
+        $display("slot %0d: payload slot setting %0d, base %h, backpressure %s", n, cfg.pay_slot,
+                 cfg.pay_base, budget_mode ? "off" : "on");
+        @(negedge clk);
       end
+
+      for (int unsigned block = 0; block < sent[n].blocks.size(); block++) begin
+        item                       = '0;
+        item.ctx                   = sent[n].ctx;
+        item.ctx.ecc_corrected     = sent[n].blocks[block].ecc_corrected;
+        item.ctx.ecc_uncorrectable = sent[n].blocks[block].ecc_uncorrectable;
+        item.ctx.buf_valid         = 1'b0;
+        item.block                 = CB_W'(block);
+        item.decoded               = sent[n].blocks[block].decoded;
+        item.ctx.dec.done          = sent[n].blocks[block].decoded;
+        item.ctx.dec.syndrome_ok   = sent[n].blocks[block].syndrome_ok;
+        item.ctx.dec.crc_ok        = sent[n].blocks[block].crc_ok;
+        item.ctx.dec.iterations    = ITER_W'(sent[n].blocks[block].iterations);
+        send_item(item, sent[n].blocks[block].words);
+      end
+
       // Flip one payload bit in the staging once it is held behind the ring
-      if (it.flip) begin
+      if (sent[n].flip != 0) begin
         int unsigned p;
         while (u_dut.state_q != u_dut.ST_RING && u_dut.state_q != u_dut.ST_ADDR) @(negedge clk);
-        p = bit_pos(it.flip_bit);
+        p = sent[n].flip - 1;
         u_dut.u_stage.words_q[p/64][p%64] = !u_dut.u_stage.words_q[p/64][p%64];
-        sent[n].words[p/64][p%64] = !sent[n].words[p/64][p%64];
         $display("staging bit %0d of word %0d flipped", p % 64, p / 64);
       end
+
+      item          = '0;
+      item.ctx      = sent[n].ctx;
+      item.slot_end = 1'b1;
+      send_item(item, none);
     end
   end
 
@@ -387,12 +463,30 @@ module tb_pbd_out;
   int unsigned retired;
   int unsigned events;
   bit          saw_full;
+  int unsigned worst_single;
 
   always @(posedge clk) begin
     if (rst_n && retire.valid) retired <= retired + 1;
     if (rst_n && report_event) events <= events + 1;
     if (rst_n && 16'(rpt_prod - rpt_cons) > 16'(RING_SIZE)) fail("ring overrun");
     if (rst_n && 16'(rpt_prod - rpt_cons) == 16'(RING_SIZE)) saw_full <= 1'b1;
+  end
+
+  // pbd_out's own time for a slot: first item taken to its report event
+  always @(posedge clk) begin
+    if (rst_n && report_event && budget_mode) begin
+      int unsigned  index;
+      longint unsigned own;
+      index = int'(rpt_prod);
+      own   = cycle - slot_taken[index];
+      $display("OUT_BUDGET slot %0d, C = %0d, A = %0d: %0d cycles from the first item to the report",
+               index, sent[index].ctx.code.cb_last + 1, sent[index].ctx.desc.a_bits, own);
+      if (sent[index].ctx.code.cb_last == '0) begin
+        if (own > worst_single) worst_single = int'(own);
+        if (own > OUT_BUDGET) fail($sformatf("slot %0d took %0d cycles, budget %0d", index, own,
+                                             OUT_BUDGET));
+      end
+    end
   end
 
   task automatic check_entry(input int unsigned index);
@@ -405,7 +499,7 @@ module tb_pbd_out;
     it       = sent[index];
     slot     = index % RING_SIZE;
     rpt_addr = RPT_BASE + 40'(slot * 32);
-    pay_addr = PAY_BASE + 40'(slot * 512);
+    pay_addr = it.pay_base + 40'(slot * slot_bytes(it.pay_slot));
     for (int i = 0; i < 4; i++) begin
       if (!mem.exists(rpt_addr + 40'(8 * i)))
         fail($sformatf("report %0d word %0d missing", index, i));
@@ -414,24 +508,16 @@ module tb_pbd_out;
     end
     want = expected_report(it, got[95], index);
     if (got != want) fail($sformatf("report %0d mismatch\n got  %h\n want %h", index, got, want));
-    if (it.has_payload) begin
-      for (int unsigned wi = 0; wi < it.words_a; wi++) begin
-        logic [63:0] word;
-        word = it.words[wi];
-        // Bits past A are written as zero
-        for (int unsigned t = 0; t < 64; t++) begin
-          if (wi * 64 + t >= it.ctx.desc.a_bits) word[bit_pos(t)] = 1'b0;
-        end
-        if (!mem.exists(pay_addr + 40'(8 * wi)))
-          fail($sformatf("payload %0d word %0d missing", index, wi));
-        if (mem[pay_addr+40'(8*wi)] != word)
-          fail($sformatf(
-               "payload %0d word %0d: %h, expected %h", index, wi, mem[pay_addr+40'(8*wi)], word));
-        mem.delete(pay_addr + 40'(8 * wi));
-      end
-      if (it.flip && got[87]) fail("flipped staging bit not marked bad");
+    foreach (it.written[wi]) begin
+      if (!mem.exists(pay_addr + 40'(8 * wi)))
+        fail($sformatf("payload %0d word %0d missing", index, wi));
+      if (mem[pay_addr+40'(8*wi)] != it.written[wi])
+        fail($sformatf(
+             "payload %0d word %0d: %h, expected %h", index, wi, mem[pay_addr+40'(8*wi)],
+             it.written[wi]));
+      mem.delete(pay_addr + 40'(8 * wi));
     end
-    for (int unsigned wi = 0; wi < 64; wi++) begin
+    for (int unsigned wi = 0; wi < slot_bytes(it.pay_slot) / 8; wi++) begin
       if (mem.exists(pay_addr + 40'(8 * wi))) fail($sformatf("stray payload word for %0d", index));
     end
     expect_count[CNT_REPORTS]++;
@@ -446,9 +532,13 @@ module tb_pbd_out;
     if (got[91]) expect_count[CNT_COLLISION]++;
     if (got[93] || got[94]) expect_count[CNT_ECC_FLAGGED]++;
     if (got[95]) axi_flagged++;
+    if (got[87]) good_slots++;
+    if (it.ctx.code.cb_last != '0) multi_slots++;
   endtask
 
   int unsigned axi_flagged;
+  int unsigned good_slots;
+  int unsigned multi_slots;
   bit          stall_consumer;
 
   initial begin
@@ -470,10 +560,12 @@ module tb_pbd_out;
   // ==========================================================================
 
   initial begin
+    read_cases();
     cfg            = '0;
     cfg.enable     = 1'b1;
     cfg.rpt_base   = RPT_BASE;
-    cfg.pay_base   = PAY_BASE;
+    cfg.pay_base   = sent[0].pay_base;
+    cfg.pay_slot   = 2'(sent[0].pay_slot);
     cfg.ring_size  = 16'(RING_SIZE);
     stall_consumer = 1'b1;
     axi_flagged    = 0;
@@ -488,29 +580,30 @@ module tb_pbd_out;
     stall_consumer = 1'b0;
 
     // Error responses and slow responses in the middle part
-    wait (consumed >= 100);
+    wait (consumed >= 15);
     error_pct   = 10;
     b_delay_max = 60;
-    wait (consumed >= 250);
-    error_pct    = 0;
-    b_delay_max  = 20;
-    aw_ready_pct = 100;
-    w_ready_pct  = 100;
-    wait (consumed == CONTEXTS);
+    wait (consumed >= 35);
+    error_pct   = 0;
+    b_delay_max = 20;
+    wait (consumed == slots_total);
     repeat (100) @(posedge clk);
 
     if (max_open_bursts < 4) fail($sformatf("at most %0d bursts outstanding", max_open_bursts));
     if (max_open_bursts > 4) fail("more than four bursts outstanding");
-    if (retired != CONTEXTS || events != CONTEXTS) fail("retire or report event count");
+    if (retired != slots_total || events != slots_total) fail("retire or report event count");
     expect_count[CNT_AXI_ERROR] = axi_errors;
     for (int i = 0; i < OUT_COUNTERS; i++) begin
       if (counters[i] != 32'(expect_count[i]))
         fail($sformatf("counter %0d is %0d, expected %0d", i, counters[i], expect_count[i]));
     end
     if (axi_errors == 0 || axi_flagged == 0) fail("no AXI error exercised");
-    $display("reports %0d, good %0d, bad %0d, axi errors %0d (%0d flagged), max bursts %0d",
-             counters[CNT_REPORTS], counters[CNT_GOOD], counters[CNT_BAD], axi_errors, axi_flagged,
-             max_open_bursts);
+    if (worst_single == 0) fail("no single-block slot measured against the budget");
+    $display("reports %0d (%0d of several blocks), good %0d, bad %0d, axi errors %0d (%0d flagged), max bursts %0d",
+             counters[CNT_REPORTS], multi_slots, counters[CNT_GOOD], counters[CNT_BAD], axi_errors,
+             axi_flagged, max_open_bursts);
+    $display("OUT_BUDGET worst %0d cycles for a single block without backpressure, budget %0d",
+             worst_single, OUT_BUDGET);
     $display("TEST PASSED");
     $finish;
   end
