@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_out.sv : formal harness, one report per context in ring order
+// fv_out.sv : formal harness, one report per slot end in ring order
 // ============================================================================
 
 module fv_out
@@ -9,7 +9,7 @@ module fv_out
     input logic rst_ni,
 
     input logic          ctx_valid_i,
-    input pbd_ctx_t      ctx_i,
+    input pbd_dec_item_t ctx_i,
     input logic          pay_valid_i,
     input pbd_pay_beat_t pay_i,
     input logic          cons_step_i,
@@ -80,9 +80,10 @@ module fv_out
   // Traffic counters
   // ==========================================================================
 
-  // Contexts carry their arrival number, modulo 8, in the user tag. The harness follows
-  // which job the W beats belong to, because a job's beats follow its own
-  // address bursts and the writer takes a new job only when idle.
+  // Items carry the arrival number of their slot end, modulo 8, in the user
+  // tag. The harness follows which job the W beats belong to, because a
+  // job's beats follow its own address bursts and the writer takes a new job
+  // only when idle.
   logic [TAG_W-1:0] taken_q;
   logic [TAG_W-1:0] rpt_aw_q;
   logic [TAG_W-1:0] rpt_done_q;
@@ -111,7 +112,7 @@ module fv_out
       b_seen_q     <= '0;
       rpt_cons_q   <= '0;
     end else begin
-      taken_q <= taken_q + TAG_W'(take);
+      taken_q <= taken_q + TAG_W'(take && ctx_i.slot_end);
       if (aw_fire) begin
         job_report_q <= aw_report;
         rpt_aw_q     <= rpt_aw_q + TAG_W'(aw_report);
@@ -140,16 +141,19 @@ module fv_out
     started_q <= 1'b1;
   end
 
-  // Payloads of one staging word, one beat each, all zero to keep the CRC
-  // recheck out of the search. A response follows the last beat of its burst.
+  // Blocks of one staging word, one beat each, in slots of one or two
+  // blocks or none, all zero to keep the CRC recheck out of the search. A
+  // response follows the last beat of its burst.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
     if (rst_ni) begin
-      assume (ctx_i.desc.user_tag[TAG_W-1:0] == taken_q);
-      assume (ctx_i.desc.a_bits != '0 && ctx_i.desc.a_bits <= A_W'(PAY_WORD_W - CRC_W));
-      assume (ctx_i.code.kprime == K_W'(ctx_i.desc.a_bits) + K_W'(CRC_W));
+      assume (ctx_i.ctx.desc.user_tag[TAG_W-1:0] == taken_q);
+      assume (ctx_i.ctx.desc.a_bits != '0 && ctx_i.ctx.desc.a_bits <= A_W'(PAY_WORD_W - CRC_W));
+      assume (ctx_i.ctx.code.kprime == K_W'(ctx_i.ctx.desc.a_bits) + K_W'(CRC_W));
+      assume (ctx_i.ctx.code.cb_last <= CB_W'(1) && ctx_i.block <= ctx_i.ctx.code.cb_last);
+      assume (ctx_i.ctx.code.known == '0);
       assume (pay_i.last);
       assume (pay_i.data == '0);
       assume (!b_valid_i || b_seen_q != w_bursts_q);
@@ -163,7 +167,7 @@ module fv_out
 
   logic [TAG_W-1:0] busy;
 
-  assign busy = TAG_W'(!ctx_ready);
+  assign busy = TAG_W'(!ctx_ready && u_dut.item_q.slot_end);
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -186,12 +190,17 @@ module fv_out
   // State codes of pbd_out and of its writer's address channel, which must
   // follow the RTL by hand because they are local to those modules
   localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_LOAD = 4'd1;
   localparam logic [3:0] ST_PAY_START = 4'd4;
   localparam logic [3:0] ST_PAY_RUN = 4'd5;
-  localparam logic [3:0] ST_CRC_TAIL = 4'd6;
-  localparam logic [3:0] ST_RPT_START = 4'd8;
-  localparam logic [3:0] ST_RPT_RUN = 4'd9;
-  localparam logic [3:0] ST_FINISH = 4'd10;
+  localparam logic [3:0] ST_CARRY = 4'd6;
+  localparam logic [3:0] ST_TAIL = 4'd7;
+  localparam logic [3:0] ST_TAIL_START = 4'd8;
+  localparam logic [3:0] ST_TAIL_RUN = 4'd9;
+  localparam logic [3:0] ST_REPORT = 4'd10;
+  localparam logic [3:0] ST_RPT_START = 4'd11;
+  localparam logic [3:0] ST_RPT_RUN = 4'd12;
+  localparam logic [3:0] ST_FINISH = 4'd13;
   localparam logic [1:0] AW_IDLE = 2'd0;
   localparam logic [1:0] AW_ISSUE = 2'd2;
 
@@ -204,7 +213,8 @@ module fv_out
   logic [      4:0] length_head;
   logic [      4:0] beat;
   logic [      6:0] word;
-  logic             placed;
+  logic             slot_end;
+  logic             payload_job;
   logic             report_job;
   logic             report_sent;
   logic             report_done;
@@ -225,6 +235,7 @@ module fv_out
   assign beat        = u_dut.u_writer.w_beat_q;
   assign word        = u_dut.u_writer.word_index_q;
   assign index_tag   = index[TAG_W-1:0];
+  assign slot_end    = u_dut.item_q.slot_end;
 
   // W queue contents, head first
   assign queued        = u_dut.u_writer.u_w_queue.count_q;
@@ -235,9 +246,10 @@ module fv_out
                          2'(queued == 2'd2 && queue_beat[1].last);
   assign queued_beats  = 3'(rpt_beat_q) + 3'(queued);
 
-  // Ring addresses are set in ST_ADDR. The report burst counts as sent once
-  // its address has gone and as done once its four beats have left the W queue.
-  assign placed      = (state >= ST_PAY_START) && (state <= ST_FINISH);
+  // A payload job is a block's whole words or the tail word. The report
+  // burst counts as sent once its address has gone and as done once its
+  // four beats have left the W queue.
+  assign payload_job = (state == ST_PAY_RUN) || (state == ST_TAIL_RUN);
   assign report_job  = (state == ST_RPT_RUN);
   assign report_sent = (report_job && aw_state == AW_IDLE) || (state == ST_FINISH);
   assign report_done = (report_job && aw_state == AW_IDLE && lengths == '0 && queued == '0) ||
@@ -245,19 +257,24 @@ module fv_out
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      l_state      : assert (state <= ST_FINISH && state != ST_CRC_TAIL && aw_state != 2'd3);
-      l_taken      : assert (taken_q == index_tag + TAG_W'(state != ST_IDLE));
-      l_ctx_tag    : assert (state == ST_IDLE || u_dut.ctx_q.desc.user_tag[TAG_W-1:0] == index_tag);
-      l_ctx_words  : assert (state == ST_IDLE ||
-                             (u_dut.pay_words_q == 7'd1 && u_dut.crc_words_q == 7'd1));
+      l_state      : assert (state <= ST_FINISH && aw_state != 2'd3);
+      l_taken      : assert (taken_q == index_tag + TAG_W'(state != ST_IDLE && slot_end));
+      l_item_tag   : assert (state == ST_IDLE || u_dut.item_q.ctx.desc.user_tag[TAG_W-1:0] == index_tag);
+      l_ctx_tag    : assert (!(state != ST_IDLE && slot_end) ||
+                             u_dut.ctx_q.desc.user_tag[TAG_W-1:0] == index_tag);
+      l_slot_end   : assert (!(state >= ST_TAIL) || slot_end);
+      l_block      : assert (!(state == ST_LOAD || (state >= ST_PAY_START && state <= ST_CARRY)) ||
+                             !slot_end);
+      l_open       : assert (!(state >= ST_PAY_START && state <= ST_TAIL_RUN) || u_dut.open_q);
+      l_words      : assert (u_dut.u_stage.block_words_q <= 7'd1);
       l_report_tag : assert (!(state >= ST_RPT_START && state <= ST_FINISH) ||
                              u_dut.report_q[48+:TAG_W] == index_tag);
-      l_addresses  : assert (!placed ||
+      l_addresses  : assert (!(u_dut.open_q || state >= ST_REPORT) ||
                              (u_dut.rpt_addr_q == RPT_BASE + AXI_ADDR_W'({slot, 5'd0}) &&
                               u_dut.pay_addr_q == PAY_BASE + AXI_ADDR_W'({slot, 9'd0})));
       l_rpt_aw     : assert (rpt_aw_q == index_tag + TAG_W'(report_sent));
       l_rpt_done   : assert (rpt_done_q == index_tag + TAG_W'(report_done));
-      l_writer_idle: assert (state == ST_PAY_RUN || report_job ||
+      l_writer_idle: assert (payload_job || report_job ||
                              (aw_state == AW_IDLE && outstanding == '0 && lengths == '0 &&
                               queued == '0));
       l_one_burst  : assert (4'(lengths) + 4'(queued_last) <= 4'(outstanding) &&
@@ -268,8 +285,8 @@ module fv_out
       l_queue_ptr  : assert (queued <= 2'd2 && u_dut.u_writer.u_w_queue.wr_ptr_q ==
                              (queue_head ^ (queued == 2'd1)));
       l_address    : assert (aw_state == AW_IDLE || (outstanding == '0 &&
-                             u_dut.u_writer.aw_addr_q ==
-                             (report_job ? u_dut.rpt_addr_q : u_dut.pay_addr_q) &&
+                             (report_job ? (u_dut.u_writer.aw_addr_q == u_dut.rpt_addr_q)
+                                         : (u_dut.u_writer.aw_addr_q >= PAY_BASE)) &&
                              u_dut.u_writer.aw_left_q == (report_job ? 7'd4 : 7'd1)));
       l_issue      : assert (aw_state != AW_ISSUE ||
                              7'(u_dut.u_writer.aw_beats_q) == u_dut.u_writer.aw_left_q);

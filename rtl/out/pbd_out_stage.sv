@@ -144,6 +144,7 @@ module pbd_out_stage
   logic [     POS_W-1:0] pos_q;
   logic [     POS_W-1:0] end_q;
   logic [PAY_WORD_W-1:0] carry_q;
+  logic [PAY_WORD_W-1:0] raw_word;
   logic                  behind_q;
   logic [ BIT_IDX_W-1:0] shift_q;
   logic [   WORDS_W-1:0] block_words_q;
@@ -191,7 +192,6 @@ module pbd_out_stage
   logic [PAY_WORD_W-1:0] low_word;
   logic [PAY_WORD_W-1:0] high_word;
   logic [PAY_WORD_W-1:0] merged;
-  logic [PAY_WORD_W-1:0] raw_word;
 
   // A negative offset takes the word before, which is the carry for j = 0
   assign low_index = {1'b0, read_index_i} - (WORDS_W + 1)'(behind_q);
