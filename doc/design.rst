@@ -753,12 +753,13 @@ decoder queue.
 -------------
 
 pbd_ldpc is a 128-lane row-layered normalized min-sum decoder that processes
-one circulant per cycle. Its controller steps through setup, decode, a final
-check, collection and output, and passes contexts without a buffer straight
-on. The layer count of a job is held between the four core layers and the
-largest for its base graph. The iteration limit comes from ``SH_DEC_CTRL`` of
-the job's epoch. The top module holds this controller, the read pipeline and
-the final syndrome pass, and the blocks below do the rest.
+one circulant per cycle. A job is one code block in one LLR buffer. Its
+controller steps through setup, decode, a final check, collection and output.
+Slot-end items and block jobs that are not to be decoded go straight to the
+output without setup. The layer count of a job is held between the four core
+layers and the largest for its base graph. The iteration limit comes from
+``SH_DEC_CTRL`` of the job's epoch. The top module holds this controller, the
+read pipeline and the final syndrome pass, and the blocks below do the rest.
 
 * ``pbd_ldpc_rom`` holds the base-graph columns and shifts of both graphs and
   all eight lifting sets, generated from Tables 5.3.2-2 and 5.3.2-3 of TS
@@ -773,6 +774,11 @@ the final syndrome pass, and the blocks below do the rest.
 * ``pbd_ldpc_check`` holds the check messages in two SECDED RAMs (one sign bit
   per edge and lane, and per layer and lane a record of sign, position and the
   two smallest normalized magnitudes), and forms Q values and layer minima.
+* ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
+  values with saturation, checks the hard decisions and writes the rows back.
+* ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit
+  words, checks the block's CRC and hands the block result and payload to
+  pbd_out.
 
 Check messages are 7 bits wide (sign and a 6-bit magnitude), and their
 magnitude saturates at 47. The 6-bit messages of the first design saturated
@@ -782,10 +788,6 @@ saturated APP value must keep its check messages saturated after
 normalization (0.75 (127 - 47) = 60). With a limit of 63 a decode that runs
 on after convergence, with early stop off, wears its APP values down and
 fails.
-* ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
-  values with saturation, checks the hard decisions and writes the rows back.
-* ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit
-  words, checks CRC24A and hands the context and payload to pbd_out.
 
 A column scoreboard stalls a read of a column whose previous write is still
 pending. An uncorrectable word in an LLR row read for decoding is handled at
@@ -808,23 +810,105 @@ hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.
 
+The shift table is filled only when the base graph, the lifting set, Zc or
+the layer count differ from those of the table in place. Every block of a
+burst shares them, so only the first block of a burst pays the fill, and
+later blocks start decoding one cycle after setup begins. For full base graph
+2 the fill costs 207 cycles (``make run-ldpc_budget``, first and second block
+of a burst). A flush or a reset marks the table empty.
+
+A burst of one block (``cb_last`` 0) is checked with CRC24A over its K' bits.
+Every block of a segmented burst is checked with CRC24B (polynomial
+0x800063) over its K' bits, so the known zero bits at the start of block 0
+are part of the check. Rate recovery writes those bits as +127 like fillers,
+so they decode as zeros without special handling here.
+
+A job is decoded only if it holds a buffer (``buf_valid``), is not a slot end,
+is not marked ``flushed``, has reason NONE, meets no drop of its slot in the
+cycle it is taken, and arrives outside a flush. A block job that holds a
+buffer but is not decoded has the buffer released in the cycle it is taken,
+and the buffer is never read. In a flush the store takes both buffers back
+itself, so no buffer is released then.
+
+A drop (``drop_i``) whose sequence number matches the running job marks the
+job. In the decode state the job is abandoned at the end of the next layer
+(or at the end of the iteration, if that comes first), and in setup, the
+final check or collection it is abandoned at once. The abandoning cycle kills
+the pipelines and releases the buffer together, so no read or write of the
+buffer follows the release. A flush abandons the running job at once as
+before, without a release.
+
+The link to pbd_out carries ``pbd_dec_item_t``, a context with the block
+index and two flags. Every block job gives one item. A decoded block item
+carries the block's syndrome flag, CRC flag and iteration count in
+``ctx.dec``, adds the block's ECC events to the context's ECC flags, and is
+followed by ceil(K' / 64) payload beats. A block that was flushed, dropped or not decoded gives an item
+with ``decoded`` 0, ``ctx.dec`` cleared and no beats. A slot-end item
+(``slot_end`` 1) carries the context it came with, marked FLUSH if it arrives
+during a flush. Items leave in the order the jobs came, so a slot end always
+follows the blocks of its slot.
+
 3.11 pbd_out
 ------------
 
-pbd_out takes each context in order. For a slot with a decoded payload it
-first loads the payload into a 44-word staging buffer of flip-flops, without
-ECC. It then waits for ring room, writes the payload through
-``pbd_out_writer`` and waits for every response, writes the 4-beat report and
-waits again, and then advances ``RPT_PROD`` and signals the report and retire
-events. ``pbd_out_writer`` keeps up to four bursts outstanding, each within
-one 128-byte block. Write beats pass through a two-beat queue, so the W channel
-is driven from registers and a beat is read from the staging buffer when it
-enters the queue. ``pbd_out_stage`` computes CRC24A again on the words read
-out for writing, plus one tail read of the word that holds only CRC bits.
-pbd_out keeps the ten statistics counters that follow reports.
+pbd_out takes the decoder's items in order. For a decoded block it first
+loads the block's words into a 44-word staging buffer of flip-flops, without
+ECC. Before the first block of a slot is written it waits for ring room and
+sets the payload slot address, PAY_BASE plus the slot size from ``PAY_SLOT``
+(512, 1,024 or 2,048 bytes, setting 3 taking 512) times the ring index. It
+then writes the block's whole words through ``pbd_out_writer`` and waits for
+every response. On the slot end it writes the last partial word, writes the
+4-beat report and waits again, and then advances ``RPT_PROD`` and signals the
+report and retire events. A slot with no written block waits for ring room on
+its slot end and writes the report alone. ``pbd_out_writer`` keeps up to four
+bursts outstanding, each within one 128-byte block. Write beats pass through
+a two-beat queue, so the W channel is driven from registers and a beat is
+read from the staging buffer when it enters the queue. pbd_out keeps the ten
+statistics counters that follow reports.
 
-A context with reason NONE whose decode is not marked done gets no payload
-and outcome BAD.
+``pbd_out_stage`` holds the staged block in stream order and merges it into
+the payload. It keeps the count of payload bits placed so far and, in a
+64-bit carry register, the bits of the last word that is not yet full. The
+bits taken from a block are all K' bits for a single block. For a block of
+a segmented burst they are the bits from position ``known`` up to K' - 24,
+where ``known`` is nonzero only for block 0. At the start of a block the stage fixes one shift for the whole block from
+the known count and the carry length. Output word j of the block is then one
+64-bit window of staging words j and j + 1 (or j - 1 and j), with the carry
+bits merged into word 0. Whole words are written, and bits past A are written
+as zero. After the block the word that is not yet full is read once more into
+the carry register.
+
+CRC24A is computed again over every payload word as it is written, and over
+the last word even when it holds only CRC24A bits and is not written. The
+step is registered one cycle behind the merge read, and the report waits for
+it. For a single block the decoder's CRC24A remains the reported ``crc_ok``
+and the recheck guards the staging, as before. For a segmented burst the
+recheck is the CRC24A of the whole payload and is part of ``crc_ok``.
+
+The block results are gathered over the slot and reported on the slot end as
+below. A slot counts as decoded in full only if its slot end has reason
+NONE, every block from 0 to ``cb_last`` was decoded and written, and no block
+was handed over undecoded. Otherwise ``syndrome_ok``, ``crc_ok``,
+``iterations`` and ``cb_failed`` are 0.
+
+================= ===========================================================
+Report field      Value on the slot end
+================= ===========================================================
+``syndrome_ok``   every block passed its syndrome
+``crc_ok``        every block passed its own CRC, and for C > 1 the recheck
+                  of CRC24A passed
+``payload_good``  ``syndrome_ok`` and ``crc_ok``, the recheck passed and
+                  ``llr_zero`` is clear
+``iterations``    largest count of any block
+``cb_failed``     decoded blocks that failed their syndrome or CRC
+``cb_last``       ``cb_last`` of the slot-end context
+``ecc_*``         OR of the slot-end context and of every block item
+================= ===========================================================
+
+Once a block item arrives undecoded, the later blocks of the slot are taken
+and discarded, so a flushed or dropped burst leaves exactly the blocks before
+it in the slot, with the last partial word written on the slot end. A burst
+whose first block is not decoded writes no payload.
 
 3.12 Common blocks
 ------------------
@@ -963,17 +1047,30 @@ pbd_demap      one symbol per 4 cycles    4.000 cycles per symbol from    ``make
 pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make run-rrec_rate``
                (Zc of 8 or more)          data, 1.080 from context to
                                           push
-pbd_ldpc       20 iterations within       at most 9,452 cycles, 450 per   ``make run-ldpc_budget``
-               11,000 cycles, at most     iteration of full base graph 2
-               500 per iteration of full
-               base graph 2
-pbd_out        report and payload within  at most 95 cycles per slot for  ``make run-top_out_budget``
-               300 cycles                 36 payload words, 61 for 19,
-                                          with and without backpressure
+pbd_ldpc       a job of full base graph 2 at most 9,454 cycles from       ``make run-ldpc_budget``
+               at 20 iterations within    job to job at Zc = 72 and 128,
+               10,400 cycles from job to  handoff 1 cycle, 450 per
+               job, at most 500 per       iteration of full base graph 2
+               iteration of full base
+               graph 2
+pbd_out        report and payload within  111 cycles for a single block   ``make run-out_unit``
+               300 cycles                 of 44 words, 408 for a burst of
+                                          nine blocks, without
+                                          backpressure
+                                          at most 95 cycles per slot for  ``make run-top_out_budget``
+                                          36 payload words, 61 for 19,
+                                          with and without backpressure,
+                                          single blocks, measured before
+                                          multi-block bursts
 ============== ========================== =============================== =========================
 
-The decoder test fails if either decoder budget is exceeded, and the three
-pbd_track rate tests fail if any stream takes more than 4 cycles per symbol.
+The decoder test measures a job from its acceptance to the acceptance of the
+next job, where that one was waiting when the buffer was released, on
+back-to-back blocks of two-block bursts, and fails if either decoder budget
+is exceeded. The handoff is the time from the release to the next
+acceptance. The pbd_out unit test measures a slot from its first item to its
+report event with the memory model always ready, and fails above 300 cycles
+for a single block. The three pbd_track rate tests fail if any stream takes more than 4 cycles per symbol.
 A stream is counted from the last output beat of the stream before it, or
 from the first input beat, to its own last output beat. pbd_rrec takes a beat
 per cycle, under half of its budget, because it was not part of the
