@@ -167,21 +167,37 @@ ldpc_sweep        pbd_ldpc       both base graphs and all eight lifting sets
                                  with backpressure, and four uncorrectable
                                  LLR words after convergence and in the
                                  first iteration, rebuilt as the model does
-ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 and of
-                                 base graph 1 at large and small Zc, against
-                                 the decode and iteration budgets
+ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 on
+                                 back-to-back blocks of two-block bursts at
+                                 Zc = 72 and 128 and single blocks, and of
+                                 base graph 1, against the job and iteration
+                                 budgets
 ldpc_flush        pbd_ldpc       flushes at random points of a decode
-out_unit          pbd_out        reports and payloads against a model, bits
-                                 past A zero, ring full with a staged
-                                 payload, error and slow responses, a flipped
-                                 staging bit caught by the CRC recheck, the
-                                 4 KB rule
+ldpc_blocks       pbd_ldpc       bursts of C = 1 to 9 over both base graphs
+                                 with slot ends, known bits 0 to 4, CRC24B per
+                                 block, a weak block, a block with a bad
+                                 CRC24B and flushed blocks handed back unread
+ldpc_drop         pbd_ldpc       drops of the running block's slot in setup
+                                 and in decode, abandoned within 200 cycles,
+                                 with the slot's queued block flushed, and
+                                 bursts after them that must decode
+out_unit          pbd_out        slots from a model of the packing and CRCs,
+                                 C = 1 to 9 at every payload slot setting,
+                                 known bits, weak, silently wrong and
+                                 flushed blocks, bits past A zero, ring full
+                                 with a staged block, error and slow
+                                 responses, a flipped staging bit caught by
+                                 the CRC recheck, the 4 KB rule, the
+                                 300-cycle budget on single blocks
 ================= ============== ==============================================
 
 The rate recovery model is cross-checked against a direct NumPy
 implementation of sections 5.4.2.1 and 5.4.2.2 of TS 38.212. The decoder
 model is written from the decoder description, and its code blocks are
-encoded with py3gpp.
+encoded with py3gpp. The decoder and output tests segment their bursts by the
+rules of the interface specification and call py3gpp per block only. The
+output test computes CRC24A and CRC24B with its own shift register and packs
+the payload from the specification, independently of the decoder model.
 
 3 Top-level tests
 =================
@@ -1091,11 +1107,11 @@ flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at 
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
                                         unbounded      and done pulses
-out           pbd_out, ring of 4        smtbmc         the producer index equals contexts
-              entries, one-word         k-induction,   taken less the one in progress; one
-              payloads                  depth 3,       report burst per context, at its ring
-                                        unbounded      slot, in order; report word 0 carries
-                                                       the context's tag; the report event
+out           pbd_out, ring of 4        smtbmc         the producer index equals slot ends
+              entries, blocks of one    k-induction,   taken less the one in progress; one
+              word, any sequence of     depth 3,       report burst per slot end, at its ring
+              block items and slot ends unbounded      slot, in order; report word 0 carries
+                                                       the slot end's tag; the report event
 link          pbd_demap as the          smtbmc         contexts leave in arrival order, each
               representative stage      k-induction,   once; an output beat is offered only
                                         depth 3,       after its data context was handed
@@ -1116,9 +1132,13 @@ The harnesses assume the following of the neighbours:
 * flush: stage activity, watchdog limits and flush requests are free. The
   bound of 31,999 cycles on the stages is the specification's flush bound less
   the cycle the sequencer needs to see them idle.
-* out: the ring configuration is static, software moves the consumer index
-  forward and never past the producer index, a write response follows the last
-  beat of its burst, and payload words are zero. The tags are taken modulo 8.
+* out: the ring configuration is static with the 512-byte payload slot,
+  software moves the consumer index forward and never past the producer
+  index, a write response follows the last beat of its burst, and payload
+  words are zero. Every item carries the tag of the next slot end, taken
+  modulo 8. Blocks are of one word (K' of at most 64 with no known bits), and
+  whether a block is decoded, how many blocks precede a slot end and
+  ``cb_last`` of 0 or 1 are free.
 * link: the upstream link obeys the same rule, a drop ends its slot on the
   last beat, and a flush starts with its active flag. Symbols, bank settings
   and every other context field are free.

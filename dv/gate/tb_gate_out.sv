@@ -23,7 +23,7 @@ module tb_gate_out;
   logic [$bits(pbd_static_t)-1:0] cfg;
   logic                           ctx_valid;
   logic                           ctx_ready;
-  logic [$bits(pbd_ctx_t)-1:0]    ctx;
+  logic [$bits(pbd_dec_item_t)-1:0] ctx;
   logic                           pay_ready;
   logic [15:0]                    rpt_prod;
   logic                           aw_valid;
@@ -98,10 +98,10 @@ module tb_gate_out;
   // Sequence
   // ==========================================================================
 
-  pbd_static_t static_cfg;
-  pbd_ctx_t    drop_ctx;
-  pbd_axi_a_t  seen_aw;
-  int unsigned beats;
+  pbd_static_t   static_cfg;
+  pbd_dec_item_t drop_item;
+  pbd_axi_a_t    seen_aw;
+  int unsigned   beats;
 
   initial begin
     rst_n     = 1'bx;
@@ -118,10 +118,11 @@ module tb_gate_out;
     cfg                  = static_cfg;
 
     // A slot dropped for lateness carries a report and no payload
-    drop_ctx        = '0;
-    drop_ctx.seq    = 8'd5;
-    drop_ctx.reason = RSN_LATE;
-    ctx             = drop_ctx;
+    drop_item            = '0;
+    drop_item.ctx.seq    = 8'd5;
+    drop_item.ctx.reason = RSN_LATE;
+    drop_item.slot_end   = 1'b1;
+    ctx                  = drop_item;
 
     // Reset from unknown state
     repeat (3) @(negedge clk);
