@@ -147,7 +147,7 @@ module pbd_ldpc
   assign job_key.zc     = job_i.ctx.code.zc;
   assign job_key.layers = job_layers;
 
-  assign shift_start = (state_q == ST_SETUP) && !setup_started_q && !table_hit_q;
+  assign shift_start    = (state_q == ST_SETUP) && !setup_started_q && !table_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,6 +163,11 @@ module pbd_ldpc
         table_key_q   <= {bg2_q, ils_q, zc_q, layers_q};
       end else if ((state_q == ST_SETUP) && setup_started_q && shift_done && !kill) begin
         table_valid_q <= 1'b1;
+      end
+      // An uncorrectable entry would stay wrong for every later job, so the
+      // next job fills the table again
+      if (shift_rd_ecc.uncorrectable || shift_ecc.uncorrectable) begin
+        table_valid_q <= 1'b0;
       end
     end
   end
@@ -516,27 +521,27 @@ module pbd_ldpc
                       && !flush_i.start;
 
   pbd_ldpc_pack u_pack (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .kill_i        (kill),
-      .start_i       (pack_start),
-      .kprime_i      (kprime_q),
-      .zc_i          (zc_q),
-      .crc24b_i      (crc24b_q),
-      .row_valid_i   (s3_valid_q && (s3_edge_q.mode == MODE_COLLECT)),
-      .row_hard_i    (rsp_hard),
-      .row_pop_o     (row_pop),
-      .done_o        (pack_done),
-      .crc_ok_o      (pack_crc_ok),
-      .send_i        (send),
-      .send_item_i   (send_item),
-      .busy_o        (pack_busy),
-      .ctx_valid_o   (ctx_valid_o),
-      .ctx_ready_i   (ctx_ready_i),
-      .ctx_o         (ctx_o),
-      .pay_valid_o   (pay_valid_o),
-      .pay_ready_i   (pay_ready_i),
-      .pay_o         (pay_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill),
+      .start_i    (pack_start),
+      .kprime_i   (kprime_q),
+      .zc_i       (zc_q),
+      .crc24b_i   (crc24b_q),
+      .row_valid_i(s3_valid_q && (s3_edge_q.mode == MODE_COLLECT)),
+      .row_hard_i (rsp_hard),
+      .row_pop_o  (row_pop),
+      .done_o     (pack_done),
+      .crc_ok_o   (pack_crc_ok),
+      .send_i     (send),
+      .send_item_i(send_item),
+      .busy_o     (pack_busy),
+      .ctx_valid_o(ctx_valid_o),
+      .ctx_ready_i(ctx_ready_i),
+      .ctx_o      (ctx_o),
+      .pay_valid_o(pay_valid_o),
+      .pay_ready_i(pay_ready_i),
+      .pay_o      (pay_o)
   );
 
   always_comb begin
@@ -576,7 +581,7 @@ module pbd_ldpc
 
   assign release_unread = accept && job_holds && !real_job;
 
-  assign release_o.valid   = (collect_done || release_unread || abandon) && !flushing;
+  assign release_o.valid = (collect_done || release_unread || abandon) && !flushing;
   assign release_o.buf_idx = release_unread ? job_i.buf_idx : buf_q;
 
   // ==========================================================================

@@ -84,7 +84,7 @@ module pbd_ldpc_pack
                                                 input logic [PAY_WORD_W-1:0] bits);
     logic [CRC_W-1:0] next;
     for (int unsigned i = 0; i < CRC_W; i++) begin
-      next[i] = crc24b ? ^(CRC24B_ROWS[i] & {crc, bits}) : ^(CRC24A_ROWS[i] & {crc, bits});
+      next[i] = crc24b ? ^(CRC24B_ROWS[i] &{crc, bits}) : ^(CRC24A_ROWS[i] &{crc, bits});
     end
     return next;
   endfunction
@@ -203,10 +203,10 @@ module pbd_ldpc_pack
   // Sender
   // ==========================================================================
 
-  send_state_e                 send_state_q;
-  logic        [PAY_IDX_W-1:0] beat_q;
-  logic        [PAY_IDX_W-1:0] beats_q;
-  pbd_dec_item_t               item_q;
+  send_state_e                   send_state_q;
+  logic          [PAY_IDX_W-1:0] beat_q;
+  logic          [PAY_IDX_W-1:0] beats_q;
+  pbd_dec_item_t                 item_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

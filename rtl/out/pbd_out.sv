@@ -67,66 +67,66 @@ module pbd_out
     ST_FINISH
   } state_e;
 
-  state_e                       state_q;
+  state_e                         state_q;
   // Sequence number, tracking results and the buffer reference are not reported
   /* verilator lint_off UNUSEDSIGNAL */
-  pbd_dec_item_t                item_q;
-  pbd_ctx_t                     ctx_q;
+  pbd_dec_item_t                  item_q;
+  pbd_ctx_t                       ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          15:0] index_q;
-  logic        [AXI_ADDR_W-1:0] pay_addr_q;
-  logic        [AXI_ADDR_W-1:0] rpt_addr_q;
-  logic                         pay_error_q;
-  pbd_report_t                  report_q;
+  logic          [          15:0] index_q;
+  logic          [AXI_ADDR_W-1:0] pay_addr_q;
+  logic          [AXI_ADDR_W-1:0] rpt_addr_q;
+  logic                           pay_error_q;
+  pbd_report_t                    report_q;
 
   // Slot state across its block items
-  logic                         open_q;
-  logic                         stopped_q;
-  logic        [      CB_W-1:0] blocks_q;
-  logic        [      CB_W-1:0] failed_q;
-  logic                         syndrome_all_q;
-  logic                         crc_all_q;
-  logic        [    ITER_W-1:0] iter_max_q;
-  logic                         ecc_corrected_q;
-  logic                         ecc_uncorrectable_q;
+  logic                           open_q;
+  logic                           stopped_q;
+  logic          [      CB_W-1:0] blocks_q;
+  logic          [      CB_W-1:0] failed_q;
+  logic                           syndrome_all_q;
+  logic                           crc_all_q;
+  logic          [    ITER_W-1:0] iter_max_q;
+  logic                           ecc_corrected_q;
+  logic                           ecc_uncorrectable_q;
 
   // ==========================================================================
   // Burst writer and staging
   // ==========================================================================
 
-  logic                         writer_start;
-  logic        [AXI_ADDR_W-1:0] writer_addr;
-  logic        [   WORDS_W-1:0] writer_words;
-  logic                         writer_busy;
-  logic                         writer_error;
-  logic        [   WORDS_W-1:0] word_index;
-  logic                         word_fire;
-  logic        [AXI_DATA_W-1:0] word_data;
-  logic                         b_error;
-  logic                         payload_phase;
-  logic                         tail_phase;
-  logic                         take;
-  logic                         take_block;
-  logic        [           3:0] take_lead;
-  logic        [       K_W-1:0] take_bits;
-  logic                         stage_fire;
-  logic        [AXI_DATA_W-1:0] stage_data;
-  logic        [   WORDS_W-1:0] stage_words;
-  logic        [WORD_POS_W-1:0] stage_base;
-  logic                         stage_partial;
-  logic                         stage_crc_ok;
-  logic                         stage_crc_busy;
-  logic        [WORD_POS_W-1:0] a_words;
-  logic        [AXI_ADDR_W-1:0] word_addr;
-  logic                         tail_written;
+  logic                           writer_start;
+  logic          [AXI_ADDR_W-1:0] writer_addr;
+  logic          [   WORDS_W-1:0] writer_words;
+  logic                           writer_busy;
+  logic                           writer_error;
+  logic          [   WORDS_W-1:0] word_index;
+  logic                           word_fire;
+  logic          [AXI_DATA_W-1:0] word_data;
+  logic                           b_error;
+  logic                           payload_phase;
+  logic                           tail_phase;
+  logic                           take;
+  logic                           take_block;
+  logic          [           3:0] take_lead;
+  logic          [       K_W-1:0] take_bits;
+  logic                           stage_fire;
+  logic          [AXI_DATA_W-1:0] stage_data;
+  logic          [   WORDS_W-1:0] stage_words;
+  logic          [WORD_POS_W-1:0] stage_base;
+  logic                           stage_partial;
+  logic                           stage_crc_ok;
+  logic                           stage_crc_busy;
+  logic          [WORD_POS_W-1:0] a_words;
+  logic          [AXI_ADDR_W-1:0] word_addr;
+  logic                           tail_written;
 
   assign payload_phase = (state_q == ST_PAY_START) || (state_q == ST_PAY_RUN);
   assign tail_phase    = (state_q == ST_TAIL) || (state_q == ST_TAIL_START)
                        || (state_q == ST_TAIL_RUN);
   assign writer_start  = (state_q == ST_PAY_START) || (state_q == ST_TAIL_START)
                        || (state_q == ST_RPT_START);
-  assign word_addr     = pay_addr_q + AXI_ADDR_W'({stage_base, 3'b000});
-  assign writer_addr   = (state_q == ST_RPT_START) ? rpt_addr_q : word_addr;
+  assign word_addr = pay_addr_q + AXI_ADDR_W'({stage_base, 3'b000});
+  assign writer_addr = (state_q == ST_RPT_START) ? rpt_addr_q : word_addr;
   assign writer_words  = (state_q == ST_PAY_START) ? stage_words
                        : (state_q == ST_TAIL_START) ? WORDS_W'(1) : WORDS_W'(REPORT_WORDS);
   assign word_data     = (payload_phase || tail_phase) ? stage_data
@@ -134,7 +134,7 @@ module pbd_out
 
   // Only the first block of a burst drops known bits, and only a segmented
   // burst has a CRC24B to drop from each block
-  assign take       = ctx_valid_i && ctx_ready_o;
+  assign take = ctx_valid_i && ctx_ready_o;
   assign take_block = take && !ctx_i.slot_end && ctx_i.decoded;
   assign take_lead  = ((ctx_i.ctx.code.cb_last != '0) && (ctx_i.block == '0))
                     ? ctx_i.ctx.code.known : 4'd0;
@@ -144,7 +144,7 @@ module pbd_out
 
   // The last word of the payload may hold only CRC24A bits, which are
   // checked but not written
-  assign a_words      = WORD_POS_W'((POS_W'(ctx_q.desc.a_bits) + POS_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+  assign a_words = WORD_POS_W'((POS_W'(ctx_q.desc.a_bits) + POS_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
   assign tail_written = stage_base < a_words;
 
   pbd_out_writer #(
@@ -207,14 +207,14 @@ module pbd_out
   // Sequencer
   // ==========================================================================
 
-  logic        ring_full;
-  logic [15:0] ring_used;
-  logic [15:0] ring_slot;
+  logic                  ring_full;
+  logic [          15:0] ring_used;
+  logic [          15:0] ring_slot;
   logic [AXI_ADDR_W-1:0] slot_offset;
 
-  assign ring_used   = index_q - rpt_cons_i;
-  assign ring_full   = (cfg_i.ring_size != '0) && (ring_used >= cfg_i.ring_size);
-  assign ring_slot   = index_q & (cfg_i.ring_size - 16'd1);
+  assign ring_used = index_q - rpt_cons_i;
+  assign ring_full = (cfg_i.ring_size != '0) && (ring_used >= cfg_i.ring_size);
+  assign ring_slot = index_q & (cfg_i.ring_size - 16'd1);
 
   // Slot setting 3 is reserved and takes 512 bytes
   always_comb begin
@@ -369,9 +369,9 @@ module pbd_out
 
   localparam int signed DRIFT_MAX = 511;
 
-  pbd_outcome_e      outcome;
-  logic              payload_good;
-  logic signed [9:0] drift_sat;
+  pbd_outcome_e       outcome;
+  logic               payload_good;
+  logic signed  [9:0] drift_sat;
 
   // Report drift saturated to its field
   always_comb begin
@@ -393,8 +393,8 @@ module pbd_out
 
   assign decoded_all  = (ctx_q.reason == RSN_NONE) && !stopped_q
                       && (blocks_q == ctx_q.code.cb_last + 1'b1);
-  assign syndrome_ok  = decoded_all && syndrome_all_q;
-  assign crc_ok       = decoded_all && crc_all_q && ((ctx_q.code.cb_last == '0) || stage_crc_ok);
+  assign syndrome_ok = decoded_all && syndrome_all_q;
+  assign crc_ok = decoded_all && crc_all_q && ((ctx_q.code.cb_last == '0) || stage_crc_ok);
   assign payload_good = syndrome_ok && crc_ok && stage_crc_ok && !ctx_q.llr_zero;
 
   always_comb begin
@@ -511,13 +511,14 @@ module pbd_out
 
   assign block_beats = WORDS_W'((item_q.ctx.code.kprime + K_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
 
-  `PBD_ASSERT(a_pay_count, (state_q == ST_LOAD && pay_valid_i && pay_i.last) |->
-                           (u_stage.fill_index_q + 1'b1 == block_beats))
+  `PBD_ASSERT(
+      a_pay_count,
+      (state_q == ST_LOAD && pay_valid_i && pay_i.last) |-> (u_stage.fill_index_q + 1'b1 == block_beats))
   `PBD_ASSERT(a_payload_fits, (state_q == ST_LOAD) |-> block_beats <= WORDS_W'(STAGE_WORDS))
   `PBD_ASSERT(a_ring_not_full, (state_q == ST_ADDR) |-> !ring_full)
   `PBD_ASSERT(a_block_of_slot, (take && !ctx_i.slot_end && open_q) |-> ctx_i.ctx.seq == ctx_q.seq)
-  `PBD_ASSERT(a_words_in_payload, (state_q == ST_PAY_START) |->
-                                  (stage_base + WORD_POS_W'(stage_words) <= a_words))
+  `PBD_ASSERT(a_words_in_payload,
+              (state_q == ST_PAY_START) |-> (stage_base + WORD_POS_W'(stage_words) <= a_words))
   `PBD_ASSERT(a_blocks_in_burst, blocks_q <= ctx_q.code.cb_last + 1'b1)
   `PBD_ASSERT_KNOWN(a_aw_valid_known, aw_valid_o)
   `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
@@ -541,9 +542,11 @@ module pbd_out
   `PBD_ASSERT(a_index_once, index_q == taken_q - 16'((state_q != ST_IDLE) && item_q.slot_end))
   `PBD_ASSERT(a_report_once,
               reports_q == index_q + 16'((state_q == ST_RPT_RUN) || (state_q == ST_FINISH)))
-  `PBD_ASSERT(a_report_slot, (state_q == ST_RPT_START) |->
-                             writer_addr == cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0}))
-  `PBD_ASSERT(a_report_tag, (state_q == ST_RPT_RUN && word_fire && word_index == '0) |->
-                            word_data[48+:15] == ctx_q.desc.user_tag)
+  `PBD_ASSERT(
+      a_report_slot,
+      (state_q == ST_RPT_START) |-> writer_addr == cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0}))
+  `PBD_ASSERT(
+      a_report_tag,
+      (state_q == ST_RPT_RUN && word_fire && word_index == '0) |-> word_data[48+:15] == ctx_q.desc.user_tag)
 
 endmodule

@@ -20,14 +20,14 @@ module pbd_out_stage
     input logic [PAY_WORD_W-1:0] fill_data_i,
 
     // Slot and block bookkeeping
-    input  logic                  slot_start_i,
-    input  logic                  block_start_i,
-    input  logic [           3:0] lead_i,
-    input  logic [       K_W-1:0] bits_i,
-    input  logic                  block_end_i,
-    output logic [   WORDS_W-1:0] words_o,
-    output logic [     POS_W-7:0] word_base_o,
-    output logic                  partial_o,
+    input  logic               slot_start_i,
+    input  logic               block_start_i,
+    input  logic [        3:0] lead_i,
+    input  logic [    K_W-1:0] bits_i,
+    input  logic               block_end_i,
+    output logic [WORDS_W-1:0] words_o,
+    output logic [  POS_W-7:0] word_base_o,
+    output logic               partial_o,
 
     // Read port shared by the write path, the carry and the CRC tail
     input  logic                  tail_i,
@@ -141,19 +141,19 @@ module pbd_out_stage
 
   // pos_q counts the stream bits merged so far. The bits of the last word
   // that is not yet full wait in carry_q until the next block or the tail.
-  logic [     POS_W-1:0] pos_q;
-  logic [     POS_W-1:0] end_q;
-  logic [PAY_WORD_W-1:0] carry_q;
-  logic [PAY_WORD_W-1:0] raw_word;
-  logic                  behind_q;
-  logic [ BIT_IDX_W-1:0] shift_q;
-  logic [   WORDS_W-1:0] block_words_q;
-  logic [ BIT_IDX_W-1:0] carry_bits;
-  logic [     POS_W-1:0] block_end;
-  logic signed [BIT_IDX_W+1:0] offset;
+  logic        [     POS_W-1:0] pos_q;
+  logic        [     POS_W-1:0] end_q;
+  logic        [PAY_WORD_W-1:0] carry_q;
+  logic        [PAY_WORD_W-1:0] raw_word;
+  logic                         behind_q;
+  logic        [ BIT_IDX_W-1:0] shift_q;
+  logic        [   WORDS_W-1:0] block_words_q;
+  logic        [ BIT_IDX_W-1:0] carry_bits;
+  logic        [     POS_W-1:0] block_end;
+  logic signed [ BIT_IDX_W+1:0] offset;
 
   assign carry_bits = pos_q[BIT_IDX_W-1:0];
-  assign block_end  = pos_q + POS_W'(bits_i);
+  assign block_end = pos_q + POS_W'(bits_i);
 
   // Block bit (64 j + offset + t) lands on bit t of output word j
   assign offset = $signed({4'b0000, lead_i}) - $signed({2'b00, carry_bits});
