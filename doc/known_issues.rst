@@ -253,6 +253,20 @@ The limitations below are known in the design as it stands.
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
   error in the same entry is counted 32 times. The specification allows both,
   and the difference of one read has not been explained from the ports.
+* pbd_ldpc keeps its reduced shift table from one block job to the next while
+  the code stays the same. A double-bit error that strikes the table between
+  two such jobs is therefore read by the next job, which decodes with that
+  entry read as zero and is flagged, where a table filled for every job would
+  have overwritten it. The uncorrectable read empties the table, so the job
+  after fills it again (``make run-ldpc_table``).
+* pbd_ldpc releases the buffer of a block job that it does not decode only if
+  the job still holds it (``buf_valid``) and no flush is under way, so the
+  LLR store must clear ``buf_valid`` on every job whose buffer it takes back
+  itself. The decoder tests check this against their own model of the store,
+  and the store built for multi-block bursts has not yet run with the decoder.
+* A drop that arrives in the cycle in which pbd_ldpc takes a job of the same
+  slot stops that job from decoding, but no test reaches that cycle. The
+  decoder tests mark the waiting job flushed, as the store does.
 * pbd_ingest holds four forward jumps. After a fifth within one buffer length,
   a slot that starts below the end of the oldest jump is dropped with GAP even
   where its read span meets no skipped counter (section 2.2 of the interface

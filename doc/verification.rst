@@ -172,11 +172,17 @@ ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 on
                                  Zc = 72 and 128 and single blocks, and of
                                  base graph 1, against the job and iteration
                                  budgets
-ldpc_flush        pbd_ldpc       flushes at random points of a decode
+ldpc_flush        pbd_ldpc       flushes at random points of a decode,
+                                 with bursts of two and three blocks
 ldpc_blocks       pbd_ldpc       bursts of C = 1 to 9 over both base graphs
                                  with slot ends, known bits 0 to 4, CRC24B per
                                  block, a weak block, a block with a bad
                                  CRC24B and flushed blocks handed back unread
+ldpc_table        pbd_ldpc       a double-bit error in the shift table kept
+                                 between blocks of one code, flagged on the
+                                 next block, and a table filled again for
+                                 the block after, which must decode as the
+                                 model does
 ldpc_drop         pbd_ldpc       drops of the running block's slot in setup
                                  and in decode, abandoned within 200 cycles,
                                  with the slot's queued block flushed, and

@@ -365,6 +365,10 @@ def case_list(test, rng):
                 max_iter=int(rng.integers(2, 8)), early_stop=int(rng.integers(0, 2)))
             if rng.random() < 0.4:
                 add(kind=KIND_EMPTY)
+        # Bursts whose blocks are split between the queue and the decoder
+        for a_bits in (1261, 2700, 3900):
+            add_burst(a_bits, 1, int(rng.integers(4, 20)), snr=float(rng.choice([0.0, 5.0])),
+                      max_iter=int(rng.integers(2, 8)), early_stop=int(rng.integers(0, 2)))
     elif test == "ldpc_budget":
         # Back-to-back blocks of two-block bursts at Zc = 72 (A = 1,260 and
         # 1,261, the second with a known bit) and Zc = 128 (A = 2,400)
@@ -389,6 +393,10 @@ def case_list(test, rng):
         add_burst(7000, 1, 4, flushed_from=0, reason_end=KIND_REJECTED)
         add_burst(8500, 1, 4)
         add_burst(10100, 1, 8)
+    elif test == "ldpc_table":
+        # One code for every block, so that the table is reused until the
+        # double-bit error planted after block 0 is found
+        add_burst(5002, 1, 8, max_iter=4)
     elif test == "ldpc_drop":
         # A drop of the running block's slot, its later blocks already
         # flushed by rate recovery, then bursts that must decode
@@ -411,7 +419,7 @@ def case_list(test, rng):
 def main():
     test, out_path, rom_path = sys.argv[1], sys.argv[2], sys.argv[3]
     seeds = {"ldpc_basic": 101, "ldpc_sweep": 202, "ldpc_budget": 303, "ldpc_flush": 404,
-             "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707}
+             "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707, "ldpc_table": 808}
     rng = np.random.default_rng(seeds[test])
     order = rom_order(rom_path)
     cases = case_list(test, rng)

@@ -27,6 +27,8 @@ module tb_ldpc;
     bit            may_flush;
     bit            must_flush;
     bit            may_drop;
+    bit            corrupt;
+    bit            refill;
     bit            record_fault;
     bit            data;
     int            words;
@@ -353,6 +355,8 @@ module tb_ldpc;
       exp.may_flush                 = 1'b0;
       exp.must_flush                = 1'b0;
       exp.may_drop                  = 1'b0;
+      exp.corrupt                   = 1'b0;
+      exp.refill                    = 1'b0;
       // Most jobs wait for the end of a flush, the others arrive during it
       if ($urandom_range(3) != 0) begin
         while (flush.active) begin
@@ -567,6 +571,65 @@ module tb_ldpc;
   end
 
   // ==========================================================================
+  // Double-bit error in the shift table, a deliberate test fault
+  // ==========================================================================
+
+  // After the first decoded block the first table entry takes a double-bit
+  // error. The next job of the same code reads it, and the job after that
+  // must fill the table again and decode as the model does.
+  typedef enum int {
+    TABLE_OFF,
+    TABLE_ARMED,
+    TABLE_INJECTED,
+    TABLE_CORRUPT,
+    TABLE_REFILL,
+    TABLE_DONE
+  } table_step_e;
+
+  table_step_e table_step;
+  int          table_fills;
+
+  initial begin
+    int table_fault;
+    if (!$value$plusargs("table_fault=%d", table_fault)) begin
+      table_fault = 0;
+    end
+    table_step = (table_fault != 0) ? TABLE_ARMED : TABLE_OFF;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (table_step == TABLE_ARMED) && release_buf.valid && u_dut.collect_done) begin
+      table_step = TABLE_INJECTED;
+      @(negedge clk);
+      u_dut.u_shift.u_table.u_ram.mem_q[0][0] ^= 1'b1;
+      u_dut.u_shift.u_table.u_ram.mem_q[0][3] ^= 1'b1;
+      $display("injected double-bit error: shift table entry 0, cycle %0d", cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready && (expect_q.size() != 0) && expect_q[$].data) begin
+      table_fills = 0;
+      if (table_step == TABLE_INJECTED) begin
+        expect_q[$].corrupt = 1'b1;
+        table_step          = TABLE_CORRUPT;
+      end else if (table_step == TABLE_CORRUPT) begin
+        table_step = TABLE_REFILL;
+      end
+    end
+    if (rst_n && u_dut.shift_start) begin
+      table_fills++;
+    end
+    if (rst_n && release_buf.valid && u_dut.collect_done && (table_step == TABLE_REFILL)) begin
+      if (table_fills != 1) begin
+        fail($sformatf("%0d table fills in the job after the bad entry", table_fills));
+      end
+      $display("table filled again after the bad entry, cycle %0d", cycle);
+      table_step = TABLE_DONE;
+    end
+  end
+
+  // ==========================================================================
   // Output checks
   // ==========================================================================
 
@@ -655,29 +718,34 @@ module tb_ldpc;
              item.ctx.buf_valid, item.ctx.dec, item.ctx.ecc_corrected, item.ctx.ecc_uncorrectable);
   endfunction
 
+  task automatic check_item(input pbd_dec_item_t want, input string what);
+    if (ctx !== want) begin
+      show("got     ", ctx);
+      show("expected", want);
+      fail($sformatf("item %0d %s", checked_jobs, what));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && ctx_valid && ctx_ready) begin
       if (expect_q.size() == 0) begin
         fail("item without a job");
       end
       if (expect_q[0].must_flush || (expect_q[0].may_flush && (ctx.ctx.reason == RSN_FLUSH))) begin
-        if (ctx !== expect_q[0].flushed) begin
-          show("got     ", ctx);
-          show("expected", expect_q[0].flushed);
-          fail($sformatf("item %0d not reported as flushed", checked_jobs));
-        end
+        check_item(expect_q[0].flushed, "not reported as flushed");
         expect_q[0].data = 1'b0;
       end else if (expect_q[0].may_drop && !ctx.decoded && !ctx.slot_end) begin
-        if (ctx !== expect_q[0].dropped) begin
-          show("got     ", ctx);
-          show("expected", expect_q[0].dropped);
-          fail($sformatf("item %0d not reported as abandoned", checked_jobs));
-        end
+        check_item(expect_q[0].dropped, "not reported as abandoned");
         expect_q[0].data = 1'b0;
-      end else if (ctx !== expect_q[0].item) begin
-        show("got     ", ctx);
-        show("expected", expect_q[0].item);
-        fail($sformatf("item %0d differs", checked_jobs));
+      end else if (expect_q[0].corrupt) begin
+        // Decoded with one shift read as zero, so only the flag is known
+        pbd_dec_item_t want;
+        want                       = expect_q[0].item;
+        want.ctx.dec               = ctx.ctx.dec;
+        want.ctx.ecc_uncorrectable = 1'b1;
+        check_item(want, "differs outside its decode results");
+      end else begin
+        check_item(expect_q[0].item, "differs");
       end
       beat = 0;
       $display("item %0d: slot %0d block %0d%s, decoded %0d, reason %0d, iterations %0d, syndrome %0d, crc %0d",
@@ -692,7 +760,7 @@ module tb_ldpc;
       if ((expect_q.size() == 0) || !expect_q[0].data) begin
         fail("payload beat without a decoded block");
       end
-      if (pay.data !== expect_q[0].payload[beat]) begin
+      if (!expect_q[0].corrupt && (pay.data !== expect_q[0].payload[beat])) begin
         fail($sformatf(
              "job %0d payload word %0d: got %h expected %h",
              checked_jobs,
@@ -733,6 +801,9 @@ module tb_ldpc;
     repeat (20) @(posedge clk);
     if (owned[0] || owned[1]) begin
       fail("a buffer was never released");
+    end
+    if ((table_step != TABLE_OFF) && (table_step != TABLE_DONE)) begin
+      fail("shift table fault not carried through");
     end
     $display("%0d jobs checked, %0d lost to a reset", checked_jobs, dropped_jobs);
     if (worst_cost != 0) begin
