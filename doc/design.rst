@@ -1176,10 +1176,15 @@ pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol
 pbd_llr_store  70,142 16,633     0 1,624,819 +1.73 ns     72 none                      none                          none
 pbd_ldpc      192,340 26,024     0 3,395,071 +1.97 ns    128 11,000 cycles for 20      at most 9,452 cycles          ``make run-ldpc_budget``
                                                              iterations
-pbd_out        14,006  4,031     0   347,185 +2.37 ns      0 300 cycles                at most 95 cycles             ``make run-top_out_budget``
+pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 
-The front-end units were rebuilt to run at their budgets. Before the rework,
+pbd_out was synthesized again with the merge stage for multi-block bursts,
+and before it had 14,006 cells, 4,031 flip-flops and 347,185 um2 with +2.37
+ns. Most of the growth is the two 64-bit word selections and the 128-bit
+shift of ``pbd_out_stage``. Its worst path runs from ``b_valid_i`` to a
+statistics counter, and the merge path to the W queue has +4.14 ns. The
+front-end units were rebuilt to run at their budgets. Before the rework,
 by the same command, pbd_mf had 54,285 cells and 848,782 um2 with 34
 multipliers, pbd_detect 102,599 cells and 1,473,883 um2 with 8, pbd_estim
 134,989 cells and 1,970,832 um2 with 42, pbd_track 70,559 cells and
