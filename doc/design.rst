@@ -103,13 +103,36 @@ register ports stay not ready until the first cycle out of reset.
   trips once, one cycle after the count reaches the limit. A trip on
   pbd_detect to pbd_ldpc, or a write to ``CTRL.flush``, starts a flush. The
   sequencer pulses ``flush.start`` for one cycle and holds ``flush.active``
-  for at least four cycles and until the data path and pbd_plan report idle.
+  for at least four cycles and until ``flush_idle`` is 1.
 * ``pbd_ctrl_irq`` holds the interrupt status, the report coalescing with a
   prescaler of 256 cycles, and the four counters kept in pbd_ctrl. ECC events
   arrive as one corrected and one uncorrectable bit per SECDED RAM, eight
   RAMs in all (``ECC_RAMS``). Each sum is registered before it is added to
   its 32-bit counter, so an event reaches the counter two cycles after it
   leaves its RAM.
+
+pbd_top derives two idle signals for pbd_ctrl. They are listed in the table
+below.
+
+================= ============================================ ===============
+Signal            1 when                                       Used by
+================= ============================================ ===============
+``flush_idle``    pbd_plan has no fetch outstanding, no stage  flush sequencer
+                  from pbd_detect to pbd_ldpc is busy, the
+                  decoder queue is empty and both LLR buffers
+                  belong to pbd_rrec
+``instance_idle`` ``flush_idle`` is 1, pbd_detect offers no    ``STATUS.idle``
+                  context and pbd_ldpc reports ``idle_o``
+================= ============================================ ===============
+
+The busy flag of a stage is the one its watchdog uses. pbd_detect drops it for
+a slot that waits at its output with a reject, drop or not-detected reason.
+pbd_ldpc is not busy in its pass state, nor while ``pbd_ldpc_pack`` alone
+holds a slot, because only pbd_out can hold those slots there.
+``instance_idle`` counts those slots as held, as section 3.3 of the
+Pawcatuck-BDM Interface Specification requires, and ``flush_idle`` does not,
+as section 9.3 requires. Every other stage stays busy until its last context
+and output beat have left.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -807,6 +830,11 @@ With early stop on, decoding ends after an iteration that changed no
 hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.
+
+The watchdog sees pbd_ldpc busy from setup to the end of collection. The
+output ``idle_o`` is 1 only when the controller is idle and
+``pbd_ldpc_pack`` holds no slot, so that ``STATUS.idle`` also waits for a
+context that is passed straight on or still being sent to pbd_out.
 
 3.11 pbd_out
 ------------

@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and rows 18 to 27 from cases found after the RTL was
+of the architecture, and rows 18 to 28 from cases found after the RTL was
 written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
@@ -287,3 +287,16 @@ The faults are listed below.
      - pbd_track takes the next context while the loop and output finish
        the slot before, keeping the old slot's few settings in registers.
      - track_pilots, track_overlap
+   * - 28
+     - The first payload write of a QPSK slot is held after two beats while
+       two empty slots finish as NOT_DETECTED behind it. pbd_ldpc passes
+       such a context on in its pass state without counting as busy, so
+       ``STATUS.idle`` reads 1 while slots are held. The flush sequencer
+       used the same signal, and a flush must be able to end while pbd_out
+       is held.
+     - low
+     - pbd_top derives ``flush_idle`` for the sequencer and
+       ``instance_idle`` for ``STATUS.idle``. The second also waits for a
+       context offered by pbd_detect and for the new ``idle_o`` of
+       pbd_ldpc, which covers the pass state and the packer.
+     - top_idle_poll, top_wdog_decode, ctrl_unit

@@ -304,8 +304,11 @@ CTRL              [1]     RW      ``flush``. Writing 1 starts a flush.
 STATUS            [0]     RO      ``idle``. No fetch outstanding, no stage
                                   from pbd_detect to pbd_ldpc holds a slot
                                   and both LLR buffers belong to rate
-                                  recovery. Slots can still wait in the
-                                  slot queue.
+                                  recovery. A finished or flushed slot
+                                  that waits at a stage output for pbd_out
+                                  is held, so the bit can read 0 after a
+                                  flush has ended. Slots can still wait in
+                                  the slot queue.
 STATUS            [1]     RO      ``flush_active``
 STATUS            [2]     RO      ``init_done``. Every RAM clear has finished.
 STATUS            [3]     RO      ``pending``. A committed set waits for its
@@ -1213,7 +1216,9 @@ Within 32,000 cycles of the flush start, twice the longest decode, the
 instance is idle. No stage is then processing, both buffers belong to rate
 recovery, and every remaining slot is a finished or flushed slot waiting for
 pbd_out. The flush then ends, ``CTRL.flush`` and ``STATUS.flush_active`` read
-0, and ``IRQ_STATUS.flush_done`` is set.
+0, and ``IRQ_STATUS.flush_done`` is set. The slots that wait for pbd_out keep
+``STATUS.idle`` at 0 until pbd_out has taken them, so a flush can end while
+pbd_out is held and ``STATUS.idle`` still reads 0.
 
 9.4 Watchdogs
 -------------

@@ -14,20 +14,6 @@ The tests below fail on the current design. Each is kept in the suite,
 named in ``dv/known_failures.txt`` and listed here with its reason, so that
 ``make test`` reports it as a known failure and not as a pass.
 
-* ``top_idle_poll`` fails. With the first payload write of slot 0 (QPSK,
-  N = 400) held after two beats, and slots 1 and 2 (empty, later reported
-  NOT_DETECTED) past their windows without a report, ``STATUS.idle`` reads 1
-  at cycle 47,760 and on 93 of the 1,494 polls that found three or more
-  slots held (``make run-top_idle_poll``). The count is the same as before
-  the busy flag of pbd_estim was fixed, so these reads come from another
-  stage. By reading, the flag leaves out pbd_ldpc while it passes a finished
-  slot towards pbd_out (its pass state), and the two empty slots are
-  probably held there and in the decoder job queue. Section 9.3 of the
-  Pawcatuck-BDM Interface Specification counts such finished slots waiting
-  for pbd_out as idle, so that a flush can end while pbd_out is held, but
-  the ``STATUS.idle`` row of section 3.3 says that no stage from pbd_detect
-  to pbd_ldpc holds a slot. The two sections disagree, and neither the
-  specification nor the RTL has been changed.
 * ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
   at 8 Msym/s and 8-symbol guards (2,400 cycles of air time each), the first
   115 decode GOOD and the last five are DROPPED with reason OVERFLOW

@@ -346,9 +346,10 @@ top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_estim, the stream
                    held in the data region of the next slot while a pi/2-BPSK
                    slot decodes all 42 layers of base graph 2 at 32
                    iterations, write addresses held until the flush is seen,
-                   the expiry no earlier than the limit, the flush ended and
-                   ``STATUS.idle`` set within 32,000 cycles of the expiry,
-                   both slots FLUSHED, the next slot good
+                   the expiry no earlier than the limit, the flush ended
+                   within 32,000 cycles of the expiry, both slots FLUSHED,
+                   the next slot good and ``STATUS.idle`` 1 once every slot
+                   is reported
 top_wdog_detect    0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
                    pbd_detect: a burst whose search window takes about 60,000
                    cycles to arrive decoded without an expiry, then the

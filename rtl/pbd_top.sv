@@ -112,7 +112,9 @@ module pbd_top
   logic                         ldpc_init_done;
   logic                         plan_idle;
   logic                         store_idle;
-  logic                         datapath_idle;
+  logic                         ldpc_idle;
+  logic                         flush_idle;
+  logic                         instance_idle;
 
   pbd_cnt_t                     wr_cnt;
   logic                         wr_cnt_valid;
@@ -129,12 +131,12 @@ module pbd_top
     plan_cfg.enable = static_cfg.enable & init_done;
   end
 
-  // Idle for the flush sequencer: no stage from detect to ldpc holds a slot
+  // Flush end: no stage from detect to ldpc processes a slot
   always_comb begin
-    datapath_idle = store_idle;
+    flush_idle = plan_idle & store_idle;
     for (int stage = int'(STG_DETECT); stage <= int'(STG_LDPC); stage++) begin
       if (stage_stat[stage].busy) begin
-        datapath_idle = 1'b0;
+        flush_idle = 1'b0;
       end
     end
   end
@@ -176,7 +178,8 @@ module pbd_top
     .wr_cnt_i         (wr_cnt),
     .init_done_i      (init_done),
     .stage_stat_i     (stage_stat),
-    .idle_i           (datapath_idle & plan_idle),
+    .idle_i           (instance_idle),
+    .flush_idle_i     (flush_idle),
     .counters_i       (counters),
     .ecc_i            (ecc_events),
     .gap_event_i      (gap_event),
@@ -504,8 +507,14 @@ module pbd_top
     .pay_ready_i  (ldpc_pay_ready),
     .pay_o        (ldpc_pay),
     .ecc_o        (ecc_events[ECC_RAMS-1-:LDPC_ECC_RAMS]),
-    .stat_o       (stage_stat[STG_LDPC])
+    .stat_o       (stage_stat[STG_LDPC]),
+    .idle_o       (ldpc_idle)
   );
+
+  // STATUS.idle also waits for slots that only wait at a stage output. A
+  // finished slot held by pbd_detect or passed through pbd_ldpc counts as
+  // idle for the flush, so that a flush can end while pbd_out is held.
+  assign instance_idle = flush_idle & ldpc_idle & !det_ctx_valid;
 
   // ==========================================================================
   // Output

@@ -85,6 +85,7 @@ module tb_gate_ctrl;
       .init_done_i     (1'b1),
       .stage_stat_i    ('0),
       .idle_i          (1'b1),
+      .flush_idle_i    (1'b1),
       .counters_i      ('0),
       .ecc_i           ('0),
       .gap_event_i     (1'b0),

@@ -720,8 +720,10 @@ class pbd_err_tests;
                            ESTIM_WDOG + FLUSH_BOUND));
       end
     end
+    // The flushed slots still wait for the held pbd_out, so STATUS.idle is
+    // judged only once every slot has been reported
     read_status(status);
-    if (status[1] || !status[0]) tb_error($sformatf("STATUS %h after flush_done: not idle", status));
+    if (status[1]) tb_error($sformatf("STATUS %h: flush active after flush_done", status));
     if (e.chan.sent != hold_at) tb_error("sample stream resumed before the flush ended");
     e.ref_model.note_flush_end(e.chan.next_cnt());
     e.port.hold = HOLD_NONE;
@@ -733,6 +735,8 @@ class pbd_err_tests;
     t.expect_outcome(e, held, OUT_FLUSHED, "slot in pbd_estim at the watchdog flush");
     e.wait_reports(3, 400000, "slot after the watchdog flush");
     t.expect_outcome(e, after, OUT_GOOD, "slot after the watchdog flush");
+    read_status(status);
+    if (!status[0]) tb_error($sformatf("STATUS %h with every slot reported: not idle", status));
     expect_watchdogs(1, "pbd_estim stall during a decode");
     e.ref_model.tally[CNT_WATCHDOG] = 1;
     t.pass_or_fail();

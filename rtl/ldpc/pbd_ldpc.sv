@@ -35,7 +35,8 @@ module pbd_ldpc
     output pbd_pay_beat_t pay_o,
 
     output pbd_ecc_event_t [LDPC_ECC_RAMS-1:0] ecc_o,
-    output pbd_stage_stat_t stat_o
+    output pbd_stage_stat_t stat_o,
+    output logic idle_o
 );
 
   typedef enum logic [2:0] {
@@ -642,6 +643,10 @@ module pbd_ldpc
   assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS);
   assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last);
 
+  // A slot passed towards pbd_out is not busy for the watchdog, because only
+  // pbd_out can hold it there, but it keeps the decoder from being idle.
+  assign idle_o = (state_q == ST_IDLE) && !pack_busy;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -649,7 +654,8 @@ module pbd_ldpc
   `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
   `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
+  `PBD_ASSERT(idle_holds_nothing, idle_o |-> !stat_o.busy && !ctx_valid_o && !pay_valid_o)
   `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
-                                    pay_valid_o, job_ready_o})
+                                    pay_valid_o, job_ready_o, idle_o})
 
 endmodule

@@ -50,6 +50,7 @@ module tb_pbd_ctrl;
   logic                              init_done;
   pbd_stage_stat_t [     STAGES-1:0] stage_stat;
   logic                              idle;
+  logic                              flush_idle;
   pbd_counters_t                     counters;
   pbd_ecc_event_t  [   ECC_RAMS-1:0] ecc;
   logic                              gap_event;
@@ -95,6 +96,7 @@ module tb_pbd_ctrl;
       .init_done_i     (init_done),
       .stage_stat_i    (stage_stat),
       .idle_i          (idle),
+      .flush_idle_i    (flush_idle),
       .counters_i      (counters),
       .ecc_i           (ecc),
       .gap_event_i     (gap_event),
@@ -261,6 +263,7 @@ module tb_pbd_ctrl;
     init_done = 1'b1;
     stage_stat = '0;
     idle = 1'b1;
+    flush_idle = 1'b1;
     ecc = '0;
     gap_event = 0;
     drop_event = 0;
@@ -540,6 +543,7 @@ module tb_pbd_ctrl;
     // Flush by register
     // ------------------------------------------------------------------------
     idle = 1'b0;
+    flush_idle = 1'b0;
     axil_write(REG_CTRL, 32'h2);
     if (flush_starts != 1 || !flush.active) fail("flush did not start");
     expect_read(REG_CTRL, 32'h2);
@@ -547,6 +551,7 @@ module tb_pbd_ctrl;
     repeat (50) @(negedge clk);
     if (!flush.active) fail("flush ended while not idle");
     idle = 1'b1;
+    flush_idle = 1'b1;
     repeat (3) @(negedge clk);
     if (flush.active) fail("flush did not end when idle");
     if (flush_starts != 1) fail("more than one flush start");
@@ -557,6 +562,17 @@ module tb_pbd_ctrl;
     axil_write(REG_CTRL, 32'h2);
     repeat (20) @(negedge clk);
     if (flush_cycles < 4) fail($sformatf("flush only %0d cycles", flush_cycles));
+    axil_write(REG_IRQ_STATUS, 32'h08);
+
+    // Slots held for pbd_out keep STATUS.idle low but let a flush end
+    idle = 1'b0;
+    expect_read(REG_STATUS, 32'h0000_0004);
+    axil_write(REG_CTRL, 32'h2);
+    repeat (20) @(negedge clk);
+    if (flush.active) fail("flush waited for STATUS.idle");
+    expect_read(REG_STATUS, 32'h0000_0004);
+    idle = 1'b1;
+    expect_read(REG_STATUS, 32'h0000_0005);
     axil_write(REG_IRQ_STATUS, 32'h08);
 
     // ------------------------------------------------------------------------

@@ -51,6 +51,7 @@ module tb_ldpc;
   pbd_pay_beat_t                        pay;
   pbd_ecc_event_t   [LDPC_ECC_RAMS-1:0] ecc;
   pbd_stage_stat_t                      stat;
+  logic                                 idle;
 
   logic                                 scrub_tick;
   int                                   scrub_period;
@@ -79,7 +80,8 @@ module tb_ldpc;
       .pay_ready_i (pay_ready),
       .pay_o       (pay),
       .ecc_o       (ecc),
-      .stat_o      (stat)
+      .stat_o      (stat),
+      .idle_o      (idle)
   );
 
   // Background scrub of the decoder memories every scrub_period cycles
@@ -604,6 +606,9 @@ module tb_ldpc;
     repeat (20) @(posedge clk);
     if (owned[0] || owned[1]) begin
       fail("a buffer was never released");
+    end
+    if (!idle) begin
+      fail("decoder not idle after its last job");
     end
     $display("%0d jobs checked, %0d lost to a reset", checked_jobs, dropped_jobs);
     $display("TEST PASSED");
