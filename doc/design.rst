@@ -103,13 +103,36 @@ register ports stay not ready until the first cycle out of reset.
   trips once, one cycle after the count reaches the limit. A trip on
   pbd_detect to pbd_ldpc, or a write to ``CTRL.flush``, starts a flush. The
   sequencer pulses ``flush.start`` for one cycle and holds ``flush.active``
-  for at least four cycles and until the data path and pbd_plan report idle.
+  for at least four cycles and until ``flush_idle`` is 1.
 * ``pbd_ctrl_irq`` holds the interrupt status, the report coalescing with a
   prescaler of 256 cycles, and the four counters kept in pbd_ctrl. ECC events
   arrive as one corrected and one uncorrectable bit per SECDED RAM, eight
   RAMs in all (``ECC_RAMS``). Each sum is registered before it is added to
   its 32-bit counter, so an event reaches the counter two cycles after it
   leaves its RAM.
+
+pbd_top derives two idle signals for pbd_ctrl. They are listed in the table
+below.
+
+================= ============================================ ===============
+Signal            1 when                                       Used by
+================= ============================================ ===============
+``flush_idle``    pbd_plan has no fetch outstanding, no stage  flush sequencer
+                  from pbd_detect to pbd_ldpc is busy, the
+                  decoder queue is empty and both LLR buffers
+                  belong to pbd_rrec
+``instance_idle`` ``flush_idle`` is 1, pbd_detect offers no    ``STATUS.idle``
+                  context and pbd_ldpc reports ``idle_o``
+================= ============================================ ===============
+
+The busy flag of a stage is the one its watchdog uses. pbd_detect drops it for
+a slot that waits at its output with a reject, drop or not-detected reason.
+pbd_ldpc is not busy in its pass state, nor while ``pbd_ldpc_pack`` alone
+holds a slot, because only pbd_out can hold those slots there.
+``instance_idle`` counts those slots as held, as section 3.3 of the
+Pawcatuck-BDM Interface Specification requires, and ``flush_idle`` does not,
+as section 9.3 requires. Every other stage stays busy until its last context
+and output beat have left.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -810,6 +833,11 @@ hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.
 
+The watchdog sees pbd_ldpc busy from setup to the end of collection. The
+output ``idle_o`` is 1 only when the controller is idle and
+``pbd_ldpc_pack`` holds no slot, so that ``STATUS.idle`` also waits for a
+context that is passed straight on or still being sent to pbd_out.
+
 The shift table is filled only when the base graph, the lifting set, Zc or
 the layer count differ from those of the table in place. Every block of a
 burst shares them, so only the first block of a burst pays the fill, and
@@ -842,8 +870,9 @@ The link to pbd_out carries ``pbd_dec_item_t``, a context with the block
 index and two flags. Every block job gives one item. A decoded block item
 carries the block's syndrome flag, CRC flag and iteration count in
 ``ctx.dec``, adds the block's ECC events to the context's ECC flags, and is
-followed by ceil(K' / 64) payload beats. A block that was flushed, dropped or not decoded gives an item
-with ``decoded`` 0, ``ctx.dec`` cleared and no beats. A slot-end item
+followed by ceil(K' / 64) payload beats. A block that was flushed, dropped
+or not decoded gives an item with ``decoded`` 0, ``ctx.dec`` cleared and no
+beats. A slot-end item
 (``slot_end`` 1) carries the context it came with, marked FLUSH if it arrives
 during a flush. Items leave in the order the jobs came, so a slot end always
 follows the blocks of its slot.

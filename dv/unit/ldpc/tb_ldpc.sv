@@ -60,6 +60,7 @@ module tb_ldpc;
   pbd_pay_beat_t                        pay;
   pbd_ecc_event_t   [LDPC_ECC_RAMS-1:0] ecc;
   pbd_stage_stat_t                      stat;
+  logic                                 idle;
 
   logic                                 scrub_tick;
   int                                   scrub_period;
@@ -89,7 +90,8 @@ module tb_ldpc;
       .pay_ready_i (pay_ready),
       .pay_o       (pay),
       .ecc_o       (ecc),
-      .stat_o      (stat)
+      .stat_o      (stat),
+      .idle_o      (idle)
   );
 
   // Background scrub of the decoder memories every scrub_period cycles
@@ -801,6 +803,9 @@ module tb_ldpc;
     repeat (20) @(posedge clk);
     if (owned[0] || owned[1]) begin
       fail("a buffer was never released");
+    end
+    if (!idle) begin
+      fail("decoder not idle after its last job");
     end
     if ((table_step != TABLE_OFF) && (table_step != TABLE_DONE)) begin
       fail("shift table fault not carried through");
