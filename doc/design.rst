@@ -1203,11 +1203,13 @@ pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
 pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
 pbd_llr_store  70,142 16,633     0 1,624,819 +1.73 ns     72 none                      none                          none
-pbd_ldpc      192,340 26,024     0 3,395,071 +1.97 ns    128 11,000 cycles for 20      at most 9,452 cycles          ``make run-ldpc_budget``
-                                                             iterations
+pbd_ldpc      201,966 26,370     0 3,508,897 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
+                                                             job, 20 iterations
 pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 
+pbd_ldpc was synthesized again with the block jobs, and before them it had
+192,340 cells, 26,024 flip-flops and 3,395,071 um2 with the same slack.
 pbd_out was synthesized again with the merge stage for multi-block bursts,
 and before it had 14,006 cells, 4,031 flip-flops and 347,185 um2 with +2.37
 ns. Most of the growth is the two 64-bit word selections and the 128-bit
