@@ -14,20 +14,6 @@ The tests below fail on the current design. Each is kept in the suite,
 named in ``dv/known_failures.txt`` and listed here with its reason, so that
 ``make test`` reports it as a known failure and not as a pass.
 
-* ``top_idle_poll`` fails. With the first payload write of slot 0 (QPSK,
-  N = 400) held after two beats, and slots 1 and 2 (empty, later reported
-  NOT_DETECTED) past their windows without a report, ``STATUS.idle`` reads 1
-  at cycle 47,760 and on 93 of the 1,494 polls that found three or more
-  slots held (``make run-top_idle_poll``). The count is the same as before
-  the busy flag of pbd_estim was fixed, so these reads come from another
-  stage. By reading, the flag leaves out pbd_ldpc while it passes a finished
-  slot towards pbd_out (its pass state), and the two empty slots are
-  probably held there and in the decoder job queue. Section 9.3 of the
-  Pawcatuck-BDM Interface Specification counts such finished slots waiting
-  for pbd_out as idle, so that a flush can end while pbd_out is held, but
-  the ``STATUS.idle`` row of section 3.3 says that no stage from pbd_detect
-  to pbd_ldpc holds a slot. The two sections disagree, and neither the
-  specification nor the RTL has been changed.
 * ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
   at 8 Msym/s and 8-symbol guards (2,400 cycles of air time each), the first
   115 decode GOOD and the last five are DROPPED with reason OVERFLOW
@@ -253,6 +239,20 @@ The limitations below are known in the design as it stands.
   15 dB after 32 iterations, with 33 uncorrectable reads counted. A single-bit
   error in the same entry is counted 32 times. The specification allows both,
   and the difference of one read has not been explained from the ports.
+* pbd_ldpc keeps its reduced shift table from one block job to the next while
+  the code stays the same. A double-bit error that strikes the table between
+  two such jobs is therefore read by the next job, which decodes with that
+  entry read as zero and is flagged, where a table filled for every job would
+  have overwritten it. The uncorrectable read empties the table, so the job
+  after fills it again (``make run-ldpc_table``).
+* pbd_ldpc releases the buffer of a block job that it does not decode only if
+  the job still holds it (``buf_valid``) and no flush is under way, so the
+  LLR store must clear ``buf_valid`` on every job whose buffer it takes back
+  itself. The decoder tests check this against their own model of the store,
+  and the store built for multi-block bursts has not yet run with the decoder.
+* A drop that arrives in the cycle in which pbd_ldpc takes a job of the same
+  slot stops that job from decoding, but no test reaches that cycle. The
+  decoder tests mark the waiting job flushed, as the store does.
 * pbd_ingest holds four forward jumps. After a fifth within one buffer length,
   a slot that starts below the end of the oldest jump is dropped with GAP even
   where its read span meets no skipped counter (section 2.2 of the interface

@@ -629,6 +629,23 @@ package pbd_pkg;
   localparam int unsigned ECC_RAMS        = INGEST_ECC_RAMS + LLR_ECC_RAMS + LDPC_ECC_RAMS;
 
   // ==========================================================================
+  // Decoder to output stage
+  // ==========================================================================
+
+  // Per-block CRC of a segmented burst
+  localparam logic [CRC_W-1:0] CRC24B_POLY = 24'h800063;
+
+  // One item per block job, then one per slot end. A block item carries the
+  // block's own results in ctx.dec and its ECC flags in ctx, and is followed
+  // by ceil(K' / 64) payload beats only if it was decoded.
+  typedef struct packed {
+    pbd_ctx_t        ctx;
+    logic [CB_W-1:0] block;
+    logic            slot_end;
+    logic            decoded;
+  } pbd_dec_item_t;
+
+  // ==========================================================================
   // Report (256 bits, word 0 in bits 63:0)
   // ==========================================================================
 
