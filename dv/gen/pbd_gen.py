@@ -27,6 +27,11 @@ UW_LEN       = 16
 PILOT_PERIOD = 64
 PILOT_FIRST  = 60
 ZC_MAX       = 128
+KCB_BG1      = 2816
+KCB_BG2      = 1280
+CRC24A_POLY  = 0x864CFB
+CRC24B_POLY  = 0x800063
+PAY_SLOT_BYTES = (512, 1024, 2048, 512)   # PAY_SLOT 3 is reserved and acts as 0
 SEARCH_HALF  = 16
 MF_HALF      = 16
 ROLLOFFS     = (0.05, 0.1, 0.2, 0.35)
@@ -73,6 +78,7 @@ class Slot:
     user_tag: int = -1
     mf_sel: int = -1
     gain_db: float = 0.0
+    fail_block: int = -1
 
 
 # ----------------------------------------------------------------------------
@@ -99,21 +105,44 @@ def data_symbols(nsym, pre, pilots):
     return region, region - pilot_count
 
 
-def code_params(slot):
+def segment(b_bits, bg2):
+    """Code block count C, K' and the known bits at the start of block 0."""
+    kcb = KCB_BG2 if bg2 else KCB_BG1
+    if b_bits <= kcb:
+        return 1, b_bits, 0
+    blocks = -(-b_bits // (kcb - 24))
+    kprime = -(-(b_bits + 24 * blocks) // blocks)
+    return blocks, kprime, blocks * kprime - b_bits - 24 * blocks
+
+
+def block_lengths(g_bits, qm, blocks):
+    """E_r of every block and the first block of the larger share."""
+    syms = g_bits // qm
+    split = blocks - syms % blocks
+    return [qm * (syms // blocks) + (qm if r >= split else 0) for r in range(blocks)], split
+
+
+def code_params(slot, pay_slot=0):
     qm = QM[slot.modulation]
     region, syms = data_symbols(slot.nsym, slot.pre, slot.pilots)
-    e = syms * qm
-    kprime = slot.a_bits + 24
-    result = dict(supported=0, bg2=0, zc=0, ils=0, kb=0, k=0, filler=0, ncb=0, e=e,
-                  kprime=kprime, layers=0, qm=qm, data_syms=syms, region=region)
+    g = syms * qm
+    a = slot.a_bits
+    result = dict(supported=0, bg2=0, zc=0, ils=0, kb=0, k=0, filler=0, ncb=0, e=g,
+                  kprime=a + 24, layers=0, qm=qm, data_syms=syms, region=region,
+                  g=g, cb=1, known=0, e_split=1, e_blocks=[g])
     if slot.nsym < 64 or slot.nsym > 4096 or slot.rv != 0 or slot.rsvd0 != 0 or slot.rsvd1 != 0:
         return result
-    if slot.a_bits == 0 or syms <= 0 or kprime > e:
+    if a == 0 or syms <= 0 or -(-a // 8) > PAY_SLOT_BYTES[pay_slot]:
         return result
-    a = slot.a_bits
-    bg2 = a <= 292 or (a <= 3824 and 100 * a <= 67 * e) or 4 * a <= e
+    bg2 = a <= 292 or 100 * a <= 67 * g
+    blocks, kprime, known = segment(a + 24, bg2)
+    e_blocks, split = block_lengths(g, qm, blocks)
+    result.update(e=e_blocks[0], kprime=kprime, cb=blocks, known=known, e_split=split, e_blocks=e_blocks)
+    if kprime > min(e_blocks):
+        return result
     if bg2:
-        kb = 10 if kprime > 640 else 9 if kprime > 560 else 8 if kprime > 192 else 6
+        b = a + 24
+        kb = 10 if b > 640 else 9 if b > 560 else 8 if b > 192 else 6
     else:
         kb = 22
     z, ils = lifting_size(kb, kprime)
@@ -122,7 +151,7 @@ def code_params(slot):
     k = (10 if bg2 else 22) * z
     ncb = (50 if bg2 else 66) * z
     filler = k - kprime
-    cols_tx = 2 + -(-min(e + filler, ncb) // z)
+    cols_tx = 2 + -(-min(max(e_blocks) + filler, ncb) // z)
     layers = max(4, cols_tx - (10 if bg2 else 22))
     layers = min(layers, 42 if bg2 else 46)
     result.update(supported=1, bg2=int(bg2), zc=z, ils=ils, kb=kb, k=k, filler=filler,
@@ -134,14 +163,45 @@ def code_params(slot):
 # CRC, LDPC and rate matching
 # ----------------------------------------------------------------------------
 
-def crc24a(bits):
+def crc24(bits, poly):
     reg = 0
     for b in bits:
         top = (reg >> 23) & 1
         reg = (reg << 1) & 0xFFFFFF
         if top ^ int(b):
-            reg ^= 0x864CFB
+            reg ^= poly
     return np.array([(reg >> (23 - i)) & 1 for i in range(24)], dtype=np.int64)
+
+
+def crc24a(bits):
+    return crc24(bits, CRC24A_POLY)
+
+
+def crc24b(bits):
+    return crc24(bits, CRC24B_POLY)
+
+
+def code_blocks(b_seq, par):
+    """Split the payload and CRC24A sequence into code blocks of K' bits.
+    Block 0 starts with the known zero bits, and with C > 1 every block
+    ends in CRC24B over its first K' - 24 bits."""
+    if par["cb"] == 1:
+        return [b_seq]
+    blocks = []
+    taken = 0
+    for r in range(par["cb"]):
+        known = par["known"] if r == 0 else 0
+        share = par["kprime"] - 24 - known
+        body = np.concatenate([np.zeros(known, dtype=np.int64), b_seq[taken:taken + share]])
+        taken += share
+        block = np.concatenate([body, crc24b(body)])
+        ref = nrCRCEncode(body.reshape(-1, 1), "24B").ravel()
+        if not np.array_equal(ref, block):
+            raise RuntimeError("CRC24B disagrees with py3gpp")
+        blocks.append(block)
+    if taken != len(b_seq):
+        raise RuntimeError("code blocks hold {} of {} bits".format(taken, len(b_seq)))
+    return blocks
 
 
 def syndrome_ok(bm, z, codeword):
@@ -188,6 +248,46 @@ def rate_match(d, e_len, ncb):
 
 def interleave(e, qm):
     return e.reshape(qm, len(e) // qm).ravel(order="F")
+
+
+def encode_slot(slot, par, rng, check_py3gpp):
+    """Payload bits and the interleaved bits of every code block, block 0 first."""
+    a = rng.integers(0, 2, slot.a_bits)
+    c = np.concatenate([a, crc24a(a)])
+    ref_crc = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
+    if not np.array_equal(ref_crc, c):
+        raise RuntimeError("CRC24A disagrees with py3gpp")
+    if slot.kind == KIND_BAD_CRC:
+        c[-1] ^= 1
+    disagree = 0
+    f_blocks = []
+    for r, cbits in enumerate(code_blocks(c, par)):
+        e_len = par["e_blocks"][r]
+        try:
+            d, _ = ldpc_encode(cbits, par)
+        except RuntimeError:
+            # A slot that must fail may carry any bits where the encoder
+            # cannot make a code word (base graph 1 at Zc 104)
+            if slot.kind != KIND_BAD_CRC:
+                raise
+            d = rng.integers(0, 2, par["ncb"])
+            d[par["kprime"] - 2 * par["zc"]:par["k"] - 2 * par["zc"]] = -1
+        if check_py3gpp and slot.kind == KIND_BURST and not py3gpp_agrees(cbits, par, d):
+            disagree += 1
+        e = rate_match(d, e_len, par["ncb"])
+        f = interleave(e, par["qm"])
+        if check_py3gpp and par["qm"] in (1, 2, 4):
+            mod_name = {1: "pi/2-BPSK", 2: "QPSK", 4: "16QAM"}[par["qm"]]
+            ref = nrRateMatchLDPC(d.reshape(-1, 1).astype(float), e_len, 0, mod_name, 1)
+            if not np.array_equal(np.asarray(ref, dtype=np.int64), f):
+                raise RuntimeError("rate matching disagrees with py3gpp")
+        f_blocks.append(f)
+
+    # A failing block is sent as random bits, which no decoder can take
+    # for a code word of its own
+    if 0 <= slot.fail_block < par["cb"]:
+        f_blocks[slot.fail_block] = rng.integers(0, 2, par["e_blocks"][slot.fail_block])
+    return a, np.concatenate(f_blocks), disagree
 
 
 # ----------------------------------------------------------------------------
@@ -322,6 +422,12 @@ def to_hex(value, width):
     return format(value & ((1 << (4 * width)) - 1), "0{}x".format(width))
 
 
+# Fields that grew with multi-block bursts keep their old width up to the old
+# limit, so the files of single-block plans stay as they were
+def to_field(value, width):
+    return format(value, "0{}x".format(width))
+
+
 def pack_payload(bits):
     words = []
     for w in range(-(-len(bits) // 64)):
@@ -350,6 +456,7 @@ def build(name, seed, out_dir, check_py3gpp):
     stream_len = lead + max([s.rel_start + 2 * s.nsym for s in slots if s.kind != KIND_NONE] + [0]) + tail
     noise_between = plan.get("noise_between", True)
     floor_db = plan.get("floor_esn0_db", 15.0)
+    pay_slot = plan.get("pay_slot", 0)
 
     signal = np.zeros(stream_len, dtype=complex)
     noise_var = np.full(stream_len, 10 ** (-floor_db / 10.0) if noise_between else 0.0)
@@ -357,12 +464,15 @@ def build(name, seed, out_dir, check_py3gpp):
     slot_lines = []
     payload_lines = []
     channel_lines = []
+    block_lines = []
     mismatches = 0
 
     for index, slot in enumerate(slots):
         if slot.user_tag < 0:
             slot.user_tag = index
-        par = code_params(slot)
+        if not 0 <= slot.rsvd1 < 1024 or not 0 <= slot.a_bits < 16384:
+            raise RuntimeError("slot {}: rsvd1 or a_bits does not fit its descriptor field".format(index))
+        par = code_params(slot, pay_slot)
         words = []
         origin = lead + slot.rel_start
         if slot.kind != KIND_NONE:
@@ -373,31 +483,8 @@ def build(name, seed, out_dir, check_py3gpp):
             else:
                 noise_var[origin:origin + 2 * slot.nsym] = 10 ** (-slot.esn0_db / 10.0)
         if slot.kind in (KIND_BURST, KIND_BAD_CRC) and par["supported"]:
-            a = rng.integers(0, 2, slot.a_bits)
-            c = np.concatenate([a, crc24a(a)])
-            ref_crc = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
-            if not np.array_equal(ref_crc, c):
-                raise RuntimeError("CRC24A disagrees with py3gpp")
-            if slot.kind == KIND_BAD_CRC:
-                c[-1] ^= 1
-            try:
-                d, _ = ldpc_encode(c, par)
-            except RuntimeError:
-                # A slot that must fail may carry any bits where the encoder
-                # cannot make a code word (base graph 1 at Zc 104)
-                if slot.kind != KIND_BAD_CRC:
-                    raise
-                d = rng.integers(0, 2, par["ncb"])
-                d[par["kprime"] - 2 * par["zc"]:par["k"] - 2 * par["zc"]] = -1
-            if check_py3gpp and slot.kind == KIND_BURST and not py3gpp_agrees(c, par, d):
-                mismatches += 1
-            e = rate_match(d, par["e"], par["ncb"])
-            f = interleave(e, par["qm"])
-            if check_py3gpp and par["qm"] in (1, 2, 4):
-                mod_name = {1: "pi/2-BPSK", 2: "QPSK", 4: "16QAM"}[par["qm"]]
-                ref = nrRateMatchLDPC(d.reshape(-1, 1).astype(float), par["e"], 0, mod_name, 1)
-                if not np.array_equal(np.asarray(ref, dtype=np.int64), f):
-                    raise RuntimeError("rate matching disagrees with py3gpp")
+            a, f, disagree = encode_slot(slot, par, rng, check_py3gpp)
+            mismatches += disagree
             symbols = burst_symbols(slot, par, f)
             start = origin - 2 * TX_SPAN - 4
             length = 2 * slot.nsym + 4 * TX_SPAN + 8 + int(np.ceil(2 * slot.nsym * abs(slot.drift)))
@@ -415,13 +502,16 @@ def build(name, seed, out_dir, check_py3gpp):
             to_hex(index, 4), to_hex(slot.rel_start + lead, 12), to_hex(slot.nsym, 4),
             to_hex(slot.modulation, 1), to_hex(slot.pre, 1), to_hex(slot.pilots, 1),
             to_hex(slot.contention, 1), to_hex(slot.rv, 1), to_hex(slot.rsvd0, 1),
-            to_hex(slot.rsvd1, 3), to_hex(slot.a_bits, 3), to_hex(slot.superframe, 4),
+            to_hex(slot.rsvd1, 3), to_field(slot.a_bits, 3), to_hex(slot.superframe, 4),
             to_hex(slot.user_tag, 4), to_hex(slot.parity_flip, 1), to_hex(slot.kind, 1),
             to_hex(int(round(slot.esn0_db * 256)), 4), to_hex(int(round(slot.tau * 256)), 4),
             to_hex(int(round(slot.foff * 65536)), 4), to_hex(par["supported"], 1),
             to_hex(par["bg2"], 1), to_hex(par["zc"], 2), to_hex(par["e"], 4),
             to_hex(par["kprime"], 3), to_hex(par["filler"], 3), to_hex(par["layers"], 2),
-            to_hex(slot.group, 2), to_hex(len(words), 2)]))
+            to_hex(slot.group, 2), to_field(len(words), 2)]))
+        block_lines.append(" ".join([
+            to_hex(index, 4), to_hex(par["cb"], 1), to_hex(par["known"], 1), to_hex(par["e_split"], 1),
+            to_hex(par["e_blocks"][-1], 4), to_hex(par["g"], 4), to_hex(slot.fail_block & 0xF, 1)]))
         payload_lines.append(" ".join([to_hex(index, 4)] + [to_hex(w, 16) for w in words]))
         channel_lines.append(" ".join([to_hex(index, 4), to_hex(int(round(slot.drift * 2 ** 22)), 4),
                                        to_hex(int(round(slot.phase_noise * 1e6)), 8)]))
@@ -452,6 +542,8 @@ def build(name, seed, out_dir, check_py3gpp):
         fh.write(to_hex(len(slots), 4) + "\n" + "\n".join(slot_lines) + "\n")
     with open(os.path.join(out_dir, "payload.hex"), "w") as fh:
         fh.write("\n".join(payload_lines) + "\n")
+    with open(os.path.join(out_dir, "blocks.hex"), "w") as fh:
+        fh.write("{} {}\n".format(to_hex(len(slots), 4), to_hex(pay_slot, 1)) + "\n".join(block_lines) + "\n")
     with open(os.path.join(out_dir, "channel.hex"), "w") as fh:
         fh.write(to_hex(len(slots), 4) + "\n" + "\n".join(channel_lines) + "\n")
     with open(os.path.join(out_dir, "mf_coef.hex"), "w") as fh:

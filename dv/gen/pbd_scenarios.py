@@ -289,7 +289,8 @@ def random_code(rng, nsym):
         par = code_params(slot)
         # K' close to E leaves too few parity bits to decode at any Es/N0.
         # The generator's encoder fails its own parity check on base graph 1 at Zc 104.
-        if par["supported"] and par["kprime"] <= 0.8 * e and (par["bg2"] or par["zc"] != 104):
+        if (par["supported"] and par["cb"] == 1 and par["kprime"] <= 0.8 * e
+                and (par["bg2"] or par["zc"] != 104)):
             return slot
     return Slot(0, nsym, MOD_QPSK, 1, 0, 100, superframe=1)
 
@@ -305,7 +306,10 @@ def rejected_entry(rng, position):
     elif rule == 2:
         slot.rsvd0 = int(rng.integers(1, 8))
     elif rule == 3:
-        slot.rsvd1 = int(rng.integers(1, 4096))
+        # The draw keeps its old range, so the plan after it is unchanged, and
+        # values above the 10-bit field fold into it
+        value = int(rng.integers(1, 4096))
+        slot.rsvd1 = value if value < 1024 else value % 1023 + 1
     elif rule == 4:
         slot.nsym = int(rng.choice((63, 4097, 5000)))
     elif rule == 5:

@@ -94,7 +94,7 @@ def pilots_off_codes():
             while True:
                 a_bits = int(rng.integers(max(8, min(e // 8, 1000)), min(e * 3 // 4, 2792)))
                 par = code_params(Slot(0, nsym, modulation, pre, 0, a_bits))
-                if par["supported"] and (par["bg2"] or par["zc"] != 104):
+                if par["supported"] and par["cb"] == 1 and (par["bg2"] or par["zc"] != 104):
                     break
             codes.append((modulation, pre, nsym, a_bits))
     return codes

@@ -15,6 +15,16 @@ run-top_$(1): gen-top_$(1)
 $(eval $(call vl_run,top_$(1),top_sim,+test=$(1) +gen=$(BUILD)/gen/$(1) $(3)))
 endef
 
+# Segmentation of the generator against hand-worked values, and an
+# ideal-channel round trip of multi-block payloads
+TESTS += gen_check
+.PHONY: run-gen_check
+run-gen_check:
+	@mkdir -p $(BUILD)/gen_check
+	@cd $(BUILD)/gen_check && $(call timed,run.time) $(PYTHON) $(TOP_GEN:pbd_gen.py=pbd_gen_check.py) > run.log 2>&1; \
+	  echo $$? > rc
+	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/gen_check gen_check
+
 # One binary serves every top-level test. It holds two instances, and the
 # dual-instance tests start the second with +instances=2 (binary top_dual).
 $(eval $(call vl_build,top_sim,pbd_tb_top,$(TOP_LIST)))
