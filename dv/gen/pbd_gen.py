@@ -31,7 +31,6 @@ KCB_BG1      = 2816
 KCB_BG2      = 1280
 CRC24A_POLY  = 0x864CFB
 CRC24B_POLY  = 0x800063
-PAY_SLOT_BYTES = (512, 1024, 2048, 512)   # PAY_SLOT 3 is reserved and acts as 0
 SEARCH_HALF  = 16
 MF_HALF      = 16
 ROLLOFFS     = (0.05, 0.1, 0.2, 0.35)
@@ -39,6 +38,9 @@ LEVEL        = 1024.0      # one unit of amplitude in LSB: 512 LSB RMS per compo
 FULL_SCALE   = 2047
 TX_SPAN      = 24          # shaping filter half span in symbols
 APSK_RATIO   = 2.85
+
+# Payload slot bytes by PAY_SLOT. The reserved value 3 acts as 0.
+PAY_SLOT_BYTES = (512, 1024, 2048, 512)
 
 LIFT_SETS = ((2, 4, 8, 16, 32, 64, 128, 256),
              (3, 6, 12, 24, 48, 96, 192, 384),

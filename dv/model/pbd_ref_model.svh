@@ -144,6 +144,7 @@ class pbd_ref_model;
   bit                sf_valid;
   int unsigned       current_sf;
   bit                enabled;
+  int unsigned       pay_slot;
 
   // order rule
   bit                prev_end_valid;
@@ -204,6 +205,7 @@ class pbd_ref_model;
     sf_valid       = 0;
     prev_end_valid = 0;
     enabled        = 0;
+    pay_slot       = 0;
     last_valid     = 0;
     held_end.delete();
     bank[0]        = default_settings();
@@ -224,6 +226,7 @@ class pbd_ref_model;
     if (resp != AXI_RESP_OKAY) return;
     case (addr)
       REG_CTRL:          enabled = data[0];
+      PAY_SLOT_ADDR:     pay_slot = data[1:0];
       REG_SH_MF_SEL:     shadow.mf_sel = data[1:0];
       REG_SH_COLL_RATIO: shadow.coll_ratio = data[15:0];
       REG_SH_UW_THR:     shadow.uw_thr = data[4:0];
@@ -276,7 +279,7 @@ class pbd_ref_model;
     exp         = new();
     exp.index   = index;
     exp.desc    = desc;
-    exp.par     = derive_code(desc);
+    exp.par     = derive_code(desc, pay_slot);
     exp.slot    = lookup(desc);
     exp.reason  = RSN_NONE;
     exp.fetch_error = resp != AXI_RESP_OKAY;
@@ -306,7 +309,7 @@ class pbd_ref_model;
           wrap48(written - prev_end) < (64'd1 << 47)) begin
         prev_end_valid = 0;
       end
-      if (!exp.par.supported) exp.reason = RSN_UNSUPPORTED;
+      if (!exp.par.supported || (!MULTI_BLOCK_RTL && exp.par.cb > 1)) exp.reason = RSN_UNSUPPORTED;
       else if (behind > SBUF_DEPTH - LATE_MARGIN && behind < (64'd1 << 47)) exp.reason = RSN_LATE;
       else if (prev_end_valid && wrap48(desc.start - prev_end) >= (64'd1 << 47)) exp.reason = RSN_OVERLAP;
       if (exp.reason == RSN_NONE) begin
@@ -324,6 +327,12 @@ class pbd_ref_model;
   // Reports
   // ------------------------------------------------------------------------
 
+  // Payload words of the next report owed, from the A of its descriptor
+  function int unsigned payload_words();
+    if (expected.size() == 0) return 0;
+    return (desc_a_bits(expected[0].desc) + 63) / 64;
+  endfunction
+
   function pbd_outcome_e outcome_of(pbd_reason_e reason);
     case (reason)
       RSN_PARITY, RSN_FETCH, RSN_UNSUPPORTED, RSN_LATE, RSN_OVERLAP: return OUT_REJECTED;
@@ -340,10 +349,12 @@ class pbd_ref_model;
   endfunction
 
   function void on_report(int unsigned slot, pbd_report_t report, logic [63:0] payload[$], bit written);
-    pbd_expect exp;
-    bit        decoded;
-    bit        burst;
+    pbd_expect    exp;
+    report_tail_t tail;
+    bit           decoded;
+    bit           burst;
 
+    tail = report_tail(report);
     reports++;
     outcome_count[report.outcome]++;
     tally[CNT_REPORTS]++;
@@ -365,6 +376,8 @@ class pbd_ref_model;
     end
     exp = expected.pop_front();
     history.push_back(report);
+    history_blocks.push_back(exp.par.cb);
+    history_written.push_back(written);
     plan_cov.on_report(report, exp.desc, exp.accepted);
     tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
                       name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
@@ -377,10 +390,13 @@ class pbd_ref_model;
       if (report.start != exp.desc.start) mismatch(exp, "start", exp.desc.start, report.start);
       if (report.user_tag != exp.desc.user_tag) mismatch(exp, "user_tag", exp.desc.user_tag, report.user_tag);
       if (report.superframe != exp.desc.superframe) mismatch(exp, "superframe", exp.desc.superframe, report.superframe);
-      if (report.a_bits != exp.desc.a_bits) mismatch(exp, "a_bits", exp.desc.a_bits, report.a_bits);
+      if (!MULTI_BLOCK_RTL && tail.a_bits != desc_a_bits(exp.desc)) begin
+        mismatch(exp, "a_bits", desc_a_bits(exp.desc), tail.a_bits);
+      end
       if (report.modulation != exp.desc.modulation) mismatch(exp, "modulation", exp.desc.modulation, report.modulation);
     end
-    if (report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, 1);
+    if (tail.rsvd3 != 0) mismatch(exp, "reserved bits", 0, tail.rsvd3);
+    if (MULTI_BLOCK_RTL) block_fields(exp, report, tail);
 
     // invariant: good means syndrome, CRC and the payload all right
     if (report.outcome == OUT_GOOD || report.payload_good) begin
@@ -432,6 +448,8 @@ class pbd_ref_model;
       if (burst && (flag_expected(FLAG_COLLISION, exp) || flag_expected(FLAG_UNCORRECTABLE, exp))) begin
         if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) mismatch(exp, "outcome (decoded)", OUT_BAD, report.outcome);
         if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
+      end else if (burst && exp.slot.fail_block >= 0 && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
+        failed_block(exp, report, tail, payload);
       end else if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
         if (report.outcome != OUT_GOOD) mismatch(exp, "outcome", OUT_GOOD, report.outcome);
         if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
@@ -466,6 +484,65 @@ class pbd_ref_model;
     if (!exp.fetch_error && report.axi_error && write_errors == 0) mismatch(exp, "axi_error", 0, 1);
 
     sample_transition(exp, report);
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Code blocks
+  // ------------------------------------------------------------------------
+
+  // Block count and failed blocks of report word 3. Both are undefined for a
+  // dropped or flushed slot.
+  function void block_fields(pbd_expect exp, pbd_report_t report, report_tail_t tail);
+    if (report.outcome inside {OUT_REJECTED, OUT_NOT_DETECTED}) begin
+      if (tail.cb_failed != 0) mismatch(exp, "cb_failed of a slot without a decode", 0, tail.cb_failed);
+      return;
+    end
+    if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) return;
+    if (tail.cb_last != exp.par.cb - 1) mismatch(exp, "cb_last", exp.par.cb - 1, tail.cb_last);
+    if (tail.cb_failed > exp.par.cb) mismatch(exp, "cb_failed above the block count", exp.par.cb, tail.cb_failed);
+    if (report.syndrome_ok && report.crc_ok && tail.cb_failed != 0) begin
+      mismatch(exp, "cb_failed with syndrome and CRC good", 0, tail.cb_failed);
+    end
+    if (tail.cb_failed == 0 && !report.syndrome_ok) mismatch(exp, "syndrome_ok with no failed block", 1, 0);
+  endfunction
+
+  // Bit i of a packed payload, bit 0 first
+  function bit payload_bit(logic [63:0] words[$], int unsigned i);
+    return words[i / 64][8 * ((i % 64) / 8) + 7 - i % 8];
+  endfunction
+
+  // Payload bits of block r: from first up to but not including last
+  function void block_span(code_par_t par, int unsigned block, output int unsigned first, output int unsigned last);
+    first = block == 0 ? 0 : block * (par.kprime - 24) - par.known;
+    last  = (block + 1) * (par.kprime - 24) - par.known;
+  endfunction
+
+  // One block was sent as random bits. It alone can fail, so the decode is
+  // bad, and the blocks around it must still land in the slot.
+  function void failed_block(pbd_expect exp, pbd_report_t report, report_tail_t tail, logic [63:0] payload[$]);
+    int unsigned first;
+    int unsigned last;
+    int unsigned wrong;
+    if (report.outcome != OUT_BAD) mismatch(exp, "outcome (one block sent as random bits)", OUT_BAD, report.outcome);
+    if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
+    if (report.payload_good || report.crc_ok || report.syndrome_ok) begin
+      mismatch(exp, "{payload_good,crc_ok,syndrome_ok} (one block sent as random bits)", 0,
+               {report.payload_good, report.crc_ok, report.syndrome_ok});
+    end
+    if (MULTI_BLOCK_RTL && tail.cb_failed != 1) mismatch(exp, "cb_failed", 1, tail.cb_failed);
+    if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
+    if (report.iterations != max_iter_of(exp.set)) mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
+    if (report.outcome != OUT_BAD || payload.size() != exp.slot.payload.size()) return;
+    for (int unsigned block = 0; block < exp.par.cb; block++) begin
+      if (int'(block) == exp.slot.fail_block) continue;
+      block_span(exp.par, block, first, last);
+      if (last > desc_a_bits(exp.desc)) last = desc_a_bits(exp.desc);
+      wrong = 0;
+      for (int unsigned i = first; i < last; i++) begin
+        if (payload_bit(payload, i) !== payload_bit(exp.slot.payload, i)) wrong++;
+      end
+      if (wrong != 0) mismatch(exp, $sformatf("payload bits of good block %0d in error", block), 0, wrong);
+    end
   endfunction
 
   localparam int FLAG_COLLISION = 0;
@@ -515,6 +592,8 @@ class pbd_ref_model;
   // ------------------------------------------------------------------------
 
   pbd_report_t       history[$];
+  int unsigned       history_blocks[$];
+  bit                history_written[$];
   longint unsigned   gap_first[$];
   longint unsigned   gap_count[$];
   longint unsigned   flush_start_w[$];
@@ -629,14 +708,14 @@ class pbd_ref_model;
       if (report.reason != RSN_GAP && !(report.reason == RSN_OVERFLOW && behind >= SBUF_DEPTH && behind < (64'd1 << 47))) begin
         mismatch(exp, "reason (gap in the read span)", RSN_GAP, report.reason);
       end
-      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (written && exp.par.cb == 1) mismatch(exp, "payload written for a dropped slot", 0, 1);
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       dropped_reports.push_back(report);
       return 1;
     end
 
     if (report.outcome == OUT_DROPPED && report.reason == RSN_GAP && below_skip_floor(exp.desc)) begin
-      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (written && exp.par.cb == 1) mismatch(exp, "payload written for a dropped slot", 0, 1);
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       dropped_reports.push_back(report);
       return 1;
@@ -666,7 +745,7 @@ class pbd_ref_model;
       if (behind < SBUF_DEPTH || behind >= (64'd1 << 47)) begin
         mismatch(exp, "samples past the window start at an overflow drop", SBUF_DEPTH, behind);
       end
-      if (written) mismatch(exp, "payload written for a dropped slot", 0, 1);
+      if (written && exp.par.cb == 1) mismatch(exp, "payload written for a dropped slot", 0, 1);
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);
       dropped_reports.push_back(report);
       return 1;

@@ -49,10 +49,13 @@ def load(folder):
                if line.strip()}
     channel = {int(line.split()[0], 16): line.split()[1:] for line in read_lines(folder, "channel.hex")[1:]
                if line.strip()}
+    blocks = read_lines(folder, "blocks.hex")
+    block_head = blocks[0]
+    block_lines = {int(line.split()[0], 16): line.split()[1:] for line in blocks[1:] if line.strip()}
     for f in fields:
-        if int(f[0], 16) not in payload or int(f[0], 16) not in channel:
-            raise SplitError("slot {} has no payload or channel line".format(f[0]))
-    return meta, stream, fields, payload, channel
+        if any(int(f[0], 16) not in table for table in (payload, channel, block_lines)):
+            raise SplitError("slot {} has no payload, channel or block line".format(f[0]))
+    return meta, stream, fields, payload, channel, (block_head, block_lines)
 
 
 def read_span(f):
@@ -87,7 +90,7 @@ def partition(fields, by, parts):
     return [ordered[len(ordered) * k // parts:len(ordered) * (k + 1) // parts] for k in range(parts)]
 
 
-def write_part(folder, meta, stream, all_fields, chosen, payload, channel):
+def write_part(folder, meta, stream, all_fields, chosen, payload, channel, blocks):
     os.makedirs(folder, exist_ok=True)
 
     # Lead and tail samples are read by no slot and come from the whole plan
@@ -95,7 +98,7 @@ def write_part(folder, meta, stream, all_fields, chosen, payload, channel):
     last = max(read_span(f)[1] for f in all_fields)
     pieces = [stream[:SAMPLE_BYTES * first]]
     position = first
-    slot_lines, payload_lines, channel_lines = [], [], []
+    slot_lines, payload_lines, channel_lines, block_lines = [], [], [], []
     for index, f in enumerate(chosen):
         lo, hi = read_span(f)
         pieces.append(stream[SAMPLE_BYTES * lo:SAMPLE_BYTES * hi])
@@ -103,6 +106,7 @@ def write_part(folder, meta, stream, all_fields, chosen, payload, channel):
         slot_lines.append(" ".join(["{:04x}".format(index), "{:012x}".format(position + READ_MARGIN)] + f[2:]))
         payload_lines.append(" ".join(["{:04x}".format(index)] + payload[old]))
         channel_lines.append(" ".join(["{:04x}".format(index)] + channel[old]))
+        block_lines.append(" ".join(["{:04x}".format(index)] + blocks[1][old]))
         position += hi - lo
     pieces.append(stream[SAMPLE_BYTES * last:])
     length = position + len(stream) // SAMPLE_BYTES - last
@@ -117,6 +121,8 @@ def write_part(folder, meta, stream, all_fields, chosen, payload, channel):
         fh.write("\n".join(payload_lines) + "\n")
     with open(os.path.join(folder, "channel.hex"), "w") as fh:
         fh.write("{:04x}\n".format(len(chosen)) + "\n".join(channel_lines) + "\n")
+    with open(os.path.join(folder, "blocks.hex"), "w") as fh:
+        fh.write("{:04x} {}\n".format(len(chosen), blocks[0].split()[1]) + "\n".join(block_lines) + "\n")
     return length
 
 
@@ -129,11 +135,11 @@ def main():
     args = parser.parse_args()
 
     try:
-        meta, stream, fields, payload, channel = load(args.gen)
+        meta, stream, fields, payload, channel, blocks = load(args.gen)
         check_spans(stream, fields)
         for k, chosen in enumerate(partition(fields, args.by, args.parts)):
             folder = os.path.join(args.gen, "part{}".format(k))
-            length = write_part(folder, meta, stream, fields, chosen, payload, channel)
+            length = write_part(folder, meta, stream, fields, chosen, payload, channel, blocks)
             for name in ("events.hex", "mf_coef.hex"):
                 with open(os.path.join(args.gen, name)) as source, open(os.path.join(folder, name), "w") as copy:
                     copy.write(source.read())

@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_tb_cover.svh : flush, reset and report ring cover points
+// pbd_tb_cover.svh : flush, reset, report ring and code block cover points
 // ============================================================================
 
 localparam int unsigned PHASE_AR_WAIT = 0;
@@ -21,11 +21,24 @@ localparam int unsigned STAGE_FRONT  = 1;
 localparam int unsigned STAGE_DECODE = 2;
 localparam int unsigned STAGE_OUTPUT = 3;
 
+// Where the blocks of a multi-block burst were when a flush or drop met it,
+// as the ports show it: samples still arriving, all samples in but no
+// payload written, or payload partly written. The ports cannot tell rate
+// recovery, the decoder queue and the decoder apart.
+localparam int unsigned SPLIT_ARRIVING = 0;
+localparam int unsigned SPLIT_HELD     = 1;
+localparam int unsigned SPLIT_WRITING  = 2;
+
+localparam int unsigned SPLIT_BY_FLUSH = 0;
+localparam int unsigned SPLIT_BY_DROP  = 1;
+
 // A slot outstanding at a flush start, waiting for its report
 class pbd_flush_mark;
   int unsigned cause;
   int unsigned stage;
   int unsigned user_tag;
+  int unsigned blocks;
+  int unsigned split;
 endclass
 
 class pbd_cover_mon;
@@ -68,6 +81,26 @@ class pbd_cover_mon;
     stage_by_cause: cross cp_cause, cp_stage;
   endgroup
 
+  covergroup blocks with function sample(int unsigned count, int unsigned mod, bit bg2);
+    cp_count: coverpoint count { bins count[] = {[1:9]}; }
+    cp_mod:   coverpoint mod { bins mod[] = {[0:3]}; }
+    cp_bg:    coverpoint bg2;
+    count_by_modcod: cross cp_count, cp_mod, cp_bg;
+  endgroup
+
+  covergroup block_split with function sample(int unsigned split_event, int unsigned split);
+    cp_event: coverpoint split_event {
+      bins flush = {SPLIT_BY_FLUSH};
+      bins drop  = {SPLIT_BY_DROP};
+    }
+    cp_split: coverpoint split {
+      bins arriving = {SPLIT_ARRIVING};
+      bins held     = {SPLIT_HELD};
+      bins writing  = {SPLIT_WRITING};
+    }
+    split_by_event: cross cp_event, cp_split;
+  endgroup
+
   // AXI4 phases at the end of the last cycle out of reset
   bit                     ar_wait;
   bit                     aw_wait;
@@ -100,6 +133,11 @@ class pbd_cover_mon;
   pbd_flush_mark          marks[$];
   int unsigned            history_seen;
 
+  // payload slots with a write burst since their last report
+  longint unsigned        pay_base;
+  int unsigned            slot_bytes = 512;
+  bit                     pay_open[int unsigned];
+
   function new(string name, virtual pbd_axi_if axi, virtual pbd_axil_if axil, pbd_ref_model ref_model,
                pbd_chan chan);
     this.name      = name;
@@ -110,6 +148,8 @@ class pbd_cover_mon;
     reset_phase    = new();
     report_ring    = new();
     flush_point    = new();
+    blocks         = new();
+    block_split    = new();
   endfunction
 
   function void clear();
@@ -130,6 +170,7 @@ class pbd_cover_mon;
     watchdog_seen    = 0;
     watchdog_pending = 0;
     marks.delete();
+    pay_open.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -148,6 +189,9 @@ class pbd_cover_mon;
     if (axi.bvalid && axi.bready && b_open > 0) b_open--;
     ar_wait = axi.arvalid && !axi.arready;
     aw_wait = axi.awvalid && !axi.awready;
+    if (axi.awvalid && axi.awready && axi.awaddr >= pay_base && axi.awaddr < pay_base + slot_bytes * ring_size) begin
+      pay_open[int'((axi.awaddr - pay_base) / slot_bytes)] = 1;
+    end
     if (freed_open && axi.awvalid && axi.awready) begin
       if (cycle_count - freed_at <= 16) report_ring.sample(RING_RESUMED);
       freed_open = 0;
@@ -184,6 +228,9 @@ class pbd_cover_mon;
   function void on_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
     case (addr)
       REG_RING_SIZE: ring_size = data == 0 ? 1 : data;
+      REG_PAY_BASE_LO: pay_base[31:0] = data;
+      REG_PAY_BASE_HI: pay_base[63:32] = data;
+      PAY_SLOT_ADDR: slot_bytes = pay_slot_bytes(data[1:0]);
       REG_RPT_CONS: begin
         if (seen_full && data[15:0] != 16'(consumer)) begin
           report_ring.sample(RING_FREED);
@@ -282,9 +329,13 @@ class pbd_cover_mon;
       mark          = new();
       mark.cause    = cause;
       mark.user_tag = exp.desc.user_tag;
+      mark.blocks   = exp.par.cb;
       if (!reached(written, search_end)) mark.stage = STAGE_DETECT;
       else if (!reached(written, span_end)) mark.stage = STAGE_FRONT;
       else mark.stage = STAGE_DECODE;
+      if (!reached(written, span_end)) mark.split = SPLIT_ARRIVING;
+      else if (pay_open.exists(exp.index % ring_size) && pay_open[exp.index % ring_size]) mark.split = SPLIT_WRITING;
+      else mark.split = SPLIT_HELD;
       marks.push_back(mark);
       marked++;
     end
@@ -296,9 +347,20 @@ class pbd_cover_mon;
   // A slot counts for its stage when the flush abandoned it
   function void follow_reports();
     while (history_seen < ref_model.history.size()) begin
-      pbd_report_t report = ref_model.history[history_seen++];
+      pbd_report_t report  = ref_model.history[history_seen];
+      int unsigned count   = ref_model.history_blocks[history_seen];
+      bit          written = ref_model.history_written[history_seen];
+      history_seen++;
+      pay_open[report.ring_index % ring_size] = 0;
+      if (report.outcome inside {OUT_GOOD, OUT_BAD}) blocks.sample(count, report.modulation, report.bg2);
+      if (report.outcome == OUT_DROPPED && count > 1) begin
+        block_split.sample(SPLIT_BY_DROP, written ? SPLIT_WRITING : SPLIT_HELD);
+      end
       foreach (marks[n]) if (marks[n].user_tag == int'(report.user_tag)) begin
-        if (report.outcome == OUT_FLUSHED) flush_point.sample(marks[n].cause, marks[n].stage);
+        if (report.outcome == OUT_FLUSHED) begin
+          flush_point.sample(marks[n].cause, marks[n].stage);
+          if (marks[n].blocks > 1) block_split.sample(SPLIT_BY_FLUSH, marks[n].split);
+        end
         marks.delete(n);
         break;
       end

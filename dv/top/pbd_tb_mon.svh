@@ -38,6 +38,7 @@ class pbd_monitor;
   longint unsigned    pay_base;
   int unsigned        desc_size = 1;
   int unsigned        ring_size = 1;
+  int unsigned        slot_bytes = 512;
 
   function new(string name, virtual pbd_axi_if axi, virtual pbd_axil_if axil, pbd_ref_model ref_model);
     this.name      = name;
@@ -84,7 +85,7 @@ class pbd_monitor;
     while (aw_q.size() > 0 && w_data_q.size() > 0) begin
       longint unsigned addr = aw_q[0].addr + 8 * aw_q[0].beat;
       seen.write(addr, w_data_q[0], w_strb_q[0]);
-      if (in_ring(addr, pay_base, 512 * ring_size)) pay_written[int'((addr - pay_base) / 512)] = 1;
+      if (in_ring(addr, pay_base, slot_bytes * ring_size)) pay_written[int'((addr - pay_base) / slot_bytes)] = 1;
       void'(w_data_q.pop_front());
       void'(w_strb_q.pop_front());
       aw_q[0].beat++;
@@ -142,8 +143,8 @@ class pbd_monitor;
     end
     slot = int'((burst.addr - rpt_base) / 32);
     for (int w = 0; w < 4; w++) report[64 * w +: 64] = seen.read(burst.addr + 8 * w);
-    for (int w = 0; w < int'((report.a_bits + 63) / 64); w++) begin
-      payload.push_back(seen.read(pay_base + 512 * slot + 8 * w));
+    for (int w = 0; w < int'(ref_model.payload_words()); w++) begin
+      payload.push_back(seen.read(pay_base + slot_bytes * slot + 8 * w));
     end
     written = pay_written.exists(slot) && pay_written[slot];
     pay_written[slot] = 0;
@@ -185,6 +186,7 @@ class pbd_monitor;
         ring_size = data == 0 ? 1 : data;
         ref_model.ring_size_seen = ring_size;
       end
+      PAY_SLOT_ADDR:    slot_bytes       = pay_slot_bytes(data[1:0]);
       default: ;
     endcase
   endfunction

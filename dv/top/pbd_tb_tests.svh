@@ -45,19 +45,20 @@ class pbd_strobe_check;
   endfunction
 
   function void on_beat(longint unsigned addr, logic [63:0] data, logic [7:0] strb);
-    longint unsigned pay_end = ctrl.pay_base + 512 * ctrl.ring_size;
+    int unsigned     slot_bytes = pay_slot_bytes(ctrl.pay_slot);
+    longint unsigned pay_end = ctrl.pay_base + slot_bytes * ctrl.ring_size;
     longint unsigned rpt_end = ctrl.rpt_base + 32 * ctrl.ring_size;
     int unsigned     slot;
     if (strb != 8'hFF && strb != 8'h00) tb_error($sformatf("%s: write beat at %h with strobes %h", name, addr, strb));
     if (addr >= ctrl.pay_base && addr < pay_end) begin
-      slot = int'((addr - ctrl.pay_base) / 512);
+      slot = int'((addr - ctrl.pay_base) / slot_bytes);
       if (strb == 8'h00) begin
         blank = 1;
         blank_beats++;
         interrupted[slot] = 1;
       end else begin
         if (blank) tb_error($sformatf("%s: payload beat at %h has strobes after a blank beat of its burst", name, addr));
-        partial[slot][int'((addr - ctrl.pay_base) % 512 / 8)] = data;
+        partial[slot][int'((addr - ctrl.pay_base) % slot_bytes / 8)] = data;
       end
     end else if (addr >= ctrl.rpt_base && addr < rpt_end) begin
       slot = int'((addr - ctrl.rpt_base) / 32);
@@ -296,7 +297,7 @@ class pbd_tests;
 
   task regs_test();
     pbd_env          e = env[0];
-    logic [11:0]     unmapped[] = '{12'h01C, 12'h034, 12'h03C, 12'h05C, 12'h06C, 12'h074, 12'h0A0,
+    logic [11:0]     unmapped[] = '{12'h01C, 12'h034, 12'h03C, 12'h06C, 12'h074, 12'h0A0,
                                     12'h12C, 12'h144, 12'h238, 12'h3FC, 12'h444, 12'h47C,
                                     12'h5C4, 12'h600, 12'hFFC};
     logic [31:0]     low, high, data;
@@ -327,6 +328,17 @@ class pbd_tests;
       expect_write(e, unmapped[n], 32'hFFFF_FFFF, AXI_RESP_SLVERR);
     end
 
+    // payload slot size, unmapped in the release 1.0 interface
+    if (MULTI_BLOCK_RTL) begin
+      expect_read(e, PAY_SLOT_ADDR, 0, '1);
+      expect_write(e, PAY_SLOT_ADDR, 32'h3, AXI_RESP_OKAY);
+      expect_read(e, PAY_SLOT_ADDR, 32'h3, '1);
+      expect_write(e, PAY_SLOT_ADDR, 32'h0, AXI_RESP_OKAY);
+    end else begin
+      expect_read(e, PAY_SLOT_ADDR, 0, '1, AXI_RESP_SLVERR);
+      expect_write(e, PAY_SLOT_ADDR, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    end
+
     // read-only registers ignore writes
     expect_write(e, REG_ID, 32'h0, AXI_RESP_OKAY);
     expect_read(e, REG_ID, PBD_ID_VALUE, '1);
@@ -345,6 +357,7 @@ class pbd_tests;
     expect_write(e, REG_MF_COEF_BASE, 32'h1234, AXI_RESP_SLVERR);
     expect_write(e, REG_WDOG_BASE, 32'h1000, AXI_RESP_SLVERR);
     expect_write(e, REG_SCRUB_INTERVAL, 32'h100, AXI_RESP_SLVERR);
+    if (MULTI_BLOCK_RTL) expect_write(e, PAY_SLOT_ADDR, 32'h1, AXI_RESP_SLVERR);
 
     // commit pending refuses shadow writes and a second commit
     expect_read(e, REG_STATUS, 32'h8, 32'h8);
@@ -862,7 +875,7 @@ class pbd_tests;
         disable fork;
       end
     join
-    pay_end = e.ctrl.pay_base + 512 * e.ctrl.ring_size;
+    pay_end = e.ctrl.pay_base + pay_slot_bytes(e.ctrl.pay_slot) * e.ctrl.ring_size;
     if (e.port.aw_q.size() == 0 || e.port.aw_q[0].addr < e.ctrl.pay_base || e.port.aw_q[0].addr >= pay_end) begin
       tb_error("held write burst is not a payload burst");
     end

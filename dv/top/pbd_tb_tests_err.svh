@@ -525,7 +525,7 @@ class pbd_err_tests;
 
     // W beats may lead their address, so the AW of the held burst can come later
     for (int unsigned waited = 0; e.port.aw_q.size() == 0 && waited < 2000; waited++) @(posedge e.axil.clk);
-    pay_end = e.ctrl.pay_base + 512 * e.ctrl.ring_size;
+    pay_end = e.ctrl.pay_base + pay_slot_bytes(e.ctrl.pay_slot) * e.ctrl.ring_size;
     if (e.port.aw_q.size() == 0 || e.port.aw_q[0].addr < e.ctrl.pay_base || e.port.aw_q[0].addr >= pay_end) begin
       tb_error("held write burst is not a payload burst");
     end

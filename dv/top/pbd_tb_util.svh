@@ -45,9 +45,63 @@ function automatic pbd_desc_t desc_seal(pbd_desc_t desc, bit corrupt);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Release 1.0 and multi-block layouts
+// ----------------------------------------------------------------------------
+
+// 0 while the RTL holds the release 1.0 interface: report word 3 carries the
+// copy of A, PAY_SLOT is unmapped and a burst of more than one code block is
+// rejected as unsupported. 1 once the RTL carries multi-block bursts.
+localparam bit MULTI_BLOCK_RTL = 1'b0;
+
+localparam logic [AXIL_ADDR_W-1:0] PAY_SLOT_ADDR = 12'h05C;
+
+// Descriptor fields by bit position, so that either package layout builds
+function automatic int unsigned desc_a_bits(pbd_desc_t desc);
+  logic [127:0] raw = desc;
+  return raw[85:72];
+endfunction
+
+function automatic int unsigned desc_rsvd1(pbd_desc_t desc);
+  logic [127:0] raw = desc;
+  return raw[95:86];
+endfunction
+
+// Report word 3 above the second peak, in either layout
+typedef struct {
+  int unsigned a_bits;
+  int unsigned cb_last;
+  int unsigned cb_failed;
+  int unsigned rsvd3;
+} report_tail_t;
+
+function automatic report_tail_t report_tail(pbd_report_t report);
+  logic [255:0] raw = report;
+  report_tail_t tail;
+  tail = '{default: 0};
+  if (MULTI_BLOCK_RTL) begin
+    tail.cb_failed = raw[243:240];
+    tail.cb_last   = raw[247:244];
+    tail.rsvd3     = raw[255:248];
+  end else begin
+    tail.a_bits    = raw[251:240];
+    tail.rsvd3     = raw[255:252];
+  end
+  return tail;
+endfunction
+
+function automatic int unsigned pay_slot_bytes(int unsigned pay_slot);
+  return pay_slot == 1 ? 1024 : pay_slot == 2 ? 2048 : 512;
+endfunction
+
+// ----------------------------------------------------------------------------
 // Code parameters
 // ----------------------------------------------------------------------------
 
+localparam int unsigned KCB_BG1_BITS = 2816;
+localparam int unsigned KCB_BG2_BITS = 1280;
+
+// e is E_r of block 0, e_last that of the last block, and the blocks from
+// e_split on take one symbol more than block 0
 typedef struct {
   bit          supported;
   bit          bg2;
@@ -61,6 +115,11 @@ typedef struct {
   int          data_syms;
   int unsigned qm;
   int unsigned layers;
+  int          g;
+  int unsigned cb;
+  int unsigned known;
+  int unsigned e_split;
+  int          e_last;
 } code_par_t;
 
 function automatic int unsigned lift_size(int unsigned kb, int unsigned kprime);
@@ -74,12 +133,15 @@ function automatic int unsigned lift_size(int unsigned kb, int unsigned kprime);
   return best;
 endfunction
 
-function automatic code_par_t derive_code(pbd_desc_t desc);
+function automatic code_par_t derive_code(pbd_desc_t desc, int unsigned pay_slot = 0);
   code_par_t   par;
   int          preamble;
   int          region;
   int          pilots;
   int unsigned a;
+  int unsigned b;
+  int unsigned kcb;
+  int unsigned syms;
   int unsigned cols_tx;
   int unsigned tx_bits;
 
@@ -92,16 +154,34 @@ function automatic code_par_t derive_code(pbd_desc_t desc);
     pilots = 4 * (region / 64) + ((region % 64) > 60 ? (region % 64) - 60 : 0);
   end
   par.data_syms = region - pilots;
-  par.e         = par.data_syms * int'(par.qm);
-  a             = desc.a_bits;
-  par.kprime    = a + 24;
+  par.g         = par.data_syms * int'(par.qm);
+  par.e         = par.g;
+  par.e_last    = par.g;
+  par.cb        = 1;
+  par.e_split   = 1;
+  a             = desc_a_bits(desc);
+  b             = a + 24;
+  par.kprime    = b;
 
   if (desc.nsym < MIN_SYMBOLS || desc.nsym > MAX_SYMBOLS) return par;
-  if (desc.rv != 0 || desc.rsvd0 != 0 || desc.rsvd1 != 0) return par;
-  if (a == 0 || par.data_syms <= 0 || int'(par.kprime) > par.e) return par;
+  if (desc.rv != 0 || desc.rsvd0 != 0 || desc_rsvd1(desc) != 0) return par;
+  if (a == 0 || par.data_syms <= 0 || (a + 7) / 8 > pay_slot_bytes(pay_slot)) return par;
 
-  par.bg2 = (a <= 292) || (a <= 3824 && 100 * a <= 67 * par.e) || (4 * a <= par.e);
-  if (par.bg2) par.kb = par.kprime > 640 ? 10 : par.kprime > 560 ? 9 : par.kprime > 192 ? 8 : 6;
+  // segmentation
+  par.bg2 = (a <= 292) || (100 * a <= 67 * par.g);
+  kcb     = par.bg2 ? KCB_BG2_BITS : KCB_BG1_BITS;
+  if (b > kcb) begin
+    par.cb     = (b + kcb - 25) / (kcb - 24);
+    par.kprime = (b + 24 * par.cb + par.cb - 1) / par.cb;
+    par.known  = par.cb * par.kprime - b - 24 * par.cb;
+  end
+  syms        = par.data_syms;
+  par.e_split = par.cb - syms % par.cb;
+  par.e       = int'(par.qm * (syms / par.cb));
+  par.e_last  = par.e_split < par.cb ? par.e + int'(par.qm) : par.e;
+  if (int'(par.kprime) > par.e) return par;
+
+  if (par.bg2) par.kb = b > 640 ? 10 : b > 560 ? 9 : b > 192 ? 8 : 6;
   else         par.kb = 22;
   par.zc = lift_size(par.kb, par.kprime);
   if (par.zc > ZC_MAX) return par;
@@ -109,12 +189,25 @@ function automatic code_par_t derive_code(pbd_desc_t desc);
   par.k      = (par.bg2 ? 10 : 22) * par.zc;
   par.ncb    = (par.bg2 ? 50 : 66) * par.zc;
   par.filler = par.k - par.kprime;
-  tx_bits    = (par.e + par.filler < par.ncb) ? par.e + par.filler : par.ncb;
+  tx_bits    = (par.e_last + par.filler < par.ncb) ? par.e_last + par.filler : par.ncb;
   cols_tx    = 2 + (tx_bits + par.zc - 1) / par.zc;
   par.layers = cols_tx > (par.bg2 ? 14 : 26) ? cols_tx - (par.bg2 ? 10 : 22) : 4;
   if (par.layers > (par.bg2 ? 42 : 46)) par.layers = par.bg2 ? 42 : 46;
   par.supported = 1'b1;
   return par;
+endfunction
+
+// First data symbol of block r, counted from the first data symbol
+function automatic int unsigned block_first_symbol(code_par_t par, int unsigned block);
+  int unsigned short_syms = int'(par.e) / par.qm;
+  return block <= par.e_split ? block * short_syms : par.e_split * short_syms + (block - par.e_split) * (short_syms + 1);
+endfunction
+
+// Burst symbol index of data symbol m, pilots skipped
+function automatic int unsigned data_symbol_index(pbd_desc_t desc, int unsigned m);
+  int unsigned preamble = 32 * (int'(desc.pre) + 1);
+  if (!desc.pilots) return preamble + m;
+  return preamble + 64 * (m / 60) + m % 60;
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -154,10 +247,17 @@ class pbd_slot_info;
   int unsigned     filler;
   int unsigned     layers;
   int unsigned     group;
+  int unsigned     cb;
+  int unsigned     known;
+  int unsigned     e_split;
+  int unsigned     e_last;
+  int unsigned     g;
+  int              fail_block;
   logic [63:0]     payload[$];
 
   function pbd_desc_t descriptor(longint unsigned base);
-    pbd_desc_t desc;
+    pbd_desc_t    desc;
+    logic [127:0] raw;
     desc            = '0;
     desc.start      = CNT_W'(base + rel_start);
     desc.nsym       = NSYM_W'(nsym);
@@ -167,11 +267,12 @@ class pbd_slot_info;
     desc.pilots     = pilots[0];
     desc.contention = contention[0];
     desc.rv         = 2'(rv);
-    desc.a_bits     = A_W'(a_bits);
-    desc.rsvd1      = 12'(rsvd1);
     desc.superframe = 16'(superframe);
     desc.user_tag   = 15'(user_tag);
-    return desc_seal(desc, parity_flip != 0);
+    raw             = desc;
+    raw[85:72]      = 14'(a_bits);
+    raw[95:86]      = 10'(rsvd1);
+    return desc_seal(pbd_desc_t'(raw), parity_flip != 0);
   endfunction
 endclass
 
@@ -182,6 +283,7 @@ class pbd_plan_file;
   int unsigned     seg_where[$];
   int unsigned     seg_interval[$];
   longint unsigned wrap_at;
+  int unsigned     pay_slot;
   logic [15:0]     mf_coef[MF_SETS][MF_UNIQUE];
 
   function new(string dir);
@@ -280,6 +382,23 @@ class pbd_plan_file;
     end
     $fclose(fd);
 
+    fd = open_file("blocks.hex");
+    got = $fscanf(fd, "%h %h", count, pay_slot);
+    if (got != 2 || count != slots.size()) tb_fail("blocks.hex header unreadable");
+    foreach (slots[n]) begin
+      int unsigned f[7];
+      got = 0;
+      for (int k = 0; k < 7; k++) got += $fscanf(fd, "%h", f[k]);
+      if (got != 7 || f[0] != slots[n].index) tb_fail($sformatf("blocks.hex out of step at %0d", n));
+      slots[n].cb         = f[1];
+      slots[n].known      = f[2];
+      slots[n].e_split    = f[3];
+      slots[n].e_last     = f[4];
+      slots[n].g          = f[5];
+      slots[n].fail_block = f[6] == 15 ? -1 : int'(f[6]);
+    end
+    $fclose(fd);
+
     fd = open_file("mf_coef.hex");
     for (int s = 0; s < int'(MF_SETS); s++) begin
       for (int t = 0; t < int'(MF_UNIQUE); t++) begin
@@ -296,11 +415,14 @@ class pbd_plan_file;
   function void cross_check();
     foreach (slots[n]) begin
       code_par_t par;
-      par = derive_code(slots[n].descriptor(0));
+      par = derive_code(slots[n].descriptor(0), pay_slot);
       if (par.supported != slots[n].supported[0] ||
           (par.supported && (par.bg2 != slots[n].bg2[0] || par.zc != slots[n].zc ||
                              par.e != int'(slots[n].e) || par.filler != slots[n].filler ||
-                             par.layers != slots[n].layers))) begin
+                             par.layers != slots[n].layers || par.kprime != slots[n].kprime ||
+                             par.cb != slots[n].cb || par.known != slots[n].known ||
+                             par.e_split != slots[n].e_split || par.e_last != int'(slots[n].e_last) ||
+                             par.g != int'(slots[n].g)))) begin
         tb_error($sformatf("slot %0d: code parameters differ between generator and model", n));
       end
     end
