@@ -565,6 +565,72 @@ Seed 3 alone hit 367 and 357 bins. The union was read from the databases of
 the three runs, which were made at different times and not merged by
 ``make coverage``.
 
+3.4 Multi-code-block bursts
+---------------------------
+
+The generator splits a payload into code blocks by the segmentation rules of
+the Pawcatuck-BDM Interface Specification (base graph, C, K', known bits and
+the E_r split) and calls py3gpp per block only, for CRC24B, LDPC encoding and
+rate matching. py3gpp segments with the Kcb of TS 38.212 and moves to base
+graph 1 above A = 3,824, so it is never given a whole payload. Plans of
+single-block bursts give the same stream, payload and channel files as
+before the extension. The testbench derives every block parameter again and
+must agree with the generator.
+
+gen_check is a test of the generator alone. It compares the derivation with
+values worked by hand for B = 1,281, 1,392, 2,513 (both base graphs), 5,025
+and 10,824 (K' = 1,227 with three known bits), the payload slot limit and a
+K' above E_r. It then sends multi-block bursts of every constellation over an
+ideal channel, takes hard decisions from the noiseless symbols, solves the
+punctured columns from the parity checks, and requires CRC24B on every block
+and CRC24A on the payload. A burst with one block sent as random bits must
+fail that block alone.
+
+The reference model checks ``cb_last`` and ``cb_failed`` on every decoded
+report, ``crc_ok`` and ``syndrome_ok`` against the failed-block count, and the
+payload of every good report in the payload slot set by ``PAY_SLOT``. A burst
+with one block sent as random bits must be BAD with ``cb_failed`` 1, run the
+iteration limit, and still carry the bits of every other block in its
+payload. A dropped or flushed multi-block burst may leave blocks already
+written in its slot. The testbench localparam ``MULTI_BLOCK_RTL`` selects the
+release 1.0 interface (report word 3 with the copy of A, ``PAY_SLOT``
+unmapped, more than one block rejected as unsupported) or the multi-block one.
+
+The tests are listed below. All run at 8 Msym/s with the 2,048-byte payload
+slot.
+
+================== ===============================================================
+Test               Checks
+================== ===============================================================
+top_mcb_basic      every block count from 2 for every constellation and both base
+                   graphs up to the largest that a 4,096-symbol burst allows at
+                   a decodable rate (16APSK base graph 2 up to 9), known bits and
+                   an uneven E_r split where the draw finds them, a block
+                   boundary at a pilot block, every burst GOOD
+top_mcb_fail       bursts with one block sent as random bits (the first, a
+                   middle or the last block) among good bursts
+top_mcb_flush      16APSK, N = 3,270, A = 2,490 (C = 3, Zc = 88, 42 layers) at 32
+                   iterations without early stop, flushed, dropped for overflow
+                   behind a held report ring, and reset, each 2,500 samples
+                   after the burst ends, when one block decodes, one waits and
+                   rate recovery waits for a buffer, then a good burst after
+                   each
+top_mcb_overload   40 back-to-back bursts of that code, some dropped for
+                   overflow, at least three in four good among the bursts
+                   reported after the first drop
+top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
+                   with Zc = 72 (P = 32, pilots off, 7 to 42 layers),
+                   back to back at 20 iterations without early stop, none
+                   dropped, every one GOOD
+================== ===============================================================
+
+The split state is timed, not observed, since the ports do not show where
+each block is. 2,500 samples are 15,000 cycles, against about 10,000 for
+estimation and rate recovery of two blocks and at least 6,300 for one job of
+42 layers at 32 iterations. For the overload case the Pawcatuck-BDM Design
+Review counts 57 good bursts of 120 when a dropped slot's jobs still decode
+and 100 when they cost no decoder time, so three in four separates the two.
+
 4 Requirement targets
 =====================
 
@@ -658,6 +724,12 @@ Reset                        read address waiting, inside a read burst,       co
                              write response waiting, all idle
 Report ring                  full, consumer index moved while full, next      collected
                              write burst within 16 cycles of that move
+Code blocks                  block count 1 to 9 crossed with modulation and   collected, not
+                             base graph, on decoded slots                     read by make
+                                                                              coverage
+Block split                  flush or drop of a multi-block slot crossed      collected, not
+                             with its samples still arriving, all in with no  read by make
+                             payload written, or payload partly written       coverage
 ============================ ================================================ ==============
 
 The cover monitor takes these points from what the ports show, as follows:
@@ -676,6 +748,14 @@ The cover monitor takes these points from what the ports show, as follows:
   (``writing``).
 * A reset samples the AXI4 phases of the last cycle before ``rst_ni`` falls,
   each open phase once.
+* A multi-block slot met by a flush is placed by the write counter and the
+  payload write bursts at the flush start, and one dropped for overflow by
+  whether its report found payload written. Which blocks sat in rate
+  recovery, the decoder queue or the decoder is not visible at the ports.
+  The two block points stay out of ``make coverage`` until the RTL decodes
+  multi-block bursts, because before that only the one-block bins can be
+  hit, and some count bins cannot occur under the rules (for example
+  pi/2-BPSK holds at most three blocks).
 * The ring is full when a read of ``RPT_PROD`` returns ``RING_SIZE`` more than
   the last ``RPT_CONS`` written. The exact cycle in which pbd_out checks for
   room is not visible at the ports, so the bin for a ring freed in the cycle

@@ -537,3 +537,7 @@ SCENARIOS.update(ACCURACY_SCENARIOS)
 from pbd_scenarios_status import STATUS_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(STATUS_SCENARIOS)
+
+from pbd_scenarios_mcb import MCB_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(MCB_SCENARIOS)

@@ -9,6 +9,7 @@ package pbd_tb_pkg;
   typedef class pbd_chan;
   typedef class pbd_err_tests;
   typedef class pbd_status_tests;
+  typedef class pbd_mcb_tests;
 
   `include "pbd_tb_util.svh"
   `include "pbd_tb_mem.svh"
@@ -21,4 +22,5 @@ package pbd_tb_pkg;
   `include "pbd_tb_tests.svh"
   `include "pbd_tb_tests_err.svh"
   `include "pbd_tb_tests_status.svh"
+  `include "pbd_tb_tests_mcb.svh"
 endpackage

@@ -1094,9 +1094,11 @@ class pbd_tests;
       default: begin
         pbd_err_tests    err = new(this);
         pbd_status_tests status = new(this);
+        pbd_mcb_tests    mcb = new(this);
         bit              found;
         err.run(name, found);
         if (!found) status.run(name, found);
+        if (!found) mcb.run(name, found);
         if (!found) tb_fail({"unknown test ", name});
       end
     endcase

@@ -78,6 +78,14 @@ $(eval $(call top_test,out_budget,out_budget,+max_cycles=350000))
 $(eval $(call top_test,b2b_p128,b2b_p128,+max_cycles=480000))
 $(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
 
+# Multi-code-block bursts: block counts 2 to 9, a failing block, flush, drop
+# and reset with a burst's blocks split, overload and throughput
+$(eval $(call top_test,mcb_basic,mcb_basic,+max_cycles=1900000))
+$(eval $(call top_test,mcb_fail,mcb_fail,+max_cycles=700000))
+$(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1000000))
+$(eval $(call top_test,mcb_overload,mcb_overload,+max_cycles=2800000))
+$(eval $(call top_test,mcb_throughput,mcb_throughput,+max_cycles=1600000))
+
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
 gen-top_e2e_dual:
