@@ -147,6 +147,8 @@ class pbd_mcb_tests;
     // Overflow drop. Two rejected entries fill the ring, so the decoder holds
     // the split burst's first block, its second waits and rate recovery waits
     // until the write counter overtakes the burst.
+    while (e.ctrl.reports_taken < e.ref_model.reports) @(posedge e.axil.clk);
+    repeat (200) @(posedge e.axil.clk);
     e.ctrl.service_on = 0;
     for (int k = 0; k < 2; k++) e.post_slot(t.reject_copy(dropped, 16'h7300 + k));
     e.post_slot(dropped);

@@ -21,7 +21,7 @@ TESTS += gen_check
 .PHONY: run-gen_check
 run-gen_check:
 	@mkdir -p $(BUILD)/gen_check
-	@cd $(BUILD)/gen_check && $(call timed,run.time) $(PYTHON) $(TOP_GEN:pbd_gen.py=pbd_gen_check.py) > run.log 2>&1; \
+	@cd $(BUILD)/gen_check && $(call timed,run.time) $(PYTHON) $(PBD_ROOT)/dv/gen/pbd_gen_check.py > run.log 2>&1; \
 	  echo $$? > rc
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/gen_check gen_check
 
