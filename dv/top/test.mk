@@ -15,6 +15,16 @@ run-top_$(1): gen-top_$(1)
 $(eval $(call vl_run,top_$(1),top_sim,+test=$(1) +gen=$(BUILD)/gen/$(1) $(3)))
 endef
 
+# Segmentation of the generator against hand-worked values, and an
+# ideal-channel round trip of multi-block payloads
+TESTS += gen_check
+.PHONY: run-gen_check
+run-gen_check:
+	@mkdir -p $(BUILD)/gen_check
+	@cd $(BUILD)/gen_check && $(call timed,run.time) $(PYTHON) $(PBD_ROOT)/dv/gen/pbd_gen_check.py > run.log 2>&1; \
+	  echo $$? > rc
+	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/gen_check gen_check
+
 # One binary serves every top-level test. It holds two instances, and the
 # dual-instance tests start the second with +instances=2 (binary top_dual).
 $(eval $(call vl_build,top_sim,pbd_tb_top,$(TOP_LIST)))
@@ -67,6 +77,14 @@ $(eval $(call top_test,ecc_multi,ecc_multi,+max_cycles=150000))
 $(eval $(call top_test,out_budget,out_budget,+max_cycles=350000))
 $(eval $(call top_test,b2b_p128,b2b_p128,+max_cycles=480000))
 $(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
+
+# Multi-code-block bursts: block counts 2 to 9, a failing block, flush, drop
+# and reset with a burst's blocks split, overload and throughput
+$(eval $(call top_test,mcb_basic,mcb_basic,+max_cycles=1900000))
+$(eval $(call top_test,mcb_fail,mcb_fail,+max_cycles=700000))
+$(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1000000))
+$(eval $(call top_test,mcb_overload,mcb_overload,+max_cycles=2800000))
+$(eval $(call top_test,mcb_throughput,mcb_throughput,+max_cycles=1600000))
 
 # two instances on one memory model
 .PHONY: gen-top_e2e_dual
