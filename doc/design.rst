@@ -860,6 +860,38 @@ returns their buffers in the same cycle. A block job pushed or popped in the
 cycle of a flush start, or of a drop of its slot, is marked on the way. A job
 that pbd_ldpc has already taken keeps its buffer until pbd_ldpc releases it.
 
+Every buffer goes back to rate recovery exactly once, from the unit that
+holds it when its block ends. The ``ctx.buf_valid`` bit of a job tells
+whether the job holds a buffer, and a unit that takes the buffer back from a
+job clears the bit on that job, so a job marked ``flushed`` never holds one.
+The cases are listed in the table below.
+
+=============================== ============= ================================
+Case                            Returned by   When
+=============================== ============= ================================
+Block decoded                   pbd_ldpc      release once the hard decisions
+                                              are collected
+Job taken with a buffer but not pbd_ldpc      release in the cycle the job is
+decoded (reason other than                    taken, without a read
+NONE)
+Running job of a dropped slot   pbd_ldpc      release in the cycle the job is
+                                              abandoned
+Queued job of a dropped slot,   pbd_llr_store in the drop cycle
+or one popped in that cycle
+Block of a dropped slot still   pbd_rrec      the owner bit never passes to
+in rate recovery, or pushed in                the decoder, and pbd_rrec ends
+the drop cycle                                its own hold with a release
+Flush                           pbd_llr_store both buffers in the flush start
+                                              cycle
+=============================== ============= ================================
+
+pbd_ldpc therefore releases only the buffer of a job that it took with
+``buf_valid`` set, and never during a flush, because the flush has already
+returned both buffers. The store ignores a release of a buffer that the
+decoder does not hold, and such a release outside a flush trips the
+assertion ``ldpc_release_stray``. A release from pbd_rrec changes no owner
+bit, because rate recovery already owns that buffer.
+
 The queue holds four items. Two buffers allow at most two block jobs with a
 buffer between rate recovery and the end of a decode. With the decoder on the
 last block of one slot, the queue can hold that slot's slot-end item, the
@@ -955,18 +987,15 @@ so they decode as zeros without special handling here.
 
 A job is decoded only if it holds a buffer (``buf_valid``), is not a slot end,
 is not marked ``flushed``, has reason NONE, meets no drop of its slot in the
-cycle it is taken, and arrives outside a flush. A block job that holds a
-buffer but is not decoded has the buffer released in the cycle it is taken,
-and the buffer is never read. In a flush the store takes both buffers back
-itself, so no buffer is released then.
+cycle it is taken, and arrives outside a flush. Its buffer goes back by the
+rule of section 3.9.
 
 A drop (``drop_i``) whose sequence number matches the running job marks the
 job. In the decode state the job is abandoned at the end of the next layer
 (or at the end of the iteration, if that comes first), and in setup, the
 final check or collection it is abandoned at once. The abandoning cycle kills
 the pipelines and releases the buffer together, so no read or write of the
-buffer follows the release. A flush abandons the running job at once as
-before, without a release.
+buffer follows the release. A flush abandons the running job at once.
 
 The link to pbd_out carries ``pbd_dec_item_t``, a context with the block
 index and two flags. Every block job gives one item. A decoded block item
