@@ -390,8 +390,8 @@ class pbd_ref_model;
       if (report.start != exp.desc.start) mismatch(exp, "start", exp.desc.start, report.start);
       if (report.user_tag != exp.desc.user_tag) mismatch(exp, "user_tag", exp.desc.user_tag, report.user_tag);
       if (report.superframe != exp.desc.superframe) mismatch(exp, "superframe", exp.desc.superframe, report.superframe);
-      if (!MULTI_BLOCK_RTL && tail.a_bits != desc_a_bits(exp.desc)) begin
-        mismatch(exp, "a_bits", desc_a_bits(exp.desc), tail.a_bits);
+      if (!MULTI_BLOCK_RTL && tail.a_bits != desc_a_bits(exp.desc) % 4096) begin
+        mismatch(exp, "a_bits (12-bit copy)", desc_a_bits(exp.desc) % 4096, tail.a_bits);
       end
       if (report.modulation != exp.desc.modulation) mismatch(exp, "modulation", exp.desc.modulation, report.modulation);
     end

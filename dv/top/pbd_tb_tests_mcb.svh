@@ -222,6 +222,9 @@ class pbd_mcb_tests;
     end
     tb_info($sformatf("%0d of %0d bursts dropped, %0d of %0d good after the first drop", dropped, plan.slots.size(),
                       good_after, total_after));
+    if (e.ref_model.outcome_count[OUT_REJECTED] != 0) begin
+      tb_error($sformatf("%0d bursts rejected", e.ref_model.outcome_count[OUT_REJECTED]));
+    end
     if (dropped == 0) tb_error("no burst dropped under overload");
     if (4 * good_after < 3 * total_after) begin
       tb_error($sformatf("%0d of %0d bursts after the first drop good, at least three in four expected", good_after,
