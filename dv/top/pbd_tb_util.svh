@@ -51,7 +51,7 @@ endfunction
 // 0 while the RTL holds the release 1.0 interface: report word 3 carries the
 // copy of A, PAY_SLOT is unmapped and a burst of more than one code block is
 // rejected as unsupported. 1 once the RTL carries multi-block bursts.
-localparam bit MULTI_BLOCK_RTL = 1'b0;
+localparam bit MULTI_BLOCK_RTL = 1'b1;
 
 localparam logic [AXIL_ADDR_W-1:0] PAY_SLOT_ADDR = 12'h05C;
 
