@@ -879,10 +879,15 @@ class pbd_tests;
     if (e.port.aw_q.size() == 0 || e.port.aw_q[0].addr < e.ctrl.pay_base || e.port.aw_q[0].addr >= pay_end) begin
       tb_error("held write burst is not a payload burst");
     end
-    flush_and_wait(e, 1, "flush during a payload burst");
+    // The held slot's slot-end item waits at the decoder output until pbd_out
+    // has written its block, and a slot held there keeps STATUS.idle at 0, so
+    // only the end of the flush is awaited
+    flush_and_wait(e, 0, "flush during a payload burst");
     repeat (500) @(posedge e.axil.clk);
     e.port.hold = HOLD_NONE;
     e.wait_reports(first + 1, 60000, "report of the slot flushed during its payload");
+    repeat (200) @(posedge e.axil.clk);
+    expect_read(e, REG_STATUS, 32'h1, 32'h1);
     if (report_of(e, written, report)) begin
       tb_info($sformatf("slot flushed during its payload burst: outcome %0d, %0d blank beats", report.outcome,
                         strobes.blank_beats));
