@@ -347,8 +347,9 @@ class pbd_err_tests;
   // ECC errors planted in the shift table and the Q buffer
   // --------------------------------------------------------------------------
 
-  // The shift table is written at the setup of each decode and the Q buffer
-  // during it, so each plant goes in after the first write of the slot's
+  // The shift table is written at the setup of the first decode and again
+  // after a decode has read an error from it, and the Q buffer during every
+  // decode, so each plant goes in after the first write of the slot's
   // decode and stays until that word is read.
   task ecc_ldpc_test();
     int unsigned  ram[4]  = '{RAM_SHIFT, RAM_SHIFT, RAM_QBUF, RAM_QBUF};

@@ -165,9 +165,9 @@ module pbd_ldpc
       end else if ((state_q == ST_SETUP) && setup_started_q && shift_done && !kill) begin
         table_valid_q <= 1'b1;
       end
-      // An uncorrectable entry would stay wrong for every later job, so the
-      // next job fills the table again
-      if (shift_rd_ecc.uncorrectable || shift_ecc.uncorrectable) begin
+      // A flipped entry would stay in the table and flag every later job, so
+      // the next job fills the table again after any error a decode reads
+      if (shift_rd_ecc.corrected || shift_rd_ecc.uncorrectable || shift_ecc.uncorrectable) begin
         table_valid_q <= 1'b0;
       end
     end
