@@ -184,6 +184,8 @@ class pbd_mcb_tests;
     e.ctrl.start(t.iter_set(32), 1);
     t.post_group(e, GROUP_AFTER_RESET);
     e.ctrl.doorbell();
+    // the group's bursts lie up to 40,000 samples after the reset
+    e.wait_counter(t.counter_at(e, t.span_end_of(t.group_slot(GROUP_AFTER_RESET, t.group_size(GROUP_AFTER_RESET) - 1))));
     e.wait_reports(e.ref_model.reports + t.group_size(GROUP_AFTER_RESET), 200000, "bursts after the reset");
     t.expect_group_good(e, GROUP_AFTER_RESET, "burst after the reset");
     t.pass_or_fail();
