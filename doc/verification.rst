@@ -664,11 +664,11 @@ top_mcb_basic      every block count from 2 for every constellation and both bas
 top_mcb_fail       bursts with one block sent as random bits (the first, a
                    middle or the last block) among good bursts
 top_mcb_flush      16APSK, N = 3,270, A = 2,490 (C = 3, Zc = 88, 42 layers) at 32
-                   iterations without early stop, flushed, dropped for overflow
-                   behind a held report ring, and reset, each 2,500 samples
-                   after the burst ends, when one block decodes, one waits and
-                   rate recovery waits for a buffer, then a good burst after
-                   each
+                   iterations without early stop, flushed and reset, each 2,500
+                   samples after the burst ends, when one block decodes, one
+                   waits and rate recovery waits for a buffer, and a 16APSK
+                   burst of N = 4,096, A = 7,000 (C = 6) dropped for overflow
+                   behind a held report ring, then a good burst after each
 top_mcb_overload   40 back-to-back bursts of that code, some dropped for
                    overflow, at least three in four good among the bursts
                    reported after the first drop
@@ -681,7 +681,10 @@ top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
 The split state is timed, not observed, since the ports do not show where
 each block is. 2,500 samples are 15,000 cycles, against about 10,000 for
 estimation and rate recovery of two blocks and at least 6,300 for one job of
-42 layers at 32 iterations. For the overload case the Pawcatuck-BDM Design
+42 layers at 32 iterations. Behind a held report ring, pbd_out, the decoder
+output and the decoder each keep one block and the decoder queue a fourth,
+so the burst dropped for overflow has six blocks, enough to leave rate
+recovery waiting for a buffer. For the overload case the Pawcatuck-BDM Design
 Review counts 57 good bursts of 120 when a dropped slot's jobs still decode
 and 100 when they cost no decoder time, so three in four separates the two.
 

@@ -116,6 +116,16 @@ def split_burst(rng, group):
     return channel(rng, slot, esn0_db=MCB_ESN0[MOD_16APSK])
 
 
+# Six blocks in a 4,096-symbol burst. Behind a full report ring pbd_out,
+# the decoder's output and the decoder each hold a block and the queue a
+# fourth, so rate recovery still waits for a buffer and the burst's samples
+# stay protected until they are overwritten. Three blocks would all get
+# through.
+def drop_burst(rng, group):
+    slot = Slot(0, 4096, MOD_16APSK, 0, 0, 7000, superframe=1, group=group)
+    return channel(rng, slot, esn0_db=MCB_ESN0[MOD_16APSK])
+
+
 def follow_burst(rng, group):
     code = multi_block_code(rng, MOD_QPSK, 2, 1)
     code.group = group
@@ -129,7 +139,7 @@ def follow_burst(rng, group):
 def mcb_flush(rng):
     flushed = split_burst(rng, 0)
     after_flush = follow_burst(rng, 0)
-    dropped = split_burst(rng, 1)
+    dropped = drop_burst(rng, 1)
     after_drop = follow_burst(rng, 2)
     reset = split_burst(rng, 3)
     after_reset = follow_burst(rng, 4)
