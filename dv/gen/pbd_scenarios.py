@@ -86,7 +86,8 @@ def reject(rng):
     slots.append(none(nsym=4097))
     slots.append(none(a=0))
     slots.append(none(a=400, nsym=200))
-    slots.append(none(a=2800, nsym=4000, modulation=3))
+    # A of 625 bytes, above the 512-byte payload slot
+    slots.append(none(a=5000, nsym=4000, modulation=3))
     slots.append(none(nsym=112, pre=3))
     slots.append(good())
     position = 0
