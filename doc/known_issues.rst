@@ -243,13 +243,9 @@ The limitations below are known in the design as it stands.
   the code stays the same. A double-bit error that strikes the table between
   two such jobs is therefore read by the next job, which decodes with that
   entry read as zero and is flagged, where a table filled for every job would
-  have overwritten it. The uncorrectable read empties the table, so the job
-  after fills it again (``make run-ldpc_table``).
-* pbd_ldpc releases the buffer of a block job that it does not decode only if
-  the job still holds it (``buf_valid``) and no flush is under way, so the
-  LLR store must clear ``buf_valid`` on every job whose buffer it takes back
-  itself. The decoder tests check this against their own model of the store,
-  and the store built for multi-block bursts has not yet run with the decoder.
+  have overwritten it. Any error that a decode reads empties the table, so
+  the job after fills it again (``make run-ldpc_table``, ``make
+  run-top_ecc_ldpc``).
 * A drop that arrives in the cycle in which pbd_ldpc takes a job of the same
   slot stops that job from decoding, but no test reaches that cycle. The
   decoder tests mark the waiting job flushed, as the store does.
@@ -334,8 +330,6 @@ given in section 6 of the Pawcatuck-BDM Verification Plan.
 The features below are outside this release candidate, each for the reason
 given.
 
-* Multi-code-block bursts are not supported, so a payload must fit one code
-  block. They are planned as the first extension and not built.
 * Soft combining of retransmitted bursts across superframes is not supported.
   It is later work.
 * Interference cancellation on contention slots is not supported. It is later

@@ -51,6 +51,8 @@ m_axi AW/W/B <- | pbd_out <-------------------------------------- pbd_ldpc      
 - 5G NR LDPC base graphs 1 and 2 at lifting sizes up to 128, circular-buffer
   rate matching and CRC24A as in 3GPP TS 38.212, decoded by a 128-lane layered
   normalized min-sum decoder with 1 to 32 iterations and early stop.
+- Payloads of up to nine code blocks, each with its own CRC24B, written back
+  to back into payload slots of 512, 1,024 or 2,048 bytes (`PAY_SLOT`).
 - Payload and report rings written by an AXI4 write manager, one interrupt with
   coalescing, and statistics counters.
 - Register sets shadowed at superframe boundaries, per-stage watchdogs,
@@ -103,7 +105,7 @@ The stage budgets measured by the unit tests, and that of pbd_out at the top lev
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
 | pbd_ldpc   | a job of full BG2 at 20 iterations within 10,400 cycles, job to job | at most 9,454 cycles, handoff 1 cycle | `make run-ldpc_budget` |
 | pbd_out    | 300 cycles per report and payload        | 111 cycles for a single block of 44 words, without backpressure | `make run-out_unit` |
-| pbd_out    | 300 cycles per report and payload        | at most 95 cycles, with and without backpressure, before multi-block bursts | `make run-top_out_budget` |
+| pbd_out    | 300 cycles per report and payload        | at most 149 cycles, with and without backpressure | `make run-top_out_budget` |
 
 The sign-off checks give the results below.
 
