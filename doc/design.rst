@@ -977,7 +977,11 @@ the layer count differ from those of the table in place. Every block of a
 burst shares them, so only the first block of a burst pays the fill, and
 later blocks start decoding one cycle after setup begins. For full base graph
 2 the fill costs 207 cycles (``make run-ldpc_budget``, first and second block
-of a burst). A flush or a reset marks the table empty.
+of a burst). A flush or a reset marks the table empty, and so does any ECC
+error that a decode reads from the table. A corrected word would otherwise
+stay in place and flag every later slot with ``ecc_corrected`` until the
+scrub reached it, and an uncorrectable one would give every later job a zero
+shift at that edge.
 
 A burst of one block (``cb_last`` 0) is checked with CRC24A over its K' bits.
 Every block of a segmented burst is checked with CRC24B (polynomial
@@ -1220,11 +1224,10 @@ pbd_out        report and payload within  111 cycles for a single block   ``make
                300 cycles                 of 44 words, 408 for a burst of
                                           nine blocks, without
                                           backpressure
-                                          at most 95 cycles per slot for  ``make run-top_out_budget``
-                                          36 payload words, 61 for 19,
+                                          at most 149 cycles per slot for ``make run-top_out_budget``
+                                          36 payload words, 87 for 19,
                                           with and without backpressure,
-                                          single blocks, measured before
-                                          multi-block bursts
+                                          single blocks
 ============== ========================== =============================== =========================
 
 The pbd_plan budget is the shortest slot (64 symbols at 8 Msym/s), so that
@@ -1238,13 +1241,15 @@ is exceeded. The handoff is the time from the release to the next
 acceptance. The pbd_out unit test measures a slot from its first item to its
 report event with the memory model always ready, and fails above 300 cycles
 for a single block. The three pbd_track rate tests fail if any stream takes
-more than 4 cycles per symbol. A stream is counted from the last output beat of the stream before it, or
-from the first input beat, to its own last output beat. pbd_rrec takes a beat
-per cycle, under half of its budget, because it was not part of the
-front-end rework that sized pbd_mf, pbd_detect, pbd_estim, pbd_track and
-pbd_demap to their budgets. The pbd_out figure is taken at the top level on
-slots that wait for pbd_out, less the cycles in which the memory model holds
-the write channels, and the test fails above 300 cycles.
+more than 4 cycles per symbol. A stream is counted from the last output beat
+of the stream before it, or from the first input beat, to its own last output
+beat. pbd_rrec takes a beat per cycle, under half of its budget, because it
+was not part of the front-end rework that sized pbd_mf, pbd_detect,
+pbd_estim, pbd_track and pbd_demap to their budgets. The pbd_out figure is
+taken at the top level on slots that wait for pbd_out, less the cycles in
+which the memory model holds the write channels, and the test fails above
+300 cycles. It was 95 cycles for 36 words before pbd_out took the decoder
+output block by block.
 
 6 Timing and word widths
 ========================
