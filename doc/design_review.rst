@@ -308,8 +308,8 @@ The extension to bursts of up to nine code blocks changes the architecture,
 so it was checked in the same way before its design work began, against the
 whole architecture and the Pawcatuck-BDM Interface Specification. The faults
 found are listed below. Each fix is in the architecture and the
-specification. The tests and proofs that are to cover them do not exist yet,
-so every row is open.
+specification. A row is closed once the tests and proofs that it names pass
+on the integrated design.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +334,7 @@ so every row is open.
      - ldpc_budget with the 10,400-cycle bound, and the throughput target in
        a top_mcb_* test on back-to-back bursts of this kind with early stop
        off
-     - open
+     - closed
    * - M2
      - C = 3 with block 0 in the decoder, block 1 queued and rate recovery
        waiting for a buffer for block 2. A flush marks three contexts flushed
@@ -348,7 +348,7 @@ so every row is open.
      - top_mcb_flush (flush, overflow drop and reset in each split state),
        and the llr_store and out proofs of ``make formal`` at C of 2 and 3
        with a flush and a drop in each split state
-     - open
+     - closed
    * - M3
      - Overload at 32 iterations without early stop, 16APSK, N = 3,270,
        A = 2,490, C = 3, Zc = 88. The protect rule drops a slot whose first
@@ -360,7 +360,7 @@ so every row is open.
        that slot at its next layer.
      - top_mcb_overload, which checks that the dropped slot's blocks are
        abandoned and that later slots decode
-     - open
+     - closed
    * - M4
      - A = 8,000 in a 4,096-symbol 16APSK burst gives C = 7, and the report
        has no room for a 14-bit copy of A next to the block count and the
@@ -371,7 +371,7 @@ so every row is open.
        checks.
      - The reference model checks both fields on every report of
        top_mcb_basic and top_mcb_fail
-     - open
+     - closed
    * - M5
      - py3gpp segments with Kcb of 3,840 and 8,448 and changes to base graph
        1 above A = 3,824. For A = 1,260 it gives C = 1 and Zc = 144 where the
@@ -384,4 +384,4 @@ so every row is open.
      - The generator self-check against the worked examples of the
        specification, section 6.7 (B = 1,281, 1,392 and 2,513, and known
        bits from a B + 24 C that is not a multiple of C), and top_mcb_basic
-     - open
+     - closed
