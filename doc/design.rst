@@ -906,6 +906,11 @@ the queue, and a fourth waits while a buffer is free.
 A block's clear cannot start while the previous item waits on a full decoder
 queue.
 
+The watchdog sees pbd_rrec busy while it holds a slot, except while it waits
+for a free buffer or for room in the decoder queue. Those waits end only when
+the decoder moves on, and a decoder held by pbd_out behind a full report
+ring can keep them going past the watchdog limit.
+
 3.10 pbd_ldpc
 -------------
 
@@ -967,7 +972,9 @@ hard decision and met every check. Otherwise a final pass computes the
 syndrome of the final hard decisions. The buffer is released once the hard
 decisions are collected.
 
-The watchdog sees pbd_ldpc busy from setup to the end of collection. The
+The watchdog sees pbd_ldpc busy from setup to the end of collection, except
+while a decoded job waits for ``pbd_ldpc_pack`` to hand the previous item to
+pbd_out, because only pbd_out can hold it there. The
 output ``idle_o`` is 1 only when the controller is idle and
 ``pbd_ldpc_pack`` holds no slot, so that ``STATUS.idle`` also waits for a
 context that is passed straight on or still being sent to pbd_out.

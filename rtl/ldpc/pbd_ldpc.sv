@@ -743,7 +743,9 @@ module pbd_ldpc
   // Check signs, check records, shift table, Q buffer
   assign ecc_o = {update_ecc, shift_ecc, check_ecc};
 
-  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS);
+  // A decoded job that waits for the packer to finish the item before it is
+  // held by pbd_out, so it is not a stall here
+  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS) && (state_q != ST_COLLECT_WAIT);
   assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last);
 
   // A slot passed towards pbd_out is not busy for the watchdog, because only

@@ -632,7 +632,10 @@ module pbd_rrec
     job_o.buf_idx = job_o.ctx.buf_idx;
   end
 
-  assign stat_o.busy     = (state_q != ST_IDLE);
+  // Waits on the decoder for a buffer or a queue entry are not stalls of this
+  // stage, because only the decoder or pbd_out behind it can end them
+  assign stat_o.busy     = (state_q != ST_IDLE) && !((state_q == ST_ALLOC) && (buf_free == '0))
+                         && !(job_valid_o && !job_ready_i);
   assign stat_o.progress = accept_ctx || beat_take || (job_valid_o && job_ready_i);
 
   // ==========================================================================
