@@ -258,6 +258,15 @@ receive, cancel, drain, search, output). It reads the search window of section
 5.1 of the Pawcatuck-BDM Interface Specification as one request and correlates
 the samples as they arrive.
 
+The samples of the read pass through a 32-entry queue ahead of the
+correlator, which takes one sample every three cycles where pbd_mf delivers
+one every two. pbd_mf has one output for both requesters, so without the
+queue each chunk of the window read would hold the samples of pbd_estim
+behind it for half as long again as the filter needs. A chunk of 64 outputs
+followed by a chunk of pbd_estim leaves at most 22 entries in the queue. The
+search starts once the queue is empty and the correlator has taken its last
+sample.
+
 ``pbd_detect_corr`` accepts one sample every three cycles and keeps the 33
 hypotheses in eleven units of three lanes. The lanes of a unit sit in a
 three-entry ring that moves one place every cycle, so every lane passes its
@@ -299,8 +308,9 @@ Pawcatuck-BDM Interface Specification, with the collision level formed by one
 multiplication. The timing is the peak lane less 16, in half symbols, and the
 coarse frequency is the angle at the peak divided by eight.
 
-The search ends at most 957 cycles after the last window sample, under half of
-its budget. Every hypothesis already passes through one serial CORDIC and one
+The search ends at most 1,050 cycles after the last window sample, under
+about half of its budget, because the queue can still hold some 30 samples
+when the last one arrives. Every hypothesis already passes through one serial CORDIC and one
 serial divider, so a slower search would not save hardware.
 
 The stage reports watchdog progress for every sample it takes and every
@@ -317,8 +327,9 @@ magnitude of C comes from the CORDIC rather than an exact modulus.
 3.6 pbd_estim
 -------------
 
-pbd_estim handles one slot at a time with a fifteen-state sequencer and makes
-three reads, each with its own tag:
+pbd_estim holds up to two slots. One sequencer estimates a slot while a
+second one runs the burst read of the slot before it, and a slot makes three
+reads, each with its own tag:
 
 1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
 2. the unique word, 33 outputs centred on the preamble timing rounded to a
@@ -432,15 +443,40 @@ postamble. A symbol is issued only while the 12-entry output queue has room
 for it, for every symbol in flight and for an end marker, and symbol indices
 are counted where the queue is read.
 
-The context leaves for pbd_track once the unique word has been estimated,
-before the burst read starts. pbd_estim holds its protect pointer from the
-slot's arrival until the burst read has delivered its last sample. It is busy
-for ``STATUS.idle`` from the arrival of a context until the context leaves,
-and for a burst until the last symbol has left the output queue, which can
-still hold the tail of a stream after the sequencer has taken the next
-context. A context without a stream that waits at the output, and such a
-tail, count as watchdog progress, because the stage that stopped is further
-down.
+The context leaves for pbd_track once the unique word has been estimated and
+the stream of the slot before has ended. The stream sequencer then takes the
+burst read with its own copy of the slot's sequence number, epoch, length,
+read start and estimates. For a burst of at most 256 symbols the estimating
+sequencer takes the next context at once. The two sequencers share the one
+read port of pbd_estim, which has one open request at a time. The burst read
+waits while the estimating sequencer has a read open or is about to take a
+context, so the preamble read of the next slot goes first and its estimate
+runs while the burst is read. A longer burst read outlasts that estimate and
+would hold the unique-word read of the next slot behind it, so the next
+context waits until the stream has ended. The estimate then takes at most
+1,500 cycles after the preamble read in either case.
+A drop or flush ends the slot of each sequencer. A read that has not yet
+been offered to pbd_ingest is not made, and an abort in the cycle of the
+handover is passed to the stream, which then ends with a marker without
+reading.
+
+The overlap keeps short bursts at the top rate. With P = 128 and 192
+symbols, a slot in pbd_estim is the preamble read (shared with the window
+read of pbd_detect), the burst read of the slot before, the unique-word read
+and the refinement. Temporary probes on the run of ``make
+run-top_b2b_p128`` put this at about 2,330 cycles per slot, against 2,400
+cycles of air time, where the reads of one slot in turn took about 3,200.
+The test itself gives a report lag behind the burst end of at most 981
+samples over the first ten bursts and 984 over the last ten.
+
+pbd_estim drives the protect pointer of the stream while its burst read is
+pending or open, because that slot is the older, and otherwise that of the
+slot being estimated, from its arrival until its context leaves. It is busy
+for ``STATUS.idle`` while either sequencer holds a slot and while the output
+queue holds symbols, which can still hold the tail of a stream after the
+stream sequencer went idle. A context without a stream that waits at the
+output, and such a tail, count as watchdog progress, because the stage that
+stopped is further down.
 
 While a read waits for samples that have not yet been written, every move of
 the write counter counts as progress for the watchdog of pbd_estim. The end
@@ -463,15 +499,17 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    21     684
-64    38     764
-96    4      839
-128   61     936
+32    21     1,068
+64    38     767
+96    4      843
+128   61     937
 ===== ====== ======================================
 
-Of the 936 cycles at P = 128, the preamble estimate takes at most 659 from
-the last preamble sample to the unique-word read, and the estimate is
-complete at most 220 cycles after the last unique-word sample. The rest is
+These figures include the wait of the unique-word read behind the burst read
+of a short slot before it. From the last preamble sample to the unique-word
+read takes at most 802 cycles with that wait, where the preamble estimate
+alone took at most 659 when each slot read in turn, and the estimate is
+complete at most 219 cycles after the last unique-word sample. The rest is
 the unique-word read. With the segment rotations on the iterative CORDIC the
 same figures were 1,903 and 322 cycles, by the same test. The time left goes
 to the lag products, the vectorings (eight for the preamble and four for the
@@ -942,9 +980,9 @@ pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make
                first output within 64     from the first to the last,
                cycles of the first raw    first output 42 cycles after
                beat                       the first raw beat
-pbd_detect     search within 2,000 cycles at most 957 cycles after the    ``make run-detect_unit``
+pbd_detect     search within 2,000 cycles at most 1,050 cycles after the  ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    at most 936 cycles after the    ``make run-estim_unit``
+pbd_estim      estimation within 1,500    at most 937 cycles after the    ``make run-estim_unit``
                cycles of the postamble,   preamble read (P = 128), 3,994
                then one symbol per 4      to 4,000 cycles per 1,000
                cycles                     symbols
@@ -1070,8 +1108,8 @@ pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycl
 pbd_plan       39,289  5,866     5   639,537 +1.59 ns      0 none                      none                          none
 pbd_ctrl       12,502  2,697     0   254,157 +2.14 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
-pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 957 cycles            ``make run-detect_unit``
-pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 936 cycles, then at   ``make run-estim_unit``
+pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 1,050 cycles          ``make run-detect_unit``
+pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 937 cycles, then at   ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
@@ -1081,6 +1119,11 @@ pbd_ldpc      192,340 26,024     0 3,395,071 +1.97 ns    128 11,000 cycles for 2
                                                              iterations
 pbd_out        14,006  4,031     0   347,185 +2.37 ns      0 300 cycles                at most 95 cycles             ``make run-top_out_budget``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
+
+The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
+taken before the sample queue of pbd_detect (32 filtered samples) and the
+stream sequencer of pbd_estim were added, and ``make synth`` has not been run
+on these two units since.
 
 The front-end units were rebuilt to run at their budgets. Before the rework,
 by the same command, pbd_mf had 54,285 cells and 848,782 um2 with 34

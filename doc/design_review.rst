@@ -277,7 +277,10 @@ The faults are listed below.
      - medium
      - The 64 segment rotations go one per cycle through the pipelined
        CORDIC of the segment unit, which is idle while the solver runs. The
-       worst estimate takes 936 cycles after the preamble read.
+       worst estimate takes 936 cycles after the preamble read. The reads of
+       one slot in turn still took about 3,200 cycles, so the burst read of a
+       slot now runs under the estimate of the next, and pbd_detect queues
+       its samples so that it never holds the filter output for pbd_estim.
      - estim_unit, top_b2b_p128
    * - 27
      - Back-to-back pilots-on bursts whose data region has no pilot block.

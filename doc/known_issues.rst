@@ -28,15 +28,6 @@ named in ``dv/known_failures.txt`` and listed here with its reason, so that
   the ``STATUS.idle`` row of section 3.3 says that no stage from pbd_detect
   to pbd_ldpc holds a slot. The two sections disagree, and neither the
   specification nor the RTL has been changed.
-* ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
-  at 8 Msym/s and 8-symbol guards (2,400 cycles of air time each), the first
-  115 decode GOOD and the last five are DROPPED with reason OVERFLOW
-  (``make run-top_b2b_p128``). Reports follow each other about 3,200 cycles
-  apart, and the report lag behind the burst end grows from at most 1,850
-  samples over the first ten bursts to 15,947 over the last ten. Before the
-  estimation rework of pbd_estim the drops began at burst 43. The stage
-  that now sets the 3,200-cycle pace is not visible at the ports and has not
-  been found.
 
 2 Requirement targets
 =====================
@@ -176,16 +167,21 @@ The limitations below are known in the design as it stands.
   symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
   50 ppm, and the interpolator follows a line through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 936 cycles with P = 128, ``make run-estim_unit``). At
+  read (at most 937 cycles with P = 128 and 1,068 with P = 32, ``make
+  run-estim_unit``, waits behind the burst read of a short slot before
+  included). At
   8 Msym/s the postamble of a short burst can be written before that read
   ends, and the time from the postamble's arrival then also holds the search
-  of pbd_detect (at most 957 cycles after the window, ``make
+  of pbd_detect (at most 1,050 cycles after the window, ``make
   run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
   per two cycles. With the search at that maximum, a burst with P = 128 and
   fewer than about P + 90 symbols gets its estimate more than 1,500 cycles
   after its postamble, and the shortest bursts about 2,300 cycles after it.
-  These figures are worked out from the unit measurements and have not been
-  measured at the top level.
+  These figures are worked out from the unit measurements with a search of
+  at most 957 cycles, about 100 cycles shorter than the present maximum,
+  and have not been measured at the top level. The overlap of a short
+  burst read with the estimate of the next slot keeps such bursts at the
+  slot rate all the same (``make run-top_b2b_p128``).
 * A first version of ``top_out_budget`` sent 16APSK bursts of N = 800 with
   P = 32, pilots off and A = 2,300 at 15 dB. Of the eight such bursts, tag 10
   (seed 1) decoded BAD after 20 iterations with all 16 unique-word symbols in
@@ -265,7 +261,7 @@ The limitations below are known in the design as it stands.
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
 * The budget check of ``make run-detect_unit`` compares only the slots with
-  P = 128 against 2,000 cycles. Every preamble length measures at most 957
+  P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than

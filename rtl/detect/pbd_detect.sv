@@ -42,6 +42,7 @@ module pbd_detect
   localparam int unsigned DIFF_W = 40;
   localparam int unsigned ENERGY_W = 36;
   localparam pbd_cnt_t WINDOW_LEAD = pbd_cnt_t'(SEARCH_HALF) + pbd_cnt_t'(MF_HALF);
+  localparam int unsigned SAMPLE_QUEUE = 32;
 
   function automatic logic [RD_LEN_W-1:0] window_len(input pbd_pre_e pre);
     return RD_LEN_W'(64 * (int'(pre) + 1) + 2 * SEARCH_HALF);
@@ -90,24 +91,45 @@ module pbd_detect
   // Sample intake
   // ==========================================================================
 
-  logic own_beat;
-  logic take_beat;
-  logic sample_valid;
-  logic sample_ready;
-  logic corr_busy;
+  logic                                      own_beat;
+  logic                                      take_beat;
+  logic                                      slot_clear;
+  logic                                      sample_valid;
+  logic                                      sample_ready;
+  logic                                      corr_busy;
+
+  logic                                      data_beat;
+  logic                                      queue_ready;
+  logic                                      queue_empty;
+  pbd_fsample_t                              queue_sample;
+  logic         [$clog2(SAMPLE_QUEUE+1)-1:0] queue_count;
 
   assign own_beat = fs_valid_i && (fs_i.tag == tag);
-  assign sample_valid = (state_q == DT_RECEIVE) && own_beat && !fs_i.cancel && !fs_i.gap
-                        && !abort_now;
-
-  always_comb begin
-    fs_ready_o = 1'b1;
-    if (state_q == DT_RECEIVE && own_beat && !fs_i.cancel && !fs_i.gap && !abort_now) begin
-      fs_ready_o = sample_ready;
-    end
-  end
-
+  assign data_beat = (state_q == DT_RECEIVE) && own_beat && !fs_i.cancel && !fs_i.gap && !abort_now;
+  assign fs_ready_o = !data_beat || queue_ready;
   assign take_beat = fs_valid_i && fs_ready_o && (fs_i.tag == tag);
+
+  // The correlator takes one sample every three cycles and pbd_mf offers one
+  // every two. Samples are queued here so that a chunk of this read leaves the
+  // shared filter output at the filter rate and never holds the estimator's
+  // samples behind it.
+  pbd_fifo #(
+      .T    (pbd_fsample_t),
+      .DEPTH(SAMPLE_QUEUE)
+  ) u_sample_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (slot_clear),
+      .in_valid_i (data_beat),
+      .in_ready_o (queue_ready),
+      .in_data_i  (fs_i.sample),
+      .out_valid_o(sample_valid),
+      .out_ready_i(sample_ready),
+      .out_data_o (queue_sample),
+      .count_o    (queue_count)
+  );
+
+  assign queue_empty = (queue_count == '0);
 
   // ==========================================================================
   // Correlation and peak search
@@ -118,7 +140,6 @@ module pbd_detect
   logic signed  [  DIFF_W-1:0] rd_diff_re;
   logic signed  [  DIFF_W-1:0] rd_diff_im;
   logic         [ENERGY_W-1:0] rd_energy;
-  logic                        slot_clear;
   logic                        search_start;
   logic                        search_done;
   logic                        search_step;
@@ -131,7 +152,7 @@ module pbd_detect
   logic unused_inputs;
   assign unused_inputs = ^{fs_i.cnt, bank};
   assign slot_clear = (state_q == DT_IDLE);
-  assign search_start = (state_q == DT_DRAIN) && !corr_busy && !abort_now;
+  assign search_start = (state_q == DT_DRAIN) && queue_empty && !corr_busy && !abort_now;
 
   pbd_detect_corr u_corr (
       .clk_i         (clk_i),
@@ -140,7 +161,7 @@ module pbd_detect
       .pre_i         (ctx_q.desc.pre),
       .sample_valid_i(sample_valid),
       .sample_ready_o(sample_ready),
-      .sample_i      (fs_i.sample),
+      .sample_i      (queue_sample),
       .busy_o        (corr_busy),
       .rd_unit_i     (rd_unit),
       .rd_phase_o    (rd_phase),
@@ -253,7 +274,7 @@ module pbd_detect
           if (abort_now) begin
             ctx_q.reason <= abort_reason;
             state_q      <= DT_OUTPUT;
-          end else if (!corr_busy) begin
+          end else if (queue_empty && !corr_busy) begin
             state_q <= DT_SEARCH;
           end
         end

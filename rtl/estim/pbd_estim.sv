@@ -46,6 +46,7 @@ module pbd_estim
   localparam int unsigned FREQ_W = 24;
   localparam int unsigned TAU_W = 16;
   localparam pbd_cnt_t WINDOW_LEAD = pbd_cnt_t'(SEARCH_HALF) + pbd_cnt_t'(MF_HALF);
+  localparam int unsigned OVERLAP_NSYM = 256;
 
   typedef enum logic [3:0] {
     ES_IDLE,
@@ -57,51 +58,78 @@ module pbd_estim
     ES_UW_RECEIVE,
     ES_UW_CANCEL,
     ES_REFINE,
-    ES_CTX_OUT,
-    ES_BURST_REQUEST,
-    ES_BURST_RECEIVE,
-    ES_BURST_CANCEL,
-    ES_DRAIN,
-    ES_END
+    ES_CTX_OUT
   } estim_state_e;
 
-  estim_state_e              state_q;
-  pbd_ctx_t                  ctx_q;
-  logic                      stream_q;
-  logic                      abort_q;
-  pbd_reason_e               abort_reason_q;
-  logic                      burst_ecc_q;
-  logic                      burst_corr_q;
-  logic signed  [FREQ_W-1:0] freq_q;
-  logic signed  [      15:0] phase_q;
-  logic         [      13:0] mu_q;
-  logic signed  [      15:0] drift_q;
-  logic                      uw_mode_q;
-  pbd_cnt_t                  pre_start_q;
-  pbd_cnt_t                  read_start_q;
-  pbd_cnt_t                  guard_q;
-  logic                      refine_started_q;
-  logic         [       1:0] mf_sel_q;
+  typedef enum logic [2:0] {
+    SS_IDLE,
+    SS_WAIT,
+    SS_REQUEST,
+    SS_RECEIVE,
+    SS_CANCEL,
+    SS_DRAIN,
+    SS_END
+  } stream_state_e;
+
+  estim_state_e               state_q;
+  pbd_ctx_t                   ctx_q;
+  logic                       stream_q;
+  logic                       abort_q;
+  pbd_reason_e                abort_reason_q;
+  logic signed   [FREQ_W-1:0] freq_q;
+  logic signed   [      15:0] phase_q;
+  logic          [      13:0] mu_q;
+  logic signed   [      15:0] drift_q;
+  logic                       uw_mode_q;
+  pbd_cnt_t                   pre_start_q;
+  pbd_cnt_t                   read_start_q;
+  pbd_cnt_t                   guard_q;
+  logic                       refine_started_q;
+  logic          [       1:0] mf_sel_q;
+
+  // Second-pass stream of the previous slot
+  stream_state_e              stream_state_q;
+  logic          [ SEQ_W-1:0] stream_seq_q;
+  logic                       stream_epoch_q;
+  logic          [NSYM_W-1:0] stream_nsym_q;
+  pbd_reason_e                stream_reason_q;
+  logic                       stream_abort_q;
+  pbd_reason_e                stream_abort_reason_q;
+  pbd_cnt_t                   stream_start_q;
+  pbd_cnt_t                   stream_guard_q;
+  logic                       burst_ecc_q;
+  logic                       burst_corr_q;
+  logic signed   [FREQ_W-1:0] stream_freq_q;
+  logic signed   [      15:0] stream_phase_q;
+  logic          [      13:0] stream_mu_q;
+  logic signed   [      15:0] stream_drift_q;
 
   // ==========================================================================
   // Tags and abort sources
   // ==========================================================================
 
-  pbd_rtag_t                 tag;
-  logic                      second_pass;
-  logic                      hit_drop;
-  logic                      abort_now;
-  pbd_reason_e               abort_reason;
+  pbd_rtag_t                  tag;
+  pbd_rtag_t                  stream_tag;
+  logic                       hit_drop;
+  logic                       abort_now;
+  logic                       stream_abort_now;
+  pbd_reason_e                abort_reason;
 
-  assign second_pass = (state_q inside {ES_BURST_REQUEST, ES_BURST_RECEIVE, ES_BURST_CANCEL});
   assign tag = '{
           epoch: ctx_q.epoch,
           slot: ctx_q.seq[3:0],
-          pass: second_pass,
+          pass: 1'b0,
           req: (state_q inside {ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL}) ? 2'd2 : 2'(REQ_ESTIM)
+      };
+  assign stream_tag = '{
+          epoch: stream_epoch_q,
+          slot: stream_seq_q[3:0],
+          pass: 1'b1,
+          req: 2'(REQ_ESTIM)
       };
   assign hit_drop = drop_i.valid && (drop_i.seq == ctx_q.seq);
   assign abort_now = flush_i.start || hit_drop;
+  assign stream_abort_now = flush_i.start || (drop_i.valid && (drop_i.seq == stream_seq_q));
 
   always_comb begin
     abort_reason = drop_i.reason;
@@ -117,18 +145,31 @@ module pbd_estim
   logic own_beat;
   logic data_beat;
   logic take_beat;
+  logic stream_own_beat;
+  logic stream_data_beat;
+  logic stream_take_beat;
   logic pre_valid;
   logic burst_valid;
   logic burst_ready;
+  logic front_receiving;
+  logic stream_receiving;
   logic receiving;
 
-  assign receiving   = (state_q inside {ES_PRE_RECEIVE, ES_UW_RECEIVE, ES_BURST_RECEIVE});
-  assign own_beat    = fs_valid_i && (fs_i.tag == tag);
-  assign data_beat   = receiving && own_beat && !fs_i.cancel && !fs_i.gap && !abort_now;
-  assign fs_ready_o  = !(data_beat && state_q == ES_BURST_RECEIVE) || burst_ready;
-  assign take_beat   = own_beat && fs_ready_o;
-  assign pre_valid   = data_beat && (state_q inside {ES_PRE_RECEIVE, ES_UW_RECEIVE});
-  assign burst_valid = data_beat && (state_q == ES_BURST_RECEIVE) && burst_ready;
+  // The preamble and unique-word reads of one slot and the burst read of the
+  // slot before it share the read port, and each beat goes by its tag
+  assign front_receiving = (state_q inside {ES_PRE_RECEIVE, ES_UW_RECEIVE});
+  assign stream_receiving = (stream_state_q == SS_RECEIVE);
+  assign receiving = front_receiving || stream_receiving;
+  assign own_beat = fs_valid_i && (fs_i.tag == tag);
+  assign data_beat = front_receiving && own_beat && !fs_i.cancel && !fs_i.gap && !abort_now;
+  assign take_beat = own_beat;
+  assign stream_own_beat = fs_valid_i && (fs_i.tag == stream_tag);
+  assign stream_data_beat = stream_receiving && stream_own_beat && !fs_i.cancel && !fs_i.gap
+                            && !stream_abort_now;
+  assign fs_ready_o = !stream_data_beat || burst_ready;
+  assign stream_take_beat = stream_own_beat && fs_ready_o;
+  assign pre_valid = data_beat;
+  assign burst_valid = stream_data_beat && burst_ready;
 
   // ==========================================================================
   // Estimation and interpolation
@@ -149,8 +190,8 @@ module pbd_estim
 
   assign pre_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST});
   assign seg_clear    = (state_q inside {ES_IDLE, ES_PRE_REQUEST, ES_UW_REQUEST});
-  assign interp_clear = (state_q == ES_CTX_OUT);
-  assign end_valid    = (state_q == ES_END);
+  assign interp_clear = (stream_state_q == SS_WAIT);
+  assign end_valid    = (stream_state_q == SS_END);
 
   logic                                                   seg_full;
   logic        [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_re;
@@ -238,18 +279,18 @@ module pbd_estim
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (interp_clear),
-      .mu_i          (mu_q),
-      .drift_i       (drift_q),
-      .freq_i        (freq_q),
-      .phase_i       (phase_q),
-      .nsym_i        (ctx_q.desc.nsym),
+      .mu_i          (stream_mu_q),
+      .drift_i       (stream_drift_q),
+      .freq_i        (stream_freq_q),
+      .phase_i       (stream_phase_q),
+      .nsym_i        (stream_nsym_q),
       .ecc_i         (burst_ecc_q),
       .corrected_i   (burst_corr_q),
       .sample_valid_i(burst_valid),
       .sample_ready_o(burst_ready),
       .sample_i      (fs_i.sample),
       .end_valid_i   (end_valid),
-      .end_reason_i  (ctx_q.reason),
+      .end_reason_i  (stream_reason_q),
       .idle_o        (interp_idle),
       .sym_valid_o   (sym_valid_o),
       .sym_ready_i   (sym_ready_i),
@@ -264,45 +305,58 @@ module pbd_estim
   logic unused_inputs;
   assign unused_inputs = ^fs_i.cnt;
 
-  // Next states by read: preamble, unique word or burst
+  // Next states by read: preamble or unique word
   estim_state_e receive_state;
   estim_state_e cancel_state;
-  estim_state_e abort_state;
   estim_state_e done_state;
 
   always_comb begin
-    unique case (state_q)
-      ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL: begin
-        receive_state = ES_PRE_RECEIVE;
-        cancel_state  = ES_PRE_CANCEL;
-        abort_state   = ES_CTX_OUT;
-        done_state    = ES_ESTIMATE;
-      end
-      ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL: begin
-        receive_state = ES_UW_RECEIVE;
-        cancel_state  = ES_UW_CANCEL;
-        abort_state   = ES_CTX_OUT;
-        done_state    = ES_REFINE;
-      end
-      default: begin
-        receive_state = ES_BURST_RECEIVE;
-        cancel_state  = ES_BURST_CANCEL;
-        abort_state   = ES_DRAIN;
-        done_state    = ES_DRAIN;
-      end
-    endcase
+    if (state_q inside {ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL}) begin
+      receive_state = ES_UW_RECEIVE;
+      cancel_state  = ES_UW_CANCEL;
+      done_state    = ES_REFINE;
+    end else begin
+      receive_state = ES_PRE_RECEIVE;
+      cancel_state  = ES_PRE_CANCEL;
+      done_state    = ES_ESTIMATE;
+    end
   end
 
-  // Samples of the open read: preamble, unique word or burst
-  logic [RD_LEN_W-1:0] read_len;
+  // Samples of each read
+  logic [RD_LEN_W-1:0] front_len;
+  logic [RD_LEN_W-1:0] stream_len;
 
-  always_comb begin
-    unique case (receive_state)
-      ES_PRE_RECEIVE: read_len = RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
-      ES_UW_RECEIVE:  read_len = RD_LEN_W'(2 * UW_LEN + 1);
-      default:        read_len = RD_LEN_W'({ctx_q.desc.nsym, 1'b0} + 3);
-    endcase
-  end
+  assign front_len  = (receive_state == ES_UW_RECEIVE) ? RD_LEN_W'(2 * UW_LEN + 1)
+                                                       : RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
+  assign stream_len = RD_LEN_W'({stream_nsym_q, 1'b0} + 3);
+
+  // Read port. The stream of the previous slot reads only while this slot
+  // computes or waits for a context, so the preamble read of the next slot
+  // goes ahead of it and the estimate overlaps the burst read.
+  logic front_port;
+  logic stream_port;
+  logic front_req_valid;
+  logic stream_go;
+
+  assign front_port      = (state_q inside {ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL,
+                                            ES_UW_REQUEST, ES_UW_RECEIVE, ES_UW_CANCEL});
+  assign stream_port = (stream_state_q inside {SS_REQUEST, SS_RECEIVE, SS_CANCEL});
+  assign front_req_valid = (state_q inside {ES_PRE_REQUEST, ES_UW_REQUEST}) && !stream_port;
+  assign stream_go = !front_port && !(state_q == ES_IDLE && ctx_valid_i && ctx_ready_o);
+
+  // The next slot is taken during a stream of at most OVERLAP_NSYM symbols
+  // only. A longer burst read outlasts the estimate and would hold the
+  // unique-word read of the next slot behind it for up to 16,000 cycles.
+  logic stream_short;
+
+  assign stream_short = (stream_nsym_q <= NSYM_W'(OVERLAP_NSYM));
+
+  // The context leaves once the stream before it has ended, so streams keep
+  // context order
+  logic handover;
+
+  assign handover = (state_q == ES_CTX_OUT) && ctx_ready_i && stream_q
+                    && (stream_state_q == SS_IDLE);
 
   // The solver still shows the preamble result until the unique word starts it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,8 +392,6 @@ module pbd_estim
       stream_q       <= 1'b0;
       abort_q        <= 1'b0;
       abort_reason_q <= RSN_NONE;
-      burst_ecc_q    <= 1'b0;
-      burst_corr_q   <= 1'b0;
       freq_q         <= '0;
       phase_q        <= '0;
       mu_q           <= '0;
@@ -352,12 +404,10 @@ module pbd_estim
     end else begin
       unique case (state_q)
         ES_IDLE: begin
-          uw_mode_q    <= 1'b0;
-          abort_q      <= 1'b0;
-          stream_q     <= 1'b0;
-          burst_ecc_q  <= 1'b0;
-          burst_corr_q <= 1'b0;
-          if (ctx_valid_i) begin
+          uw_mode_q <= 1'b0;
+          abort_q   <= 1'b0;
+          stream_q  <= 1'b0;
+          if (ctx_valid_i && ctx_ready_o) begin
             ctx_q        <= ctx_i;
             pre_start_q  <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
             read_start_q <= ctx_i.desc.start + pbd_cnt_t'(first_offset);
@@ -374,12 +424,17 @@ module pbd_estim
           end
         end
 
-        ES_PRE_REQUEST, ES_UW_REQUEST, ES_BURST_REQUEST: begin
+        // A read not yet offered is dropped with its slot. One offered must
+        // complete its handshake, then cancels.
+        ES_PRE_REQUEST, ES_UW_REQUEST: begin
           if (abort_now) begin
             abort_q        <= 1'b1;
             abort_reason_q <= abort_reason;
           end
-          if (rd_req_ready_i) begin
+          if (!front_req_valid && (abort_now || abort_q)) begin
+            ctx_q.reason <= abort_now ? abort_reason : abort_reason_q;
+            state_q      <= ES_CTX_OUT;
+          end else if (front_req_valid && rd_req_ready_i) begin
             if (abort_now || abort_q) begin
               ctx_q.reason <= abort_now ? abort_reason : abort_reason_q;
               state_q      <= cancel_state;
@@ -389,33 +444,25 @@ module pbd_estim
           end
         end
 
-        ES_PRE_RECEIVE, ES_UW_RECEIVE, ES_BURST_RECEIVE: begin
+        ES_PRE_RECEIVE, ES_UW_RECEIVE: begin
           if (abort_now) begin
             ctx_q.reason <= abort_reason;
             if (take_beat && (fs_i.last || fs_i.cancel)) begin
-              state_q <= abort_state;
+              state_q <= ES_CTX_OUT;
             end else begin
               state_q <= cancel_state;
             end
           end else if (take_beat) begin
             if (fs_i.ecc_uncorrectable) begin
-              if (state_q != ES_BURST_RECEIVE) begin
-                ctx_q.ecc_uncorrectable <= 1'b1;
-              end else begin
-                burst_ecc_q <= 1'b1;
-              end
+              ctx_q.ecc_uncorrectable <= 1'b1;
             end
             if (fs_i.ecc_corrected) begin
-              if (state_q != ES_BURST_RECEIVE) begin
-                ctx_q.ecc_corrected <= 1'b1;
-              end else begin
-                burst_corr_q <= 1'b1;
-              end
+              ctx_q.ecc_corrected <= 1'b1;
             end
             if (fs_i.cancel || fs_i.gap) begin
               ctx_q.reason <= fs_i.gap ? RSN_GAP : RSN_FLUSH;
               if (fs_i.last || fs_i.cancel) begin
-                state_q <= abort_state;
+                state_q <= ES_CTX_OUT;
               end else begin
                 state_q <= cancel_state;
               end
@@ -425,9 +472,9 @@ module pbd_estim
           end
         end
 
-        ES_PRE_CANCEL, ES_UW_CANCEL, ES_BURST_CANCEL: begin
+        ES_PRE_CANCEL, ES_UW_CANCEL: begin
           if (take_beat && (fs_i.cancel || fs_i.last)) begin
-            state_q <= abort_state;
+            state_q <= ES_CTX_OUT;
           end
         end
 
@@ -456,39 +503,137 @@ module pbd_estim
 
         // A drop or flush that meets the context before the handover still
         // marks it. pbd_track waits for the stream of a context it took with
-        // reason NONE, so an abort in the handover cycle itself cancels the
-        // burst read and the stream ends with a marker.
+        // reason NONE, so an abort in the handover cycle itself is passed to
+        // the stream, which ends with a marker.
         ES_CTX_OUT: begin
-          if (ctx_ready_i) begin
-            if (stream_q) begin
-              state_q <= ES_BURST_REQUEST;
-              if (abort_now) begin
-                abort_q        <= 1'b1;
-                abort_reason_q <= abort_reason;
-              end
-            end else begin
-              state_q <= ES_IDLE;
-            end
+          if (ctx_valid_o && ctx_ready_i) begin
+            state_q <= ES_IDLE;
           end else if (abort_now && ctx_q.reason == RSN_NONE) begin
             ctx_q.reason <= abort_reason;
             stream_q     <= 1'b0;
           end
         end
 
-        // The stream already holds its own last beat unless a cancel, a gap
-        // or an abort marked the context, and only those need the end marker
-        ES_DRAIN: begin
-          if (interp_idle) begin
-            state_q <= (ctx_q.reason != RSN_NONE) ? ES_END : ES_IDLE;
+        default: begin
+          state_q <= ES_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Stream sequencer
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_state_q        <= SS_IDLE;
+      stream_seq_q          <= '0;
+      stream_epoch_q        <= 1'b0;
+      stream_nsym_q         <= '0;
+      stream_reason_q       <= RSN_NONE;
+      stream_abort_q        <= 1'b0;
+      stream_abort_reason_q <= RSN_NONE;
+      stream_start_q        <= '0;
+      stream_guard_q        <= '0;
+      burst_ecc_q           <= 1'b0;
+      burst_corr_q          <= 1'b0;
+      stream_freq_q         <= '0;
+      stream_phase_q        <= '0;
+      stream_mu_q           <= '0;
+      stream_drift_q        <= '0;
+    end else begin
+      unique case (stream_state_q)
+        SS_IDLE: begin
+          if (handover) begin
+            stream_seq_q          <= ctx_q.seq;
+            stream_epoch_q        <= ctx_q.epoch;
+            stream_nsym_q         <= ctx_q.desc.nsym;
+            stream_reason_q       <= RSN_NONE;
+            stream_abort_q        <= abort_now;
+            stream_abort_reason_q <= abort_reason;
+            stream_start_q        <= read_start_q;
+            stream_guard_q        <= guard_q;
+            burst_ecc_q           <= 1'b0;
+            burst_corr_q          <= 1'b0;
+            stream_freq_q         <= freq_q;
+            stream_phase_q        <= phase_q;
+            stream_mu_q           <= mu_q;
+            stream_drift_q        <= drift_q;
+            stream_state_q        <= SS_WAIT;
           end
         end
 
-        ES_END: begin
-          state_q <= ES_IDLE;
+        SS_WAIT, SS_REQUEST: begin
+          if (stream_abort_now) begin
+            stream_abort_q        <= 1'b1;
+            stream_abort_reason_q <= abort_reason;
+          end
+          if (stream_state_q == SS_WAIT) begin
+            if (stream_abort_now || stream_abort_q) begin
+              stream_reason_q <= stream_abort_now ? abort_reason : stream_abort_reason_q;
+              stream_state_q  <= SS_DRAIN;
+            end else if (stream_go) begin
+              stream_state_q <= SS_REQUEST;
+            end
+          end else if (rd_req_ready_i) begin
+            if (stream_abort_now || stream_abort_q) begin
+              stream_reason_q <= stream_abort_now ? abort_reason : stream_abort_reason_q;
+              stream_state_q  <= SS_CANCEL;
+            end else begin
+              stream_state_q <= SS_RECEIVE;
+            end
+          end
+        end
+
+        SS_RECEIVE: begin
+          if (stream_abort_now) begin
+            stream_reason_q <= abort_reason;
+            if (stream_take_beat && (fs_i.last || fs_i.cancel)) begin
+              stream_state_q <= SS_DRAIN;
+            end else begin
+              stream_state_q <= SS_CANCEL;
+            end
+          end else if (stream_take_beat) begin
+            if (fs_i.ecc_uncorrectable) begin
+              burst_ecc_q <= 1'b1;
+            end
+            if (fs_i.ecc_corrected) begin
+              burst_corr_q <= 1'b1;
+            end
+            if (fs_i.cancel || fs_i.gap) begin
+              stream_reason_q <= fs_i.gap ? RSN_GAP : RSN_FLUSH;
+              if (fs_i.last || fs_i.cancel) begin
+                stream_state_q <= SS_DRAIN;
+              end else begin
+                stream_state_q <= SS_CANCEL;
+              end
+            end else if (fs_i.last) begin
+              stream_state_q <= SS_DRAIN;
+            end
+          end
+        end
+
+        SS_CANCEL: begin
+          if (stream_take_beat && (fs_i.cancel || fs_i.last)) begin
+            stream_state_q <= SS_DRAIN;
+          end
+        end
+
+        // The stream already holds its own last beat unless a cancel, a gap
+        // or an abort marked it, and only those need the end marker
+        SS_DRAIN: begin
+          if (interp_idle) begin
+            stream_state_q <= (stream_reason_q != RSN_NONE) ? SS_END : SS_IDLE;
+          end
+        end
+
+        SS_END: begin
+          stream_state_q <= SS_IDLE;
         end
 
         default: begin
-          state_q <= ES_IDLE;
+          stream_state_q <= SS_IDLE;
         end
       endcase
     end
@@ -516,8 +661,8 @@ module pbd_estim
   assign wait_left = wait_end_q - wr_cnt_i;
 
   always_ff @(posedge clk_i) begin
-    wait_len_q  <= read_len + RD_LEN_W'(MF_HALF);
-    wait_end_q  <= read_start_q + pbd_cnt_t'(wait_len_q);
+    wait_len_q  <= rd_req_o.len + RD_LEN_W'(MF_HALF);
+    wait_end_q  <= rd_req_o.start + pbd_cnt_t'(wait_len_q);
     unwritten_q <= !wait_left[CNT_W-1] && (wait_left != '0);
   end
 
@@ -543,27 +688,54 @@ module pbd_estim
   // Outputs
   // ==========================================================================
 
+  logic stream_req_valid;
+  logic front_cancel;
+  logic stream_cancel;
+
+  assign stream_req_valid = (stream_state_q == SS_REQUEST);
+
   always_comb begin
-    rd_req_o.tag   = tag;
-    rd_req_o.start = read_start_q;
-    rd_req_o.len   = read_len;
+    if (stream_port) begin
+      rd_req_o.tag   = stream_tag;
+      rd_req_o.start = stream_start_q;
+      rd_req_o.len   = stream_len;
+    end else begin
+      rd_req_o.tag   = tag;
+      rd_req_o.start = read_start_q;
+      rd_req_o.len   = front_len;
+    end
   end
 
-  assign ctx_ready_o = (state_q == ES_IDLE);
-  assign ctx_valid_o = (state_q == ES_CTX_OUT);
+  assign ctx_ready_o = (state_q == ES_IDLE) && (stream_state_q == SS_IDLE || stream_short);
+  assign ctx_valid_o = (state_q == ES_CTX_OUT) && (!stream_q || stream_state_q == SS_IDLE);
   assign ctx_o = ctx_q;
-  assign rd_req_valid_o = (state_q inside {ES_PRE_REQUEST, ES_UW_REQUEST, ES_BURST_REQUEST});
-  assign rd_cancel_o    = (receiving && abort_now && !(take_beat && (fs_i.last || fs_i.cancel)))
-                          || (receiving && take_beat && fs_i.gap && !fs_i.last && !fs_i.cancel)
-                          || (rd_req_valid_o && rd_req_ready_i && (abort_now || abort_q));
+  assign rd_req_valid_o = front_req_valid || stream_req_valid;
 
-  assign protect_o.valid = (state_q inside {ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL,
-                                            ES_ESTIMATE, ES_UW_REQUEST, ES_UW_RECEIVE,
-                                            ES_UW_CANCEL, ES_REFINE, ES_BURST_REQUEST,
-                                            ES_BURST_RECEIVE})
-                           || (state_q == ES_CTX_OUT && stream_q);
-  assign protect_o.seq = ctx_q.seq;
-  assign protect_o.start = guard_q;
+  assign front_cancel  = (front_receiving && abort_now && !(take_beat && (fs_i.last || fs_i.cancel)))
+                         || (front_receiving && take_beat && fs_i.gap && !fs_i.last && !fs_i.cancel)
+                         || (front_req_valid && rd_req_ready_i && (abort_now || abort_q));
+  assign stream_cancel = (stream_receiving && stream_abort_now
+                          && !(stream_take_beat && (fs_i.last || fs_i.cancel)))
+                         || (stream_receiving && stream_take_beat && fs_i.gap && !fs_i.last
+                             && !fs_i.cancel)
+                         || (stream_req_valid && rd_req_ready_i
+                             && (stream_abort_now || stream_abort_q));
+  assign rd_cancel_o = front_cancel || stream_cancel;
+
+  // The stream belongs to the older slot, so its window start is the one to
+  // protect while it is held
+  logic stream_protect;
+  logic front_protect;
+
+  assign stream_protect = (stream_state_q inside {SS_WAIT, SS_REQUEST, SS_RECEIVE});
+  assign front_protect  = (state_q inside {ES_PRE_REQUEST, ES_PRE_RECEIVE, ES_PRE_CANCEL,
+                                           ES_ESTIMATE, ES_UW_REQUEST, ES_UW_RECEIVE,
+                                           ES_UW_CANCEL, ES_REFINE})
+                          || (state_q == ES_CTX_OUT && stream_q);
+
+  assign protect_o.valid = stream_protect || front_protect;
+  assign protect_o.seq = stream_protect ? stream_seq_q : ctx_q.seq;
+  assign protect_o.start = stream_protect ? stream_guard_q : guard_q;
 
   // A context without a stream that waits at the output, and the tail of a
   // stream still queued after the sequencer went idle, hold the slot for
@@ -571,8 +743,9 @@ module pbd_estim
   // further down.
   logic output_wait;
 
-  assign output_wait = (state_q == ES_CTX_OUT && !stream_q) || (state_q == ES_IDLE && sym_valid_o);
-  assign stat_o.busy = (state_q != ES_IDLE) || sym_valid_o;
+  assign output_wait = (state_q == ES_CTX_OUT && !stream_q)
+                       || (stream_state_q == SS_IDLE && sym_valid_o);
+  assign stat_o.busy = (state_q != ES_IDLE) || (stream_state_q != SS_IDLE) || sym_valid_o;
   assign stat_o.progress = pre_valid || burst_valid || write_progress || output_wait;
 
   // ==========================================================================
@@ -582,6 +755,9 @@ module pbd_estim
   `PBD_ASSERT_HANDSHAKE(rd_req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `PBD_ASSERT(ctx_hold, ctx_valid_o && !ctx_ready_i |=> ctx_valid_o)
   `PBD_ASSERT(ctx_seq_hold, ctx_valid_o && !ctx_ready_i |=> $stable(ctx_o.seq))
+  `PBD_ASSERT(one_read_open,
+              !(front_port && stream_port && !(state_q inside {ES_PRE_REQUEST, ES_UW_REQUEST})))
+  `PBD_ASSERT(stream_handover_idle, handover |-> interp_idle)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
 
