@@ -10,11 +10,10 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each is kept in the suite,
-named in ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass.
-
-No test fails on the current design.
+A test that fails on the current design is kept in the suite, named in
+``dv/known_failures.txt`` and listed here with its reason, so that
+``make test`` reports it as a known failure and not as a pass. No test is
+listed at present.
 
 2 Requirement targets
 =====================
