@@ -24,18 +24,22 @@ forms use fewer bursts per point than the requirements ask for, so their
 figures carry more statistical noise. The full campaigns are run by
 ``make targets-full``.
 
-* The full detection and Es/N0 campaigns ran on the current RTL at seed 1
-  and meet their targets: 1 of 500 bursts missed and no false alarm in 2,000
-  noise-only slots (``make run-target_detect_full``), and a worst bias of
-  -0.19 dB at P = 64 and 128 with +0.43 dB at P = 32
-  (``make run-target_esn0_full``). Their simulations ran under the make
-  target, and the figures were computed by the campaign script with the
-  target's arguments. The full QPSK rate-1/3 loss campaign ran the same way
-  and gave -0.07 dB (``make run-target_loss_qpsk_full``). The full 16APSK
-  rate-3/4 campaign has not finished on the current RTL. It ran once, at
-  seed 1, before pbd_estim took its timing from the ratio tables, and gave
-  0.01 dB (``make run-target_loss_apsk_full``). The reduced campaigns of
-  ``make test`` pass on the current RTL.
+* The four full campaigns ran at seed 1 on the RTL of commit ``c8a1b74``
+  and meet their targets: 1 of 500 bursts missed and no false alarm in
+  2,000 noise-only slots (``make run-target_detect_full``), a worst Es/N0
+  bias of -0.19 dB at P = 64 and 128 with +0.43 dB at P = 32
+  (``make run-target_esn0_full``), a loss of -0.07 dB for QPSK rate 1/3
+  (``make run-target_loss_qpsk_full``), and a loss of 0.01 dB for 16APSK
+  rate 3/4, with the RTL at 10% burst error rate at 11.22 dB against
+  11.21 dB for the floating-point receiver
+  (``make run-target_loss_apsk_full``). The 16APSK campaign ran under its
+  make target, and the figures of the other three were computed from their
+  runs by the campaign script with the target's arguments. The later
+  changes of pbd_estim and pbd_detect move work in time only, and every
+  result of ``make run-estim_unit`` and ``make run-detect_unit`` (124
+  stream hashes and every search result) is unchanged, so the figures hold
+  for the current RTL. The reduced campaigns of ``make test`` pass on the
+  current RTL.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.

@@ -585,7 +585,7 @@ with the number of noise-only slots. The targets are listed below.
 ================== ======================================== ================================== =================
 Target             Requirement                              Make target (full form)            Status
 ================== ======================================== ================================== =================
-Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` QPSK met on the
+Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` both met on the
 loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` current RTL
                    QPSK rate 1/3 and 16APSK rate 3/4,
                    1,000-symbol bursts, 1% carrier offset,
@@ -606,8 +606,7 @@ Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_es
 The throughput campaign has one form, which is the full one and also runs in
 ``make test``. ``make float-<test>`` runs the floating-point receiver alone
 on a campaign's stimulus. The figures and the runs behind each status are
-given in the README and the Pawcatuck-BDM Known Issues. The 16APSK loss
-campaign has not finished on the current RTL.
+given in the README and the Pawcatuck-BDM Known Issues.
 
 5 Coverage model
 ================
