@@ -1014,31 +1014,32 @@ flags were reset, so Yosys gated the enables of its other bits with
 ``rst_ni``. The whole queue is now reset. No other register of the instance
 takes ``rst_ni`` outside its reset pin.
 
-The whole instance has 606,707 standard cells (96,273 of them flip-flops)
-with 10,671,538 um2 of standard-cell area before buffering, and the 202 SRAM
-macros of section 4 with 12,665,881 um2 (``make synth``, on the merged RTL
-before the last change to pbd_rrec_rmw, which removed an unused forwarding
-stage). Yosys took 43 minutes on a shared machine. ``repair_design
--pre_placement`` inserted 75,960 buffers on 74,855 nets and left no slew,
-capacitance or fanout violation. Setup is met at the slow corner with a worst
-slack of +0.70 ns. Before the front-end rework the instance had 805,756 cells
-and 13,362,085 um2. The worst paths, one per pair of start and end register
+The whole instance has 608,783 standard cells (95,642 of them flip-flops)
+with 10,720,172 um2 of standard-cell area before buffering, and the 202 SRAM
+macros of section 4 with 12,665,881 um2 (``make synth`` on the RTL of commit
+``c8a1b74``). The run took 35.7 minutes on a shared machine, of which Yosys
+took 28 minutes, with a peak of 4.2 GB. ``repair_design -pre_placement``
+inserted 77,240 buffers on 75,500 nets and left no slew, capacitance or
+fanout violation. Setup is met at the slow corner with a worst slack of
++0.70 ns. Before the front-end rework the instance had 805,756 cells and
+13,362,085 um2. The worst paths, one per pair of start and end register
 groups, are listed below, and the worst path into a macro input has
-+2.60 ns.
++2.24 ns.
 
-============================================ ========== ===========
-Path                                         Slack      Unit
-============================================ ========== ===========
-sample buffer macro to SECDED check register +0.70 ns   pbd_ingest
-sample counter input to the expected count   +1.05 ns   pbd_ingest
-estimator state to the loop multiplier       +1.51 ns   pbd_track
-LLR buffer macro to its read data            +1.73 ns   pbd_llr_store
-noise scale to the scaled LLR product        +1.96 ns   pbd_demap
-check-sign macro to its read data            +1.97 ns   pbd_ldpc
-check-record macro to its read data          +2.02 ns   pbd_ldpc
-Q buffer macro to its read data              +2.02 ns   pbd_ldpc
-read phase to the correlation operand        +2.09 ns   pbd_detect
-============================================ ========== ===========
+============================================== ========== ====================
+Path                                           Slack      Unit
+============================================== ========== ====================
+sample buffer macro to SECDED check register   +0.70 ns   pbd_ingest
+estimator state to the first loop product      +1.24 ns   pbd_track
+estimator state to the second loop product     +1.33 ns   pbd_track
+LLR buffer macro to its read data              +1.73 ns   pbd_llr_store
+noise scale to the scaled LLR product          +1.96 ns   pbd_demap
+check-sign macro to its read data              +1.97 ns   pbd_ldpc
+check-record macro to its read data            +2.02 ns   pbd_ldpc
+Q buffer macro to its read data                +2.02 ns   pbd_ldpc
+filter read pointer to the scrub pending flag  +2.15 ns   pbd_mf to pbd_ingest
+filter read pointer to the scrub read address  +2.22 ns   pbd_mf to pbd_ingest
+============================================== ========== ====================
 
 The worst hold slack is -0.52 ns with an ideal clock. Hold is repaired by
 the layout flow after clock tree synthesis, so this figure is not a sign-off

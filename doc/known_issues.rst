@@ -77,12 +77,11 @@ The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
   ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
-  buffer macro of pbd_ingest to its SECDED check register), 606,707 standard
-  cells with 10,671,538 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2. It ran on the merged RTL before the last change to
-  pbd_rrec_rmw, which removed an unused forwarding stage. The timing has no
-  wire parasitics, so it is not a sign-off figure, and the worst hold slack
-  of -0.52 ns with an ideal clock is left to the layout flow.
+  buffer macro of pbd_ingest to its SECDED check register), 608,783 standard
+  cells with 10,720,172 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2, on the RTL of commit ``c8a1b74``. The timing has no wire
+  parasitics, so it is not a sign-off figure, and the worst hold slack of
+  -0.52 ns with an ideal clock is left to the layout flow.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
@@ -117,9 +116,9 @@ The sign-off targets below exist but are not met, or run with limits.
 * ``make gate`` passes on the flow's synthesized netlists of pbd_ctrl,
   pbd_plan, pbd_ingest and pbd_out. No routed netlist exists, so none has
   been simulated.
-* ``make gate-top`` passes as one command on the netlist of the reworked RTL
-  (24 minutes, peak memory 6.2 GB), which predates the last change to
-  pbd_rrec_rmw. Its first run, on the netlist of the released RTL, found
+* ``make gate-top`` passes as one command on the netlist of ``make synth``
+  from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
+  6.2 GB). Its first run, on the netlist of the released RTL, found
   ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
   the Pawcatuck-BDM Interface Specification, and the ready is now held low
   in reset.

@@ -995,22 +995,22 @@ Test run                                5,400 s   ``GATE_RUN_TIMEOUT``
 ======================================= ========= =====================================
 
 The figures below were measured by one ``make gate-top`` on the netlist of
-``make synth`` from the reworked RTL before the last change to pbd_rrec_rmw
-(606,707 cells, 96,273 flip-flops, 202 SRAM macros). The machine was shared
-with a load average of 11 to 16 on eight cores. Times are wall-clock times
-under that load.
+``make synth`` from the RTL of commit ``c8a1b74`` (608,783 cells, 95,642
+flip-flops, 202 SRAM macros). The machine was shared with two layout flows
+and other builds, at a load average of about 17 on eight cores. Times are
+wall-clock times under that load.
 
 ======================================= ========== ============ ===============================
 Step                                    Wall time  Peak memory  Result
 ======================================= ========== ============ ===============================
-Icarus compile (``iverilog``)           78 s       6.2 GB       built
-Icarus reset test (``vvp``)             99 s       2.3 GB       passed, 224 cycles
-Stimulus generation                     2 s        42 MB        five slots
-Cell rewrite (``cells.py``)             26 s       0.19 GB      606,505 cells, 30 types
-Verilator                               530 s      4.7 GB       built
-C++ compile, -O0, 4 jobs                283 s      1.7 GB       built
-``top_wrap`` run                        448 s      44 MB        passed, 5 reports
-``make gate-top`` as a whole            1,466 s    6.2 GB       passed
+Icarus compile (``iverilog``)           80 s       6.2 GB       built
+Icarus reset test (``vvp``)             97 s       2.3 GB       passed, 224 cycles
+Stimulus generation                     2 s        43 MB        five slots
+Cell rewrite (``cells.py``)             21 s       0.19 GB      608,581 cells, 29 types
+Verilator                               670 s      4.8 GB       built
+C++ compile, -O0, 4 jobs                683 s      1.7 GB       built
+``top_wrap`` run                        503 s      45 MB        passed, 5 reports
+``make gate-top`` as a whole            2,057 s    6.2 GB       passed
 ======================================= ========== ============ ===============================
 
 In the reset test every control output was low while ``rst_ni`` was low and

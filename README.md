@@ -8,8 +8,9 @@ slot descriptors from memory, and writes a 256-bit report for every descriptor
 and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
-unit and the gate-level checks to pass on current netlists, and neither has
-passed yet (see Layout below). The Pawcatuck-BDM Known Issues list the targets
+unit and the gate-level checks to pass on current netlists. `make gate-top`
+passes on the current netlist, and `make pnr` has not passed on any unit yet
+(see Layout below). The Pawcatuck-BDM Known Issues list the targets
 not met, the sign-off checks not finished and the limitations of this
 candidate.
 
@@ -142,17 +143,17 @@ that Yosys maps to Booth arrays.
 | pbd_demap  |       54,494 |      20,790 |            2,524 |                     22 / 4 |           777,782 |          311,855 |          +2.30 ns |
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
-The whole instance after the front-end rework gives the results below. The
-run was made on the merged RTL before the last change to pbd_rrec_rmw, which
-removed one unused forwarding stage. Setup is met, and Yosys took 43 minutes
-on a shared machine. Before the rework the instance had 805,756 cells and
-13,362,085 um2 of standard-cell area.
+The whole instance gives the results below, from `make synth` on the RTL
+of commit `c8a1b74`. Setup is met. The run took 35.7 minutes on a shared
+machine, 28 of them in Yosys, with a peak memory of 4.2 GB. Before the
+front-end rework the instance had 805,756 cells and 13,362,085 um2 of
+standard-cell area.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 606,707, of which 96,273 flip-flops            | `make synth` |
-| Standard-cell area              | 10,671,538 um2 before buffering                | `make synth` |
-| Buffers inserted                | 75,960 on 74,855 nets                          | `make synth` |
+| Standard cells                  | 608,783, of which 95,642 flip-flops            | `make synth` |
+| Standard-cell area              | 10,720,172 um2 before buffering                | `make synth` |
+| Buffers inserted                | 77,240 on 75,500 nets                          | `make synth` |
 | SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
 | Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
@@ -206,11 +207,12 @@ pbd_ingest and pbd_out in Icarus from unknown state, with one register or
 data transfer each, and they pass. No routed netlist exists yet.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
-netlist of the reworked RTL it passed in 24 minutes (peak memory 6.2 GB):
-every control output was low in reset and known from the release, and the
-reference model checked the five reports and payloads of `top_wrap`. That
-netlist predates the last change to pbd_rrec_rmw. An earlier run on the
-released RTL had found `m_axi_bready_o` high in reset, which is fixed.
+netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
+(peak memory 6.2 GB, in the Icarus compile). Every control output was low
+in reset and known from the release to the end of the reset test at cycle
+224, and the reference model checked the five reports and payloads of
+`top_wrap`. An earlier run on the released RTL had found `m_axi_bready_o`
+high in reset, which is fixed.
 
 ## Build and test
 
