@@ -1214,39 +1214,81 @@ every later step and the sign-off reports use the real port bounds.
 7.4 Results
 -----------
 
-No unit has finished ``make pnr`` with this setup yet, so no unit passes.
-pbd_ctrl and pbd_out, laid out side by side with three threads each, passed
-global routing and were in detailed routing when this candidate was made.
-Their figures after global routing come from the flow's global-route
-metrics of ``make pnr-pbd_ctrl`` and ``make pnr-pbd_out``. Setup is the
-worst over both corners. Hold is given with the repair margins in force
-(0.2 ns, and 0.5 ns on output ports), so the real slack is larger. Cells
-exclude fill.
+pbd_ctrl and pbd_out pass the checks of ``syn/pnr_check.sh`` on the RTL of
+commit ``c8a1b74``. They were laid out side by side with three threads each
+(``make -j2 pnr NUM_CORES=3``, with these two units first in
+``PNR_UNITS``) on a machine shared with other builds. The figures after
+detailed routing come from the final stage of ``make pnr``, which times the
+routed layout with extracted parasitics. Cells exclude fill and antenna
+diodes, as in ``syn/pnr_check.sh``.
 
 ============================ ============== ==============
 Figure                       pbd_ctrl       pbd_out
 ============================ ============== ==============
-Cells                        17,650         21,051
-Standard-cell area           328,555 um2    412,437 um2
-Die                          1,214,400 um2  1,263,380 um2
-Worst setup slack            +0.89 ns       +0.28 ns
-Worst hold slack, margins in +0.20 ns       +0.20 ns
-Hold buffers after CTS       46             149
-Hold buffers, global route   252            504
-Global-route wall time       33 minutes     19 minutes
+Cells                        17,549         20,987
+Antenna diodes               119            74
+Standard-cell area           328,005 um2    412,088 um2
+Die                          1,214,404 um2  1,263,376 um2
+Setup slack, slow corner     +1.71 ns       +1.12 ns
+Hold slack, slow corner      +0.46 ns       +0.46 ns
+Setup slack, fast corner     +5.15 ns       +3.64 ns
+Hold slack, fast corner      +0.14 ns       +0.13 ns
+Unrouted nets                0 of 17,923    0 of 21,252
+Router DRC violations        0              0
+Flow wall time               158 minutes    165 minutes
 ============================ ============== ==============
 
-The detailed router of pbd_out left 8,361, 2,278, 1,792, 41 and 0
-violations after its five iterations and then found 5 antenna violations,
-which the flow repairs with further routing passes. That of pbd_ctrl left
-9,590 and 2,794 after its first two iterations, against 23,076 and 12,983
-with the earlier adjustment. An iteration took up to 40 minutes while the
-machine also ran the regression, and neither run had reached its end, so
-neither has slack after detailed routing.
+The worst hold path of both units runs from a register to an output port at
+the fast corner (``static_o[666]`` and ``rpt_prod_o[14]``), so the extra
+output margin of the global-route repair kept the port hold positive after
+detailed routing. The worst setup path of pbd_ctrl runs from
+``s_axil_araddr_i`` to the read data register, and that of pbd_out from its
+state register to a CRC register of the payload stage (``u_stage``). The final report
+also lists 169 nets of pbd_ctrl and 250 of pbd_out above the platform's
+fanout limit of 8. All but nine of them are clock-tree leaf buffers, which
+drive up to 20 flip-flops. No net exceeds its slew or capacitance limit.
 
-``make gate`` passes on the netlists of the flow's synthesis of pbd_ctrl,
-pbd_plan, pbd_ingest and pbd_out. No routed netlist exists yet, so no routed
-netlist has been simulated.
+The wall time of each stage is listed below, in minutes.
+
+============================ ============== ==============
+Stage                        pbd_ctrl       pbd_out
+============================ ============== ==============
+Synthesis                    1.1            1.2
+Floorplan                    0.5            0.6
+Placement                    8.0            5.8
+Clock tree synthesis         0.9            1.4
+Global routing               32.2           23.3
+Detailed routing             111.5          128.2
+Fill and final reports       3.6            4.5
+============================ ============== ==============
+
+The detailed router runs again after every antenna repair, and each round
+starts with its own pin access. Its violation counts after each iteration
+are listed below. The first pin access took 40 minutes for pbd_ctrl and
+33 minutes for pbd_out, and each later one 13 to 15 minutes. An iteration
+took up to 22 minutes. After the last round the antenna check found no
+violation in either unit.
+
+========= ================================ ================================
+Round     pbd_ctrl                         pbd_out
+========= ================================ ================================
+1         9,590, 2,794, 2,425, 124, 0      8,361, 2,278, 1,792, 41, 0
+Repair    16 antenna violations, 18 diodes 5 antenna violations, 9 diodes
+2         92, 30, 8, 0                     120, 10, 8, 0
+Repair    none needed                      1 antenna violation, 1 diode
+3                                          40, 16, 8, 0
+========= ================================ ================================
+
+``make gate`` passes on the routed netlists (``6_final.v``) of pbd_ctrl and
+pbd_out, in 32 and 46 cycles. The routed netlists of pbd_ingest and pbd_plan
+did not exist yet, so their tests ran on the netlists of the flow's
+synthesis (``1_2_yosys.v``, from the same commit) and passed in 8,699 and 68
+cycles. pbd_ingest was in clock tree synthesis and pbd_plan in its
+floorplan when these figures were taken. pbd_detect, pbd_demap, pbd_estim,
+pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid
+out with this setup. The RTL of pbd_ctrl changed after commit ``c8a1b74``,
+when its flush end got an input of its own, so its layout and gate test
+must be run again.
 
 7.5 Cause of the earlier failures
 ---------------------------------

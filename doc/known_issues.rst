@@ -86,24 +86,25 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` has not finished on any unit. With the flow's routing-layer
-  adjustment of 0.5 and an extra hold margin on output ports during the
-  global-route repair, pbd_ctrl and pbd_out passed global routing with
-  positive setup and hold slack and no overflow. The detailed router of
-  pbd_out reached zero violations after five iterations and was repairing
-  5 antenna violations, and that of pbd_ctrl was at 2,794 after its second
-  iteration, when this candidate was made, up to 40 minutes an iteration on
-  a loaded machine. Whether the extra output margin holds
-  the fast-corner hold of the ports after detailed routing is not known yet.
-  pbd_ingest, pbd_plan, pbd_detect, pbd_demap, pbd_estim, pbd_track,
-  pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with
-  this setup. The first two runs of this session stopped in CTS (a hold
-  margin of 0.4 ns on every path reached the flow's buffer limit) and at the
-  start of global routing (the hook read a variable that the stage clears),
-  and were restarted from the beginning with the setting corrected.
-* Pin access of the standard cells took most of an hour of the global-route
-  step of pbd_ctrl on a loaded machine and runs again at the start of
-  detailed routing.
+* ``make pnr`` passes on pbd_ctrl and pbd_out only, on the RTL of commit
+  ``c8a1b74``, with positive setup and hold slack at both corners after
+  detailed routing, no unrouted net and no router DRC violation. The RTL of
+  pbd_ctrl changed after that commit, when its flush end got an input of
+  its own, so pbd_ctrl must be laid out again. pbd_ingest and pbd_plan were
+  in the flow when these results were taken, and pbd_detect, pbd_demap,
+  pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have
+  not been laid out with this setup.
+* The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
+  platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
+  driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
+  limit. No net exceeds its slew or capacitance limit, and the timing of
+  these nets is included in the slack.
+* Pin access of the standard cells took 17 minutes of the global-route step
+  of each unit on a loaded machine (32 minutes in all for pbd_ctrl and 23
+  for pbd_out). It runs again at the start of every round of the detailed
+  router, 33 to 40 minutes for the first round and 13 to 15 minutes for
+  each round after an antenna repair. The detailed router took about two
+  hours of the 2.6 to 2.8 hours of each flow.
 * The minimum input delay takes the earliest slow-corner clock insertion
   (1.0 ns) plus a clock-to-output time, and the fast corner uses the same
   value, where the insertion is about 0.7 ns. The fast-corner hold check of
@@ -113,9 +114,10 @@ The sign-off targets below exist but are not met, or run with limits.
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.6 of
   the Pawcatuck-BDM Design Description.
-* ``make gate`` passes on the flow's synthesized netlists of pbd_ctrl,
-  pbd_plan, pbd_ingest and pbd_out. No routed netlist exists, so none has
-  been simulated.
+* ``make gate`` passes on the routed netlists of pbd_ctrl and pbd_out and on
+  the flow's synthesized netlists of pbd_ingest and pbd_plan, from commit
+  ``c8a1b74``. The routed netlists of pbd_ingest and pbd_plan do not exist
+  yet, so they have not been simulated.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found

@@ -9,10 +9,10 @@ and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. `make gate-top`
-passes on the current netlist, and `make pnr` has not passed on any unit yet
-(see Layout below). The Pawcatuck-BDM Known Issues list the targets
-not met, the sign-off checks not finished and the limitations of this
-candidate.
+passes on the netlist of commit `c8a1b74`, and the layout and its gate-level
+test pass on pbd_ctrl and pbd_out only (see Layout below). The
+Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
+finished and the limitations of this candidate.
 
 ## Block diagram
 
@@ -181,30 +181,28 @@ negative slack at either corner or a port without both delay bounds. The
 Pawcatuck-BDM Design Description, section 7, gives the setup and its
 reasons.
 
-No unit has finished the flow, so no unit passes `make pnr`. With the
-setup above, two flows at a time on six of the eight cores, pbd_ctrl and
-pbd_out passed global routing and were still in detailed routing when this
-release candidate was made. The detailed router of pbd_out had reached zero
-violations and was repairing antenna violations, and that of pbd_ctrl had
-2,794 violations left after its second iteration. Their figures after global routing, from the
-flow's global-route metrics of `make pnr`, are listed below. Setup is the
-worst over both corners. Hold includes the repair margin of 0.2 ns, and on
-the output ports a further 0.3 ns, so the real slack is larger.
+pbd_ctrl and pbd_out pass the checks of `syn/pnr_check.sh` on the RTL of
+commit `c8a1b74`, laid out side by side with three threads each on a shared
+machine. Their figures after detailed routing, from the final stage of
+`make pnr` with extracted parasitics, are listed below. Cells exclude fill
+and antenna diodes.
 
-| Unit     | Cells  | Cell area (um2) | Worst setup | Worst hold, with margin | Hold buffers (CTS, global route) | Router DRC | Make target         |
-|----------|--------|-----------------|-------------|-------------------------|----------------------------------|------------|---------------------|
-| pbd_ctrl | 17,650 | 328,555         | +0.89 ns    | +0.20 ns                | 46, 252                          | not routed | `make pnr-pbd_ctrl` |
-| pbd_out  | 21,051 | 412,437         | +0.28 ns    | +0.20 ns                | 149, 504                         | not routed | `make pnr-pbd_out`  |
+| Unit     | Cells  | Cell area (um2) | Setup slow / fast   | Hold slow / fast    | Unrouted | Router DRC | Flow time   | Make target |
+|----------|--------|-----------------|---------------------|---------------------|----------|------------|-------------|-------------|
+| pbd_ctrl | 17,549 | 328,005         | +1.71 ns / +5.15 ns | +0.46 ns / +0.14 ns | 0        | 0          | 158 minutes | `make pnr`  |
+| pbd_out  | 20,987 | 412,088         | +1.12 ns / +3.64 ns | +0.46 ns / +0.13 ns | 0        | 0          | 165 minutes | `make pnr`  |
 
-The RTL of pbd_ctrl and pbd_out has not changed since these runs started.
-pbd_ingest, pbd_plan and the other units have not been laid out with this
-setup. pbd_ldpc and pbd_plan are above the 40,000 cells up to which the
-flow lays a unit out at full size, and their reduced builds do not exist
-yet.
+The RTL of pbd_ctrl changed after commit `c8a1b74`, when its flush end got
+an input of its own, so its layout must be run again. `make pnr` as a whole
+does not pass yet, because the other units have no layout with this setup.
+pbd_ingest and pbd_plan were in the flow when these figures were taken.
+pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
+unit out at full size, and their reduced builds do not exist yet.
 
-`make gate` tests the flow's synthesized netlists of pbd_ctrl, pbd_plan,
-pbd_ingest and pbd_out in Icarus from unknown state, with one register or
-data transfer each, and they pass. No routed netlist exists yet.
+`make gate` tests the netlist of each laid-out unit in Icarus from unknown
+state, with one register or data transfer each. It passes on the routed
+netlists of pbd_ctrl and pbd_out, and on the netlists of the flow's
+synthesis of pbd_ingest and pbd_plan, whose layouts had not finished.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
 netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
