@@ -1139,22 +1139,24 @@ own layer. pbd_ingest keeps its fixed 1,900 um die, which holds its two
 sample-buffer banks.
 
 The port counts and the die side of each unit are listed below. Cell area is
-the synthesized area, macros included.
+the synthesized area, macros included. The rows of pbd_ctrl, pbd_out and
+pbd_plan come from the floorplan step of ``make pnr`` on the RTL of commit
+``c8a1b74``, and that of pbd_ingest from an earlier run.
 
 =========== ====== ============ ============= ============= ===========
 Unit        Pins   Cell area    Side for 40%  Side for the  Die side
                    (um2)        utilization   pins
 =========== ====== ============ ============= ============= ===========
-pbd_ctrl     2,438      270,209        862 um      1,097 um    1,098 um
-pbd_out      2,497      365,535        996 um      1,124 um    1,124 um
-pbd_plan     2,237      920,706      1,557 um      1,007 um    1,557 um
+pbd_ctrl     2,448      270,728        863 um      1,102 um    1,102 um
+pbd_out      2,497      358,406        987 um      1,124 um    1,124 um
+pbd_plan     2,237      920,714      1,557 um      1,007 um    1,557 um
 pbd_ingest   2,048    2,127,136        fixed         922 um    1,900 um
 =========== ====== ============ ============= ============= ===========
 
 pbd_ctrl exports both shadow banks and the static configuration (1,924
-output bits), and pbd_out takes 2,025 input bits. On the die sized for 40%
-utilization the pins of pbd_ctrl took 2,438 of its 3,832 pin slots (64%),
-against 50% of 4,890 on the die sized by the pins.
+output bits), and pbd_out takes 2,025 input bits. In an earlier run, on the
+die sized for 40% utilization, the pins of pbd_ctrl took 2,438 of its 3,832
+pin slots (64%), against 50% of 4,890 on the die sized by the pins.
 
 7.2 Port constraints
 --------------------
