@@ -317,7 +317,8 @@ class pbd_err_tests;
           3: for (int unsigned r = 0; r < LLR_ROWS; r++) flip(llr_ram, r, 11, -1, original);
           // every layer record, so the next layer read meets one
           4: for (int unsigned a = 0; a < LAYER_RECORDS; a++) flip(RAM_REC, a, 5 + 72 * (a % 4), -1, original);
-          default: flip(RAM_SIGN, 0, 2, 30, original);
+          // a sign word flipped between its layer's read and write is lost unseen
+          default: flip_after_write(RAM_SIGN, 2, 30, reports);
         endcase
         e.wait_reports(reports + 1, 200000, $sformatf("report of tag %0d", slot[n].user_tag));
         tb_info($sformatf("tag %0d reported %0d cycles after the planted error", slot[n].user_tag,
