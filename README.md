@@ -109,14 +109,15 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
+| Line and branch coverage   | 95.5% of lines, 96.3% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
 | Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
 | Mutants                    | 23 killed, 4 proved equivalent, 2 waived, 1 open (mutant 33)   | `make mutants`   |
 
-These were measured by `.ci/run` on two cores at commit `b29a3a4`, the
-mutants after a correction of their line numbers. Mutant 33 was proved
-equivalent on earlier RTL, and its proof fails on the current pbd_estim_rot,
-as the Known Issues describe.
+These were measured by `.ci/run` on two cores at commit `664a8b9`, after a
+rerun of `top_ecc` with its corrected error plant (Pawcatuck-BDM
+Verification Plan, section 8.3). Mutant 33 was proved equivalent on earlier
+RTL, and its proof fails on the current pbd_estim_rot, as the Known Issues
+describe.
 
 ## Synthesis
 
