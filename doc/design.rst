@@ -843,6 +843,9 @@ saturated APP value must keep its check messages saturated after
 normalization (0.75 (127 - 47) = 60). With a limit of 63 a decode that runs
 on after convergence, with early stop off, wears its APP values down and
 fails.
+
+The last two submodules finish a decode.
+
 * ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
   values with saturation, checks the hard decisions and writes the rows back.
 * ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit
