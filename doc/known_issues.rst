@@ -127,14 +127,14 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* ``.ci/run`` took 77 minutes on two cores (``taskset -c 0,1``, commit
-  ``b29a3a4``), inside the bound of 90, but failed there in its mutant step
-  on a stale line number, which is now corrected and was checked by a rerun
-  of ``make mutants`` alone (Pawcatuck-BDM Verification Plan, section 8.3).
-  The complete run has not been repeated on the final commit. The bound of
-  30 minutes on eight cores has not been measured, because the layout flows
-  held six of the eight cores for the whole session, and the estimate of 20
-  to 25 minutes rests on processor times.
+* ``.ci/run`` on two cores (``taskset -c 0,1``, commit ``664a8b9``) ran
+  its steps in 76 minutes in all, inside the bound of 90, but not as one
+  run: ``make test`` failed on ``top_ecc``, whose error plant had become
+  timing dependent, and after the fix the test and the later steps ran on
+  the same clone (Pawcatuck-BDM Verification Plan, section 8.3). The bound
+  of 30 minutes on eight cores was measured only by the CI check of commit
+  ``c8a1b74`` (24 minutes), because the layout flows held six of the eight
+  cores for the whole session.
 * The merged coverage report of a complete ``make test`` on the two-instance
   top-level binary has not been compared with the one of the earlier
   one-instance binary. The random initial state of instance 0 differs between
@@ -257,6 +257,19 @@ The limitations below are known in the design as it stands.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
+* pbd_ingest ignores a cancel that comes in the same cycle as the handshake
+  of its read request, so that read runs to its end and its samples are
+  thrown away. No data is wrong, but the matched filter spends the time.
+* The flush ends only when the decoder job queue is empty. If pbd_out is
+  held for a long time, flushed jobs can wait in that queue and keep the
+  flush open, although section 9.3 of the Pawcatuck-BDM Interface
+  Specification counts slots waiting for pbd_out as idle.
+* ``dv/gate/gate.sh`` takes the flow's synthesized netlist when a unit has
+  no routed one, and names the netlist in its PASS line, so ``make gate``
+  can pass for a unit whose layout did not finish.
+* The SRAM timing views of the fast corner are characterized at -55 C,
+  while the standard cells and the documents use -40 C. This concerns only
+  the units with macros, such as pbd_ingest.
 
 5 Mutants
 =========
