@@ -327,6 +327,15 @@ receive, cancel, drain, search, output). It reads the search window of section
 5.1 of the Pawcatuck-BDM Interface Specification as one request and correlates
 the samples as they arrive.
 
+The samples of the read pass through a 32-entry queue ahead of the
+correlator, which takes one sample every three cycles where pbd_mf delivers
+one every two. pbd_mf has one output for both requesters, so without the
+queue each chunk of the window read would hold the samples of pbd_estim
+behind it for half as long again as the filter needs. A chunk of 64 outputs
+followed by a chunk of pbd_estim leaves at most 22 entries in the queue. The
+search starts once the queue is empty and the correlator has taken its last
+sample.
+
 ``pbd_detect_corr`` accepts one sample every three cycles and keeps the 33
 hypotheses in eleven units of three lanes. The lanes of a unit sit in a
 three-entry ring that moves one place every cycle, so every lane passes its
@@ -368,8 +377,9 @@ Pawcatuck-BDM Interface Specification, with the collision level formed by one
 multiplication. The timing is the peak lane less 16, in half symbols, and the
 coarse frequency is the angle at the peak divided by eight.
 
-The search ends at most 957 cycles after the last window sample, under half of
-its budget. Every hypothesis already passes through one serial CORDIC and one
+The search ends at most 1,050 cycles after the last window sample, under
+about half of its budget, because the queue can still hold some 30 samples
+when the last one arrives. Every hypothesis already passes through one serial CORDIC and one
 serial divider, so a slower search would not save hardware.
 
 The stage reports watchdog progress for every sample it takes and every
@@ -386,8 +396,9 @@ magnitude of C comes from the CORDIC rather than an exact modulus.
 3.6 pbd_estim
 -------------
 
-pbd_estim handles one slot at a time with a fifteen-state sequencer and makes
-three reads, each with its own tag:
+pbd_estim holds up to two slots. One sequencer estimates a slot while a
+second one runs the burst read of the slot before it, and a slot makes three
+reads, each with its own tag:
 
 1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
 2. the unique word, 33 outputs centred on the preamble timing rounded to a
@@ -501,15 +512,40 @@ postamble. A symbol is issued only while the 12-entry output queue has room
 for it, for every symbol in flight and for an end marker, and symbol indices
 are counted where the queue is read.
 
-The context leaves for pbd_track once the unique word has been estimated,
-before the burst read starts. pbd_estim holds its protect pointer from the
-slot's arrival until the burst read has delivered its last sample. It is busy
-for ``STATUS.idle`` from the arrival of a context until the context leaves,
-and for a burst until the last symbol has left the output queue, which can
-still hold the tail of a stream after the sequencer has taken the next
-context. A context without a stream that waits at the output, and such a
-tail, count as watchdog progress, because the stage that stopped is further
-down.
+The context leaves for pbd_track once the unique word has been estimated and
+the stream of the slot before has ended. The stream sequencer then takes the
+burst read with its own copy of the slot's sequence number, epoch, length,
+read start and estimates. For a burst of at most 256 symbols the estimating
+sequencer takes the next context at once. The two sequencers share the one
+read port of pbd_estim, which has one open request at a time. The burst read
+waits while the estimating sequencer has a read open or is about to take a
+context, so the preamble read of the next slot goes first and its estimate
+runs while the burst is read. A longer burst read outlasts that estimate and
+would hold the unique-word read of the next slot behind it, so the next
+context waits until the stream has ended. The estimate then takes at most
+1,500 cycles after the preamble read in either case.
+A drop or flush ends the slot of each sequencer. A read that has not yet
+been offered to pbd_ingest is not made, and an abort in the cycle of the
+handover is passed to the stream, which then ends with a marker without
+reading.
+
+The overlap keeps short bursts at the top rate. With P = 128 and 192
+symbols, a slot in pbd_estim is the preamble read (shared with the window
+read of pbd_detect), the burst read of the slot before, the unique-word read
+and the refinement. Temporary probes on the run of ``make
+run-top_b2b_p128`` put this at about 2,330 cycles per slot, against 2,400
+cycles of air time, where the reads of one slot in turn took about 3,200.
+The test itself gives a report lag behind the burst end of at most 981
+samples over the first ten bursts and 984 over the last ten.
+
+pbd_estim drives the protect pointer of the stream while its burst read is
+pending or open, because that slot is the older, and otherwise that of the
+slot being estimated, from its arrival until its context leaves. It is busy
+for ``STATUS.idle`` while either sequencer holds a slot and while the output
+queue holds symbols, which can still hold the tail of a stream after the
+stream sequencer went idle. A context without a stream that waits at the
+output, and such a tail, count as watchdog progress, because the stage that
+stopped is further down.
 
 While a read waits for samples that have not yet been written, every move of
 the write counter counts as progress for the watchdog of pbd_estim. The end
@@ -532,15 +568,17 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    21     684
-64    38     764
-96    4      839
-128   61     936
+32    21     1,068
+64    38     767
+96    4      843
+128   61     937
 ===== ====== ======================================
 
-Of the 936 cycles at P = 128, the preamble estimate takes at most 659 from
-the last preamble sample to the unique-word read, and the estimate is
-complete at most 220 cycles after the last unique-word sample. The rest is
+These figures include the wait of the unique-word read behind the burst read
+of a short slot before it. From the last preamble sample to the unique-word
+read takes at most 802 cycles with that wait, where the preamble estimate
+alone took at most 659 when each slot read in turn, and the estimate is
+complete at most 219 cycles after the last unique-word sample. The rest is
 the unique-word read. With the segment rotations on the iterative CORDIC the
 same figures were 1,903 and 322 cycles, by the same test. The time left goes
 to the lag products, the vectorings (eight for the preamble and four for the
@@ -1200,9 +1238,9 @@ pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make
                first output within 64     from the first to the last,
                cycles of the first raw    first output 42 cycles after
                beat                       the first raw beat
-pbd_detect     search within 2,000 cycles at most 957 cycles after the    ``make run-detect_unit``
+pbd_detect     search within 2,000 cycles at most 1,050 cycles after the  ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    at most 936 cycles after the    ``make run-estim_unit``
+pbd_estim      estimation within 1,500    at most 937 cycles after the    ``make run-estim_unit``
                cycles of the postamble,   preamble read (P = 128), 3,994
                then one symbol per 4      to 4,000 cycles per 1,000
                cycles                     symbols
@@ -1290,31 +1328,32 @@ flags were reset, so Yosys gated the enables of its other bits with
 ``rst_ni``. The whole queue is now reset. No other register of the instance
 takes ``rst_ni`` outside its reset pin.
 
-The whole instance has 606,707 standard cells (96,273 of them flip-flops)
-with 10,671,538 um2 of standard-cell area before buffering, and the 202 SRAM
-macros of section 4 with 12,665,881 um2 (``make synth``, on the merged RTL
-before the last change to pbd_rrec_rmw, which removed an unused forwarding
-stage). Yosys took 43 minutes on a shared machine. ``repair_design
--pre_placement`` inserted 75,960 buffers on 74,855 nets and left no slew,
-capacitance or fanout violation. Setup is met at the slow corner with a worst
-slack of +0.70 ns. Before the front-end rework the instance had 805,756 cells
-and 13,362,085 um2. The worst paths, one per pair of start and end register
+The whole instance has 608,783 standard cells (95,642 of them flip-flops)
+with 10,720,172 um2 of standard-cell area before buffering, and the 202 SRAM
+macros of section 4 with 12,665,881 um2 (``make synth`` on the RTL of commit
+``c8a1b74``). The run took 35.7 minutes on a shared machine, of which Yosys
+took 28 minutes, with a peak of 4.2 GB. ``repair_design -pre_placement``
+inserted 77,240 buffers on 75,500 nets and left no slew, capacitance or
+fanout violation. Setup is met at the slow corner with a worst slack of
++0.70 ns. Before the front-end rework the instance had 805,756 cells and
+13,362,085 um2. The worst paths, one per pair of start and end register
 groups, are listed below, and the worst path into a macro input has
-+2.60 ns.
++2.24 ns.
 
-============================================ ========== ===========
-Path                                         Slack      Unit
-============================================ ========== ===========
-sample buffer macro to SECDED check register +0.70 ns   pbd_ingest
-sample counter input to the expected count   +1.05 ns   pbd_ingest
-estimator state to the loop multiplier       +1.51 ns   pbd_track
-LLR buffer macro to its read data            +1.73 ns   pbd_llr_store
-noise scale to the scaled LLR product        +1.96 ns   pbd_demap
-check-sign macro to its read data            +1.97 ns   pbd_ldpc
-check-record macro to its read data          +2.02 ns   pbd_ldpc
-Q buffer macro to its read data              +2.02 ns   pbd_ldpc
-read phase to the correlation operand        +2.09 ns   pbd_detect
-============================================ ========== ===========
+============================================== ========== ====================
+Path                                           Slack      Unit
+============================================== ========== ====================
+sample buffer macro to SECDED check register   +0.70 ns   pbd_ingest
+estimator state to the first loop product      +1.24 ns   pbd_track
+estimator state to the second loop product     +1.33 ns   pbd_track
+LLR buffer macro to its read data              +1.73 ns   pbd_llr_store
+noise scale to the scaled LLR product          +1.96 ns   pbd_demap
+check-sign macro to its read data              +1.97 ns   pbd_ldpc
+check-record macro to its read data            +2.02 ns   pbd_ldpc
+Q buffer macro to its read data                +2.02 ns   pbd_ldpc
+filter read pointer to the scrub pending flag  +2.15 ns   pbd_mf to pbd_ingest
+filter read pointer to the scrub read address  +2.22 ns   pbd_mf to pbd_ingest
+============================================== ========== ====================
 
 The worst hold slack is -0.52 ns with an ideal clock. Hold is repaired by
 the layout flow after clock tree synthesis, so this figure is not a sign-off
@@ -1346,8 +1385,8 @@ pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycl
 pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per descriptor at most 143 cycles            ``make run-plan_unit``
 pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
-pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 957 cycles            ``make run-detect_unit``
-pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 936 cycles, then at   ``make run-estim_unit``
+pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 1,050 cycles          ``make run-detect_unit``
+pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 937 cycles, then at   ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
@@ -1358,14 +1397,20 @@ pbd_ldpc      201,966 26,370     0 3,508,897 +1.97 ns    128 10,400 cycles from 
 pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 
+The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
+taken before the sample queue of pbd_detect (32 filtered samples) and the
+stream sequencer of pbd_estim were added, and ``make synth`` has not been run
+on these two units since.
+
 pbd_ldpc was synthesized again with the block jobs, and before them it had
 192,340 cells, 26,024 flip-flops and 3,395,071 um2 with the same slack.
 pbd_out was synthesized again with the merge stage for multi-block bursts,
 and before it had 14,006 cells, 4,031 flip-flops and 347,185 um2 with +2.37
 ns. Most of the growth is the two 64-bit word selections and the 128-bit
 shift of ``pbd_out_stage``. Its worst path runs from ``b_valid_i`` to a
-statistics counter, and the merge path to the W queue has +4.14 ns. The
-front-end units were rebuilt to run at their budgets. Before the rework,
+statistics counter, and the merge path to the W queue has +4.14 ns.
+
+The front-end units were rebuilt to run at their budgets. Before the rework,
 by the same command, pbd_mf had 54,285 cells and 848,782 um2 with 34
 multipliers, pbd_detect 102,599 cells and 1,473,883 um2 with 8, pbd_estim
 134,989 cells and 1,970,832 um2 with 42, pbd_track 70,559 cells and
@@ -1421,22 +1466,24 @@ own layer. pbd_ingest keeps its fixed 1,900 um die, which holds its two
 sample-buffer banks.
 
 The port counts and the die side of each unit are listed below. Cell area is
-the synthesized area, macros included.
+the synthesized area, macros included. The rows of pbd_ctrl, pbd_out and
+pbd_plan come from the floorplan step of ``make pnr`` on the RTL of commit
+``c8a1b74``, and that of pbd_ingest from an earlier run.
 
 =========== ====== ============ ============= ============= ===========
 Unit        Pins   Cell area    Side for 40%  Side for the  Die side
                    (um2)        utilization   pins
 =========== ====== ============ ============= ============= ===========
-pbd_ctrl     2,438      270,209        862 um      1,097 um    1,098 um
-pbd_out      2,497      365,535        996 um      1,124 um    1,124 um
-pbd_plan     2,237      920,706      1,557 um      1,007 um    1,557 um
+pbd_ctrl     2,448      270,728        863 um      1,102 um    1,102 um
+pbd_out      2,497      358,406        987 um      1,124 um    1,124 um
+pbd_plan     2,237      920,714      1,557 um      1,007 um    1,557 um
 pbd_ingest   2,048    2,127,136        fixed         922 um    1,900 um
 =========== ====== ============ ============= ============= ===========
 
 pbd_ctrl exports both shadow banks and the static configuration (1,924
-output bits), and pbd_out takes 2,025 input bits. On the die sized for 40%
-utilization the pins of pbd_ctrl took 2,438 of its 3,832 pin slots (64%),
-against 50% of 4,890 on the die sized by the pins.
+output bits), and pbd_out takes 2,025 input bits. In an earlier run, on the
+die sized for 40% utilization, the pins of pbd_ctrl took 2,438 of its 3,832
+pin slots (64%), against 50% of 4,890 on the die sized by the pins.
 
 7.2 Port constraints
 --------------------
@@ -1496,39 +1543,81 @@ every later step and the sign-off reports use the real port bounds.
 7.4 Results
 -----------
 
-No unit has finished ``make pnr`` with this setup yet, so no unit passes.
-pbd_ctrl and pbd_out, laid out side by side with three threads each, passed
-global routing and were in detailed routing when this candidate was made.
-Their figures after global routing come from the flow's global-route
-metrics of ``make pnr-pbd_ctrl`` and ``make pnr-pbd_out``. Setup is the
-worst over both corners. Hold is given with the repair margins in force
-(0.2 ns, and 0.5 ns on output ports), so the real slack is larger. Cells
-exclude fill.
+pbd_ctrl and pbd_out pass the checks of ``syn/pnr_check.sh`` on the RTL of
+commit ``c8a1b74``. They were laid out side by side with three threads each
+(``make -j2 pnr NUM_CORES=3``, with these two units first in
+``PNR_UNITS``) on a machine shared with other builds. The figures after
+detailed routing come from the final stage of ``make pnr``, which times the
+routed layout with extracted parasitics. Cells exclude fill and antenna
+diodes, as in ``syn/pnr_check.sh``.
 
 ============================ ============== ==============
 Figure                       pbd_ctrl       pbd_out
 ============================ ============== ==============
-Cells                        17,650         21,051
-Standard-cell area           328,555 um2    412,437 um2
-Die                          1,214,400 um2  1,263,380 um2
-Worst setup slack            +0.89 ns       +0.28 ns
-Worst hold slack, margins in +0.20 ns       +0.20 ns
-Hold buffers after CTS       46             149
-Hold buffers, global route   252            504
-Global-route wall time       33 minutes     19 minutes
+Cells                        17,549         20,987
+Antenna diodes               119            74
+Standard-cell area           328,005 um2    412,088 um2
+Die                          1,214,404 um2  1,263,376 um2
+Setup slack, slow corner     +1.71 ns       +1.12 ns
+Hold slack, slow corner      +0.46 ns       +0.46 ns
+Setup slack, fast corner     +5.15 ns       +3.64 ns
+Hold slack, fast corner      +0.14 ns       +0.13 ns
+Unrouted nets                0 of 17,923    0 of 21,252
+Router DRC violations        0              0
+Flow wall time               158 minutes    165 minutes
 ============================ ============== ==============
 
-The detailed router of pbd_out left 8,361, 2,278, 1,792, 41 and 0
-violations after its five iterations and then found 5 antenna violations,
-which the flow repairs with further routing passes. That of pbd_ctrl left
-9,590 and 2,794 after its first two iterations, against 23,076 and 12,983
-with the earlier adjustment. An iteration took up to 40 minutes while the
-machine also ran the regression, and neither run had reached its end, so
-neither has slack after detailed routing.
+The worst hold path of both units runs from a register to an output port at
+the fast corner (``static_o[666]`` and ``rpt_prod_o[14]``), so the extra
+output margin of the global-route repair kept the port hold positive after
+detailed routing. The worst setup path of pbd_ctrl runs from
+``s_axil_araddr_i`` to the read data register, and that of pbd_out from its
+state register to a CRC register of the payload stage (``u_stage``). The final report
+also lists 169 nets of pbd_ctrl and 250 of pbd_out above the platform's
+fanout limit of 8. All but nine of them are clock-tree leaf buffers, which
+drive up to 20 flip-flops. No net exceeds its slew or capacitance limit.
 
-``make gate`` passes on the netlists of the flow's synthesis of pbd_ctrl,
-pbd_plan, pbd_ingest and pbd_out. No routed netlist exists yet, so no routed
-netlist has been simulated.
+The wall time of each stage is listed below, in minutes.
+
+============================ ============== ==============
+Stage                        pbd_ctrl       pbd_out
+============================ ============== ==============
+Synthesis                    1.1            1.2
+Floorplan                    0.5            0.6
+Placement                    8.0            5.8
+Clock tree synthesis         0.9            1.4
+Global routing               32.2           23.3
+Detailed routing             111.5          128.2
+Fill and final reports       3.6            4.5
+============================ ============== ==============
+
+The detailed router runs again after every antenna repair, and each round
+starts with its own pin access. Its violation counts after each iteration
+are listed below. The first pin access took 40 minutes for pbd_ctrl and
+33 minutes for pbd_out, and each later one 13 to 15 minutes. An iteration
+took up to 22 minutes. After the last round the antenna check found no
+violation in either unit.
+
+========= ================================ ================================
+Round     pbd_ctrl                         pbd_out
+========= ================================ ================================
+1         9,590, 2,794, 2,425, 124, 0      8,361, 2,278, 1,792, 41, 0
+Repair    16 antenna violations, 18 diodes 5 antenna violations, 9 diodes
+2         92, 30, 8, 0                     120, 10, 8, 0
+Repair    none needed                      1 antenna violation, 1 diode
+3                                          40, 16, 8, 0
+========= ================================ ================================
+
+``make gate`` passes on the routed netlists (``6_final.v``) of pbd_ctrl and
+pbd_out, in 32 and 46 cycles. The routed netlists of pbd_ingest and pbd_plan
+did not exist yet, so their tests ran on the netlists of the flow's
+synthesis (``1_2_yosys.v``, from the same commit) and passed in 8,699 and 68
+cycles. pbd_ingest was in clock tree synthesis and pbd_plan in its
+floorplan when these figures were taken. pbd_detect, pbd_demap, pbd_estim,
+pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid
+out with this setup. The RTL of pbd_ctrl changed after commit ``c8a1b74``,
+when its flush end got an input of its own, so its layout and gate test
+must be run again.
 
 7.5 Cause of the earlier failures
 ---------------------------------

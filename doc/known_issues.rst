@@ -10,19 +10,10 @@ Pawcatuck-BDM Known Issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each is kept in the suite,
-named in ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass.
-
-* ``top_b2b_p128`` fails. Of 120 back-to-back 192-symbol bursts with P = 128
-  at 8 Msym/s and 8-symbol guards (2,400 cycles of air time each), the first
-  115 decode GOOD and the last five are DROPPED with reason OVERFLOW
-  (``make run-top_b2b_p128``). Reports follow each other about 3,200 cycles
-  apart, and the report lag behind the burst end grows from at most 1,850
-  samples over the first ten bursts to 15,947 over the last ten. Before the
-  estimation rework of pbd_estim the drops began at burst 43. The stage
-  that now sets the 3,200-cycle pace is not visible at the ports and has not
-  been found.
+A test that fails on the current design is kept in the suite, named in
+``dv/known_failures.txt`` and listed here with its reason, so that
+``make test`` reports it as a known failure and not as a pass. No test is
+listed at present.
 
 2 Requirement targets
 =====================
@@ -33,18 +24,22 @@ forms use fewer bursts per point than the requirements ask for, so their
 figures carry more statistical noise. The full campaigns are run by
 ``make targets-full``.
 
-* The full detection and Es/N0 campaigns ran on the current RTL at seed 1
-  and meet their targets: 1 of 500 bursts missed and no false alarm in 2,000
-  noise-only slots (``make run-target_detect_full``), and a worst bias of
-  -0.19 dB at P = 64 and 128 with +0.43 dB at P = 32
-  (``make run-target_esn0_full``). Their simulations ran under the make
-  target, and the figures were computed by the campaign script with the
-  target's arguments. The full QPSK rate-1/3 loss campaign ran the same way
-  and gave -0.07 dB (``make run-target_loss_qpsk_full``). The full 16APSK
-  rate-3/4 campaign has not finished on the current RTL. It ran once, at
-  seed 1, before pbd_estim took its timing from the ratio tables, and gave
-  0.01 dB (``make run-target_loss_apsk_full``). The reduced campaigns of
-  ``make test`` pass on the current RTL.
+* The four full campaigns ran at seed 1 on the RTL of commit ``c8a1b74``
+  and meet their targets: 1 of 500 bursts missed and no false alarm in
+  2,000 noise-only slots (``make run-target_detect_full``), a worst Es/N0
+  bias of -0.19 dB at P = 64 and 128 with +0.43 dB at P = 32
+  (``make run-target_esn0_full``), a loss of -0.07 dB for QPSK rate 1/3
+  (``make run-target_loss_qpsk_full``), and a loss of 0.01 dB for 16APSK
+  rate 3/4, with the RTL at 10% burst error rate at 11.22 dB against
+  11.21 dB for the floating-point receiver
+  (``make run-target_loss_apsk_full``). The 16APSK campaign ran under its
+  make target, and the figures of the other three were computed from their
+  runs by the campaign script with the target's arguments. The later
+  changes of pbd_estim and pbd_detect move work in time only, and every
+  result of ``make run-estim_unit`` and ``make run-detect_unit`` (124
+  stream hashes and every search result) is unchanged, so the figures hold
+  for the current RTL. The reduced campaigns of ``make test`` pass on the
+  current RTL.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
@@ -63,34 +58,34 @@ The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
   ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
-  buffer macro of pbd_ingest to its SECDED check register), 606,707 standard
-  cells with 10,671,538 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2. It ran on the merged RTL before the last change to
-  pbd_rrec_rmw, which removed an unused forwarding stage. The timing has no
-  wire parasitics, so it is not a sign-off figure, and the worst hold slack
-  of -0.52 ns with an ideal clock is left to the layout flow.
+  buffer macro of pbd_ingest to its SECDED check register), 608,783 standard
+  cells with 10,720,172 um2 before buffering and 202 SRAM macros with
+  12,665,881 um2, on the RTL of commit ``c8a1b74``. The timing has no wire
+  parasitics, so it is not a sign-off figure, and the worst hold slack of
+  -0.52 ns with an ideal clock is left to the layout flow.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` has not finished on any unit. With the flow's routing-layer
-  adjustment of 0.5 and an extra hold margin on output ports during the
-  global-route repair, pbd_ctrl and pbd_out passed global routing with
-  positive setup and hold slack and no overflow. The detailed router of
-  pbd_out reached zero violations after five iterations and was repairing
-  5 antenna violations, and that of pbd_ctrl was at 2,794 after its second
-  iteration, when this candidate was made, up to 40 minutes an iteration on
-  a loaded machine. Whether the extra output margin holds
-  the fast-corner hold of the ports after detailed routing is not known yet.
-  pbd_ingest, pbd_plan, pbd_detect, pbd_demap, pbd_estim, pbd_track,
-  pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with
-  this setup. The first two runs of this session stopped in CTS (a hold
-  margin of 0.4 ns on every path reached the flow's buffer limit) and at the
-  start of global routing (the hook read a variable that the stage clears),
-  and were restarted from the beginning with the setting corrected.
-* Pin access of the standard cells took most of an hour of the global-route
-  step of pbd_ctrl on a loaded machine and runs again at the start of
-  detailed routing.
+* ``make pnr`` passes on pbd_ctrl and pbd_out only, on the RTL of commit
+  ``c8a1b74``, with positive setup and hold slack at both corners after
+  detailed routing, no unrouted net and no router DRC violation. The RTL of
+  pbd_ctrl changed after that commit, when its flush end got an input of
+  its own, so pbd_ctrl must be laid out again. pbd_ingest and pbd_plan were
+  in the flow when these results were taken, and pbd_detect, pbd_demap,
+  pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have
+  not been laid out with this setup.
+* The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
+  platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
+  driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
+  limit. No net exceeds its slew or capacitance limit, and the timing of
+  these nets is included in the slack.
+* Pin access of the standard cells took 17 minutes of the global-route step
+  of each unit on a loaded machine (32 minutes in all for pbd_ctrl and 23
+  for pbd_out). It runs again at the start of every round of the detailed
+  router, 33 to 40 minutes for the first round and 13 to 15 minutes for
+  each round after an antenna repair. The detailed router took about two
+  hours of the 2.6 to 2.8 hours of each flow.
 * The minimum input delay takes the earliest slow-corner clock insertion
   (1.0 ns) plus a clock-to-output time, and the fast corner uses the same
   value, where the insertion is about 0.7 ns. The fast-corner hold check of
@@ -100,12 +95,13 @@ The sign-off targets below exist but are not met, or run with limits.
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.6 of
   the Pawcatuck-BDM Design Description.
-* ``make gate`` passes on the flow's synthesized netlists of pbd_ctrl,
-  pbd_plan, pbd_ingest and pbd_out. No routed netlist exists, so none has
-  been simulated.
-* ``make gate-top`` passes as one command on the netlist of the reworked RTL
-  (24 minutes, peak memory 6.2 GB), which predates the last change to
-  pbd_rrec_rmw. Its first run, on the netlist of the released RTL, found
+* ``make gate`` passes on the routed netlists of pbd_ctrl and pbd_out and on
+  the flow's synthesized netlists of pbd_ingest and pbd_plan, from commit
+  ``c8a1b74``. The routed netlists of pbd_ingest and pbd_plan do not exist
+  yet, so they have not been simulated.
+* ``make gate-top`` passes as one command on the netlist of ``make synth``
+  from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
+  6.2 GB). Its first run, on the netlist of the released RTL, found
   ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
   the Pawcatuck-BDM Interface Specification, and the ready is now held low
   in reset.
@@ -131,14 +127,14 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* ``.ci/run`` took 77 minutes on two cores (``taskset -c 0,1``, commit
-  ``b29a3a4``), inside the bound of 90, but failed there in its mutant step
-  on a stale line number, which is now corrected and was checked by a rerun
-  of ``make mutants`` alone (Pawcatuck-BDM Verification Plan, section 8.3).
-  The complete run has not been repeated on the final commit. The bound of
-  30 minutes on eight cores has not been measured, because the layout flows
-  held six of the eight cores for the whole session, and the estimate of 20
-  to 25 minutes rests on processor times.
+* ``.ci/run`` on two cores (``taskset -c 0,1``, commit ``664a8b9``) ran
+  its steps in 76 minutes in all, inside the bound of 90, but not as one
+  run: ``make test`` failed on ``top_ecc``, whose error plant had become
+  timing dependent, and after the fix the test and the later steps ran on
+  the same clone (Pawcatuck-BDM Verification Plan, section 8.3). The bound
+  of 30 minutes on eight cores was measured only by the CI check of commit
+  ``c8a1b74`` (24 minutes), because the layout flows held six of the eight
+  cores for the whole session.
 * The merged coverage report of a complete ``make test`` on the two-instance
   top-level binary has not been compared with the one of the earlier
   one-instance binary. The random initial state of instance 0 differs between
@@ -162,16 +158,21 @@ The limitations below are known in the design as it stands.
   symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
   50 ppm, and the interpolator follows a line through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 936 cycles with P = 128, ``make run-estim_unit``). At
+  read (at most 937 cycles with P = 128 and 1,068 with P = 32, ``make
+  run-estim_unit``, waits behind the burst read of a short slot before
+  included). At
   8 Msym/s the postamble of a short burst can be written before that read
   ends, and the time from the postamble's arrival then also holds the search
-  of pbd_detect (at most 957 cycles after the window, ``make
+  of pbd_detect (at most 1,050 cycles after the window, ``make
   run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
   per two cycles. With the search at that maximum, a burst with P = 128 and
   fewer than about P + 90 symbols gets its estimate more than 1,500 cycles
   after its postamble, and the shortest bursts about 2,300 cycles after it.
-  These figures are worked out from the unit measurements and have not been
-  measured at the top level.
+  These figures are worked out from the unit measurements with a search of
+  at most 957 cycles, about 100 cycles shorter than the present maximum,
+  and have not been measured at the top level. The overlap of a short
+  burst read with the estimate of the next slot keeps such bursts at the
+  slot rate all the same (``make run-top_b2b_p128``).
 * A first version of ``top_out_budget`` sent 16APSK bursts of N = 800 with
   P = 32, pilots off and A = 2,300 at 15 dB. Of the eight such bursts, tag 10
   (seed 1) decoded BAD after 20 iterations with all 16 unique-word symbols in
@@ -278,11 +279,24 @@ The limitations below are known in the design as it stands.
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
 * The budget check of ``make run-detect_unit`` compares only the slots with
-  P = 128 against 2,000 cycles. Every preamble length measures at most 957
+  P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
+* pbd_ingest ignores a cancel that comes in the same cycle as the handshake
+  of its read request, so that read runs to its end and its samples are
+  thrown away. No data is wrong, but the matched filter spends the time.
+* The flush ends only when the decoder job queue is empty. If pbd_out is
+  held for a long time, flushed jobs can wait in that queue and keep the
+  flush open, although section 9.3 of the Pawcatuck-BDM Interface
+  Specification counts slots waiting for pbd_out as idle.
+* ``dv/gate/gate.sh`` takes the flow's synthesized netlist when a unit has
+  no routed one, and names the netlist in its PASS line, so ``make gate``
+  can pass for a unit whose layout did not finish.
+* The SRAM timing views of the fast corner are characterized at -55 C,
+  while the standard cells and the documents use -40 C. This concerns only
+  the units with macros, such as pbd_ingest.
 
 5 Mutants
 =========

@@ -8,10 +8,11 @@ slot descriptors from memory, and writes a 256-bit report for every descriptor
 and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
-unit and the gate-level checks to pass on current netlists, and neither has
-passed yet (see Layout below). The Pawcatuck-BDM Known Issues list the targets
-not met, the sign-off checks not finished and the limitations of this
-candidate.
+unit and the gate-level checks to pass on current netlists. `make gate-top`
+passes on the netlist of commit `c8a1b74`, and the layout and its gate-level
+test pass on pbd_ctrl and pbd_out only (see Layout below). The
+Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
+finished and the limitations of this candidate.
 
 ## Block diagram
 
@@ -73,19 +74,19 @@ failing or not yet run.
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.20 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.05 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_qpsk_full` |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, earlier RTL) | `make run-target_loss_apsk_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_apsk_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, current RTL); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
-The full QPSK loss, detection and Es/N0 campaigns ran on the current RTL at
-seed 1, each as seven simulations under `make -j 4`, and their figures were
-computed from those runs by the campaign script with the arguments of the
-make target. The full 16APSK loss campaign ran once, at seed 1, before
-pbd_estim took its timing from a bounded ratio with tables per coefficient
-set, and has not finished on the current RTL.
+The four full campaigns ran at seed 1, each as seven simulations, on the
+RTL of commit `c8a1b74`. The 16APSK loss campaign ran under its make target,
+and the figures of the other three were computed from their runs by the
+campaign script with the arguments of the make target. The later changes of
+pbd_estim and pbd_detect move work in time only and leave every result of
+their unit tests unchanged, so the figures hold for the current RTL.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
@@ -96,8 +97,8 @@ The stage budgets measured by the unit tests, and that of pbd_out at the top lev
 | Stage      | Budget                                   | Measured                                   | Make target               |
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
 | pbd_mf     | one output per 2 cycles, first within 64 cycles | 2.000 cycles per output, first after 42 cycles | `make run-mf_random` |
-| pbd_detect | 2,000 cycles after the window            | at most 957 cycles                         | `make run-detect_unit`    |
-| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 936 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
+| pbd_detect | 2,000 cycles after the window            | at most 1,050 cycles                       | `make run-detect_unit`    |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 937 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
 | pbd_track  | 4 cycles per symbol                      | 3.92 cycles per symbol                     | `make run-track_rate`     |
 | pbd_track  | 4 cycles per symbol on every stream      | at most 3.991 on back-to-back bursts of 60 to 240 symbols | `make run-track_pilots` |
 | pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
@@ -111,14 +112,15 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
+| Line and branch coverage   | 95.5% of lines, 96.3% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
 | Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
 | Mutants                    | 23 killed, 4 proved equivalent, 2 waived, 1 open (mutant 33)   | `make mutants`   |
 
-These were measured by `.ci/run` on two cores at commit `b29a3a4`, the
-mutants after a correction of their line numbers. Mutant 33 was proved
-equivalent on earlier RTL, and its proof fails on the current pbd_estim_rot,
-as the Known Issues describe.
+These were measured by `.ci/run` on two cores at commit `664a8b9`, after a
+rerun of `top_ecc` with its corrected error plant (Pawcatuck-BDM
+Verification Plan, section 8.3). Mutant 33 was proved equivalent on earlier
+RTL, and its proof fails on the current pbd_estim_rot, as the Known Issues
+describe.
 
 ## Synthesis
 
@@ -145,17 +147,17 @@ that Yosys maps to Booth arrays.
 | pbd_demap  |       54,494 |      20,790 |            2,524 |                     22 / 4 |           777,782 |          311,855 |          +2.30 ns |
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
-The whole instance after the front-end rework gives the results below. The
-run was made on the merged RTL before the last change to pbd_rrec_rmw, which
-removed one unused forwarding stage. Setup is met, and Yosys took 43 minutes
-on a shared machine. Before the rework the instance had 805,756 cells and
-13,362,085 um2 of standard-cell area.
+The whole instance gives the results below, from `make synth` on the RTL
+of commit `c8a1b74`. Setup is met. The run took 35.7 minutes on a shared
+machine, 28 of them in Yosys, with a peak memory of 4.2 GB. Before the
+front-end rework the instance had 805,756 cells and 13,362,085 um2 of
+standard-cell area.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 606,707, of which 96,273 flip-flops            | `make synth` |
-| Standard-cell area              | 10,671,538 um2 before buffering                | `make synth` |
-| Buffers inserted                | 75,960 on 74,855 nets                          | `make synth` |
+| Standard cells                  | 608,783, of which 95,642 flip-flops            | `make synth` |
+| Standard-cell area              | 10,720,172 um2 before buffering                | `make synth` |
+| Buffers inserted                | 77,240 on 75,500 nets                          | `make synth` |
 | SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
 | Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
@@ -183,37 +185,36 @@ negative slack at either corner or a port without both delay bounds. The
 Pawcatuck-BDM Design Description, section 7, gives the setup and its
 reasons.
 
-No unit has finished the flow, so no unit passes `make pnr`. With the
-setup above, two flows at a time on six of the eight cores, pbd_ctrl and
-pbd_out passed global routing and were still in detailed routing when this
-release candidate was made. The detailed router of pbd_out had reached zero
-violations and was repairing antenna violations, and that of pbd_ctrl had
-2,794 violations left after its second iteration. Their figures after global routing, from the
-flow's global-route metrics of `make pnr`, are listed below. Setup is the
-worst over both corners. Hold includes the repair margin of 0.2 ns, and on
-the output ports a further 0.3 ns, so the real slack is larger.
+pbd_ctrl and pbd_out pass the checks of `syn/pnr_check.sh` on the RTL of
+commit `c8a1b74`, laid out side by side with three threads each on a shared
+machine. Their figures after detailed routing, from the final stage of
+`make pnr` with extracted parasitics, are listed below. Cells exclude fill
+and antenna diodes.
 
-| Unit     | Cells  | Cell area (um2) | Worst setup | Worst hold, with margin | Hold buffers (CTS, global route) | Router DRC | Make target         |
-|----------|--------|-----------------|-------------|-------------------------|----------------------------------|------------|---------------------|
-| pbd_ctrl | 17,650 | 328,555         | +0.89 ns    | +0.20 ns                | 46, 252                          | not routed | `make pnr-pbd_ctrl` |
-| pbd_out  | 21,051 | 412,437         | +0.28 ns    | +0.20 ns                | 149, 504                         | not routed | `make pnr-pbd_out`  |
+| Unit     | Cells  | Cell area (um2) | Setup slow / fast   | Hold slow / fast    | Unrouted | Router DRC | Flow time   | Make target |
+|----------|--------|-----------------|---------------------|---------------------|----------|------------|-------------|-------------|
+| pbd_ctrl | 17,549 | 328,005         | +1.71 ns / +5.15 ns | +0.46 ns / +0.14 ns | 0        | 0          | 158 minutes | `make pnr`  |
+| pbd_out  | 20,987 | 412,088         | +1.12 ns / +3.64 ns | +0.46 ns / +0.13 ns | 0        | 0          | 165 minutes | `make pnr`  |
 
-The RTL of pbd_ctrl and pbd_out has not changed since these runs started.
-pbd_ingest, pbd_plan and the other units have not been laid out with this
-setup. pbd_ldpc and pbd_plan are above the 40,000 cells up to which the
-flow lays a unit out at full size, and their reduced builds do not exist
-yet.
+The RTL of pbd_ctrl changed after commit `c8a1b74`, when its flush end got
+an input of its own, so its layout must be run again. `make pnr` as a whole
+does not pass yet, because the other units have no layout with this setup.
+pbd_ingest and pbd_plan were in the flow when these figures were taken.
+pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
+unit out at full size, and their reduced builds do not exist yet.
 
-`make gate` tests the flow's synthesized netlists of pbd_ctrl, pbd_plan,
-pbd_ingest and pbd_out in Icarus from unknown state, with one register or
-data transfer each, and they pass. No routed netlist exists yet.
+`make gate` tests the netlist of each laid-out unit in Icarus from unknown
+state, with one register or data transfer each. It passes on the routed
+netlists of pbd_ctrl and pbd_out, and on the netlists of the flow's
+synthesis of pbd_ingest and pbd_plan, whose layouts had not finished.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
-netlist of the reworked RTL it passed in 24 minutes (peak memory 6.2 GB):
-every control output was low in reset and known from the release, and the
-reference model checked the five reports and payloads of `top_wrap`. That
-netlist predates the last change to pbd_rrec_rmw. An earlier run on the
-released RTL had found `m_axi_bready_o` high in reset, which is fixed.
+netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
+(peak memory 6.2 GB, in the Icarus compile). Every control output was low
+in reset and known from the release to the end of the reset test at cycle
+224, and the reference model checked the five reports and payloads of
+`top_wrap`. An earlier run on the released RTL had found `m_axi_bready_o`
+high in reset, which is fixed.
 
 ## Build and test
 
