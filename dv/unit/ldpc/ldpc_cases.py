@@ -37,6 +37,7 @@ KIND_EMPTY = 1
 KIND_REJECTED = 2
 KIND_FLUSHED = 3
 KIND_SLOT_END = 4
+KIND_FLUSHED_BARE = 5
 
 # Segmentation figures from the interface specification
 KCB = {0: 2816, 1: 1280}
@@ -300,19 +301,22 @@ def case_list(test, rng):
         cases.append(base)
 
     def add_burst(a_bits, bg2, layers, snr=8.0, max_iter=6, early_stop=1, weak=None,
-                  bad_crc=None, flushed_from=None, drop_at=0, reason_end=KIND_SLOT_END):
+                  bad_crc=None, flushed_from=None, bare=False, drop_at=0, reason_end=KIND_SLOT_END):
         """Every block job of one burst, then its slot end.
 
         weak decodes one block at low SNR, bad_crc flips one block's last
         CRC24B bit, flushed_from hands the blocks from there on back unread,
-        and drop_at drops the slot that many cycles after block 0 is taken.
+        bare sends those without a buffer, as the LLR store does after a flush
+        or a drop, and drop_at drops the slot that many cycles after block 0
+        is taken.
         """
         slot = len(cases)
         blocks = burst_blocks(a_bits, bg2, rng)
         count, kprime, known, zc = segment(a_bits, bg2)
         for block, bits in enumerate(blocks):
             if flushed_from is not None and block >= flushed_from:
-                add(kind=KIND_FLUSHED, slot=slot, block=block, cb_last=count - 1)
+                add(kind=KIND_FLUSHED_BARE if bare else KIND_FLUSHED, slot=slot, block=block,
+                    cb_last=count - 1)
                 continue
             add(bg2=bg2, zc=zc, layers=layers, kprime=kprime, bits=bits, slot=slot, block=block,
                 cb_last=count - 1, known=known if block == 0 else 0,
@@ -358,6 +362,8 @@ def case_list(test, rng):
             erase=(5, first_read(0, 32, 12, 5, 6), 1))
         add(bg2=1, zc=128, layers=20, snr=6.0, max_iter=12, early_stop=1,
             erase=(4, 1, 15))
+        # Blocks handed over without a buffer must not release one
+        add_burst(2700, 1, 6, flushed_from=1, bare=True)
     elif test in ("ldpc_flush", "ldpc_reset"):
         for _ in range(24):
             zc = int(rng.choice([6, 10, 16, 24, 32]))

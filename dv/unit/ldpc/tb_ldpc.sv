@@ -13,11 +13,12 @@ module tb_ldpc;
   localparam int unsigned FIELDS = 23;
 
   typedef enum int {
-    KIND_DATA     = 0,
-    KIND_EMPTY    = 1,
-    KIND_REJECTED = 2,
-    KIND_FLUSHED  = 3,
-    KIND_SLOT_END = 4
+    KIND_DATA         = 0,
+    KIND_EMPTY        = 1,
+    KIND_REJECTED     = 2,
+    KIND_FLUSHED      = 3,
+    KIND_SLOT_END     = 4,
+    KIND_FLUSHED_BARE = 5
   } kind_e;
 
   typedef struct {
@@ -323,6 +324,13 @@ module tb_ldpc;
         bank[job_ctx.epoch].early_stop = fields[7][0];
         owned[next_buf]                = 1'b1;
         next_buf                       = 1 - next_buf;
+      end else if (fields[0] == KIND_FLUSHED_BARE) begin
+        // The index names a buffer that this job does not hold
+        job_ctx.buf_valid = 1'b0;
+        job_ctx.buf_idx   = next_buf[0];
+        exp.item          = '0;
+        exp.item.ctx      = job_ctx;
+        exp.item.block    = CB_W'(fields[19]);
       end else if (fields[0] == KIND_FLUSHED) begin
         // Handed back unread, so the buffer contents do not matter
         while (owned[next_buf]) begin
@@ -370,8 +378,8 @@ module tb_ldpc;
       job.ctx      = job_ctx;
       job.buf_idx  = job_ctx.buf_idx;
       job.block    = CB_W'(fields[19]);
-      job.slot_end = (fields[0] != KIND_DATA) && (fields[0] != KIND_FLUSHED);
-      job.flushed  = (fields[0] == KIND_FLUSHED);
+      job.slot_end = !(fields[0] inside {KIND_DATA, KIND_FLUSHED, KIND_FLUSHED_BARE});
+      job.flushed  = (fields[0] inside {KIND_FLUSHED, KIND_FLUSHED_BARE});
       job_drop_at  = fields[22];
       presented_at = cycle;
       job_valid    = 1'b1;

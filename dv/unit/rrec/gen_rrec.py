@@ -223,6 +223,13 @@ def mix_cases():
         (KIND_DROP, RSN_OVERFLOW, 30, 4, 300, 'random', 299),
         (KIND_DATA, RSN_NONE, 150, 4, 2000, 'random', 0),
         (KIND_DATA, RSN_NONE, 2000, 4, 600, 'random', 0),
+        # Four cursors on Zc of 5 and 6 finish their rows on the same beats, so
+        # the intake must stall while the writes drain
+        (KIND_DATA, RSN_NONE, 1, 4, span_of(1, 4, 256), 'random', 0),
+        (KIND_DATA, RSN_NONE, 8, 4, span_of(8, 4, 256), 'random', 0),
+        # Slot 18 (C = 3) is dropped on drop_i while its block 1 fills
+        (KIND_DATA, RSN_NONE, 2690, 3, 2500, 'random', 0),
+        (KIND_DATA, RSN_NONE, 100, 2, 500, 'random', 0),
     ]
 
 

@@ -22,7 +22,8 @@ $(eval $(call vl_run,rrec_offsets_gaps,rrec_sim,+data=$(RREC_DATA)/offsets +src_
 $(eval $(call vl_run,rrec_cursor,rrec_sim,+data=$(RREC_DATA)/cursor))
 $(eval $(call vl_run,rrec_cursor_spaced,rrec_sim,+data=$(RREC_DATA)/cursor +beat_period=4))
 $(eval $(call vl_run,rrec_cursor_gaps,rrec_sim,+data=$(RREC_DATA)/cursor +src_gap=30))
-$(eval $(call vl_run,rrec_mix,rrec_sim,+data=$(RREC_DATA)/mix +src_gap=25 +pop_delay=2000 +release_delay=3000 +ecc_slot=2))
+$(eval $(call vl_run,rrec_mix,rrec_sim,+data=$(RREC_DATA)/mix +src_gap=25 +pop_delay=2000 +release_delay=3000 +ecc_slot=2 \
+  +abort=drop +abort_slot=18 +split=fill))
 $(eval $(call vl_run,rrec_flush,rrec_sim,+data=$(RREC_DATA)/flush +flush_busy +flush_slot=9 +flush_beat=200 +pop_delay=200 +release_delay=4000))
 $(eval $(call vl_run,rrec_rate,rrec_sim,+data=$(RREC_DATA)/rate +rate_check))
 $(eval $(call vl_run,rrec_reset,rrec_sim,+data=$(RREC_DATA)/offsets +pop_delay=300 +release_delay=800 +reset_slot=6 +reset_beat=100))
