@@ -301,18 +301,46 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI. When
+``make mutants`` runs the 42 faults of ``dv/mutants/mutants.tsv`` in CI. When
 pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
 11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
 drawn in their place (two data faults and one control fault, as the rows
 that left). A run of the mutation script on the merged RTL killed 23 of the
-30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
+first 30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
 equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``),
 mutant 33 was proved on an earlier RTL and is open (below), and mutants 7
 and 18 are waived in ``dv/mutants/waivers.tsv``, each with its reason. The
 last run of each proof and its control is
 given in section 6 of the Pawcatuck-BDM Verification Plan.
 
+Rows 40 to 51 were drawn on the lines of the multi-code-block feature. Of
+the twelve new rows, mutants 41 and 42 are proved equivalent, mutant 43 is
+open (below), and the others are killed by their unit tests, mutants 40, 46
+and 51 only after ``rrec_mix`` and ``ldpc_sweep`` were extended. The whole
+``make mutants`` has not been run with the new rows. Before the extension,
+the binaries of mutants 40 and 51 already failed other tests of
+``make test`` (``rrec_cursor`` and ``rrec_offsets`` for mutant 40, the five
+``rrec_split_drop_*`` runs for mutant 51), which ``make mutants`` does not
+run for them.
+
+* Mutant 43 (pbd_llr_store) is open and is listed in
+  ``dv/mutants/open_survivors.tsv``. It runs the drop-return loop one entry
+  past the queue. In the Verilator runs the extra entry never returned a
+  buffer, so no test saw the fault, but the out-of-range select is
+  undefined in the language and a netlist need not behave the same. No eqy
+  proof of pbd_llr_store has been run.
+* Rows 47 and 48 change checking logic, not design logic. Row 48 is the
+  second line of an assertion in pbd_out, because the draw skips only lines
+  that begin with ``assert``, and ``out_unit`` kills it through that
+  assertion (``a_report_tag``). Row 47 changes a register of the slot-order
+  checks of pbd_llr_store, which feeds only assertions, and ``rrec_mix``
+  kills it through ``block_of_next_slot``.
+* The pbd_ldpc testbench hands flushed block jobs (``ldpc_blocks``,
+  ``ldpc_drop``) and block jobs marked by a drop with their buffers, while
+  the LLR store always hands such jobs over without one (assertions
+  ``flushed_unbuffered`` and ``drop_marks_head``). Those runs exercise a
+  form that the store never sends. Only ``ldpc_sweep`` and ``ldpc_flush``
+  send the form that the store sends.
 * Control c2 of the mutant 33 setup was run in full on an earlier form of
   the setup and refuted. On the final setup only its merged partition was
   run, and it was refuted there.

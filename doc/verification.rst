@@ -160,7 +160,10 @@ rrec_offsets_gaps pbd_rrec       the same with source gaps and slow decoder
                                  pops and releases
 rrec_mix          pbd_rrec       data, not-detected, late, gap and overflow
                                  slots, all-zero and saturating LLRs,
-                                 correctable upsets
+                                 correctable upsets, four cursors that end
+                                 their rows on the same beats, and a
+                                 three-block slot dropped on ``drop_i``
+                                 while its block 1 fills
 rrec_flush        pbd_rrec       flush with one buffer queued and the other in
                                  the decoder
 rrec_rate         pbd_rrec       cycles per symbol for every Qm
@@ -197,7 +200,9 @@ ldpc_sweep        pbd_ldpc       both base graphs and all eight lifting sets
                                  with random layers and iteration limits,
                                  with backpressure, and four uncorrectable
                                  LLR words after convergence and in the
-                                 first iteration, rebuilt as the model does
+                                 first iteration, rebuilt as the model does,
+                                 and flushed blocks without a buffer, which
+                                 must release none
 ldpc_budget       pbd_ldpc       20 iterations of full base graph 2 on
                                  back-to-back blocks of two-block bursts at
                                  Zc = 72 and 128 and single blocks, and of
@@ -909,6 +914,72 @@ the same operator on the same comparison. Survivors are proved equivalent by
 and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
 results per unit are given in the Pawcatuck-BDM Design Description.
 
+Rows 40 to 51 were drawn on the lines that the multi-code-block feature
+added or changed under ``rtl/``. ``dv/mutants/draw_changed.py`` runs the
+draw of the mutation script, with its seed, operator list and kinds, on
+those of its candidate lines that ``git diff 56b2671`` reports as added, and
+numbers the new rows from 40. The draw was run with a count of 12, so six
+rows are control faults and six are data faults. They fall in pbd_plan_code
+(2), pbd_rrec (3), pbd_llr_store (3), pbd_ldpc (1), pbd_out (2) and
+pbd_out_stage (1). The changed lines of pbd_ctrl, pbd_plan and
+pbd_plan_check hold no operator of the list, so the PAY_SLOT register has no
+row. Row 48 lies on the second line of an assertion in pbd_out, because the
+draw skips only lines that begin with ``assert``. It was kept as drawn.
+
+The table below gives the result of each new row. The first run used the
+tests of commit ``967a52c``. After the extensions of ``rrec_mix`` and
+``ldpc_sweep`` described below, rows 40, 43, 46 and 51 were run again
+together with rows 3, 7 and 28 of the same tests. Rows 3 and 28 were still
+killed and row 7 survived as waived. The other new rows were not run again.
+
+==== ============== ======= ============ ===================================
+Row  Unit           Kind    First run    Final state
+==== ============== ======= ============ ===================================
+40   pbd_rrec       control survived     killed by ``rrec_mix``
+41   pbd_plan_code  data    survived     proved equivalent
+42   pbd_plan_code  data    survived     proved equivalent
+43   pbd_llr_store  data    survived     open
+44   pbd_out_stage  data    killed       killed
+45   pbd_out        data    killed       killed
+46   pbd_ldpc       data    survived     killed by ``ldpc_sweep``
+47   pbd_llr_store  control killed       killed
+48   pbd_out        control killed       killed
+49   pbd_rrec       control killed       killed
+50   pbd_llr_store  control killed       killed
+51   pbd_rrec       control survived     killed by ``rrec_mix``
+==== ============== ======= ============ ===================================
+
+Mutant 40 keeps the intake of pbd_rrec ready while a cursor still holds an
+unwritten segment. ``rrec_mix`` sent beats with gaps on slots whose cursors
+never reached a row end together, so the intake never stalled. It now also
+carries two slots at Qm = 4 on Zc of 5 and 6, on which the four cursors end
+their rows on the same beats. Mutant 51 leaves the reason of a slot dropped
+on ``drop_i`` at none, and ``rrec_mix`` had no such drop. It now drops a
+three-block slot (slot 18) while its block 1 fills, as ``rrec_split_drop_fill``
+does, and checks the dropped report of that slot. Mutant 46 makes pbd_ldpc
+release a buffer for a flushed block job that holds none. The LLR store
+hands every flushed or dropped block job over without a buffer, while
+``ldpc_sweep`` sent none and ``ldpc_blocks`` and ``ldpc_drop`` send flushed
+block jobs with their buffers. ``ldpc_sweep`` now ends with a three-block
+burst whose blocks 1 and 2 come flushed and without a buffer, and its
+testbench fails on the release of a buffer that it does not hold. The
+expected LLR buffers and decoded bits of the new cases come from the
+generators' models, and the expected dropped and flushed items from the
+bookkeeping of each testbench.
+
+Mutants 41 and 42 widen a size cast in pbd_plan_code by one bit. In row 41
+the difference is cut to ``CB_W`` bits, whose value depends only on the low
+bits of the operands, and in row 42 the constant 4,096 fits either width.
+Both are proved equivalent by eqy on pbd_plan_code alone, and control 30,
+which ``plan_unit`` kills, refutes the same setup.
+
+Mutant 43 runs the drop-return loop of pbd_llr_store one entry past the
+queue. In the Verilator runs the extra entry never returned a buffer, and
+the mutant passed ``rrec_mix`` before and after its extension. The
+out-of-range select is undefined in the language, so a netlist need not
+behave the same. No proof has been run, so the row is listed in
+``dv/mutants/open_survivors.tsv`` and in the Pawcatuck-BDM Known Issues.
+
 ``make mutants-equiv`` runs eqy on each survivor that has a setup in
 ``dv/mutants/equiv``. The gold tree is a copy of ``rtl/`` and the gate tree
 the same copy with the mutant applied. A proof passes only when eqy reports
@@ -945,6 +1016,13 @@ mutant 33   pbd_estim, merged reset          238e900  equivalent, 1,130 partitio
 control c2  same setup as mutant 33          238e900  refuted at the merged
                                                       partition, which alone was
                                                       run
+mutant 41   pbd_plan_code                    967a52c  equivalent, 192 partitions,
+                                                      12 minutes with 1 job
+mutant 42   pbd_plan_code                    967a52c  equivalent, 192 partitions,
+                                                      12 minutes with 1 job
+control 30  pbd_plan_code                    967a52c  refuted at ``kb_class_q``
+                                                      after 142 partitions,
+                                                      7 minutes with 1 job
 =========== ================================ ======== ===============================
 
 The setups of mutants 15, 21 and 22 and of controls c1 and 24 ran on the
@@ -1046,7 +1124,7 @@ Build (Verilator and C++, CPU seconds)              245          839
 Line coverage adds no measurable simulation time but more than triples the
 build time. Rebuilding in ``make coverage`` would still cost a whole second
 pass of every simulation, so the coverage flags stay in ``make test``.
-``make mutants`` builds 30 copies through the same rules, so it clears
+``make mutants`` builds 42 copies through the same rules, so it clears
 ``COVER_FLAGS`` and builds them without coverage.
 
 6.2 Gate-level tests
@@ -1435,6 +1513,7 @@ Mutant 13 (``ctrl_unit``), copy to verdict  not recorded     334 / 48.7
 Mutant 15 (``demap_llr``), copy to verdict  not recorded     159 / 30.2
 Mutant 1 (``plan_unit``), copy to verdict   not recorded     61 / 40.2
 Mutant 4 (``ldpc_sweep``), copy to verdict  not recorded     337 / 96.3
+Mutants 40 to 51, two at a time             not recorded     1,059 / 280
 Two-instance build, every file a cache miss not recorded     1,821 / 892
 =========================================== ================ ================
 
@@ -1443,7 +1522,15 @@ same flags as ``top_sim`` and ``-GINSTANCES=1``. The two ``top_e2e_qpsk``
 runs ran at the same time. The unit figures include six common binaries that
 had been built once before, so their run-time objects came from the cache.
 The mutants ran one at a time, mutant 13 first with an empty cache for
-builds without coverage. The last row is a second full compile of the
+builds without coverage. Mutants 40 to 51 ran through the mutation script
+with two jobs on a copy of the tree holding only those rows, before
+``rrec_mix`` and ``ldpc_sweep`` were extended, with a compiler cache that
+held the unit builds of the unchanged tree. Their 280 processor seconds are what the
+twelve rows add to ``make mutants``. On two idle cores that is about 140 s
+of wall time if both cores stay busy, which was not measured. The extended
+``rrec_mix`` and ``ldpc_sweep`` took 1.2 and 5.5 processor seconds, against
+1.3 and 7.7 s before the change under another load, so what they add to
+``make test`` is within the spread of these figures. The last row is a second full compile of the
 top level through ccache, before its depend mode was set, with every file a
 miss. Against the 763 s of the same build without ccache it suggests an
 overhead of up to 17% on misses, but the two ran under different loads and
