@@ -327,8 +327,11 @@ run for them.
   ``dv/mutants/open_survivors.tsv``. It runs the drop-return loop one entry
   past the queue. In the Verilator runs the extra entry never returned a
   buffer, so no test saw the fault, but the out-of-range select is
-  undefined in the language and a netlist need not behave the same. No eqy
-  proof of pbd_llr_store has been run.
+  undefined in the language and a netlist need not behave the same. An eqy
+  setup on pbd_llr_store with the RAM wrappers as black boxes was tried and
+  did not elaborate, because the synthesis view of pbd_ram_1r1w instantiates
+  an SG13G2 SRAM macro, and the setup reads no Liberty view of it. No proof
+  has been run.
 * Rows 47 and 48 change checking logic, not design logic. Row 48 is the
   second line of an assertion in pbd_out, because the draw skips only lines
   that begin with ``assert``, and ``out_unit`` kills it through that
