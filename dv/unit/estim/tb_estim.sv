@@ -93,6 +93,64 @@ module tb_estim;
   );
 
   // ==========================================================================
+  // Rotation unit out of reset
+  // ==========================================================================
+
+  // Inside pbd_estim the solver clear is asserted on the first edge after
+  // reset and hides the reset state of pbd_estim_rot. This second copy has
+  // clear and start tied low and must stay idle after its own reset.
+  localparam int unsigned ROT_SEGS = MAX_PREAMBLE / SEGMENT_LEN;
+
+  logic                    rot_item_valid;
+  logic signed [     15:0] rot_item_x;
+  logic signed [     15:0] rot_item_y;
+  logic        [     15:0] rot_item_angle;
+  logic                    rot_done;
+  logic signed [     20:0] rot_corr_re   [3];
+  logic signed [     20:0] rot_corr_im   [3];
+  logic signed [     20:0] rot_sum_re;
+  logic signed [     20:0] rot_sum_im;
+  logic signed [     15:0] rot_si        [ROT_SEGS];
+
+  assign rot_si = '{default: '0};
+
+  pbd_estim_rot u_rot_idle (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .clear_i        (1'b0),
+    .start_i        (1'b0),
+    .second_i       (1'b0),
+    .freq_i         ('0),
+    .segs_i         (4'(ROT_SEGS - 1)),
+    .seg_re_i       ('0),
+    .seg_im_i       ('0),
+    .shift_i        ('0),
+    .si_re_i        (rot_si),
+    .si_im_i        (rot_si),
+    .item_valid_o   (rot_item_valid),
+    .item_x_o       (rot_item_x),
+    .item_y_o       (rot_item_y),
+    .item_angle_o   (rot_item_angle),
+    .result_valid_i (1'b0),
+    .result_x_i     ('0),
+    .result_y_i     ('0),
+    .done_o         (rot_done),
+    .corr_re_o      (rot_corr_re),
+    .corr_im_o      (rot_corr_im),
+    .sum_re_o       (rot_sum_re),
+    .sum_im_o       (rot_sum_im)
+  );
+
+  logic rot_reported = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && (rot_item_valid || rot_done) && !rot_reported) begin
+      fail($sformatf("rotation unit never started issues an item at %0t", $time));
+      rot_reported <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Slot table
   // ==========================================================================
 
