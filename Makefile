@@ -115,10 +115,13 @@ elab:
 
 # Needs a finished make test: mutants run only against tests that pass.
 # Mutant copies are built without line coverage, which triples the build time.
+# MUTANT_IDS limits a run to the rows named, for example MUTANT_IDS="15 33".
+MUTANT_IDS ?=
+
 mutants:
 	@test -d $(BUILD)/results || (echo "mutants: run make test first"; exit 1)
 	@grep -lx PASS $(BUILD)/results/* 2>/dev/null | xargs -r -n1 basename > $(BUILD)/passing.txt || true
-	@COVER_FLAGS= $(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt
+	@COVER_FLAGS= $(PYTHON) $(PBD_ROOT)/dv/scripts/mutants.py run --passing $(BUILD)/passing.txt $(MUTANT_IDS)
 
 clean:
 	rm -rf $(BUILD)

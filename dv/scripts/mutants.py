@@ -175,7 +175,8 @@ def run_one(row, build, passing):
     # One compile job per mutant, as the mutants already run side by side.
     # The compiler cache of make test is shared, so the unchanged part of the
     # unit is not compiled again.
-    environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     result = subprocess.run(
         ["make", "-C", str(copy), f"run-{row['test']}", f"BUILD={copy}/build", "JOBS=1"],
         capture_output=True, text=True, timeout=3600, env=environment)
@@ -191,8 +192,34 @@ def run_one(row, build, passing):
     return row["id"], "error", "no result file"
 
 
-def run(jobs, passing_file):
+def read_listing(name):
+    listing = ROOT / "dv" / "mutants" / name
+    entries = {}
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant_id, _, reason = line.partition("\t")
+                entries[mutant_id.strip()] = reason.strip()
+    return entries
+
+
+def read_known():
+    # Open survivors stand in the known-failure list as mutant_<id>
+    known = set()
+    listing = ROOT / "dv" / "known_failures.txt"
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name = line.split()[0]
+                if name.startswith("mutant_"):
+                    known.add(name[len("mutant_"):])
+    return known
+
+
+def run(jobs, passing_file, ids):
     rows = read_table()
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
     passing = set()
     if passing_file and Path(passing_file).exists():
         passing = {line.split()[0] for line in Path(passing_file).read_text().splitlines() if line.strip()}
@@ -200,35 +227,43 @@ def run(jobs, passing_file):
     build.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, passing), rows))
-    # Waived survivors (at most two, each with a reason), survivors proved
-    # equivalent, and open survivors that wait for a new test or a proof, as
-    # listed in the known issues. A listing excuses a survivor only: a mutant
-    # that did not run, build or leave a result fails the target.
-    waived = {}
+
+    # A survivor passes only when it is waived (at most two, each with a
+    # reason), listed as proved by make mutants-equiv with a setup there, or
+    # listed as a known failure. A mutant that did not run, build or leave a
+    # result fails the target.
+    waived = read_listing("waivers.tsv")
+    proved = read_listing("equivalent.tsv")
+    known = read_known()
     bad = 0
-    for name in ("waivers.tsv", "open_survivors.tsv", "equivalent.tsv"):
-        listing = ROOT / "dv" / "mutants" / name
-        entries = 0
-        if listing.exists():
-            for line in listing.read_text().splitlines():
-                if line.strip() and not line.startswith("#"):
-                    mutant_id, reason = line.split("\t", 1)
-                    waived[mutant_id] = reason
-                    entries += 1
-        if name == "waivers.tsv" and entries > 2:
-            print(f"mutants: {entries} waivers, at most 2 are allowed")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
+        bad += 1
+    for mutant_id, reason in waived.items():
+        if not reason:
+            print(f"mutant {mutant_id:>3}: waived without a reason")
             bad += 1
-    for mutant_id, status, detail in results:
-        note = ""
-        if status != "killed" and not (status == "survived" and mutant_id in waived):
+    for mutant_id in proved:
+        if not (ROOT / "dv" / "mutants" / "equiv" / f"mutant_{mutant_id}.eqy").exists():
+            print(f"mutant {mutant_id:>3}: listed as proved but has no proof setup")
             bad += 1
-        if mutant_id in waived:
-            note = f" (listed: {waived[mutant_id]})"
-        print(f"mutant {mutant_id:>3}: {status:9s} {detail}{note}")
     counts = {}
-    for _, status, _ in results:
+    for mutant_id, status, detail in results:
+        if status == "survived" and mutant_id in waived:
+            status, detail = "waived", waived[mutant_id]
+        elif status == "survived" and mutant_id in proved:
+            status, detail = "proved", "equivalent, make mutants-equiv"
+        elif status == "survived" and mutant_id in known:
+            status, detail = "open", "known failure, listed in the known issues"
+        elif status == "survived":
+            status, detail = "SURVIVED", f"{detail}, neither waived, proved nor listed"
+        if status not in ("killed", "waived", "proved", "open"):
+            bad += 1
         counts[status] = counts.get(status, 0) + 1
-    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+        print(f"mutant {mutant_id:>3}: {status:9s} {detail}")
+    order = ["killed", "proved", "waived", "open"]
+    order += sorted(status for status in counts if status not in order)
+    print(f"mutants: {len(results)} rows, " + ", ".join(f"{counts.get(status, 0)} {status}" for status in order))
     return 1 if bad else 0
 
 
@@ -241,11 +276,12 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--passing", help="file listing the tests that pass on the unchanged tree")
+    run_parser.add_argument("ids", nargs="*", help="rows to run, all when none are given")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.jobs, args.passing)
+    return run(args.jobs, args.passing, set(args.ids))
 
 
 if __name__ == "__main__":

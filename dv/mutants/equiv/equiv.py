@@ -108,6 +108,21 @@ def main():
     if args.ids:
         setups = [p for p in setups if p.stem.split("_")[1] in args.ids]
     failed = 0
+
+    # Every survivor listed as proved has a setup here, and every setup is listed
+    listed = set()
+    with open(ROOT / "dv" / "mutants" / "equivalent.tsv") as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                listed.add(line.split("\t")[0].strip())
+    present = {p.stem.split("_")[1] for p in HERE.glob("mutant_*.eqy")}
+    for mutant_id in sorted(listed - present, key=int):
+        print(f"mutant {mutant_id:>3}: listed in equivalent.tsv without a proof setup")
+        failed += 1
+    for mutant_id in sorted(present - listed, key=int):
+        print(f"mutant {mutant_id:>3}: proof setup not listed in equivalent.tsv")
+        failed += 1
+
     for setup in setups:
         kind, mutant_id = setup.stem.split("_")
         row = rows.get(mutant_id)
