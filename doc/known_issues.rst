@@ -274,42 +274,46 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI. When
-pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
-11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
-drawn in their place (two data faults and one control fault, as the rows
-that left). A run of the mutation script on the merged RTL killed 23 of the
-30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
-equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``),
-mutant 33 was proved on an earlier RTL and is open (below), and mutants 7
-and 18 are waived in ``dv/mutants/waivers.tsv``, each with its reason. The
-last run of each proof and its control is
-given in section 6 of the Pawcatuck-BDM Verification Plan.
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` in CI, and
+``make mutants-equiv`` then runs the eqy proofs of the survivors listed as
+equivalent. Of the 30, 24 are killed, mutants 15, 19, 21 and 22 are proved
+equivalent, mutants 7 and 18 are waived, each with its reason, and none is
+open. The rows that changed after the first draw and the state of each
+survivor are given in section 6 of the Pawcatuck-BDM Verification Plan. The
+limits of these figures are listed below.
 
-* Control c2 of the mutant 33 setup was run in full on an earlier form of
-  the setup and refuted. On the final setup only its merged partition was
-  run, and it was refuted there.
-* Mutant 33 is open on the current RTL and is listed in
-  ``dv/mutants/open_survivors.tsv``. Its proof was made before the
-  rotations of pbd_estim_rot moved to the pipelined CORDIC of
-  pbd_estim_seg. Rerun alone by the script of ``make mutants-equiv``, it
-  proves every partition but those of ``rot_d_q``, ``rot_m_q`` and
-  ``rot_phase_q``. These walk registers have no reset, and with ``load_q``
-  set by the fault they step once on the first edge after reset. They are
-  loaded again before any use, but the setup compares them as they stand.
-  A rerun of control c2 was stopped unfinished after 269 partitions, none
-  refuted. Each applied to a copy of the current RTL and run
-  on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
-  cycle watchdog of the testbench, control c2 by the assertion
-  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
-* Mutant 19 (pbd_track_loop) was proved on the loop before it gained the
-  acquisition gains of bursts without pilots. Its line is unchanged, but the
-  proof has not been rerun on the changed module.
-* Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
-  pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
-  black boxes. The bits are the same in both trees and outside the proved
-  partition. ``make elab`` reads the whole design and does not report them,
-  and the cause has not been looked at.
+* The counts come from ``mutants.py run`` with a list of rows, in three
+  runs that cover all 30 rows on the RTL of commit ``56b2671``. Each run
+  took only the unit tests its rows name, after they passed on the
+  unchanged tree. ``make mutants`` with the whole table after a complete
+  ``make test`` was not run.
+* ``make mutants-equiv`` became a CI step after the last complete two-core
+  run (76 minutes, Pawcatuck-BDM Verification Plan, section 8.3), and the
+  whole run has not been repeated with it. On a machine shared with other
+  runs, with 2 eqy jobs, the proofs of mutants 15, 19 and 21 took 16, 22
+  and 15 minutes, the three controls 9 minutes, and mutant 22 took 24
+  minutes in its last full run. The mutant 19 proof used 7.7 processor
+  minutes. Unless the proofs run several times faster on the CI machine,
+  the two-core run will pass the 90-minute bound, which stays as it is.
+* The proof of mutant 22 was last run in full on commit ``5e486dc``. Its
+  rerun on ``56b2671`` was stopped after 52 of 948 partitions, all proved.
+  The demap sources did not change between the two commits, and pbd_pkg
+  gained only declarations that pbd_demap does not use.
+* The original faults of rows 14 and 17 still survive track_mods, the test
+  of their first draw (run on a copy of the tree with the two rows alone).
+  The rows name track_ctx_hold and track_mute, which were written to kill
+  them and do.
+* Mutant 33 is killed by a second pbd_estim_rot in the estim_unit
+  testbench, whose clear input is tied low. pbd_estim asserts that clear on
+  the first edge after reset, so inside the block the fault reaches no
+  output.
+* Mutants 7 and 18 take both waivers, so a new survivor needs a test, a
+  proof, or an entry in ``dv/known_failures.txt`` with its reason here.
+* Yosys reported 64 undriven bits on the read multiplexer of
+  ``corr_mag_q`` in pbd_estim_solve when the former eqy setup of mutant 33
+  flattened pbd_estim with the solver units as black boxes. The bits were
+  the same in both trees. ``make elab`` reads the whole design and does not
+  report them, and the cause has not been looked at.
 
 6 Out of scope
 ==============

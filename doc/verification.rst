@@ -722,31 +722,33 @@ Lifting size zc2_x_bg2 zc3_x_bg2 zc4_x_bg2            K' is at least 25 and Kb a
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test``, ``make coverage``, ``make elab``, ``make formal`` and
-``make mutants``.
+``make test``, ``make coverage``, ``make elab``, ``make formal``,
+``make mutants`` and ``make mutants-equiv``.
 
-=========== ========================================================================== =========
-Target      Checks                                                                     State
-=========== ========================================================================== =========
-lint        Verilator -Wall and slang on the instance build, every waiver with a       exists
-            reason
-test        every unit and top-level test of sections 2 and 3, and the reduced         exists
-            campaigns of section 4
-elab        Yosys reads the whole design and finds no latch, combinational loop,       exists
-            undriven or multiply driven net
-mutants     one-line RTL faults drawn across the units, half in control logic, each    exists
-            applied to a copy of the tree and run against the test that must catch
-            it
-coverage    90% of RTL lines and branches, every exclusion with a reason, and the      exists
-            cover points of section 5
-formal      SymbiYosys proofs at small sizes of context ordering and exactly-once      exists
-            delivery, LLR buffer ownership, the slot queue and the flush progress
-            bound, each property also run as concurrent SVA in Verilator (section 7)
-synth       synthesis and slow-corner timing of the whole instance with SRAM macros,   not met
-            or of one unit
-pnr         one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    started
-            test of the synthesized netlist
-=========== ========================================================================== =========
+============= ========================================================================== =========
+Target        Checks                                                                     State
+============= ========================================================================== =========
+lint          Verilator -Wall and slang on the instance build, every waiver with a       exists
+              reason
+test          every unit and top-level test of sections 2 and 3, and the reduced         exists
+              campaigns of section 4
+elab          Yosys reads the whole design and finds no latch, combinational loop,       exists
+              undriven or multiply driven net
+mutants       one-line RTL faults drawn across the units, half in control logic, each    exists
+              applied to a copy of the tree and run against the test that must catch
+              it
+mutants-equiv eqy proofs that the listed survivors are equivalent, and the controls      exists
+              that show each kind of setup can refute a fault
+coverage      90% of RTL lines and branches, every exclusion with a reason, and the      exists
+              cover points of section 5
+formal        SymbiYosys proofs at small sizes of context ordering and exactly-once      exists
+              delivery, LLR buffer ownership, the slot queue and the flush progress
+              bound, each property also run as concurrent SVA in Verilator (section 7)
+synth         synthesis and slow-corner timing of the whole instance with SRAM macros,   not met
+              or of one unit
+pnr           one instance through the OpenROAD flow on IHP SG13G2, with a gate-level    started
+              test of the synthesized netlist
+============= ========================================================================== =========
 
 ``make pnr`` lays the instance out unit by unit, because the whole instance is
 far above the size the flow routes in one run. Every unit has its own work
@@ -761,27 +763,90 @@ Pawcatuck-BDM Known Issues.
 The mutation script draws faults at a fixed seed from a fixed operator list
 and keeps them in one table with the file, line, old text, new text and the
 test that must catch each. ``make mutants`` runs them after ``make test``,
-against passing tests only. A mutant is killed when its test fails through
-its checks or its watchdog, and a build failure is not a kill. The faults
-are in ``dv/mutants/mutants.tsv``. A row leaves the table only when its line
-is gone or it does not build, and a later draw adds as many rows of the same
-kinds. Rows 8, 11 and 27 left when pbd_detect was rebuilt on shared
-correlation units, and rows 31 to 33 were drawn in their place. Rows 10 and
-29 follow their lines to the step names that replaced the bare numbers, with
-the same operator on the same comparison. Survivors are proved equivalent by
-``make mutants-equiv`` or waived in ``dv/mutants/waivers.tsv`` with a reason,
-and the state of each is given in the Pawcatuck-BDM Known Issues. The synth
-results per unit are given in the Pawcatuck-BDM Design Description.
+against passing tests only, and ``MUTANT_IDS`` limits a run to the rows
+named. A mutant is killed when its test fails through its checks, an
+assertion or its watchdog, and a build failure is not a kill. The faults are
+in ``dv/mutants/mutants.tsv``. A row leaves the table only when its line is
+gone or it does not build, and a later draw adds as many rows of the same
+kinds.
+
+The rows below changed after the first draw. Every other row keeps its text
+and test, and only its line number or file followed edits of the RTL (row 6
+moved from pbd_estim_solve to pbd_estim_rot when the solver was split).
+
+========= ============================================== ======================= ===============
+Rows      Change                                         State before the change Row added back
+========= ============================================== ======================= ===============
+8, 11, 27 left the table when pbd_detect was rebuilt on  killed by detect_unit   no
+          shared correlation units and their lines were
+          gone, and rows 31 to 33 were drawn in their
+          place
+10, 29    same operator on the same comparison, moved to killed by detect_unit   no
+          the step names that replaced the bare numbers
+          (``PH_LAST``, ``DIV_RANGE``)
+14, 17    test changed from track_mods to track_ctx_hold survived track_mods     no
+          and track_mute, which were written to kill
+          them, with the fault and line unchanged
+========= ============================================== ======================= ===============
+
+The state before each change is that of the last ``make mutants`` run that
+held the row (commit ``0b58cae`` for rows 8, 10, 11, 27 and 29). No row that
+survived has left the table or had its fault rewritten, so no row was added
+back. Rows 14 and 17 still hold the faults that survived track_mods, and the
+tests named in their rows kill them.
+
+A survivor must be one of the kinds below, and ``make mutants`` fails on any
+other survivor, on a mutant that does not build or leaves no result, on more
+than two waivers or a waiver without a reason, and on a row listed as proved
+that has no proof setup. Its last line gives the counts of each kind.
+
+============ ================================================================
+Kind         Listing
+============ ================================================================
+proved       ``dv/mutants/equivalent.tsv``, with a setup that
+             ``make mutants-equiv`` proves
+waived       ``dv/mutants/waivers.tsv``, at most two rows, each with a reason
+open         ``dv/known_failures.txt`` as ``mutant_<id>``, with its reason in
+             the Pawcatuck-BDM Known Issues
+============ ================================================================
+
+The survivors are listed below with their state.
+
+===== ================ ======== ==================================================
+Row   Unit             State    Evidence
+===== ================ ======== ==================================================
+7     pbd_rrec         waived   ``buf_idx`` of a context without a buffer is
+                                never read (reason in the waiver list)
+15    pbd_demap_core   proved   ``make mutants-equiv``
+18    pbd_demap        waived   ``drain_q`` is set on both ways into ``ST_ABORT``
+                                (reason in the waiver list)
+19    pbd_track_loop   proved   ``make mutants-equiv``, rerun on the loop with
+                                the acquisition gains
+21    pbd_demap_core   proved   ``make mutants-equiv``
+22    pbd_demap        proved   ``make mutants-equiv``
+===== ================ ======== ==================================================
+
+Mutant 33 sets the reset value of ``load_q`` in pbd_estim_rot. Inside
+pbd_estim the solver clear is asserted on the first edge after reset, so the
+fault never reaches an output of pbd_estim. Its former eqy setup proved that
+at the pbd_estim level, but failed on the current RTL at ``rot_d_q``,
+``rot_m_q`` and ``rot_phase_q``, which have no reset and step once on that
+edge. The estim_unit testbench now holds a second pbd_estim_rot with clear
+and start tied low, which must issue no item and no done after its own
+reset. The fault makes ``issue_q`` rise without a rotation, and the
+``issue_when_running`` assertion of pbd_estim_rot stops the run, so mutant 33
+is killed. The setup and its control c2 were removed with it.
 
 ``make mutants-equiv`` runs eqy on each survivor that has a setup in
-``dv/mutants/equiv``. The gold tree is a copy of ``rtl/`` and the gate tree
-the same copy with the mutant applied. A proof passes only when eqy reports
-every partition equivalent. Every kind of setup has a control, which runs the
+``dv/mutants/equiv``, and CI runs it after ``make mutants``. The gold tree is
+a copy of ``rtl/`` and the gate tree the same copy with the mutant applied. A
+proof passes only when eqy reports every partition equivalent, and the target
+also fails when a row of ``dv/mutants/equivalent.tsv`` has no setup or a
+setup is not listed there. Every kind of setup has a control, which runs the
 same setup on a fault that a test kills, or on a deliberate test bug of
-``dv/mutants/equiv/controls.tsv`` where no drawn fault fits. A control passes
-only when eqy reports a partition that is not equivalent, and its run stops
-there. ``make mutants-equiv`` is not part of CI, because one setup runs for
-up to an hour.
+``dv/mutants/equiv/controls.tsv`` where no drawn fault fits. These test bugs
+exist only as controls and never enter the RTL. A control passes only when
+eqy reports a partition that is not equivalent, and its run stops there.
 
 The last run of each setup is listed below. Each ran on a copy of ``rtl/`` at
 the commit named, on a shared machine, and the time is the wall time of the
@@ -790,55 +855,30 @@ eqy run with the number of eqy jobs given.
 =========== ================================ ======== ===============================
 Setup       Proof                            Commit   Result
 =========== ================================ ======== ===============================
-mutant 15   pbd_demap_core                   5e486dc  equivalent, 268 partitions,
-                                                      4 minutes
-mutant 21   pbd_demap_core                   5e486dc  equivalent, 268 partitions,
-                                                      4 minutes
-control c1  pbd_demap_core                   5e486dc  refuted at ``acc_q``
+mutant 15   pbd_demap_core                   56b2671  equivalent, 268 partitions,
+                                                      16 minutes with 2 jobs
+mutant 21   pbd_demap_core                   56b2671  equivalent, 268 partitions,
+                                                      15 minutes with 2 jobs
+control c1  pbd_demap_core                   56b2671  refuted at ``acc_q``, under
+                                                      1 minute
 mutant 22   pbd_demap, core black box        5e486dc  equivalent, 948 partitions,
                                                       24 minutes
-control 24  pbd_demap, core black box        5e486dc  refuted at ``amp_nvar_q``
-mutant 19   pbd_track_loop                   238e900  equivalent, 340 partitions,
-                                                      4 minutes with 2 jobs
-control 17  pbd_track_est                    238e900  refuted at ``valid_q`` after
-                                                      133 of 136 partitions,
-                                                      1.5 minutes with 2 jobs
-mutant 33   pbd_estim, merged reset          238e900  equivalent, 1,130 partitions,
-            partition, solver units black             14 minutes with 2 jobs
-            boxes
-control c2  same setup as mutant 33          238e900  refuted at the merged
-                                                      partition, which alone was
-                                                      run
+control 24  pbd_demap, core black box        56b2671  refuted at ``amp_nvar_q``,
+                                                      1 minute with 2 jobs
+mutant 19   pbd_track_loop                   56b2671  equivalent, 356 partitions,
+                                                      22 minutes with 2 jobs
+control 17  pbd_track_est                    56b2671  refuted at ``valid_q`` after
+                                                      135 of 136 partitions,
+                                                      7 minutes with 2 jobs
 =========== ================================ ======== ===============================
 
-The setups of mutants 15, 21 and 22 and of controls c1 and 24 ran on the
-rebuilt pbd_demap (commit 5e486dc, whose demap RTL is the current one). The
-core no longer has the packed max-log tree register, so no partition is
-merged and every partition is proved by k-induction of depth 5.
-
-Mutant 19 still sits in the saturation of the gain stage after the
-multipliers of pbd_track_loop were shared, and its setup needed no change.
-The line moved from 89 to 93, and the script takes the nearest line with the
-drawn text.
-
-Mutant 33 sets the reset value of ``load_q`` in pbd_estim_rot. That flag is
-read only by ``issue_q``, and on the first edge after reset pbd_estim is in
-``ES_IDLE``, where the solver clear is asserted and ``issue_q`` stays low, so
-no test can see the fault. A proof of pbd_estim_rot alone would fail, because
-the clear is then a free input. The setup therefore takes pbd_estim as the top,
-leaves ``load_q`` unmatched and proves ``state_q``, ``pre_clear``,
-``ctx_ready_o`` and ``issue_q`` as one partition. ``ctx_ready_o`` belongs to
-it because the clear shares its ``ES_IDLE`` decode, and a first run without it
-was refuted on a trace in which that output was a free input held low after
-reset. Control c2 sets ``load_q`` in the clear branch instead, so a spurious
-rotation starts when the clear drops. estim_unit kills it through the
-``start_when_ready`` assertion of the shared CORDIC. Control c2 was run in
-full on the first setup, where it was refuted at the merged partition after
-735 others had passed. On the final setup only the merged partition was run.
-
-Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
-pbd_estim_solve when it reads the design for the mutant 33 setup. They are
-the same in both trees and are not in the merged partition.
+Every partition is proved by k-induction of depth 5, and no partition is
+merged. The demap sources of commit ``56b2671`` are those of ``5e486dc``,
+and pbd_pkg gained only declarations that pbd_demap does not use. A rerun of
+the mutant 22 setup on ``56b2671`` was stopped for lack of time after 52 of
+its partitions, all proved. Mutant 19 still sits in the saturation of the
+gain stage of pbd_track_loop, and the script takes the line nearest the
+recorded one that holds the drawn text.
 
 6.1 Code coverage
 -----------------
@@ -1157,11 +1197,11 @@ top-level scoreboard, which checks one report per descriptor in ring order.
 CI runs ``.ci/run`` on the submitting machine, which can have as few as two
 cores, and stops a run after 120 minutes. The run must pass within 90 minutes
 on two cores and within 30 minutes on eight. ``.ci/run`` prints the wall time
-of each step (lint, test, times, coverage, elab, formal and mutants) and of
-the whole run. ``make test`` writes the wall and processor seconds of every
-build, generator and simulation into the build folder (``build.time``,
-``gen.time`` and ``run.time``), and ``make times`` lists them, slowest first,
-with their totals.
+of each step (lint, test, times, coverage, elab, formal, mutants and
+mutants-equiv) and of the whole run. ``make test`` writes the wall and
+processor seconds of every build, generator and simulation into the build
+folder (``build.time``, ``gen.time`` and ``run.time``), and ``make times``
+lists them, slowest first, with their totals.
 
 8.1 Build and run structure
 ---------------------------
@@ -1313,6 +1353,8 @@ All steps              4,583 s      76 minutes
 ====================== ============ ==========================================
 
 The two-core bound of 90 minutes is met by the sum of the steps. The run
+predates the ``make mutants-equiv`` step of CI, whose proof times are given
+in section 5 of the Pawcatuck-BDM Known Issues. The run
 was not repeated whole after the fix of ``top_ecc``, which changes one test
 and no RTL, because a second run would not have ended in the time left.
 The slowest steps of ``make test`` were the three regression seeds (406 to

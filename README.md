@@ -111,13 +111,13 @@ The sign-off checks give the results below.
 |----------------------------|----------------------------------------------------------------|------------------|
 | Line and branch coverage   | 95.5% of lines, 96.3% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
 | Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
-| Mutants                    | 23 killed, 4 proved equivalent, 2 waived, 1 open (mutant 33)   | `make mutants`   |
+| Mutants                    | 24 killed, 4 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
 These were measured by `.ci/run` on two cores at commit `664a8b9`, after a
 rerun of `top_ecc` with its corrected error plant (Pawcatuck-BDM
-Verification Plan, section 8.3). Mutant 33 was proved equivalent on earlier
-RTL, and its proof fails on the current pbd_estim_rot, as the Known Issues
-describe.
+Verification Plan, section 8.3). The mutant counts were taken later on the
+RTL of commit `56b2671`, outside `.ci/run`, as section 5 of the Known Issues
+describes.
 
 ## Synthesis
 
@@ -223,6 +223,7 @@ high in reset, which is fixed.
 | `make elab`      | Yosys elaboration with latch, loop and driver checks                  |
 | `make formal`    | SymbiYosys proofs of ordering, ownership, queues and flush progress   |
 | `make mutants`   | the one-line faults of `dv/mutants/mutants.tsv`, after `make test`    |
+| `make mutants-equiv` | eqy proofs of the survivors listed as equivalent, and their controls |
 | `make targets-full` | the full target campaigns, one simulation per Es/N0 point or detection chunk, side by side under `-j N` |
 | `make synth`     | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 | `make pnr`       | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
@@ -230,9 +231,9 @@ high in reset, which is fixed.
 | `make gate-top`  | reset test in Icarus and `top_wrap` in Verilator on the netlist of `make synth` |
 
 CI runs `.ci/run`, which installs the Python packages and ccache and runs
-`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
-`make mutants` with as many jobs as `nproc` gives, printing the wall time of
-each step.
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal`,
+`make mutants` and `make mutants-equiv` with as many jobs as `nproc` gives,
+printing the wall time of each step.
 Build output goes to `build/`. `make synth`, `make pnr`, `make gate` and
 `make gate-top` are release targets outside CI.
 
