@@ -220,6 +220,9 @@ def run(jobs, passing_file, ids):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
+    if not rows or (ids and len(rows) != len(ids)):
+        print(f"mutants: {len(rows)} rows found for the {len(ids) or 'whole'} asked for")
+        return 1
     passing = set()
     if passing_file and Path(passing_file).exists():
         passing = {line.split()[0] for line in Path(passing_file).read_text().splitlines() if line.strip()}
