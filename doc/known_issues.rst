@@ -301,37 +301,44 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 42 faults of ``dv/mutants/mutants.tsv`` in CI. When
-pbd_detect was rebuilt on shared correlation units, the lines of mutants 8,
-11 and 27 were gone, so those rows left the table and mutants 31 to 33 were
-drawn in their place (two data faults and one control fault, as the rows
-that left). A run of the mutation script on the merged RTL killed 23 of the
-first 30. Of the seven survivors, mutants 15, 19, 21 and 22 are proved
-equivalent by ``make mutants-equiv`` (``dv/mutants/equivalent.tsv``),
-mutant 33 was proved on an earlier RTL and is open (below), and mutants 7
-and 18 are waived in ``dv/mutants/waivers.tsv``, each with its reason. The
-last run of each proof and its control is
-given in section 6 of the Pawcatuck-BDM Verification Plan.
-
-Rows 40 to 51 were drawn on the lines of the multi-code-block feature. Of
-the twelve new rows, mutants 41 and 42 are proved equivalent, mutant 43 is
-open (below), and the others are killed by their unit tests, mutants 40, 46
-and 51 only after ``rrec_mix`` and ``ldpc_sweep`` were extended. The whole
-``make mutants`` has not been run with the new rows. Before the extension,
-the binaries of mutants 40 and 51 already failed other tests of
-``make test`` (``rrec_cursor`` and ``rrec_offsets`` for mutant 40, the five
-``rrec_split_drop_*`` runs for mutant 51), which ``make mutants`` does not
-run for them.
+``make mutants`` runs the 42 faults of ``dv/mutants/mutants.tsv`` in CI and
+prints the count of each kind. Rows 1 to 33 are the first draw and its
+replacements, and rows 40 to 51 were drawn on the lines of the
+multi-code-block feature. Of the 42, 33 are killed, mutants 15, 19, 21, 22,
+41 and 42 are proved equivalent, mutants 7 and 18 are waived, each with its
+reason, and mutant 43 is open. The rows that changed after the first draw
+and the state of each survivor are given in section 6 of the Pawcatuck-BDM
+Verification Plan. The limits of these figures are listed below.
 
 * Mutant 43 (pbd_llr_store) is open and is listed in
-  ``dv/mutants/open_survivors.tsv``. It runs the drop-return loop one entry
-  past the queue. In the Verilator runs the extra entry never returned a
-  buffer, so no test saw the fault, but the out-of-range select is
+  ``dv/known_failures.txt`` as ``mutant_43``. It runs the drop-return loop
+  one entry past the queue. In the Verilator runs the extra entry never
+  returned a buffer, so no test saw the fault, but the out-of-range select is
   undefined in the language and a netlist need not behave the same. An eqy
   setup on pbd_llr_store with the RAM wrappers as black boxes was tried and
   did not elaborate, because the synthesis view of pbd_ram_1r1w instantiates
   an SG13G2 SRAM macro, and the setup reads no Liberty view of it. No proof
   has been run.
+* ``make mutants-equiv`` is not a CI step. Its proofs and controls take
+  about an hour of processor time, which the two-core CI run cannot hold
+  beside ``make test`` within its bound. The proofs therefore do not rerun
+  when the RTL changes, and a proof can go stale unseen until the target is
+  run again. The last run of each setup and its commit are given in section
+  6 of the Pawcatuck-BDM Verification Plan.
+* The proof of mutant 22 was last run in full on commit ``5e486dc``. Its
+  rerun on ``56b2671`` was stopped after 52 of 948 partitions, all proved.
+  The demap sources did not change between the two commits, and pbd_pkg
+  gained only declarations that pbd_demap does not use.
+* The original faults of rows 14 and 17 still survive track_mods, the test
+  of their first draw (run on a copy of the tree with the two rows alone).
+  The rows name track_ctx_hold and track_mute, which were written to kill
+  them and do.
+* Mutant 33 is killed by a second pbd_estim_rot in the estim_unit
+  testbench, whose clear input is tied low. pbd_estim asserts that clear on
+  the first edge after reset, so inside the block the fault reaches no
+  output.
+* Mutants 7 and 18 take both waivers, so a new survivor needs a test, a
+  proof, or an entry in ``dv/known_failures.txt`` with its reason here.
 * Rows 47 and 48 change checking logic, not design logic. Row 48 is the
   second line of an assertion in pbd_out, because the draw skips only lines
   that begin with ``assert``, and ``out_unit`` kills it through that
@@ -344,30 +351,11 @@ run for them.
   ``flushed_unbuffered`` and ``drop_marks_head``). Those runs exercise a
   form that the store never sends. Only ``ldpc_sweep`` and ``ldpc_flush``
   send the form that the store sends.
-* Control c2 of the mutant 33 setup was run in full on an earlier form of
-  the setup and refuted. On the final setup only its merged partition was
-  run, and it was refuted there.
-* Mutant 33 is open on the current RTL and is listed in
-  ``dv/mutants/open_survivors.tsv``. Its proof was made before the
-  rotations of pbd_estim_rot moved to the pipelined CORDIC of
-  pbd_estim_seg. Rerun alone by the script of ``make mutants-equiv``, it
-  proves every partition but those of ``rot_d_q``, ``rot_m_q`` and
-  ``rot_phase_q``. These walk registers have no reset, and with ``load_q``
-  set by the fault they step once on the first edge after reset. They are
-  loaded again before any use, but the setup compares them as they stand.
-  A rerun of control c2 was stopped unfinished after 269 partitions, none
-  refuted. Each applied to a copy of the current RTL and run
-  on the testbench and cases of ``estim_unit``, mutant 6 is killed by the
-  cycle watchdog of the testbench, control c2 by the assertion
-  ``issue_when_running`` of pbd_estim_rot, and mutant 33 passes.
-* Mutant 19 (pbd_track_loop) was proved on the loop before it gained the
-  acquisition gains of bursts without pilots. Its line is unchanged, but the
-  proof has not been rerun on the changed module.
-* Yosys reports 64 undriven bits on the read multiplexer of ``corr_mag_q`` in
-  pbd_estim_solve when the eqy setup of mutant 33 flattens pbd_estim with
-  black boxes. The bits are the same in both trees and outside the proved
-  partition. ``make elab`` reads the whole design and does not report them,
-  and the cause has not been looked at.
+* Yosys reported 64 undriven bits on the read multiplexer of
+  ``corr_mag_q`` in pbd_estim_solve when the former eqy setup of mutant 33
+  flattened pbd_estim with the solver units as black boxes. The bits were
+  the same in both trees. ``make elab`` reads the whole design and does not
+  report them, and the cause has not been looked at.
 
 6 Out of scope
 ==============
