@@ -12,7 +12,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "gen"))
 from pbd_gen import (KIND_NONE, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, PILOT, PILOT_FIRST, PILOT_PERIOD,  # noqa: E402
-                     PREAMBLE, QM, UW, UW_LEN, _load_basegraph, crc24a)
+                     PREAMBLE, QM, UW, UW_LEN, _load_basegraph, block_lengths, crc24a, crc24b, segment)
 
 # ----------------------------------------------------------------------------
 # Settings
@@ -434,20 +434,35 @@ def demodulate(y, slot, settings):
 # Rate recovery
 # ----------------------------------------------------------------------------
 
-def recover(llr, slot):
+def code_blocks(slot, data_count):
+    """Known bits of block 0 and E_r of every block, from A, G and the base graph."""
+    qm = QM[slot.modulation]
+    blocks, kprime, known = segment(slot.a_bits + 24, slot.bg2)
+    e_blocks, _ = block_lengths(qm * data_count, qm, blocks)
+    if kprime != slot.kprime or e_blocks[0] != slot.e:
+        raise ValueError("slot {}: K' {} and E_0 {} of the plan, {} and {} from the segmentation".format(
+            slot.index, slot.kprime, slot.e, kprime, e_blocks[0]))
+    return known, e_blocks
+
+
+def recover(llr, slot, e_len, known=0):
     z = slot.zc
     qm = QM[slot.modulation]
     columns = 52 if slot.bg2 else 68
     k = (10 if slot.bg2 else 22) * z
     ncb = (50 if slot.bg2 else 66) * z
-    e = llr.reshape(slot.e // qm, qm).T.ravel()
+    e = llr.reshape(e_len // qm, qm).T.ravel()
     filler = np.arange(slot.kprime - 2 * z, k - 2 * z)
     valid = np.setdiff1d(np.arange(ncb), filler)
     d = np.zeros(ncb)
-    positions = valid[np.arange(slot.e) % len(valid)]
+    positions = valid[np.arange(e_len) % len(valid)]
     np.add.at(d, positions, e)
     d[filler] = FILLER_LLR
-    return np.concatenate([np.zeros(PUNCT_COLS * z), d, np.zeros((columns - PUNCT_COLS) * z - ncb)])
+    app = np.concatenate([np.zeros(PUNCT_COLS * z), d, np.zeros((columns - PUNCT_COLS) * z - ncb)])
+
+    # known bits of block 0 sit in the punctured columns
+    app[:known] = FILLER_LLR
+    return app
 
 
 # ----------------------------------------------------------------------------
@@ -615,6 +630,48 @@ class Outcome:
     uw_errors: int = 0
     payload_match: bool = False
     bit_errors: int = -1
+    blocks: int = 1
+    blocks_failed: int = 0
+
+
+@dataclass
+class BlockResult:
+    hard: np.ndarray
+    syndrome: bool
+    iterations: int
+
+
+def judge(result, known, decoded):
+    """Outcome of a decoded burst from its code blocks (interface specification, section 6.6)."""
+    slot = result.slot
+    kprime = slot.kprime
+    if len(decoded) == 1:
+        c = decoded[0].hard[:kprime]
+        payload = c[:slot.a_bits]
+        crc_ok = not np.any(crc24a(payload) != c[slot.a_bits:])
+        syndrome_ok = decoded[0].syndrome
+        failed = int(not (syndrome_ok and crc_ok))
+    else:
+        parts = []
+        failed = 0
+        crc_ok = True
+        for r, block in enumerate(decoded):
+            c = block.hard[:kprime]
+            block_crc = not np.any(crc24b(c[:kprime - 24]) != c[kprime - 24:])
+            crc_ok &= block_crc
+            failed += not (block.syndrome and block_crc)
+            parts.append(c[(known if r == 0 else 0):kprime - 24])
+        u = np.concatenate(parts)
+        payload = u[:slot.a_bits]
+        crc_ok &= not np.any(crc24a(payload) != u[slot.a_bits:])
+        syndrome_ok = all(block.syndrome for block in decoded)
+    result.outcome = "GOOD" if syndrome_ok and crc_ok else "BAD"
+    result.iterations = max(block.iterations for block in decoded)
+    result.blocks = len(decoded)
+    result.blocks_failed = failed
+    sent = payload_bits(slot.payload, slot.a_bits)
+    result.bit_errors = int(np.sum(payload != sent))
+    result.payload_match = result.bit_errors == 0
 
 
 def run_scenario(folder, settings, tags=None):
@@ -622,6 +679,7 @@ def run_scenario(folder, settings, tags=None):
     y = matched_filter(samples, coef_sets[settings.mf_sel])
     outcomes = []
     pending = {}
+    decoded = {}
     for slot in slots:
         if tags is not None and slot.user_tag not in tags:
             continue
@@ -634,24 +692,26 @@ def run_scenario(folder, settings, tags=None):
             result.timing = demod.timing
             result.freq = demod.freq
             result.uw_errors = demod.uw_errors
+            known, e_blocks = code_blocks(slot, len(demod.llr) // QM[slot.modulation])
+            decoded[slot.index] = (result, known, [None] * len(e_blocks))
+
+            # block r takes the next E_r LLRs of the burst
             key = (slot.bg2, slot.zc, slot.layers)
-            pending.setdefault(key, []).append((result, recover(demod.llr, slot)))
+            first = 0
+            for r, e_len in enumerate(e_blocks):
+                app = recover(demod.llr[first:first + e_len], slot, e_len, known if r == 0 else 0)
+                pending.setdefault(key, []).append((slot.index, r, app))
+                first += e_len
         outcomes.append(result)
 
     for (bg2, z, layers), items in pending.items():
         for first in range(0, len(items), 64):
             chunk = items[first:first + 64]
-            hard, syndrome, iterations = decode(np.array([a for _, a in chunk]), bg2, z, layers, settings)
-            for n, (result, _) in enumerate(chunk):
-                slot = result.slot
-                c = hard[n, :slot.kprime]
-                crc_ok = not np.any(crc24a(c[:slot.a_bits]) != c[slot.a_bits:])
-                good = bool(syndrome[n]) and crc_ok
-                result.outcome = "GOOD" if good else "BAD"
-                result.iterations = int(iterations[n])
-                sent = payload_bits(slot.payload, slot.a_bits)
-                result.bit_errors = int(np.sum(c[:slot.a_bits] != sent))
-                result.payload_match = result.bit_errors == 0
+            hard, syndrome, iterations = decode(np.array([a for _, _, a in chunk]), bg2, z, layers, settings)
+            for n, (index, r, _) in enumerate(chunk):
+                decoded[index][2][r] = BlockResult(hard[n], bool(syndrome[n]), int(iterations[n]))
+    for result, known, blocks in decoded.values():
+        judge(result, known, blocks)
     return outcomes
 
 
@@ -661,7 +721,8 @@ def format_outcome(result):
             "timing {:.3f} freq {:.6f} uw {} bit_errors {} match {}").format(
                 slot.user_tag, slot.group, slot.kind, slot.esn0_db, result.outcome, result.esn0_db,
                 result.iterations, result.peak, result.timing, result.freq, result.uw_errors,
-                result.bit_errors, int(result.payload_match))
+                result.bit_errors, int(result.payload_match)) + (
+                    " blocks {} failed {}".format(result.blocks, result.blocks_failed) if result.blocks > 1 else "")
 
 
 def main():
