@@ -453,12 +453,20 @@ CODE_APSK_34 = (MOD_16APSK, 1, 1, 2592)
 CODE_QPSK_15 = (MOD_QPSK, 3, 1, 322)
 CODE_QPSK_12 = (MOD_QPSK, 1, 1, 800)
 
+# Five code blocks of base graph 1 at Zc = 112 in a 4,096-symbol burst, at the
+# code rate of CODE_APSK_34. Rate 3/4 exactly would give K' = 2,285 and Zc = 104,
+# for which the encoder cannot make a base-graph-1 code word.
+CODE_APSK_34_MCB = (MOD_16APSK, 1, 1, 11384)
+MCB_NSYM         = 4096
+PAY_SLOT_2048    = 2
+
 # 10% burst error points of the float receiver (1,000 symbols, pilots on, 1%
 # offset for the loss codes and 2% for rate 1/5), measured before any RTL run.
 # The loss grid runs from 0.4 dB below to 0.8 dB above them in 0.2 dB steps.
 FLOAT_10PCT_QPSK_13 = 0.5
 FLOAT_10PCT_APSK_34 = 11.2
 FLOAT_10PCT_QPSK_15 = -1.3
+FLOAT_10PCT_APSK_34_MCB = 11.8
 
 ESN0_POINTS = (0.0, 2.5, 5.0, 7.5, 10.0, 12.5, 15.0)
 
@@ -477,11 +485,11 @@ def shuffled(rng, slots, guard=TARGET_GUARD):
     return slots
 
 
-def target_loss(rng, code, centre, per_point):
+def target_loss(rng, code, centre, per_point, nsym=1000, pay_slot=0):
     points = [round(centre + 0.2 * n, 2) for n in range(-2, 5)]
-    slots = [target_burst(rng, code, esn0, 0.01 * rng.choice((-1, 1)), group=p)
+    slots = [target_burst(rng, code, esn0, 0.01 * rng.choice((-1, 1)), group=p, nsym=nsym)
              for p, esn0 in enumerate(points) for _ in range(per_point)]
-    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0])
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0], pay_slot=pay_slot)
 
 
 # Burst starts are drawn over the whole timing window of plus or minus 8 symbols
@@ -525,6 +533,10 @@ SCENARIOS.update(
     target_loss_apsk=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 20),
     target_loss_qpsk_full=lambda rng: target_loss(rng, CODE_QPSK_13, FLOAT_10PCT_QPSK_13, 300),
     target_loss_apsk_full=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 300),
+    target_loss_mcb=lambda rng: target_loss(rng, CODE_APSK_34_MCB, FLOAT_10PCT_APSK_34_MCB, 12, MCB_NSYM,
+                                            PAY_SLOT_2048),
+    target_loss_mcb_full=lambda rng: target_loss(rng, CODE_APSK_34_MCB, FLOAT_10PCT_APSK_34_MCB, 300, MCB_NSYM,
+                                                 PAY_SLOT_2048),
     target_detect=lambda rng: target_detect(rng, 60, 200),
     target_detect_full=lambda rng: target_detect(rng, 500, 2000),
     target_throughput=target_throughput,

@@ -1012,6 +1012,7 @@ class pbd_tests;
     int unsigned posted  = 0;
     int unsigned printed = 0;
     error_limit = total * 8 + 20;
+    e.ctrl.pay_slot = plan.pay_slot;
     e.port.set_backpressure(90, 4);
     bring_up(e, set, 1);
     e.chan.running = 1;
@@ -1091,7 +1092,8 @@ class pbd_tests;
       "window":         window_test();
       "corner_offset":  corner_offset_test();
       "regress":        regress_test();
-      "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full":
+      "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full",
+      "target_loss_mcb", "target_loss_mcb_full":
         target_loss();
       "target_detect", "target_detect_full": target_detect();
       "target_throughput":                   target_throughput();

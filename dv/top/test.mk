@@ -183,6 +183,11 @@ run-target_throughput: run-top_target_throughput
 	@$(PYTHON) $(TARGET_DIR)/target_throughput.py --name target_throughput --gen $(BUILD)/gen/target_throughput \
 	  --run $(BUILD)/top_target_throughput --result $(BUILD)/results/target_throughput || true
 
+# Loss on a multi-block code, five code blocks in every 4,096-symbol burst and
+# about 51,000 cycles per slot
+TESTS += top_target_loss_mcb target_loss_mcb
+$(eval $(call target_split,target_loss_mcb,esn0,7,1000000,target_loss.py))
+
 # Full forms, outside make test, one simulation of about 7 minutes per
 # Es/N0 point (3 minutes per detection chunk and Es/N0 bias point)
 $(eval $(call target_split,target_loss_qpsk_full,esn0,7,4600000,target_loss.py))
@@ -190,6 +195,9 @@ $(eval $(call target_split,target_loss_apsk_full,esn0,7,4600000,target_loss.py))
 $(eval $(call target_split,target_detect_full,chunk,7,2300000,target_detect.py))
 $(eval $(call target_split,target_esn0_full,esn0,7,1900000,target_esn0.py))
 
+# About half an hour per Es/N0 point for the multi-block loss campaign
+$(eval $(call target_split,target_loss_mcb_full,esn0,7,19000000,target_loss.py))
+
 .PHONY: targets-full
 targets-full: run-target_loss_qpsk_full run-target_loss_apsk_full run-target_detect_full run-target_esn0_full \
-              run-target_throughput
+              run-target_loss_mcb_full run-target_throughput
