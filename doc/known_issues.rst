@@ -50,6 +50,12 @@ figures carry more statistical noise. The full campaigns are run by
   +0.74 dB on the same bursts (``make float-target_esn0``), so the bias comes
   from the bursts that detection keeps rather than from the estimators.
   Bursts that must report Es/N0 down to 0 dB use the longer preambles.
+* The implementation loss on a multi-block code (4,096-symbol 16APSK bursts
+  with five code blocks each, same 0.4 dB rule) is measured only in its
+  reduced form of 12 bursts per point, where the loss is 0.37 dB at seed 1
+  (``make run-target_loss_mcb``), close to the limit. The full form with 300
+  bursts per point (``make run-target_loss_mcb_full``) needs about 3.3 hours
+  of simulation and has not been run.
 
 3 Sign-off targets
 ==================

@@ -725,6 +725,26 @@ Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_es
                    P = 64 and 128, P = 32 listed only
 ================== ======================================== ================================== =================
 
+The implementation loss is also measured on a multi-block code, held to the
+same 0.4 dB rule although no requirement names it. Its bursts are 4,096
+symbols of 16APSK with 1% carrier offset, at the code rate of the 16APSK loss
+code, and each carries five code blocks of base graph 1 (section 3.4). The
+reduced form runs in ``make test`` with 12 bursts per point in 0.2 dB steps,
+and the full form with 300 bursts per point in ``make targets-full``. Their
+results are listed below.
+
+================================== ================================================ =============
+Make target                        Result                                           Status
+================================== ================================================ =============
+``make run-target_loss_mcb``       loss 0.37 dB (RTL at 11.95 dB, floating-point    met at seed 1
+                                   receiver at 11.58 dB)
+``make run-target_loss_mcb_full``  not run                                          unmeasured
+================================== ================================================ =============
+
+The full form needs about 3.3 hours of simulation and 50 minutes of stimulus
+generation, and it has not been run, so the multi-block loss has no figure at
+300 bursts per point.
+
 The throughput campaign has one form, which is the full one and also runs in
 ``make test``. ``make float-<test>`` runs the floating-point receiver alone
 on a campaign's stimulus. The figures and the runs behind each status are

@@ -184,7 +184,7 @@ run-target_throughput: run-top_target_throughput
 	  --run $(BUILD)/top_target_throughput --result $(BUILD)/results/target_throughput || true
 
 # Loss on a multi-block code, five code blocks in every 4,096-symbol burst and
-# about 51,000 cycles per slot
+# about 48,000 cycles per slot
 TESTS += top_target_loss_mcb target_loss_mcb
 $(eval $(call target_split,target_loss_mcb,esn0,7,1000000,target_loss.py))
 
