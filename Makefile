@@ -92,7 +92,7 @@ all: lint test elab
 
 # The longest runs start first, so that the short unit tests fill the cores
 # at the end of the run instead of one long top-level run
-SLOW_FIRST := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk \
+SLOW_FIRST := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk top_target_loss_mcb \
               top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
 
 test:
