@@ -1672,7 +1672,45 @@ global-route capacity adjustment of Metal2 and Metal3, so that wires move to
 Metal4 and Metal5, and places with less density. The places of the
 violations have not been classified.
 
-7.6 Reduced pbd_ldpc
+7.6 Global-route failure of pbd_ingest
+--------------------------------------
+
+The first run of ``make pnr-pbd_ingest`` that reached its end (commit
+``56b2671``, ``NUM_CORES=2`` beside a second flow) stopped in global
+routing with GRT-0116. The total overflow was 12,912 (Metal2 3,966, Metal3
+3,925, Metal4 3,754, Metal5 1,267) at an average usage of 17.6%. The 11,907
+entries of its congestion report were classified against the failed
+database, as listed below. The report gives no layer, so a horizontal entry
+stands for Metal3 and Metal5 and a vertical one for Metal2 and Metal4.
+
+================================ ========= ======== ======== ========
+Place                            Direction Capacity Entries  Overflow
+================================ ========= ======== ======== ========
+Over an SRAM bank                H         0        4,484    4,839
+Over an SRAM bank                H         1 to 6   50       67
+Over an SRAM bank                V         0        7,165    7,705
+Gap of 62 um between the banks   H         11 to 14 186      279
+Lower edge row of bank 0         V         0        21       21
+Left of the banks                H         0        1        1
+Near IO pins                     any       any      0        0
+Power straps outside the banks   any       any      0        0
+Standard cells elsewhere         any       any      0        0
+================================ ========= ======== ======== ========
+
+The SRAM obstructions cover Metal2 to Metal4, and the router also closes
+Metal5 above a macro whose highest obstructed layer is Metal4, so a bank
+footprint has no track on any routing layer. Both banks stood at the left
+core edge with their pins down. The 82 connected pins of bank 1 faced the
+62 um gap between the banks, where placement put 1,614 cells, and 221 nets
+had to leave that gap across a bank. The 40 um macro halo never applied,
+because the macros are placed by script before the macro placer, which
+skips fixed macros. The capacity adjustment of 0.5 is not the cause, since
+the bank footprints have no capacity before any derating. Bank 0 is now
+mirrored, so the pins of both banks face one band of about 542 um between
+them that opens onto the free strip at the right, and no net needs to cross
+a bank. This floorplan has not been run yet.
+
+7.7 Reduced pbd_ldpc
 --------------------
 
 pbd_ldpc (198,547 cells in section 6) is past the size that the flow lays

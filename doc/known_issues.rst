@@ -97,9 +97,14 @@ The sign-off targets below exist but are not met, or run with limits.
   value, where the insertion is about 0.7 ns. The fast-corner hold check of
   input paths is therefore optimistic by up to 0.6 ns, and holds only if the
   chip keeps the skew between neighbouring units within that.
+* ``make pnr-pbd_ingest`` stopped in global routing with an overflow of
+  12,912, all over or beside its two SRAM banks, whose footprints have no
+  routing track (Pawcatuck-BDM Design Description, section 7.6). The banks
+  have been placed again with their pins facing each other, and that
+  floorplan has not been run.
 * The flow synthesizes pbd_plan to 70,974 cells, above the 40,000 cells up to
   which the requirements accept a full-size layout, and pbd_ldpc has no
-  reduced build yet. Its reduction (16 lanes) is described in section 7.6 of
+  reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
   the Pawcatuck-BDM Design Description.
 * ``make gate`` passes on the routed netlists of pbd_ctrl and pbd_out and on
   the flow's synthesized netlists of pbd_ingest and pbd_plan, from commit

@@ -57,7 +57,8 @@ export REMOVE_ABC_BUFFERS = 1
 
 # The power ring needs a core of at least 100 um and 20 um between core and
 # die edge. Utilization counts the macros, so pbd_ingest gets a fixed die in
-# which its two 8,192-word banks (1,520 by 618 um each) are stacked.
+# which its two 8,192-word banks (1,520 by 618 um each) sit one above the
+# other with their pins facing each other.
 ifeq ($(DESIGN_NAME),pbd_ingest)
 export DIE_AREA            = 0 0 1900 1900
 export CORE_AREA           = 20 20 1880 1880
