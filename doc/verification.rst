@@ -646,9 +646,7 @@ payload of every good report in the payload slot set by ``PAY_SLOT``. A burst
 with one block sent as random bits must be BAD with ``cb_failed`` 1, run the
 iteration limit, and still carry the bits of every other block in its
 payload. A dropped or flushed multi-block burst may leave blocks already
-written in its slot. The testbench localparam ``MULTI_BLOCK_RTL`` selects the
-release 1.0 interface (report word 3 with the copy of A, ``PAY_SLOT``
-unmapped, more than one block rejected as unsupported) or the multi-block one.
+written in its slot.
 
 The tests are listed below. All run at 8 Msym/s with the 2,048-byte payload
 slot.

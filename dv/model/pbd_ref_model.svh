@@ -226,7 +226,7 @@ class pbd_ref_model;
     if (resp != AXI_RESP_OKAY) return;
     case (addr)
       REG_CTRL:          enabled = data[0];
-      PAY_SLOT_ADDR:     pay_slot = data[1:0];
+      REG_PAY_SLOT:      pay_slot = data[1:0];
       REG_SH_MF_SEL:     shadow.mf_sel = data[1:0];
       REG_SH_COLL_RATIO: shadow.coll_ratio = data[15:0];
       REG_SH_UW_THR:     shadow.uw_thr = data[4:0];
@@ -309,7 +309,7 @@ class pbd_ref_model;
           wrap48(written - prev_end) < (64'd1 << 47)) begin
         prev_end_valid = 0;
       end
-      if (!exp.par.supported || (!MULTI_BLOCK_RTL && exp.par.cb > 1)) exp.reason = RSN_UNSUPPORTED;
+      if (!exp.par.supported) exp.reason = RSN_UNSUPPORTED;
       else if (behind > SBUF_DEPTH - LATE_MARGIN && behind < (64'd1 << 47)) exp.reason = RSN_LATE;
       else if (prev_end_valid && wrap48(desc.start - prev_end) >= (64'd1 << 47)) exp.reason = RSN_OVERLAP;
       if (exp.reason == RSN_NONE) begin
@@ -330,7 +330,7 @@ class pbd_ref_model;
   // Payload words of the next report owed, from the A of its descriptor
   function int unsigned payload_words();
     if (expected.size() == 0) return 0;
-    return (desc_a_bits(expected[0].desc) + 63) / 64;
+    return (expected[0].desc.a_bits + 63) / 64;
   endfunction
 
   function pbd_outcome_e outcome_of(pbd_reason_e reason);
@@ -349,12 +349,10 @@ class pbd_ref_model;
   endfunction
 
   function void on_report(int unsigned slot, pbd_report_t report, logic [63:0] payload[$], bit written);
-    pbd_expect    exp;
-    report_tail_t tail;
-    bit           decoded;
-    bit           burst;
+    pbd_expect exp;
+    bit        decoded;
+    bit        burst;
 
-    tail = report_tail(report);
     reports++;
     outcome_count[report.outcome]++;
     tally[CNT_REPORTS]++;
@@ -390,13 +388,10 @@ class pbd_ref_model;
       if (report.start != exp.desc.start) mismatch(exp, "start", exp.desc.start, report.start);
       if (report.user_tag != exp.desc.user_tag) mismatch(exp, "user_tag", exp.desc.user_tag, report.user_tag);
       if (report.superframe != exp.desc.superframe) mismatch(exp, "superframe", exp.desc.superframe, report.superframe);
-      if (!MULTI_BLOCK_RTL && tail.a_bits != desc_a_bits(exp.desc) % 4096) begin
-        mismatch(exp, "a_bits (12-bit copy)", desc_a_bits(exp.desc) % 4096, tail.a_bits);
-      end
       if (report.modulation != exp.desc.modulation) mismatch(exp, "modulation", exp.desc.modulation, report.modulation);
     end
-    if (tail.rsvd3 != 0) mismatch(exp, "reserved bits", 0, tail.rsvd3);
-    if (MULTI_BLOCK_RTL) block_fields(exp, report, tail);
+    if (report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, report.rsvd3);
+    block_fields(exp, report);
 
     // invariant: good means syndrome, CRC and the payload all right
     if (report.outcome == OUT_GOOD || report.payload_good) begin
@@ -449,7 +444,7 @@ class pbd_ref_model;
         if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) mismatch(exp, "outcome (decoded)", OUT_BAD, report.outcome);
         if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
       end else if (burst && exp.slot.fail_block >= 0 && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
-        failed_block(exp, report, tail, payload);
+        failed_block(exp, report, payload);
       end else if (burst && exp.slot.esn0_q8 >= good_min_esn0_q8) begin
         if (report.outcome != OUT_GOOD) mismatch(exp, "outcome", OUT_GOOD, report.outcome);
         if (report.reason != RSN_NONE) mismatch(exp, "reason", RSN_NONE, report.reason);
@@ -492,18 +487,18 @@ class pbd_ref_model;
 
   // Block count and failed blocks of report word 3. Both are undefined for a
   // dropped or flushed slot.
-  function void block_fields(pbd_expect exp, pbd_report_t report, report_tail_t tail);
+  function void block_fields(pbd_expect exp, pbd_report_t report);
     if (report.outcome inside {OUT_REJECTED, OUT_NOT_DETECTED}) begin
-      if (tail.cb_failed != 0) mismatch(exp, "cb_failed of a slot without a decode", 0, tail.cb_failed);
+      if (report.cb_failed != 0) mismatch(exp, "cb_failed of a slot without a decode", 0, report.cb_failed);
       return;
     end
     if (!(report.outcome inside {OUT_GOOD, OUT_BAD})) return;
-    if (tail.cb_last != exp.par.cb - 1) mismatch(exp, "cb_last", exp.par.cb - 1, tail.cb_last);
-    if (tail.cb_failed > exp.par.cb) mismatch(exp, "cb_failed above the block count", exp.par.cb, tail.cb_failed);
-    if (report.syndrome_ok && report.crc_ok && tail.cb_failed != 0) begin
-      mismatch(exp, "cb_failed with syndrome and CRC good", 0, tail.cb_failed);
+    if (report.cb_last != exp.par.cb - 1) mismatch(exp, "cb_last", exp.par.cb - 1, report.cb_last);
+    if (report.cb_failed > exp.par.cb) mismatch(exp, "cb_failed above the block count", exp.par.cb, report.cb_failed);
+    if (report.syndrome_ok && report.crc_ok && report.cb_failed != 0) begin
+      mismatch(exp, "cb_failed with syndrome and CRC good", 0, report.cb_failed);
     end
-    if (tail.cb_failed == 0 && !report.syndrome_ok) mismatch(exp, "syndrome_ok with no failed block", 1, 0);
+    if (report.cb_failed == 0 && !report.syndrome_ok) mismatch(exp, "syndrome_ok with no failed block", 1, 0);
   endfunction
 
   // Bit i of a packed payload, bit 0 first
@@ -519,7 +514,7 @@ class pbd_ref_model;
 
   // One block was sent as random bits. It alone can fail, so the decode is
   // bad, and the blocks around it must still land in the slot.
-  function void failed_block(pbd_expect exp, pbd_report_t report, report_tail_t tail, logic [63:0] payload[$]);
+  function void failed_block(pbd_expect exp, pbd_report_t report, logic [63:0] payload[$]);
     int unsigned first;
     int unsigned last;
     int unsigned wrong;
@@ -529,14 +524,14 @@ class pbd_ref_model;
       mismatch(exp, "{payload_good,crc_ok,syndrome_ok} (one block sent as random bits)", 0,
                {report.payload_good, report.crc_ok, report.syndrome_ok});
     end
-    if (MULTI_BLOCK_RTL && tail.cb_failed != 1) mismatch(exp, "cb_failed", 1, tail.cb_failed);
+    if (report.cb_failed != 1) mismatch(exp, "cb_failed", 1, report.cb_failed);
     if (!report.esn0_valid) mismatch(exp, "esn0_valid", 1, 0);
     if (report.iterations != max_iter_of(exp.set)) mismatch(exp, "iterations", max_iter_of(exp.set), report.iterations);
     if (report.outcome != OUT_BAD || payload.size() != exp.slot.payload.size()) return;
     for (int unsigned block = 0; block < exp.par.cb; block++) begin
       if (int'(block) == exp.slot.fail_block) continue;
       block_span(exp.par, block, first, last);
-      if (last > desc_a_bits(exp.desc)) last = desc_a_bits(exp.desc);
+      if (last > exp.desc.a_bits) last = exp.desc.a_bits;
       wrong = 0;
       for (int unsigned i = first; i < last; i++) begin
         if (payload_bit(payload, i) !== payload_bit(exp.slot.payload, i)) wrong++;

@@ -230,7 +230,7 @@ class pbd_cover_mon;
       REG_RING_SIZE: ring_size = data == 0 ? 1 : data;
       REG_PAY_BASE_LO: pay_base[31:0] = data;
       REG_PAY_BASE_HI: pay_base[63:32] = data;
-      PAY_SLOT_ADDR: slot_bytes = pay_slot_bytes(data[1:0]);
+      REG_PAY_SLOT: slot_bytes = pay_slot_bytes(data[1:0]);
       REG_RPT_CONS: begin
         if (seen_full && data[15:0] != 16'(consumer)) begin
           report_ring.sample(RING_FREED);

@@ -254,7 +254,7 @@ class pbd_ctrl_model;
     drv.write_ok(REG_PAY_BASE_LO, pay_base[31:0]);
     drv.write_ok(REG_PAY_BASE_HI, 32'(pay_base >> 32));
     drv.write_ok(REG_RING_SIZE, ring_size);
-    if (pay_slot != 0 || MULTI_BLOCK_RTL) drv.write_ok(PAY_SLOT_ADDR, pay_slot);
+    drv.write_ok(REG_PAY_SLOT, pay_slot);
     for (int s = 0; s < int'(MF_SETS); s++) begin
       for (int t = 0; t < int'(MF_UNIQUE); t++) begin
         drv.write_ok(REG_MF_COEF_BASE + 12'(128 * s + 4 * t), {16'h0, plan.mf_coef[s][t]});

@@ -186,7 +186,7 @@ class pbd_monitor;
         ring_size = data == 0 ? 1 : data;
         ref_model.ring_size_seen = ring_size;
       end
-      PAY_SLOT_ADDR:    slot_bytes       = pay_slot_bytes(data[1:0]);
+      REG_PAY_SLOT:     slot_bytes       = pay_slot_bytes(data[1:0]);
       default: ;
     endcase
   endfunction

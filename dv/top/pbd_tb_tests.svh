@@ -328,16 +328,11 @@ class pbd_tests;
       expect_write(e, unmapped[n], 32'hFFFF_FFFF, AXI_RESP_SLVERR);
     end
 
-    // payload slot size, unmapped in the release 1.0 interface
-    if (MULTI_BLOCK_RTL) begin
-      expect_read(e, PAY_SLOT_ADDR, 0, '1);
-      expect_write(e, PAY_SLOT_ADDR, 32'h3, AXI_RESP_OKAY);
-      expect_read(e, PAY_SLOT_ADDR, 32'h3, '1);
-      expect_write(e, PAY_SLOT_ADDR, 32'h0, AXI_RESP_OKAY);
-    end else begin
-      expect_read(e, PAY_SLOT_ADDR, 0, '1, AXI_RESP_SLVERR);
-      expect_write(e, PAY_SLOT_ADDR, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
-    end
+    // payload slot size, code 3 reads back
+    expect_read(e, REG_PAY_SLOT, 0, '1);
+    expect_write(e, REG_PAY_SLOT, 32'h3, AXI_RESP_OKAY);
+    expect_read(e, REG_PAY_SLOT, 32'h3, '1);
+    expect_write(e, REG_PAY_SLOT, 32'h0, AXI_RESP_OKAY);
 
     // read-only registers ignore writes
     expect_write(e, REG_ID, 32'h0, AXI_RESP_OKAY);
@@ -357,7 +352,7 @@ class pbd_tests;
     expect_write(e, REG_MF_COEF_BASE, 32'h1234, AXI_RESP_SLVERR);
     expect_write(e, REG_WDOG_BASE, 32'h1000, AXI_RESP_SLVERR);
     expect_write(e, REG_SCRUB_INTERVAL, 32'h100, AXI_RESP_SLVERR);
-    if (MULTI_BLOCK_RTL) expect_write(e, PAY_SLOT_ADDR, 32'h1, AXI_RESP_SLVERR);
+    expect_write(e, REG_PAY_SLOT, 32'h1, AXI_RESP_SLVERR);
 
     // commit pending refuses shadow writes and a second commit
     expect_read(e, REG_STATUS, 32'h8, 32'h8);

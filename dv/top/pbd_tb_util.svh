@@ -44,51 +44,6 @@ function automatic pbd_desc_t desc_seal(pbd_desc_t desc, bit corrupt);
   return desc;
 endfunction
 
-// ----------------------------------------------------------------------------
-// Release 1.0 and multi-block layouts
-// ----------------------------------------------------------------------------
-
-// 0 while the RTL holds the release 1.0 interface: report word 3 carries the
-// copy of A, PAY_SLOT is unmapped and a burst of more than one code block is
-// rejected as unsupported. 1 once the RTL carries multi-block bursts.
-localparam bit MULTI_BLOCK_RTL = 1'b1;
-
-localparam logic [AXIL_ADDR_W-1:0] PAY_SLOT_ADDR = 12'h05C;
-
-// Descriptor fields by bit position, so that either package layout builds
-function automatic int unsigned desc_a_bits(pbd_desc_t desc);
-  logic [127:0] raw = desc;
-  return raw[85:72];
-endfunction
-
-function automatic int unsigned desc_rsvd1(pbd_desc_t desc);
-  logic [127:0] raw = desc;
-  return raw[95:86];
-endfunction
-
-// Report word 3 above the second peak, in either layout
-typedef struct {
-  int unsigned a_bits;
-  int unsigned cb_last;
-  int unsigned cb_failed;
-  int unsigned rsvd3;
-} report_tail_t;
-
-function automatic report_tail_t report_tail(pbd_report_t report);
-  logic [255:0] raw = report;
-  report_tail_t tail;
-  tail = '{default: 0};
-  if (MULTI_BLOCK_RTL) begin
-    tail.cb_failed = raw[243:240];
-    tail.cb_last   = raw[247:244];
-    tail.rsvd3     = raw[255:248];
-  end else begin
-    tail.a_bits    = raw[251:240];
-    tail.rsvd3     = raw[255:252];
-  end
-  return tail;
-endfunction
-
 function automatic int unsigned pay_slot_bytes(int unsigned pay_slot);
   return pay_slot == 1 ? 1024 : pay_slot == 2 ? 2048 : 512;
 endfunction
@@ -159,12 +114,12 @@ function automatic code_par_t derive_code(pbd_desc_t desc, int unsigned pay_slot
   par.e_last    = par.g;
   par.cb        = 1;
   par.e_split   = 1;
-  a             = desc_a_bits(desc);
+  a             = desc.a_bits;
   b             = a + 24;
   par.kprime    = b;
 
   if (desc.nsym < MIN_SYMBOLS || desc.nsym > MAX_SYMBOLS) return par;
-  if (desc.rv != 0 || desc.rsvd0 != 0 || desc_rsvd1(desc) != 0) return par;
+  if (desc.rv != 0 || desc.rsvd0 != 0 || desc.rsvd1 != 0) return par;
   if (a == 0 || par.data_syms <= 0 || (a + 7) / 8 > pay_slot_bytes(pay_slot)) return par;
 
   // segmentation
@@ -256,8 +211,7 @@ class pbd_slot_info;
   logic [63:0]     payload[$];
 
   function pbd_desc_t descriptor(longint unsigned base);
-    pbd_desc_t    desc;
-    logic [127:0] raw;
+    pbd_desc_t desc;
     desc            = '0;
     desc.start      = CNT_W'(base + rel_start);
     desc.nsym       = NSYM_W'(nsym);
@@ -269,10 +223,9 @@ class pbd_slot_info;
     desc.rv         = 2'(rv);
     desc.superframe = 16'(superframe);
     desc.user_tag   = 15'(user_tag);
-    raw             = desc;
-    raw[85:72]      = 14'(a_bits);
-    raw[95:86]      = 10'(rsvd1);
-    return desc_seal(pbd_desc_t'(raw), parity_flip != 0);
+    desc.a_bits     = A_W'(a_bits);
+    desc.rsvd1      = 10'(rsvd1);
+    return desc_seal(desc, parity_flip != 0);
   endfunction
 endclass
 
