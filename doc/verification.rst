@@ -778,12 +778,11 @@ Reset                        read address waiting, inside a read burst,       co
                              write response waiting, all idle
 Report ring                  full, consumer index moved while full, next      collected
                              write burst within 16 cycles of that move
-Code blocks                  block count 1 to 9 crossed with modulation and   collected, not
-                             base graph, on decoded slots                     read by make
-                                                                              coverage
-Block split                  flush or drop of a multi-block slot crossed      collected, not
-                             with its samples still arriving, all in with no  read by make
-                             payload written, or payload partly written       coverage
+Code blocks                  block count 1 to 9 crossed with modulation and   collected
+                             base graph, on decoded slots
+Block split                  flush or drop of a multi-block slot crossed      collected
+                             with where its blocks are (rate recovery,
+                             decoder queue, decoder, pbd_out)
 ============================ ================================================ ==============
 
 The cover monitor takes these points from what the ports show, as follows:
@@ -802,14 +801,16 @@ The cover monitor takes these points from what the ports show, as follows:
   (``writing``).
 * A reset samples the AXI4 phases of the last cycle before ``rst_ni`` falls,
   each open phase once.
-* A multi-block slot met by a flush is placed by the write counter and the
-  payload write bursts at the flush start, and one dropped for overflow by
-  whether its report found payload written. Which blocks sat in rate
-  recovery, the decoder queue or the decoder is not visible at the ports.
-  The two block points stay out of ``make coverage`` until the RTL decodes
-  multi-block bursts, because before that only the one-block bins can be
-  hit, and some count bins cannot occur under the rules (for example
-  pi/2-BPSK holds at most three blocks).
+* The blocks of a multi-block slot are not visible at the ports, so the
+  testbench follows the job handshakes inside pbd_top (context into
+  pbd_rrec, block job into pbd_llr_store, into pbd_ldpc and into pbd_out),
+  keyed by the user tag. A block is in rate recovery from the slot's context
+  until it is pushed, queued until pbd_ldpc takes it, in the decoder until
+  it is handed on, and at pbd_out from then until the slot's report. At the
+  first cycle of ``flush.start`` every slot under way is sampled, and at a
+  ``drop`` the slot whose sequence number it carries, each place holding at
+  least one block once. These bins only record the state, and the tests
+  check the reports.
 * The ring is full when a read of ``RPT_PROD`` returns ``RING_SIZE`` more than
   the last ``RPT_CONS`` written. The exact cycle in which pbd_out checks for
   room is not visible at the ports, so the bin for a ring freed in the cycle
@@ -850,6 +851,22 @@ Lifting size zc2_x_bg1 zc3_x_bg1 zc4_x_bg1 zc5_x_bg1  Base graph 1 is used only 
              zc13_x_bg1 zc14_x_bg1
 Lifting size zc2_x_bg2 zc3_x_bg2 zc4_x_bg2            K' is at least 25 and Kb at most 6 for
                                                       K' up to 192, so Zc is at least 5
+Code blocks  C3_x_BPSK_x_bg1 C4_x_BPSK_x_bg1          More blocks than a 4,096-symbol burst
+             C5_x_BPSK_x_bg1 C6_x_BPSK_x_bg1          of the constellation can hold. Base
+             C7_x_BPSK_x_bg1 C8_x_BPSK_x_bg1          graph 2 is kept only while
+             C9_x_BPSK_x_bg1 C4_x_BPSK_x_bg2          100 A <= 67 G, and base graph 1 needs
+             C5_x_BPSK_x_bg2 C6_x_BPSK_x_bg2          K' no larger than the smallest E_r, so
+             C7_x_BPSK_x_bg2 C8_x_BPSK_x_bg2          C is bounded by the G of the longest
+             C9_x_BPSK_x_bg2 C4_x_QPSK_x_bg1          burst without pilots. These are the
+             C5_x_QPSK_x_bg1 C6_x_QPSK_x_bg1          counts above that bound, worked with
+             C7_x_QPSK_x_bg1 C8_x_QPSK_x_bg1          the generator's code parameters over
+             C9_x_QPSK_x_bg1 C6_x_QPSK_x_bg2          every A
+             C7_x_QPSK_x_bg2 C8_x_QPSK_x_bg2
+             C9_x_QPSK_x_bg2 C6_x_8PSK_x_bg1
+             C7_x_8PSK_x_bg1 C8_x_8PSK_x_bg1
+             C9_x_8PSK_x_bg1 C8_x_8PSK_x_bg2
+             C9_x_8PSK_x_bg2 C7_x_APSK_x_bg1
+             C8_x_APSK_x_bg1 C9_x_APSK_x_bg1
 ============ ======================================== =========================================
 
 6 Sign-off targets

@@ -375,7 +375,6 @@ class pbd_ref_model;
     exp = expected.pop_front();
     history.push_back(report);
     history_blocks.push_back(exp.par.cb);
-    history_written.push_back(written);
     plan_cov.on_report(report, exp.desc, exp.accepted);
     tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
                       name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
@@ -588,7 +587,6 @@ class pbd_ref_model;
 
   pbd_report_t       history[$];
   int unsigned       history_blocks[$];
-  bit                history_written[$];
   longint unsigned   gap_first[$];
   longint unsigned   gap_count[$];
   longint unsigned   flush_start_w[$];

@@ -29,15 +29,20 @@ PLAN_POINTS = (
     ("Flush", "flush_point.stage_by_cause"),
     ("Reset", "reset_phase.cp_phase"),
     ("Report ring", "report_ring.cp_event"),
+    ("Code blocks", "blocks.count_by_modcod"),
+    ("Block split", "block_split.split_by_event"),
 )
 LIFTING = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32, 36, 40, 44, 48, 52, 56,
            60, 64, 72, 80, 88, 96, 104, 112, 120, 128)
-AUTO_NAMES = {"decoded.preamble": ("pilots_off", "pilots_on"), "decoded.lifting": ("bg1", "bg2")}
+AUTO_NAMES = {"decoded.preamble": ("pilots_off", "pilots_on"), "decoded.lifting": ("bg1", "bg2"),
+              "blocks.count_by_modcod": ("bg1", "bg2")}
 
 
 # Verilator names array bins by position and bit bins auto_0 and auto_1
 def bin_name(prefix, name):
     name = re.sub(r"zc\[(\d+)\]", lambda match: f"zc{LIFTING[int(match.group(1))]}", name)
+    name = re.sub(r"count\[(\d+)\]", lambda match: f"C{int(match.group(1)) + 1}", name)
+    name = re.sub(r"mod\[(\d)\]", lambda match: MOD_NAMES[int(match.group(1))], name)
     if prefix in AUTO_NAMES:
         name = re.sub(r"auto_([01])", lambda match: AUTO_NAMES[prefix][int(match.group(1))], name)
     return name

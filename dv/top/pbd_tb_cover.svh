@@ -21,30 +21,39 @@ localparam int unsigned STAGE_FRONT  = 1;
 localparam int unsigned STAGE_DECODE = 2;
 localparam int unsigned STAGE_OUTPUT = 3;
 
-// Where the blocks of a multi-block burst were when a flush or drop met it,
-// as the ports show it: samples still arriving, all samples in but no
-// payload written, or payload partly written. The ports cannot tell rate
-// recovery, the decoder queue and the decoder apart.
-localparam int unsigned SPLIT_ARRIVING = 0;
-localparam int unsigned SPLIT_HELD     = 1;
-localparam int unsigned SPLIT_WRITING  = 2;
+// Where the blocks of a multi-block burst are when a flush or a drop of its
+// slot meets it. A block is in rate recovery from the slot's context until
+// it is pushed, and at pbd_out from its handoff until the slot's report.
+localparam int unsigned SPLIT_RATE_RECOVERY = 0;
+localparam int unsigned SPLIT_QUEUE         = 1;
+localparam int unsigned SPLIT_DECODER       = 2;
+localparam int unsigned SPLIT_OUTPUT        = 3;
 
 localparam int unsigned SPLIT_BY_FLUSH = 0;
 localparam int unsigned SPLIT_BY_DROP  = 1;
+
+// Block jobs of one multi-block slot between rate recovery and pbd_out
+class pbd_block_track;
+  int unsigned seq;
+  int unsigned blocks;
+  int unsigned pushed;
+  int unsigned popped;
+  int unsigned handed;
+  bit          ended;
+endclass
 
 // A slot outstanding at a flush start, waiting for its report
 class pbd_flush_mark;
   int unsigned cause;
   int unsigned stage;
   int unsigned user_tag;
-  int unsigned blocks;
-  int unsigned split;
 endclass
 
 class pbd_cover_mon;
   string              name;
   virtual pbd_axi_if  axi;
   virtual pbd_axil_if axil;
+  virtual pbd_jobs_if jobs;
   pbd_ref_model       ref_model;
   pbd_chan            chan;
 
@@ -94,9 +103,10 @@ class pbd_cover_mon;
       bins drop  = {SPLIT_BY_DROP};
     }
     cp_split: coverpoint split {
-      bins arriving = {SPLIT_ARRIVING};
-      bins held     = {SPLIT_HELD};
-      bins writing  = {SPLIT_WRITING};
+      bins rate_recovery = {SPLIT_RATE_RECOVERY};
+      bins queue         = {SPLIT_QUEUE};
+      bins decoder       = {SPLIT_DECODER};
+      bins pbd_out       = {SPLIT_OUTPUT};
     }
     split_by_event: cross cp_event, cp_split;
   endgroup
@@ -133,10 +143,9 @@ class pbd_cover_mon;
   pbd_flush_mark          marks[$];
   int unsigned            history_seen;
 
-  // payload slots with a write burst since their last report
-  longint unsigned        pay_base;
-  int unsigned            slot_bytes = 512;
-  bit                     pay_open[int unsigned];
+  // multi-block slots by user tag
+  pbd_block_track         tracks[int unsigned];
+  bit                     flush_was;
 
   function new(string name, virtual pbd_axi_if axi, virtual pbd_axil_if axil, pbd_ref_model ref_model,
                pbd_chan chan);
@@ -170,7 +179,8 @@ class pbd_cover_mon;
     watchdog_seen    = 0;
     watchdog_pending = 0;
     marks.delete();
-    pay_open.delete();
+    tracks.delete();
+    flush_was        = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -189,9 +199,6 @@ class pbd_cover_mon;
     if (axi.bvalid && axi.bready && b_open > 0) b_open--;
     ar_wait = axi.arvalid && !axi.arready;
     aw_wait = axi.awvalid && !axi.awready;
-    if (axi.awvalid && axi.awready && axi.awaddr >= pay_base && axi.awaddr < pay_base + slot_bytes * ring_size) begin
-      pay_open[int'((axi.awaddr - pay_base) / slot_bytes)] = 1;
-    end
     if (freed_open && axi.awvalid && axi.awready) begin
       if (cycle_count - freed_at <= 16) report_ring.sample(RING_RESUMED);
       freed_open = 0;
@@ -228,9 +235,6 @@ class pbd_cover_mon;
   function void on_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
     case (addr)
       REG_RING_SIZE: ring_size = data == 0 ? 1 : data;
-      REG_PAY_BASE_LO: pay_base[31:0] = data;
-      REG_PAY_BASE_HI: pay_base[63:32] = data;
-      REG_PAY_SLOT: slot_bytes = pay_slot_bytes(data[1:0]);
       REG_RPT_CONS: begin
         if (seen_full && data[15:0] != 16'(consumer)) begin
           report_ring.sample(RING_FREED);
@@ -329,13 +333,9 @@ class pbd_cover_mon;
       mark          = new();
       mark.cause    = cause;
       mark.user_tag = exp.desc.user_tag;
-      mark.blocks   = exp.par.cb;
       if (!reached(written, search_end)) mark.stage = STAGE_DETECT;
       else if (!reached(written, span_end)) mark.stage = STAGE_FRONT;
       else mark.stage = STAGE_DECODE;
-      if (!reached(written, span_end)) mark.split = SPLIT_ARRIVING;
-      else if (pay_open.exists(exp.index % ring_size) && pay_open[exp.index % ring_size]) mark.split = SPLIT_WRITING;
-      else mark.split = SPLIT_HELD;
       marks.push_back(mark);
       marked++;
     end
@@ -344,23 +344,53 @@ class pbd_cover_mon;
                       burst_open ? ", write burst open" : ""));
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Blocks of multi-block slots
+  // --------------------------------------------------------------------------
+
+  function void split_sample(int unsigned split_event, pbd_block_track track);
+    if (track.pushed < track.blocks && !track.ended) block_split.sample(split_event, SPLIT_RATE_RECOVERY);
+    if (track.popped < track.pushed) block_split.sample(split_event, SPLIT_QUEUE);
+    if (track.handed < track.popped) block_split.sample(split_event, SPLIT_DECODER);
+    if (track.handed > 0) block_split.sample(split_event, SPLIT_OUTPUT);
+  endfunction
+
+  // Flush and drop are sampled before the handshakes of the same cycle
+  function void follow_jobs();
+    int unsigned tag;
+    if (jobs.flush && !flush_was) foreach (tracks[key]) split_sample(SPLIT_BY_FLUSH, tracks[key]);
+    flush_was = jobs.flush;
+    if (jobs.drop.valid) foreach (tracks[key]) if (tracks[key].seq == jobs.drop.seq) begin
+      split_sample(SPLIT_BY_DROP, tracks[key]);
+    end
+
+    if (jobs.ctx_take && jobs.ctx.code.cb_last != 0) begin
+      pbd_block_track track = new();
+      track.seq    = jobs.ctx.seq;
+      track.blocks = jobs.ctx.code.cb_last + 1;
+      tracks[jobs.ctx.desc.user_tag] = track;
+    end
+    tag = jobs.pushed.ctx.desc.user_tag;
+    if (jobs.push && tracks.exists(tag)) begin
+      if (jobs.pushed.slot_end) tracks[tag].ended = 1;
+      else tracks[tag].pushed++;
+    end
+    tag = jobs.popped.ctx.desc.user_tag;
+    if (jobs.pop && !jobs.popped.slot_end && tracks.exists(tag)) tracks[tag].popped++;
+    tag = jobs.handed.ctx.desc.user_tag;
+    if (jobs.hand && !jobs.handed.slot_end && tracks.exists(tag)) tracks[tag].handed++;
+  endfunction
+
   // A slot counts for its stage when the flush abandoned it
   function void follow_reports();
     while (history_seen < ref_model.history.size()) begin
-      pbd_report_t report  = ref_model.history[history_seen];
-      int unsigned count   = ref_model.history_blocks[history_seen];
-      bit          written = ref_model.history_written[history_seen];
+      pbd_report_t report = ref_model.history[history_seen];
+      int unsigned count  = ref_model.history_blocks[history_seen];
       history_seen++;
-      pay_open[report.ring_index % ring_size] = 0;
       if (report.outcome inside {OUT_GOOD, OUT_BAD}) blocks.sample(count, report.modulation, report.bg2);
-      if (report.outcome == OUT_DROPPED && count > 1) begin
-        block_split.sample(SPLIT_BY_DROP, written ? SPLIT_WRITING : SPLIT_HELD);
-      end
+      if (tracks.exists(report.user_tag)) tracks.delete(report.user_tag);
       foreach (marks[n]) if (marks[n].user_tag == int'(report.user_tag)) begin
-        if (report.outcome == OUT_FLUSHED) begin
-          flush_point.sample(marks[n].cause, marks[n].stage);
-          if (marks[n].blocks > 1) block_split.sample(SPLIT_BY_FLUSH, marks[n].split);
-        end
+        if (report.outcome == OUT_FLUSHED) flush_point.sample(marks[n].cause, marks[n].stage);
         marks.delete(n);
         break;
       end
@@ -379,6 +409,7 @@ class pbd_cover_mon;
       was_running = 1;
       follow_axi();
       follow_axil();
+      follow_jobs();
       follow_reports();
     end
   endtask

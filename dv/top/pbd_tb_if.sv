@@ -80,3 +80,21 @@ interface pbd_axil_if (
   logic [1:0]               rresp;
   logic                     irq;
 endinterface
+
+// Block job handshakes inside one instance, for the cover monitor
+interface pbd_jobs_if (
+  input logic clk
+);
+  import pbd_pkg::*;
+
+  logic          ctx_take;
+  pbd_ctx_t      ctx;
+  logic          push;
+  pbd_dec_job_t  pushed;
+  logic          pop;
+  pbd_dec_job_t  popped;
+  logic          hand;
+  pbd_dec_item_t handed;
+  logic          flush;
+  pbd_drop_t     drop;
+endinterface

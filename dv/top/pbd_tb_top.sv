@@ -33,6 +33,7 @@ module pbd_tb_top;
   virtual pbd_axis_if vaxis[INSTANCES];
   virtual pbd_axi_if  vaxi[INSTANCES];
   virtual pbd_axil_if vaxil[INSTANCES];
+  virtual pbd_jobs_if vjobs[INSTANCES];
 
   // ==========================================================================
   // Instances
@@ -47,10 +48,13 @@ module pbd_tb_top;
       assign inst_clk = clk & inst_on[n];
     end
 
+    pbd_jobs_if jobs (inst_clk);
+
     initial begin
       vaxis[n] = axis[n];
       vaxi[n]  = axi[n];
       vaxil[n] = axil[n];
+      vjobs[n] = jobs;
       axis[n].rst_n = 1'b0;
       axi[n].rst_n  = 1'b0;
       axil[n].rst_n = 1'b0;
@@ -111,6 +115,18 @@ module pbd_tb_top;
       .s_axil_rresp_o   (axil[n].rresp),
       .irq_o            (axil[n].irq)
     );
+
+    // block jobs for the cover monitor
+    assign jobs.ctx_take = u_dut.dem_ctx_valid && u_dut.dem_ctx_ready;
+    assign jobs.ctx      = u_dut.dem_ctx;
+    assign jobs.push     = u_dut.rrec_job_valid && u_dut.rrec_job_ready;
+    assign jobs.pushed   = u_dut.rrec_job;
+    assign jobs.pop      = u_dut.dec_job_valid && u_dut.dec_job_ready;
+    assign jobs.popped   = u_dut.dec_job;
+    assign jobs.hand     = u_dut.ldpc_ctx_valid && u_dut.ldpc_ctx_ready;
+    assign jobs.handed   = u_dut.ldpc_ctx;
+    assign jobs.flush    = u_dut.flush.start;
+    assign jobs.drop     = u_dut.drop;
   end
 
   pbd_tb_inject u_inject (.clk(clk));
@@ -146,6 +162,7 @@ module pbd_tb_top;
                          40'h10_0000_0000 + 40'h100_0000 * n);
       tests.env[n].chan.base = cnt_base;
       tests.env[n].ref_model.instance_index = n;
+      tests.env[n].cover_mon.jobs = vjobs[n];
       tests.env[n].start_threads();
     end
 
