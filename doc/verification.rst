@@ -655,9 +655,9 @@ slot.
 Test               Checks
 ================== ===============================================================
 top_mcb_basic      every block count from 2 for every constellation and both base
-                   graphs up to the largest that a 4,096-symbol burst allows at
-                   a decodable rate (16APSK base graph 2 up to 9), known bits and
-                   an uneven E_r split where the draw finds them, a block
+                   graphs up to the largest that the rules allow in a
+                   4,096-symbol burst (16APSK base graph 2 up to 9), known bits
+                   and an uneven E_r split where the draw finds them, a block
                    boundary at a pilot block, every burst GOOD
 top_mcb_fail       bursts with one block sent as random bits (the first, a
                    middle or the last block) among good bursts
@@ -666,7 +666,9 @@ top_mcb_flush      16APSK, N = 3,270, A = 2,490 (C = 3, Zc = 88, 42 layers) at 3
                    samples after the burst ends, when one block decodes, one
                    waits and rate recovery waits for a buffer, and a 16APSK
                    burst of N = 4,096, A = 7,000 (C = 6) dropped for overflow
-                   behind a held report ring, then a good burst after each
+                   behind a held report ring, a second burst of that code
+                   flushed behind the held ring 2,500 samples after it ends,
+                   then a good burst after each
 top_mcb_overload   40 back-to-back bursts of that code, some dropped for
                    overflow, at least three in four good among the bursts
                    reported after the first drop
@@ -676,15 +678,28 @@ top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
                    dropped, every one GOOD
 ================== ===============================================================
 
-The split state is timed, not observed, since the ports do not show where
-each block is. 2,500 samples are 15,000 cycles, against about 10,000 for
+The draw of ``top_mcb_basic`` keeps K' / E_r at or below 0.85 on base graph 1
+and 0.67 on base graph 2. The rules allow one block more on base graph 1 for
+8PSK (C = 5) and 16APSK (C = 6) only above that rate, so these two codes are
+taken at the lowest rate that N = 4,096 without pilots gives (0.94 and 0.87)
+and sent at 28 dB.
+
+The split state is timed by the test, since the ports do not show where each
+block is. 2,500 samples are 15,000 cycles, against about 10,000 for
 estimation and rate recovery of two blocks and at least 6,300 for one job of
 42 layers at 32 iterations. Behind a held report ring, pbd_out, the decoder
 output and the decoder each keep one block and the decoder queue a fourth,
-so the burst dropped for overflow has six blocks, enough to leave rate
-recovery waiting for a buffer. For the overload case the Pawcatuck-BDM Design
-Review counts 57 good bursts of 120 when a dropped slot's jobs still decode
-and 100 when they cost no decoder time, so three in four separates the two.
+so the bursts dropped and flushed behind the held ring have six blocks,
+enough to leave rate recovery waiting for a buffer. The Block split cover
+point of section 5 records where the blocks actually were. For the overload
+case the Pawcatuck-BDM Design Review counts 57 good bursts of 120 when a
+dropped slot's jobs still decode and 100 when they cost no decoder time, so
+three in four separates the two.
+
+The throughput campaign of section 4 (``top_target_throughput``) follows its
+50 bursts of 1,000 symbols with the stream of ``top_mcb_throughput`` taken
+once: the seven 4,096-symbol bursts and eight Zc = 72 bursts, among them
+N = 1,786 with A = 1,260, all at 20 iterations without early stop.
 
 4 Requirement targets
 =====================

@@ -496,15 +496,20 @@ def target_detect(rng, bursts, empty):
 
 
 # Early stop is off in this run, so every decode takes 20 iterations. The
-# pi/2-BPSK entry decodes all 42 layers of base graph 2.
+# pi/2-BPSK entry decodes all 42 layers of base graph 2. The 1,000-symbol
+# bursts are followed by the multi-block stream of top_mcb_throughput, once:
+# 4,096-symbol bursts of every constellation and two-block 16APSK bursts
+# with Zc = 72 and 7 to 42 layers.
 THROUGHPUT_CODES = ((MOD_PI2BPSK, 0, 0, 20), CODE_QPSK_15, CODE_QPSK_13, (MOD_8PSK, 1, 1, 1200), CODE_APSK_34)
 
 
 def target_throughput(rng, count=50):
+    from pbd_scenarios_mcb import PAY_SLOT_2048, throughput_stream
     slots = [target_burst(rng, THROUGHPUT_CODES[n % len(THROUGHPUT_CODES)], 15.0, rng.uniform(-0.005, 0.005))
              for n in range(count)]
+    slots += throughput_stream(rng, 1)
     back_to_back(slots, 0)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
 
 
 # Noise outside every burst stays at the 15 dB floor, and the matched filter

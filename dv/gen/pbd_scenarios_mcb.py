@@ -15,6 +15,9 @@ MCB_ESN0 = {MOD_PI2BPSK: 15.0, MOD_QPSK: 15.0, MOD_8PSK: 19.0, MOD_16APSK: 22.0}
 # Highest code rate K' / E_r drawn for each base graph
 RATE_MAX = {0: 0.85, 1: 0.67}
 
+# Es/N0 of the base-graph-1 codes above that rate (K' / E_r of 0.87 and 0.93)
+HIGH_RATE_ESN0 = 28.0
+
 
 # ----------------------------------------------------------------------------
 # Code search
@@ -67,9 +70,26 @@ def multi_block_code(rng, modulation, blocks, bg2, pilot_boundary=False, tries=4
     return best
 
 
+# The lowest code rate with the given block count on base graph 1 in a
+# 4,096-symbol burst without pilots
+def high_rate_code(modulation, blocks):
+    best = None
+    for a_bits in range((blocks - 1) * (KCB_BG1 - 24), blocks * (KCB_BG1 - 24)):
+        slot = Slot(0, 4096, modulation, 0, 0, a_bits, superframe=1)
+        par = code_params(slot, PAY_SLOT_2048)
+        if not par["supported"] or par["cb"] != blocks or par["bg2"] or par["zc"] == 104:
+            continue
+        if best is None or par["kprime"] / par["e"] < best[0]:
+            best = (par["kprime"] / par["e"], slot)
+    if best is None:
+        raise RuntimeError("no {}-block code on base graph 1 for modulation {}".format(blocks, modulation))
+    return best[1]
+
+
 # Block counts that the rules allow for each constellation and base graph in
 # a 4,096-symbol burst. Base graph 1 stops one short of the rules' limit for
-# 8PSK and 16APSK (5 and 6 blocks), which need K' / E_r above 0.9.
+# 8PSK and 16APSK (5 and 6 blocks), which need K' / E_r above 0.85 and are
+# drawn apart by high_rate_code.
 def allowed_blocks(modulation, bg2):
     highest = {(MOD_PI2BPSK, 1): 3, (MOD_QPSK, 1): 5, (MOD_8PSK, 1): 7, (MOD_16APSK, 1): 9,
                (MOD_PI2BPSK, 0): 2, (MOD_QPSK, 0): 3, (MOD_8PSK, 0): 4, (MOD_16APSK, 0): 5}
@@ -91,6 +111,8 @@ def mcb_basic(rng):
                 pilot_boundary = bg2 == 1 and blocks == 2
                 code = multi_block_code(rng, modulation, blocks, bg2, pilot_boundary)
                 slots.append(channel(rng, code, esn0_db=MCB_ESN0[modulation]))
+    for modulation, blocks in ((MOD_8PSK, 5), (MOD_16APSK, 6)):
+        slots.append(channel(rng, high_rate_code(modulation, blocks), esn0_db=HIGH_RATE_ESN0))
     back_to_back(slots, 0)
     return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
 
@@ -134,8 +156,9 @@ def follow_burst(rng, group):
 
 # Groups: 0 flushed burst and the burst after it, 1 burst dropped for
 # overflow, 2 burst after the drop, 3 burst under way at a reset, 4 burst
-# after the reset. The gaps leave room for the flush, the held ring and the
-# controller's restart.
+# after the reset, 5 burst flushed behind a full report ring, 6 burst after
+# it. The gaps leave room for the flush, the held ring and the controller's
+# restart.
 def mcb_flush(rng):
     flushed = split_burst(rng, 0)
     after_flush = follow_burst(rng, 0)
@@ -143,12 +166,14 @@ def mcb_flush(rng):
     after_drop = follow_burst(rng, 2)
     reset = split_burst(rng, 3)
     after_reset = follow_burst(rng, 4)
+    held = drop_burst(rng, 5)
+    after_held = follow_burst(rng, 6)
     position = 1000
     for slot, gap in ((flushed, 12000), (after_flush, 6000), (dropped, 24000), (after_drop, 6000),
-                      (reset, 40000), (after_reset, 2000)):
+                      (reset, 40000), (after_reset, 12000), (held, 12000), (after_held, 2000)):
         slot.rel_start = position
         position += 2 * slot.nsym + gap
-    slots = [flushed, after_flush, dropped, after_drop, reset, after_reset]
+    slots = [flushed, after_flush, dropped, after_drop, reset, after_reset, held, after_held]
     return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
 
 
@@ -185,17 +210,21 @@ def long_burst(rng, modulation, bg2):
     raise RuntimeError("no 4,096-symbol code for modulation {}".format(modulation))
 
 
-def mcb_throughput(rng):
+def throughput_stream(rng, repeats):
     slots = []
     for modulation, bg2 in THROUGHPUT_LONG:
         slots.append(channel(rng, long_burst(rng, modulation, bg2), esn0_db=MCB_ESN0[modulation]))
-    for nsym, a_bits in THROUGHPUT_ZC72 * 2:
+    for nsym, a_bits in THROUGHPUT_ZC72 * repeats:
         slot = Slot(0, nsym, MOD_16APSK, 0, 0, a_bits, superframe=1, group=1)
         par = code_params(slot, PAY_SLOT_2048)
         if not par["supported"] or par["zc"] != 72 or par["cb"] != 2:
             raise RuntimeError("throughput code N {} A {} is not a two-block Zc 72 code".format(nsym, a_bits))
         slots.append(channel(rng, slot, esn0_db=MCB_ESN0[MOD_16APSK]))
-    order = [slots[n] for n in rng.permutation(len(slots))]
+    return [slots[n] for n in rng.permutation(len(slots))]
+
+
+def mcb_throughput(rng):
+    order = throughput_stream(rng, 2)
     back_to_back(order, 0)
     return dict(slots=order, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
 

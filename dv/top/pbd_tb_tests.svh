@@ -1007,6 +1007,7 @@ class pbd_tests;
     int unsigned posted  = 0;
     int unsigned printed = 0;
     error_limit = total * 8 + 20;
+    e.ctrl.pay_slot = plan.pay_slot;
     e.port.set_backpressure(90, 4);
     bring_up(e, set, 1);
     e.chan.running = 1;

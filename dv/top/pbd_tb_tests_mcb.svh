@@ -13,6 +13,8 @@ class pbd_mcb_tests;
   localparam int unsigned GROUP_AFTER_DROP  = 2;
   localparam int unsigned GROUP_RESET       = 3;
   localparam int unsigned GROUP_AFTER_RESET = 4;
+  localparam int unsigned GROUP_HELD        = 5;
+  localparam int unsigned GROUP_AFTER_HELD  = 6;
 
   // Samples after a split burst's span at which its first block decodes, the
   // second waits in the decoder queue and rate recovery waits for a buffer.
@@ -124,8 +126,10 @@ class pbd_mcb_tests;
     pbd_slot_info after_flush = t.group_slot(GROUP_FLUSH, 1);
     pbd_slot_info dropped     = t.group_slot(GROUP_DROP, 0);
     pbd_slot_info reset_slot  = t.group_slot(GROUP_RESET, 0);
+    pbd_slot_info held        = t.group_slot(GROUP_HELD, 0);
     pbd_report_t  report;
     int unsigned  drops = 0;
+    int unsigned  earlier;
     logic [31:0]  status;
 
     describe_plan();
@@ -188,6 +192,26 @@ class pbd_mcb_tests;
     e.wait_counter(t.counter_at(e, t.span_end_of(t.group_slot(GROUP_AFTER_RESET, t.group_size(GROUP_AFTER_RESET) - 1))));
     e.wait_reports(e.ref_model.reports + t.group_size(GROUP_AFTER_RESET), 200000, "bursts after the reset");
     t.expect_group_good(e, GROUP_AFTER_RESET, "burst after the reset");
+
+    // Flush behind a full report ring, with blocks at pbd_out, in the
+    // decoder, in its queue and in rate recovery. Only the end of the flush
+    // is awaited, because the slot held at pbd_out keeps STATUS.idle at 0.
+    while (e.ctrl.reports_taken < e.ref_model.reports) @(posedge e.axil.clk);
+    repeat (200) @(posedge e.axil.clk);
+    earlier = e.ref_model.reports;
+    e.ctrl.service_on = 0;
+    for (int k = 0; k < 2; k++) e.post_slot(t.reject_copy(held, 16'h7400 + k));
+    e.post_slot(held);
+    e.ctrl.doorbell();
+    e.wait_reports(earlier + 2, 20000, "reports that fill the ring");
+    e.wait_counter(t.counter_at(e, t.span_end_of(held) + SPLIT_DELAY));
+    t.flush_and_wait(e, 0, "flush with the blocks of a held burst split");
+    e.wait_reports(earlier + 3, 100000, "report of the burst held at the flush");
+    t.expect_outcome(e, held, OUT_FLUSHED, "burst held behind a full ring at the flush");
+    t.post_group(e, GROUP_AFTER_HELD);
+    e.ctrl.doorbell();
+    e.wait_reports(earlier + 3 + t.group_size(GROUP_AFTER_HELD), 200000, "bursts after the held flush");
+    t.expect_group_good(e, GROUP_AFTER_HELD, "burst after the held flush");
     t.pass_or_fail();
   endtask
 

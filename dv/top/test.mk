@@ -82,7 +82,7 @@ $(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
 # and reset with a burst's blocks split, overload and throughput
 $(eval $(call top_test,mcb_basic,mcb_basic,+max_cycles=1900000))
 $(eval $(call top_test,mcb_fail,mcb_fail,+max_cycles=700000))
-$(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1000000))
+$(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1300000))
 $(eval $(call top_test,mcb_overload,mcb_overload,+max_cycles=2800000))
 $(eval $(call top_test,mcb_throughput,mcb_throughput,+max_cycles=1600000))
 
@@ -176,7 +176,7 @@ $(eval $(call target_split,target_loss_qpsk,esn0,7,400000,target_loss.py))
 $(eval $(call target_split,target_loss_apsk,esn0,7,400000,target_loss.py))
 $(eval $(call target_split,target_detect,chunk,4,500000,target_detect.py))
 $(eval $(call target_split,target_esn0,esn0,4,650000,target_esn0.py))
-$(eval $(call target_sim,target_throughput,1200000))
+$(eval $(call target_sim,target_throughput,1900000))
 
 .PHONY: run-target_throughput
 run-target_throughput: run-top_target_throughput
