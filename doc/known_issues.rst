@@ -12,8 +12,22 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. No test is
-listed at present.
+``make test`` reports it as a known failure and not as a pass. The tests
+listed at present are given below.
+
+* ``top_mcb_flush`` gained a flush of a six-block burst held behind a full
+  report ring. Its first run passed the split flush, the overflow drop, the
+  reset and the burst after the reset, and then waited until the cycle
+  watchdog (1,300,000 cycles) in a loop that compared the controller model's
+  report count, which restarts at the reset, with the reference model's,
+  which does not. The loop now adds the count at the reset. The test has not
+  been run since, so the held flush itself is unproven.
+* ``top_mcb_basic`` gained the base-graph-1 codes with five 8PSK blocks
+  (K' / E_r of 0.94) and six 16APSK blocks (0.87). At 28 dB both decoded
+  GOOD in two and three iterations, but the 16APSK burst reported an Es/N0
+  of 24.8 dB against 28 dB, 3.2 dB low where the model allows 3.14 dB. Both
+  codes are now sent at 22 dB, the level of the other 16APSK bursts of the
+  test, and the test has not been run at that level.
 
 2 Requirement targets
 =====================

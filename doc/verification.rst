@@ -682,7 +682,7 @@ The draw of ``top_mcb_basic`` keeps K' / E_r at or below 0.85 on base graph 1
 and 0.67 on base graph 2. The rules allow one block more on base graph 1 for
 8PSK (C = 5) and 16APSK (C = 6) only above that rate, so these two codes are
 taken at the lowest rate that N = 4,096 without pilots gives (0.94 and 0.87)
-and sent at 28 dB.
+and sent at 22 dB.
 
 The split state is timed by the test, since the ports do not show where each
 block is. 2,500 samples are 15,000 cycles, against about 10,000 for

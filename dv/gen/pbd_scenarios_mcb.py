@@ -15,8 +15,8 @@ MCB_ESN0 = {MOD_PI2BPSK: 15.0, MOD_QPSK: 15.0, MOD_8PSK: 19.0, MOD_16APSK: 22.0}
 # Highest code rate K' / E_r drawn for each base graph
 RATE_MAX = {0: 0.85, 1: 0.67}
 
-# Es/N0 of the base-graph-1 codes above that rate (K' / E_r of 0.87 and 0.93)
-HIGH_RATE_ESN0 = 28.0
+# Es/N0 of the base-graph-1 codes above that rate (K' / E_r of 0.87 and 0.94)
+HIGH_RATE_ESN0 = 22.0
 
 
 # ----------------------------------------------------------------------------

@@ -130,6 +130,7 @@ class pbd_mcb_tests;
     pbd_report_t  report;
     int unsigned  drops = 0;
     int unsigned  earlier;
+    int unsigned  before_reset;
     logic [31:0]  status;
 
     describe_plan();
@@ -184,6 +185,7 @@ class pbd_mcb_tests;
     e.ctrl.doorbell();
     e.wait_counter(t.counter_at(e, t.span_end_of(reset_slot) + SPLIT_DELAY));
     tb_info("instance reset with the blocks of one burst split");
+    before_reset = e.ref_model.reports;
     e.reset_instance();
     e.ctrl.start(t.iter_set(32), 1);
     t.post_group(e, GROUP_AFTER_RESET);
@@ -196,7 +198,8 @@ class pbd_mcb_tests;
     // Flush behind a full report ring, with blocks at pbd_out, in the
     // decoder, in its queue and in rate recovery. Only the end of the flush
     // is awaited, because the slot held at pbd_out keeps STATUS.idle at 0.
-    while (e.ctrl.reports_taken < e.ref_model.reports) @(posedge e.axil.clk);
+    // The controller model counts the reports it took from the reset on.
+    while (before_reset + e.ctrl.reports_taken < e.ref_model.reports) @(posedge e.axil.clk);
     repeat (200) @(posedge e.axil.clk);
     earlier = e.ref_model.reports;
     e.ctrl.service_on = 0;
