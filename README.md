@@ -77,7 +77,7 @@ failing or not yet run.
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_apsk_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
-| Throughput          | no burst dropped for lack of decoder time    | 50 of 50 back-to-back 1,000-symbol bursts, none dropped, all good | `make run-target_throughput` |
+| Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, current RTL); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
