@@ -12,8 +12,8 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. The tests
-listed at present are given below.
+``make test`` reports it as a known failure and not as a pass. One test is
+listed at present.
 
 * ``top_mcb_flush`` gained a flush of a six-block burst held behind a full
   report ring. Its first run passed the split flush, the overflow drop, the
@@ -22,12 +22,6 @@ listed at present are given below.
   report count, which restarts at the reset, with the reference model's,
   which does not. The loop now adds the count at the reset. The test has not
   been run since, so the held flush itself is unproven.
-* ``top_mcb_basic`` gained the base-graph-1 codes with five 8PSK blocks
-  (K' / E_r of 0.94) and six 16APSK blocks (0.87). At 28 dB both decoded
-  GOOD in two and three iterations, but the 16APSK burst reported an Es/N0
-  of 24.8 dB against 28 dB, 3.2 dB low where the model allows 3.14 dB. Both
-  codes are now sent at 22 dB, the level of the other 16APSK bursts of the
-  test, and the test has not been run at that level.
 
 2 Requirement targets
 =====================
@@ -388,6 +382,11 @@ the cover points are listed below.
 * The transition cross is closed by the three seeds of the random reset
   regression together. Seeds 1 and 2 hit 381 of the 384 bins of each
   instance, and seed 3 the rest.
+* The Code blocks and Block split points joined ``make coverage`` after that
+  run. The databases of ``top_mcb_basic`` and ``top_target_throughput`` hit
+  every Code blocks bin from C = 2 up that is not excluded. No complete run
+  has read the Block split bins yet, because ``top_mcb_flush`` is listed in
+  section 1 and ``top_mcb_overload`` was not run with the new monitor.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.
