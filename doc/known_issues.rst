@@ -12,8 +12,16 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. No test is
+``make test`` reports it as a known failure and not as a pass. One test is
 listed at present.
+
+* ``top_mcb_flush`` gained a flush of a six-block burst held behind a full
+  report ring. Its first run passed the split flush, the overflow drop, the
+  reset and the burst after the reset, and then waited until the cycle
+  watchdog (1,300,000 cycles) in a loop that compared the controller model's
+  report count, which restarts at the reset, with the reference model's,
+  which does not. The loop now adds the count at the reset. The test has not
+  been run since, so the held flush itself is unproven.
 
 2 Requirement targets
 =====================
@@ -159,6 +167,11 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
+* Above the range of the accuracy target the reported Es/N0 can fall short.
+  A 16APSK burst of N = 4,096 sent at 28 dB (``top_mcb_basic``, seed 1,
+  before its high-rate codes moved to 22 dB) decoded GOOD but reported
+  24.8 dB, 3.2 dB low where the reference model allows 3.14 dB. The cause
+  has not been looked into.
 * The drift estimate of pbd_estim rests on the timing of 14 of the 16
   unique-word symbols, and it is less accurate than the bound of section 4.5
   of the interface specification assumes. In ``make run-estim_unit`` the RMS
@@ -404,6 +417,11 @@ the cover points are listed below.
 * The transition cross is closed by the three seeds of the random reset
   regression together. Seeds 1 and 2 hit 381 of the 384 bins of each
   instance, and seed 3 the rest.
+* The Code blocks and Block split points joined ``make coverage`` after that
+  run. The databases of ``top_mcb_basic`` and ``top_target_throughput`` hit
+  every Code blocks bin from C = 2 up that is not excluded. No complete run
+  has read the Block split bins yet, because ``top_mcb_flush`` is listed in
+  section 1 and ``top_mcb_overload`` was not run with the new monitor.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.

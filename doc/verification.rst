@@ -651,9 +651,7 @@ payload of every good report in the payload slot set by ``PAY_SLOT``. A burst
 with one block sent as random bits must be BAD with ``cb_failed`` 1, run the
 iteration limit, and still carry the bits of every other block in its
 payload. A dropped or flushed multi-block burst may leave blocks already
-written in its slot. The testbench localparam ``MULTI_BLOCK_RTL`` selects the
-release 1.0 interface (report word 3 with the copy of A, ``PAY_SLOT``
-unmapped, more than one block rejected as unsupported) or the multi-block one.
+written in its slot.
 
 The tests are listed below. All run at 8 Msym/s with the 2,048-byte payload
 slot.
@@ -662,9 +660,9 @@ slot.
 Test               Checks
 ================== ===============================================================
 top_mcb_basic      every block count from 2 for every constellation and both base
-                   graphs up to the largest that a 4,096-symbol burst allows at
-                   a decodable rate (16APSK base graph 2 up to 9), known bits and
-                   an uneven E_r split where the draw finds them, a block
+                   graphs up to the largest that the rules allow in a
+                   4,096-symbol burst (16APSK base graph 2 up to 9), known bits
+                   and an uneven E_r split where the draw finds them, a block
                    boundary at a pilot block, every burst GOOD
 top_mcb_fail       bursts with one block sent as random bits (the first, a
                    middle or the last block) among good bursts
@@ -673,7 +671,9 @@ top_mcb_flush      16APSK, N = 3,270, A = 2,490 (C = 3, Zc = 88, 42 layers) at 3
                    samples after the burst ends, when one block decodes, one
                    waits and rate recovery waits for a buffer, and a 16APSK
                    burst of N = 4,096, A = 7,000 (C = 6) dropped for overflow
-                   behind a held report ring, then a good burst after each
+                   behind a held report ring, a second burst of that code
+                   flushed behind the held ring 2,500 samples after it ends,
+                   then a good burst after each
 top_mcb_overload   40 back-to-back bursts of that code, some dropped for
                    overflow, at least three in four good among the bursts
                    reported after the first drop
@@ -683,15 +683,28 @@ top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
                    dropped, every one GOOD
 ================== ===============================================================
 
-The split state is timed, not observed, since the ports do not show where
-each block is. 2,500 samples are 15,000 cycles, against about 10,000 for
+The draw of ``top_mcb_basic`` keeps K' / E_r at or below 0.85 on base graph 1
+and 0.67 on base graph 2. The rules allow one block more on base graph 1 for
+8PSK (C = 5) and 16APSK (C = 6) only above that rate, so these two codes are
+taken at the lowest rate that N = 4,096 without pilots gives (0.94 and 0.87)
+and sent at 22 dB.
+
+The split state is timed by the test, since the ports do not show where each
+block is. 2,500 samples are 15,000 cycles, against about 10,000 for
 estimation and rate recovery of two blocks and at least 6,300 for one job of
 42 layers at 32 iterations. Behind a held report ring, pbd_out, the decoder
 output and the decoder each keep one block and the decoder queue a fourth,
-so the burst dropped for overflow has six blocks, enough to leave rate
-recovery waiting for a buffer. For the overload case the Pawcatuck-BDM Design
-Review counts 57 good bursts of 120 when a dropped slot's jobs still decode
-and 100 when they cost no decoder time, so three in four separates the two.
+so the bursts dropped and flushed behind the held ring have six blocks,
+enough to leave rate recovery waiting for a buffer. The Block split cover
+point of section 5 records where the blocks actually were. For the overload
+case the Pawcatuck-BDM Design Review counts 57 good bursts of 120 when a
+dropped slot's jobs still decode and 100 when they cost no decoder time, so
+three in four separates the two.
+
+The throughput campaign of section 4 (``top_target_throughput``) follows its
+50 bursts of 1,000 symbols with the stream of ``top_mcb_throughput`` taken
+once: the seven 4,096-symbol bursts and eight Zc = 72 bursts, among them
+N = 1,786 with A = 1,260, all at 20 iterations without early stop.
 
 4 Requirement targets
 =====================
@@ -805,12 +818,11 @@ Reset                        read address waiting, inside a read burst,       co
                              write response waiting, all idle
 Report ring                  full, consumer index moved while full, next      collected
                              write burst within 16 cycles of that move
-Code blocks                  block count 1 to 9 crossed with modulation and   collected, not
-                             base graph, on decoded slots                     read by make
-                                                                              coverage
-Block split                  flush or drop of a multi-block slot crossed      collected, not
-                             with its samples still arriving, all in with no  read by make
-                             payload written, or payload partly written       coverage
+Code blocks                  block count 1 to 9 crossed with modulation and   collected
+                             base graph, on decoded slots
+Block split                  flush or drop of a multi-block slot crossed      collected
+                             with where its blocks are (rate recovery,
+                             decoder queue, decoder, pbd_out)
 ============================ ================================================ ==============
 
 The cover monitor takes these points from what the ports show, as follows:
@@ -829,14 +841,16 @@ The cover monitor takes these points from what the ports show, as follows:
   (``writing``).
 * A reset samples the AXI4 phases of the last cycle before ``rst_ni`` falls,
   each open phase once.
-* A multi-block slot met by a flush is placed by the write counter and the
-  payload write bursts at the flush start, and one dropped for overflow by
-  whether its report found payload written. Which blocks sat in rate
-  recovery, the decoder queue or the decoder is not visible at the ports.
-  The two block points stay out of ``make coverage`` until the RTL decodes
-  multi-block bursts, because before that only the one-block bins can be
-  hit, and some count bins cannot occur under the rules (for example
-  pi/2-BPSK holds at most three blocks).
+* The blocks of a multi-block slot are not visible at the ports, so the
+  testbench follows the job handshakes inside pbd_top (context into
+  pbd_rrec, block job into pbd_llr_store, into pbd_ldpc and into pbd_out),
+  keyed by the user tag. A block is in rate recovery from the slot's context
+  until it is pushed, queued until pbd_ldpc takes it, in the decoder until
+  it is handed on, and at pbd_out from then until the slot's report. At the
+  first cycle of ``flush.start`` every slot under way is sampled, and at a
+  ``drop`` the slot whose sequence number it carries, each place holding at
+  least one block once. These bins only record the state, and the tests
+  check the reports.
 * The ring is full when a read of ``RPT_PROD`` returns ``RING_SIZE`` more than
   the last ``RPT_CONS`` written. The exact cycle in which pbd_out checks for
   room is not visible at the ports, so the bin for a ring freed in the cycle
@@ -877,6 +891,22 @@ Lifting size zc2_x_bg1 zc3_x_bg1 zc4_x_bg1 zc5_x_bg1  Base graph 1 is used only 
              zc13_x_bg1 zc14_x_bg1
 Lifting size zc2_x_bg2 zc3_x_bg2 zc4_x_bg2            K' is at least 25 and Kb at most 6 for
                                                       K' up to 192, so Zc is at least 5
+Code blocks  C3_x_BPSK_x_bg1 C4_x_BPSK_x_bg1          More blocks than a 4,096-symbol burst
+             C5_x_BPSK_x_bg1 C6_x_BPSK_x_bg1          of the constellation can hold. Base
+             C7_x_BPSK_x_bg1 C8_x_BPSK_x_bg1          graph 2 is kept only while
+             C9_x_BPSK_x_bg1 C4_x_BPSK_x_bg2          100 A <= 67 G, and base graph 1 needs
+             C5_x_BPSK_x_bg2 C6_x_BPSK_x_bg2          K' no larger than the smallest E_r, so
+             C7_x_BPSK_x_bg2 C8_x_BPSK_x_bg2          C is bounded by the G of the longest
+             C9_x_BPSK_x_bg2 C4_x_QPSK_x_bg1          burst without pilots. These are the
+             C5_x_QPSK_x_bg1 C6_x_QPSK_x_bg1          counts above that bound, worked with
+             C7_x_QPSK_x_bg1 C8_x_QPSK_x_bg1          the generator's code parameters over
+             C9_x_QPSK_x_bg1 C6_x_QPSK_x_bg2          every A
+             C7_x_QPSK_x_bg2 C8_x_QPSK_x_bg2
+             C9_x_QPSK_x_bg2 C6_x_8PSK_x_bg1
+             C7_x_8PSK_x_bg1 C8_x_8PSK_x_bg1
+             C9_x_8PSK_x_bg1 C8_x_8PSK_x_bg2
+             C9_x_8PSK_x_bg2 C7_x_APSK_x_bg1
+             C8_x_APSK_x_bg1 C9_x_APSK_x_bg1
 ============ ======================================== =========================================
 
 6 Sign-off targets
