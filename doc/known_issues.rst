@@ -171,7 +171,8 @@ The limitations below are known in the design as it stands.
   A 16APSK burst of N = 4,096 sent at 28 dB (``top_mcb_basic``, seed 1,
   before its high-rate codes moved to 22 dB) decoded GOOD but reported
   24.8 dB, 3.2 dB low where the reference model allows 3.14 dB. The cause
-  has not been looked into.
+  has not been looked into. ``top_mcb_high_esn0`` sends the same two codes
+  at 28 dB and stays in the known failures until the cause is found.
 * The drift estimate of pbd_estim rests on the timing of 14 of the 16
   unique-word symbols, and it is less accurate than the bound of section 4.5
   of the interface specification assumes. In ``make run-estim_unit`` the RMS

@@ -18,6 +18,10 @@ RATE_MAX = {0: 0.85, 1: 0.67}
 # Es/N0 of the base-graph-1 codes above that rate (K' / E_r of 0.87 and 0.94)
 HIGH_RATE_ESN0 = 22.0
 
+# The same two codes far above the accuracy range, where the reported Es/N0
+# fell 3.2 dB short on the 16APSK code
+HIGH_RATE_ESN0_TOP = 28.0
+
 
 # ----------------------------------------------------------------------------
 # Code search
@@ -223,6 +227,14 @@ def throughput_stream(rng, repeats):
     return [slots[n] for n in rng.permutation(len(slots))]
 
 
+# The two high-rate codes of mcb_basic at 28 dB
+def mcb_high_esn0(rng):
+    slots = [channel(rng, high_rate_code(modulation, blocks), esn0_db=HIGH_RATE_ESN0_TOP)
+             for modulation, blocks in ((MOD_8PSK, 5), (MOD_16APSK, 6))]
+    back_to_back(slots, 0)
+    return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
+
+
 def mcb_throughput(rng):
     order = throughput_stream(rng, 2)
     back_to_back(order, 0)
@@ -230,4 +242,4 @@ def mcb_throughput(rng):
 
 
 MCB_SCENARIOS = dict(mcb_basic=mcb_basic, mcb_fail=mcb_fail, mcb_flush=mcb_flush, mcb_overload=mcb_overload,
-                     mcb_throughput=mcb_throughput)
+                     mcb_throughput=mcb_throughput, mcb_high_esn0=mcb_high_esn0)

@@ -286,6 +286,7 @@ class pbd_mcb_tests;
     found = 1;
     case (name)
       "mcb_basic":      basic_test();
+      "mcb_high_esn0":  basic_test();
       "mcb_fail":       fail_test();
       "mcb_flush":      flush_test();
       "mcb_overload":   overload_test();

@@ -81,6 +81,7 @@ $(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
 # Multi-code-block bursts: block counts 2 to 9, a failing block, flush, drop
 # and reset with a burst's blocks split, overload and throughput
 $(eval $(call top_test,mcb_basic,mcb_basic,+max_cycles=1900000))
+$(eval $(call top_test,mcb_high_esn0,mcb_high_esn0,+max_cycles=300000))
 $(eval $(call top_test,mcb_fail,mcb_fail,+max_cycles=700000))
 $(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1300000))
 $(eval $(call top_test,mcb_overload,mcb_overload,+max_cycles=2800000))
