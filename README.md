@@ -75,6 +75,7 @@ failing or not yet run.
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.05 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_apsk_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: 0.37 dB (reduced, 12 bursts per point) | `make run-target_loss_mcb` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
@@ -196,11 +197,14 @@ and antenna diodes.
 | pbd_ctrl | 17,549 | 328,005         | +1.71 ns / +5.15 ns | +0.46 ns / +0.14 ns | 0        | 0          | 158 minutes | `make pnr`  |
 | pbd_out  | 20,987 | 412,088         | +1.12 ns / +3.64 ns | +0.46 ns / +0.13 ns | 0        | 0          | 165 minutes | `make pnr`  |
 
-The RTL of pbd_ctrl changed after commit `c8a1b74`, when its flush end got
-an input of its own, so its layout must be run again. `make pnr` as a whole
-does not pass yet, because the other units have no layout with this setup.
-pbd_ingest and pbd_plan were in the flow when these figures were taken.
-pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
+The RTL of pbd_ctrl and pbd_out changed after commit `c8a1b74` (the flush
+end input of pbd_ctrl, the payload slot register and the multi-block payload
+path), so both must be laid out again. `make pnr` as a whole does not pass
+yet, because the other units have no finished layout with this setup. The
+run of pbd_ingest on commit `56b2671` stopped in global routing, because
+nets crossed its SRAM banks, where no routing layer has a track. Its banks
+have been placed again since, and that floorplan has not been run
+(Pawcatuck-BDM Design Description, section 7.6). pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
 unit out at full size, and their reduced builds do not exist yet.
 
 `make gate` tests the netlist of each laid-out unit in Icarus from unknown
