@@ -344,16 +344,12 @@ Verification Plan. The limits of these figures are listed below.
   did not elaborate, because the synthesis view of pbd_ram_1r1w instantiates
   an SG13G2 SRAM macro, and the setup reads no Liberty view of it. No proof
   has been run.
-* ``make mutants-equiv`` is not a CI step. Its proofs and controls take
-  about an hour of processor time, which the two-core CI run cannot hold
+* ``make mutants-equiv`` is not a CI step. Its ten setups took 55 minutes
+  with 2 eqy jobs beside a CI run, which the two-core CI run cannot hold
   beside ``make test`` within its bound. The proofs therefore do not rerun
   when the RTL changes, and a proof can go stale unseen until the target is
-  run again. The last run of each setup and its commit are given in section
-  6 of the Pawcatuck-BDM Verification Plan.
-* The proof of mutant 22 was last run in full on commit ``5e486dc``. Its
-  rerun on ``56b2671`` was stopped after 52 of 948 partitions, all proved.
-  The demap sources did not change between the two commits, and pbd_pkg
-  gained only declarations that pbd_demap does not use.
+  run again. Every setup was last run on the current RTL, as section 6 of
+  the Pawcatuck-BDM Verification Plan lists.
 * The original faults of rows 14 and 17 still survive track_mods, the test
   of their first draw (run on a copy of the tree with the two rows alone).
   The rows name track_ctx_hold and track_mute, which were written to kill

@@ -1109,44 +1109,40 @@ same setup on a fault that a test kills, or on a deliberate test bug of
 exist only as controls and never enter the RTL. A control passes only when
 eqy reports a partition that is not equivalent, and its run stops there.
 
-The last run of each setup is listed below. Each ran on a copy of ``rtl/`` at
-the commit named, on a shared machine, and the time is the wall time of the
-eqy run with the number of eqy jobs given.
+The last run of each setup is listed below. Every setup ran in one
+``make mutants-equiv`` with 2 eqy jobs on the RTL of commit ``db56a1a``,
+which is the current RTL, on a machine shared with a
+CI run, so the times are wall times under load. The whole run took 55
+minutes.
 
-=========== ================================ ======== ===============================
-Setup       Proof                            Commit   Result
-=========== ================================ ======== ===============================
-mutant 15   pbd_demap_core                   56b2671  equivalent, 268 partitions,
-                                                      16 minutes with 2 jobs
-mutant 21   pbd_demap_core                   56b2671  equivalent, 268 partitions,
-                                                      15 minutes with 2 jobs
-control c1  pbd_demap_core                   56b2671  refuted at ``acc_q``, under
-                                                      1 minute
-mutant 22   pbd_demap, core black box        5e486dc  equivalent, 948 partitions,
-                                                      24 minutes
-control 24  pbd_demap, core black box        56b2671  refuted at ``amp_nvar_q``,
-                                                      1 minute with 2 jobs
-mutant 19   pbd_track_loop                   56b2671  equivalent, 356 partitions,
-                                                      22 minutes with 2 jobs
-control 17  pbd_track_est                    56b2671  refuted at ``valid_q`` after
-                                                      135 of 136 partitions,
-                                                      7 minutes with 2 jobs
-mutant 41   pbd_plan_code                    967a52c  equivalent, 192 partitions,
-                                                      12 minutes with 1 job
-mutant 42   pbd_plan_code                    967a52c  equivalent, 192 partitions,
-                                                      12 minutes with 1 job
-control 30  pbd_plan_code                    967a52c  refuted at ``kb_class_q``
-                                                      after 142 partitions,
-                                                      7 minutes with 1 job
-=========== ================================ ======== ===============================
+=========== ================================ ================================
+Setup       Proof                            Result
+=========== ================================ ================================
+mutant 15   pbd_demap_core                   equivalent, 268 partitions,
+                                             8 minutes
+mutant 19   pbd_track_loop                   equivalent, 356 partitions,
+                                             6 minutes
+mutant 21   pbd_demap_core                   equivalent, 268 partitions,
+                                             4 minutes
+mutant 22   pbd_demap, core black box        equivalent, 966 partitions,
+                                             23 minutes
+mutant 41   pbd_plan_code                    equivalent, 192 partitions,
+                                             4 minutes
+mutant 42   pbd_plan_code                    equivalent, 192 partitions,
+                                             5 minutes
+control 17  pbd_track_est                    refuted at ``valid_q``, 3 minutes
+control 24  pbd_demap, core black box        refuted at ``amp_nvar_q``,
+                                             under 1 minute
+control 30  pbd_plan_code                    refuted at ``kb_class_q``,
+                                             2 minutes
+control c1  pbd_demap_core                   refuted at ``acc_q``, under
+                                             1 minute
+=========== ================================ ================================
 
 Every partition is proved by k-induction of depth 5, and no partition is
-merged. The demap sources of commit ``56b2671`` are those of ``5e486dc``,
-and pbd_pkg gained only declarations that pbd_demap does not use. A rerun of
-the mutant 22 setup on ``56b2671`` was stopped for lack of time after 52 of
-its partitions, all proved. Mutant 19 still sits in the saturation of the
-gain stage of pbd_track_loop, and the script takes the line nearest the
-recorded one that holds the drawn text.
+merged. Mutant 19 still sits in the saturation of the gain stage of
+pbd_track_loop, and the script takes the line nearest the recorded one that
+holds the drawn text.
 
 6.1 Code coverage
 -----------------
