@@ -1567,6 +1567,34 @@ Router DRC violations        0              0
 Flow wall time               158 minutes    165 minutes
 ============================ ============== ==============
 
+pbd_demap passes the same checks on the RTL of commit ``56b2671``, laid out
+with two threads beside a second flow (``make -j2 pnr NUM_CORES=2``), with
+the results below from the same final stage.
+
+============================ ===============
+Figure                       pbd_demap
+============================ ===============
+Cells                        28,896
+Standard-cell area           397,684 um2
+Die                          1,118,856 um2
+Setup slack, slow corner     +0.98 ns
+Hold slack, slow corner      +0.43 ns
+Setup slack, fast corner     +3.31 ns
+Hold slack, fast corner      +0.12 ns
+Unrouted nets                0 of 29,351
+Router DRC violations        0
+Flow wall time               166 minutes
+============================ ===============
+
+Its detailed router took 128 minutes of the 166, and global routing 21.
+The violations after each iteration of the first round were 12,938, 5,053,
+4,618, 138, 1 and 0. The antenna repair then inserted 3 diodes, and the
+second round went from 11 through 1 to 0 violations. The worst setup path
+at the slow corner runs from the reset input to a slot register. The slot
+context that pbd_demap carries grew by 14 bits with multi-block bursts
+after commit ``56b2671``, so this layout must be run again on the current
+RTL.
+
 The worst hold path of both units runs from a register to an output port at
 the fast corner (``static_o[666]`` and ``rpt_prod_o[14]``), so the extra
 output margin of the global-route repair kept the port hold positive after
@@ -1612,12 +1640,14 @@ Repair    none needed                      1 antenna violation, 1 diode
 pbd_out, in 32 and 46 cycles. The routed netlists of pbd_ingest and pbd_plan
 did not exist yet, so their tests ran on the netlists of the flow's
 synthesis (``1_2_yosys.v``, from the same commit) and passed in 8,699 and 68
-cycles. pbd_ingest was in clock tree synthesis and pbd_plan in its
-floorplan when these figures were taken. pbd_detect, pbd_demap, pbd_estim,
-pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid
-out with this setup. The RTL of pbd_ctrl changed after commit ``c8a1b74``,
-when its flush end got an input of its own, so its layout and gate test
-must be run again.
+cycles. pbd_demap has no gate testbench. The layout of pbd_ingest stopped in global
+routing (section 7.6). pbd_mf and pbd_track were in the flow, and
+pbd_detect, pbd_estim and pbd_plan waited for it, when these figures were
+taken. pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with this
+setup. The RTL of pbd_ctrl and pbd_out changed after commit ``c8a1b74``
+(the flush end input of pbd_ctrl, the payload slot register and the
+multi-block payload path), so their layouts and gate tests must be run
+again.
 
 7.5 Cause of the earlier failures
 ---------------------------------

@@ -188,7 +188,7 @@ reasons.
 
 pbd_ctrl and pbd_out pass the checks of `syn/pnr_check.sh` on the RTL of
 commit `c8a1b74`, laid out side by side with three threads each on a shared
-machine. Their figures after detailed routing, from the final stage of
+machine, and pbd_demap on the RTL of commit `56b2671` with two threads. Their figures after detailed routing, from the final stage of
 `make pnr` with extracted parasitics, are listed below. Cells exclude fill
 and antenna diodes.
 
@@ -196,10 +196,12 @@ and antenna diodes.
 |----------|--------|-----------------|---------------------|---------------------|----------|------------|-------------|-------------|
 | pbd_ctrl | 17,549 | 328,005         | +1.71 ns / +5.15 ns | +0.46 ns / +0.14 ns | 0        | 0          | 158 minutes | `make pnr`  |
 | pbd_out  | 20,987 | 412,088         | +1.12 ns / +3.64 ns | +0.46 ns / +0.13 ns | 0        | 0          | 165 minutes | `make pnr`  |
+| pbd_demap | 28,896 | 397,684        | +0.98 ns / +3.31 ns | +0.43 ns / +0.12 ns | 0        | 0          | 166 minutes | `make pnr`  |
 
 The RTL of pbd_ctrl and pbd_out changed after commit `c8a1b74` (the flush
 end input of pbd_ctrl, the payload slot register and the multi-block payload
-path), so both must be laid out again. `make pnr` as a whole does not pass
+path), so both must be laid out again, and the slot context that pbd_demap
+carries grew by 14 bits after commit `56b2671`. `make pnr` as a whole does not pass
 yet, because the other units have no finished layout with this setup. The
 run of pbd_ingest on commit `56b2671` stopped in global routing, because
 nets crossed its SRAM banks, where no routing layer has a track. Its banks
