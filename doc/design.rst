@@ -1591,7 +1591,7 @@ The violations after each iteration of the first round were 12,938, 5,053,
 4,618, 138, 1 and 0. The antenna repair then inserted 3 diodes, and the
 second round went from 11 through 1 to 0 violations. The worst setup path
 at the slow corner runs from the reset input to a slot register. The slot
-context that pbd_demap carries grew by 14 bits with multi-block bursts
+context that pbd_demap carries grew with multi-block bursts
 after commit ``56b2671``, so this layout must be run again on the current
 RTL.
 

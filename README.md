@@ -201,7 +201,7 @@ and antenna diodes.
 The RTL of pbd_ctrl and pbd_out changed after commit `c8a1b74` (the flush
 end input of pbd_ctrl, the payload slot register and the multi-block payload
 path), so both must be laid out again, and the slot context that pbd_demap
-carries grew by 14 bits after commit `56b2671`. `make pnr` as a whole does not pass
+carries grew after commit `56b2671`. `make pnr` as a whole does not pass
 yet, because the other units have no finished layout with this setup. The
 run of pbd_ingest on commit `56b2671` stopped in global routing, because
 nets crossed its SRAM banks, where no routing layer has a track. Its banks
