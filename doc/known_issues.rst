@@ -12,16 +12,24 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test is
-listed at present.
+``make test`` reports it as a known failure and not as a pass. Two tests
+and one mutant are listed at present.
 
-* ``top_mcb_flush`` gained a flush of a six-block burst held behind a full
-  report ring. Its first run passed the split flush, the overflow drop, the
-  reset and the burst after the reset, and then waited until the cycle
-  watchdog (1,300,000 cycles) in a loop that compared the controller model's
-  report count, which restarts at the reset, with the reference model's,
-  which does not. The loop now adds the count at the reset. The test has not
-  been run since, so the held flush itself is unproven.
+* ``top_mcb_flush`` fails. Its split flush, overflow drop, reset and the
+  bursts after the reset pass, and then it flushes while a six-block burst
+  is held behind a full report ring, with blocks at pbd_out, in the decoder,
+  in its queue and in rate recovery. That flush never ends, and the flush
+  bound assertion of pbd_ctrl (``a_flush_bound``, 32,000 cycles) stops the
+  run about 890,000 cycles in (seed 1, on the binary of the last CI run).
+  This is the weakness listed in section 5, where flushed jobs wait in the
+  decoder job queue behind a held pbd_out and keep the flush open, against
+  section 9.3 of the Pawcatuck-BDM Interface Specification. The RTL has not
+  been changed for it yet.
+* ``top_mcb_high_esn0`` sends two high-rate multi-block codes at 28 dB,
+  above the range of the Es/N0 accuracy target, where the reported Es/N0 of
+  the 16APSK code fell 3.2 dB short (section 4).
+* ``mutant_43`` is a surviving mutant of pbd_llr_store that no test sees and
+  no proof covers (section 5).
 
 2 Requirement targets
 =====================
