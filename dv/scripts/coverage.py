@@ -42,7 +42,8 @@ AUTO_NAMES = {"decoded.preamble": ("pilots_off", "pilots_on"), "decoded.lifting"
 def bin_name(prefix, name):
     name = re.sub(r"zc\[(\d+)\]", lambda match: f"zc{LIFTING[int(match.group(1))]}", name)
     name = re.sub(r"count\[(\d+)\]", lambda match: f"C{int(match.group(1)) + 1}", name)
-    name = re.sub(r"mod\[(\d)\]", lambda match: MOD_NAMES[int(match.group(1))], name)
+    if prefix == "blocks.count_by_modcod":
+        name = re.sub(r"mod\[(\d)\]", lambda match: MOD_NAMES[int(match.group(1))], name)
     if prefix in AUTO_NAMES:
         name = re.sub(r"auto_([01])", lambda match: AUTO_NAMES[prefix][int(match.group(1))], name)
     return name
@@ -262,6 +263,10 @@ def user_report(points, out):
     return sum(1 for count in covers.values() if count == 0)
 
 
+# Tests that check the stimulus generator alone and simulate no RTL
+MODEL_ONLY = {"gen_check"}
+
+
 def gather(build, out):
     tests = [line.strip() for line in (build / "tests.txt").read_text().splitlines() if line.strip()]
     if not tests:
@@ -272,7 +277,7 @@ def gather(build, out):
             raise ParseError(f"{test} has no result, so make test did not finish")
         result = (build / "results" / test).read_text().strip()
         run = build / test
-        if not (run / "rc").exists():
+        if not (run / "rc").exists() or test in MODEL_ONLY:
             continue
         dat = run / "coverage.dat"
         if dat.exists():
