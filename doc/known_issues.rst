@@ -157,14 +157,14 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* ``.ci/run`` on two cores (``taskset -c 0,1``, commit ``664a8b9``) ran
-  its steps in 76 minutes in all, inside the bound of 90, but not as one
-  run: ``make test`` failed on ``top_ecc``, whose error plant had become
-  timing dependent, and after the fix the test and the later steps ran on
-  the same clone (Pawcatuck-BDM Verification Plan, section 8.3). The bound
-  of 30 minutes on eight cores was measured only by the CI check of commit
-  ``c8a1b74`` (24 minutes), because the layout flows held six of the eight
-  cores for the whole session.
+* ``.ci/run`` on two cores (``taskset -c 0,1``, commit ``298efce``) took
+  102 minutes in its steps, within the CI limit of 120 minutes but over
+  the project's bound of 90, mainly through the multi-block tests and a
+  slower build of the top-level binary (Pawcatuck-BDM Verification Plan,
+  section 8.3). It was not one run: ``make coverage`` failed on two faults
+  of its script, and after the fix it and the later steps ran again on the
+  same clone. The bound of 30 minutes on eight cores has not been measured
+  on this commit.
 * The merged coverage report of a complete ``make test`` on the two-instance
   top-level binary has not been compared with the one of the earlier
   one-instance binary. The random initial state of instance 0 differs between

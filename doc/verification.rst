@@ -1644,44 +1644,49 @@ it as on a binary of one instance.
 8.3 Complete runs
 -----------------
 
-``.ci/run`` was run on a clean clone of commit ``664a8b9`` with an empty
-``HOME`` and ``CI=true`` under ``taskset -c 0,1``. Every other process of
-the machine was held on cores 2 to 7 (two layout flows and the helpers'
-builds), so memory and caches were shared but the two cores were not.
-``make test`` failed on ``top_ecc``: its double-bit error in the check-sign
-memory was planted in word 0 at a fixed time, which after the change of
-pbd_estim fell between that layer's read and write of the word, so the
-decoder overwrote it unseen. The test now plants the error after a write
-of the word and again after each later write until a read meets it, as it
-already did for the LLR buffer. ``make run-top_ecc`` then passed on the
-same clone, and the remaining steps ran there in turn, also under
-``taskset -c 0,1``. The steps took the wall times below.
+``.ci/run`` was run on a clean clone of commit ``298efce`` with an empty
+``HOME`` and ``CI=true`` under ``taskset -c 0,1``. Two layout flows held
+four other cores, and two more cores carried short checks outside the run,
+so memory and caches were shared but the two cores were not. ``make
+coverage`` then failed on two faults of ``dv/scripts/coverage.py``: it asked
+``gen_check``, which simulates no RTL, for a coverage database, and it read
+the bins of the pilot-layout cover point as modulations. Both were fixed,
+the holes of the Block split bins were listed as a known failure (Known
+Issues, section 1), and the remaining steps ran again on the same clone,
+also under ``taskset -c 0,1``. The steps took the wall times below.
 
 ====================== ============ ==========================================
 Step                   Wall time    Result
 ====================== ============ ==========================================
-``make lint``          19 s         clean
-``make test``          3,646 s      103 passed, 1 failed (``top_ecc``)
-``make run-top_ecc``   146 s        PASS, after the fix above
-``make coverage``      8 s          95.5% of lines, 96.3% of branches, PASS
-``make elab``          52 s         clean
-``make formal``        85 s         7 of 7 proofs PASS
-``make mutants``       627 s        23 killed, 7 listed survivors, PASS
-All steps              4,583 s      76 minutes
+``make lint``          29 s         clean
+``make test``          5,265 s      129 passed, 1 known failure
+                                    (``top_mcb_flush``)
+``make coverage``      9 s          95.5% of lines, 96.4% of branches, Block
+                                    split holes listed as a known failure
+``make elab``          47 s         clean
+``make formal``        121 s        8 of 8 proofs PASS
+``make mutants``       645 s        42 rows: 33 killed, 6 proved, 2 waived,
+                                    1 open (mutant 43), PASS
+All steps              6,118 s      102 minutes
 ====================== ============ ==========================================
 
-The two-core bound of 90 minutes is met by the sum of the steps. The run
-was not repeated whole after the fix of ``top_ecc``, which changes one test
-and no RTL, because a second run would not have ended in the time left.
-The slowest steps of ``make test`` were the three regression seeds (406 to
-490 s each), the reduced loss campaigns (383 and 451 s over seven parts
-each) and the Es/N0 and detection campaigns (336 and 290 s).
+The run stays within the CI limit of 120 minutes but not within the
+project's two-core bound of 90 minutes, which it exceeds by about 12
+minutes. The multi-block tests added about 2,000 processor seconds to
+``make test`` (reduced loss campaign 862 s of simulation and 126 s of
+generation, ``top_mcb_overload`` 306 s, ``top_mcb_basic`` 261 s,
+``top_mcb_flush`` 193 s, ``top_mcb_throughput`` 115 s, and the longer
+``top_target_throughput``), and the build of the top-level binary took
+1,957 s of wall time for 1,121 processor seconds, because it shared the two
+cores with the generators. ``make times`` gave 8,174 processor seconds for
+the 197 builds, generators and runs of ``make test``.
 
 On eight cores the only measurement is the CI check of commit ``c8a1b74``,
 which ran ``.ci/run`` on a clean clone in 1,439 s (24 minutes), within the
-30-minute bound. That commit has the same test list and the same step
-settings as ``664a8b9``. The number of cores and the load of the machine
-it ran on were not recorded by the project.
+30-minute bound. That commit predates the multi-block tests, so the
+eight-core bound has not been measured on the current test list. The
+number of cores and the load of the machine it ran on were not recorded by
+the project.
 
 8.4 Earlier step times
 ----------------------

@@ -113,15 +113,14 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.5% of lines, 96.3% of branches, no exclusion (limit 90%), every cover bin hit or excluded | `make coverage`  |
-| Formal proofs              | 7 proofs pass, all unbounded                                   | `make formal`    |
+| Line and branch coverage   | 95.5% of lines, 96.4% of branches, no exclusion (limit 90%); 5 of 8 Block split bins not hit, listed as a known failure | `make coverage`  |
+| Formal proofs              | 8 proofs pass, all unbounded                                   | `make formal`    |
 | Mutants                    | 33 killed, 6 proved equivalent, 2 waived, 1 open (mutant 43)   | `make mutants`, `make mutants-equiv` |
 
-These were measured by `.ci/run` on two cores at commit `664a8b9`, after a
-rerun of `top_ecc` with its corrected error plant (Pawcatuck-BDM
-Verification Plan, section 8.3). The mutant counts were taken later on the
-RTL of commit `56b2671`, outside `.ci/run`, as section 5 of the Known Issues
-describes.
+These were measured by `.ci/run` on two cores at commit `298efce`, with
+`make coverage` and the later steps run again after two fixes of the
+coverage script (Pawcatuck-BDM Verification Plan, section 8.3). The proofs
+of the equivalent mutants were run by `make mutants-equiv` on the same RTL.
 
 ## Synthesis
 
