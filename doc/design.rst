@@ -1495,16 +1495,18 @@ minimum bounds include that delay. Without it, hold repair would pad every
 port path by the whole insertion delay. In pbd_ctrl the clock reaches its
 flops 0.98 to 1.22 ns after the edge at the slow corner and about 0.7 ns
 after it at the fast corner. One constraint file serves both corners, so
-each minimum bound takes the corner at which its hold check is tightest.
-The input minimum is the earliest slow-corner insertion (1.0 ns) plus the
-clock-to-output time of the far flop (0.3 ns). The output minimum is the
-earliest fast-corner insertion (0.5 ns), negated. The port delays are given
-below, relative to the ideal edge of ``clk_i``.
+both minimum bounds take the fast corner, where the far flop launches
+earliest. The input minimum is the earliest fast-corner insertion (0.5 ns)
+plus the shortest fast-corner clock-to-output time of a flop (0.09 ns). At
+the slow corner this bound is about 0.7 ns earlier than the far flop can
+launch, which adds hold margin there and never removes it. The output
+minimum is the earliest fast-corner insertion (0.5 ns), negated. The port
+delays are given below, relative to the ideal edge of ``clk_i``.
 
 ========= =========== ===========
 Port      Minimum     Maximum
 ========= =========== ===========
-Input     +1.30 ns    3.125 ns
+Input     +0.59 ns    3.125 ns
 Output    -0.50 ns    3.125 ns
 ========= =========== ===========
 

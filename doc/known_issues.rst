@@ -111,11 +111,6 @@ The sign-off targets below exist but are not met, or run with limits.
   router, 33 to 40 minutes for the first round and 13 to 15 minutes for
   each round after an antenna repair. The detailed router took about two
   hours of the 2.6 to 2.8 hours of each flow.
-* The minimum input delay takes the earliest slow-corner clock insertion
-  (1.0 ns) plus a clock-to-output time, and the fast corner uses the same
-  value, where the insertion is about 0.7 ns. The fast-corner hold check of
-  input paths is therefore optimistic by up to 0.6 ns, and holds only if the
-  chip keeps the skew between neighbouring units within that.
 * ``make pnr-pbd_ingest`` stopped in global routing with an overflow of
   12,912, all over or beside its two SRAM banks, whose footprints have no
   routing track (Pawcatuck-BDM Design Description, section 7.6). The banks

@@ -14,11 +14,11 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Port delays
 # ----------------------------------------------------------------------------
 
-# Earliest clock tree insertion delay at each corner, and the clock to
-# output time of a flop at the slow corner
-set insertion_slow   1.0
+# Earliest clock tree insertion delay and the shortest clock to output time
+# of a flop, both at the fast corner (sg13g2_dfrbp_1 and sg13g2_dfrbpq_1,
+# smallest load and slew of the fast Liberty tables)
 set insertion_fast   0.5
-set clock_to_q_slow  0.3
+set clock_to_q_fast  0.09
 
 # Extra output hold margin, zero except while the layout flow repairs hold
 # on global-route parasitics
@@ -30,11 +30,11 @@ if {[info exists ::env(PBD_OUTPUT_HOLD_MARGIN)]} {
 # The flops on the far side of every port sit on the same clock tree, so
 # they launch and capture one insertion delay after the ideal edge. The
 # minimum bounds carry that delay, or hold repair would pad every port path
-# by the full insertion. One SDC serves both corners, so each bound takes
-# the corner where its hold check is tightest: the slow one for inputs and
-# the fast one for outputs.
+# by the full insertion. One SDC serves both corners, so both minimum bounds
+# take the fast corner, where the far flop launches earliest. At the slow
+# corner the input bound is then early, which only adds hold margin.
 set in_delay_max   [expr {0.30 * $clk_period}]
-set in_delay_min   [expr {$insertion_slow + $clock_to_q_slow}]
+set in_delay_min   [expr {$insertion_fast + $clock_to_q_fast}]
 set out_delay_max  [expr {0.30 * $clk_period}]
 set out_delay_min  [expr {-$insertion_fast - $out_hold_margin}]
 
