@@ -136,8 +136,10 @@ package pbd_pkg;
   localparam int unsigned APP_W         = 8;
   localparam int unsigned CHK_W         = 7;
   localparam int unsigned CHK_MAX       = 47;
-  localparam int unsigned LLR_ROWS      = 68;
-  localparam int unsigned ROW_W         = 7;
+  // Base graph 1 runs only above rate 0.67 and so at most 21 layers, which
+  // reach column 42. The LLR buffers hold the columns of BG2 only.
+  localparam int unsigned LLR_ROWS      = 52;
+  localparam int unsigned ROW_W         = 6;
   localparam int unsigned BG1_COLS      = 68;
   localparam int unsigned BG2_COLS      = 52;
   localparam int unsigned BG1_ROWS      = 46;
