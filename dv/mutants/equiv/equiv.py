@@ -10,6 +10,8 @@ longer holds the drawn text and the text occurs more than once, the
 occurrence nearest the recorded line is taken, because edits above a line
 move it by a few lines only. A proof passes only when eqy exits
 with status 0 and reports PASS; anything else, a missing tool included, fails.
+A setup that names @PDK_ROOT@ reads SRAM macro views from the PDK, and fails
+when PDK_ROOT is not set.
 
 A control_<id>.eqy setup names a mutant that a test kills, or a deliberate
 test bug of controls.tsv. Its proof must fail on a non-equivalent partition,
@@ -66,8 +68,14 @@ def prove(row, index, work, setup, jobs, stop_at_difference):
 
     # Configuration
     template = setup.read_text()
+    if "@PDK_ROOT@" in template:
+        if not os.environ.get("PDK_ROOT"):
+            print(f"{setup.name}: PDK_ROOT not set, SRAM macro views needed")
+            return "error"
+        template = template.replace("@PDK_ROOT@", os.environ["PDK_ROOT"])
     config = work / "proof.eqy"
     config.write_text(template.replace("@GOLD@", str(gold)).replace("@GATE@", str(gate)))
+
     # Run
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)]
     refuted = False
