@@ -12,8 +12,8 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test, one
-mutant and the coverage check are listed at present.
+``make test`` reports it as a known failure and not as a pass. One test and
+the coverage check are listed at present.
 
 * ``top_mcb_flush`` fails. Its split flush, overflow drop, reset and the
   bursts after the reset pass, and then it flushes while a six-block burst
@@ -31,8 +31,6 @@ mutant and the coverage check are listed at present.
   and leaves no coverage database. No test reaches a drop while blocks of
   the dropped burst wait in the decoder queue. Line coverage (95.5% of
   lines, 96.4% of branches) and every other cover point pass.
-* ``mutant_43`` is a surviving mutant of pbd_llr_store that no test sees and
-  no proof covers (section 5).
 
 2 Requirement targets
 =====================
@@ -336,26 +334,33 @@ The limitations below are known in the design as it stands.
 prints the count of each kind. Rows 1 to 33 are the first draw and its
 replacements, and rows 40 to 51 were drawn on the lines of the
 multi-code-block feature. Of the 42, 33 are killed, mutants 15, 19, 21, 22,
-41 and 42 are proved equivalent, mutants 7 and 18 are waived, each with its
-reason, and mutant 43 is open. The rows that changed after the first draw
+41, 42 and 43 are proved equivalent, and mutants 7 and 18 are waived, each
+with its reason. The rows that changed after the first draw
 and the state of each survivor are given in section 6 of the Pawcatuck-BDM
 Verification Plan. The limits of these figures are listed below.
 
-* Mutant 43 (pbd_llr_store) is open and is listed in
-  ``dv/known_failures.txt`` as ``mutant_43``. It runs the drop-return loop
-  one entry past the queue. In the Verilator runs the extra entry never
-  returned a buffer, so no test saw the fault, but the out-of-range select is
-  undefined in the language and a netlist need not behave the same. An eqy
-  setup on pbd_llr_store with the RAM wrappers as black boxes was tried and
-  did not elaborate, because the synthesis view of pbd_ram_1r1w instantiates
-  an SG13G2 SRAM macro, and the setup reads no Liberty view of it. No proof
-  has been run.
-* ``make mutants-equiv`` is not a CI step. Its ten setups took 55 minutes
-  with 2 eqy jobs beside a CI run, which the two-core CI run cannot hold
-  beside ``make test`` within its bound. The proofs therefore do not rerun
-  when the RTL changes, and a proof can go stale unseen until the target is
-  run again. Every setup was last run on the current RTL, as section 6 of
-  the Pawcatuck-BDM Verification Plan lists.
+* The proof of mutant 43 holds for the way Yosys reads the select one past
+  the queue. Its reader gives the extra pass of the drop-return loop an
+  unknown condition, and Yosys then drops the write of that pass, which is
+  what the language prescribes for an ``if`` whose condition is unknown.
+  Verilator drops the same pass when it compiles the mutant. A tool that
+  took the unknown as 1 could hand a buffer back to rate recovery in any
+  cycle, so the proof does not cover such a reading.
+* The setup of mutant 43 and its control c3 read the SG13G2 two-port SRAM
+  Liberty views under ``PDK_ROOT``, as ``make elab`` does, and fail without
+  them.
+* The old text of row 43 stands on five loops of pbd_llr_store. When the
+  recorded line no longer holds it, ``make mutants`` and
+  ``make mutants-equiv`` take the nearest line with that text, so an edit
+  that moves the drop-return loop by 16 lines or more can put the fault on
+  the queue update loop above it or the assertion loop below it. Row 43's
+  line number must then follow the edit.
+* ``make mutants-equiv`` is not a CI step. Its ten older setups took 55
+  minutes with 2 eqy jobs beside a CI run, which the two-core CI run cannot
+  hold beside ``make test`` within its bound. The proofs therefore do not
+  rerun when the RTL changes, and a proof can go stale unseen until the
+  target is run again. Section 6 of the Pawcatuck-BDM Verification Plan
+  gives the RTL on which each setup last ran.
 * The original faults of rows 14 and 17 still survive track_mods, the test
   of their first draw (run on a copy of the tree with the two rows alone).
   The rows name track_ctx_hold and track_mute, which were written to kill

@@ -1017,7 +1017,8 @@ Row   Unit             State    Evidence
 22    pbd_demap        proved   ``make mutants-equiv``
 41    pbd_plan_code    proved   ``make mutants-equiv``
 42    pbd_plan_code    proved   ``make mutants-equiv``
-43    pbd_llr_store    open     no test sees it and no proof has been run
+43    pbd_llr_store    proved   ``make mutants-equiv``, RAM wrapper as a black
+                                box
 ===== ================ ======== ==================================================
 
 Mutant 33 sets the reset value of ``load_q`` in pbd_estim_rot. Inside
@@ -1055,7 +1056,7 @@ Row  Unit           Kind    First run    Final state
 40   pbd_rrec       control survived     killed by ``rrec_mix``
 41   pbd_plan_code  data    survived     proved equivalent
 42   pbd_plan_code  data    survived     proved equivalent
-43   pbd_llr_store  data    survived     open
+43   pbd_llr_store  data    survived     proved equivalent
 44   pbd_out_stage  data    killed       killed
 45   pbd_out        data    killed       killed
 46   pbd_ldpc       data    survived     killed by ``ldpc_sweep``
@@ -1091,12 +1092,25 @@ Both are proved equivalent by eqy on pbd_plan_code alone, and control 30,
 which ``plan_unit`` kills, refutes the same setup.
 
 Mutant 43 runs the drop-return loop of pbd_llr_store one entry past the
-queue. In the Verilator runs the extra entry never returned a buffer, and
-the mutant passed ``rrec_mix`` before and after its extension. The
-out-of-range select is undefined in the language, so a netlist need not
-behave the same. No proof has been run, so the row is open, listed in
-``dv/known_failures.txt`` as ``mutant_43`` and in the Pawcatuck-BDM Known
-Issues.
+queue, so its extra pass reads ``entry_dropped[4]`` and ``queue_q[4]``. The
+mutant passed ``rrec_mix`` before and after its extension, and Verilator
+removes the extra pass when it compiles the mutant. The eqy setup reads
+pbd_llr_store with the SECDED RAM wrapper ``pbd_ecc_ram_1r1w`` as a black
+box, whose inputs must match in both trees, so the queue, the owner bits and
+the port multiplexers are all in the proof and the LLR arrays are not. The
+reader still elaborates the synthesis view of the wrapper, which
+instantiates SG13G2 two-port SRAM macros, so the setup first reads their
+Liberty views from ``PDK_ROOT`` as black boxes. Yosys reads both selects one
+past the queue as unknown, so the condition of the extra pass is an unknown
+constant, and the multiplexer optimization of ``prep`` drops the write that
+it guards. An unknown ``if`` condition executes no branch in the language as
+well, and the proof holds for that reading only. A tool that resolved the
+unknown to 1 could return a buffer in any cycle. Control c3, a deliberate
+test bug of ``dv/mutants/equiv/controls.tsv``, keeps the buffer of a dropped
+queued job. ``rrec_split_drop_queued`` kills it, and the same setup refutes
+it. The drawn faults of pbd_llr_store do not fit as the control. Rows 28
+and 47 change only assertion logic, which the setup does not read, and row
+50 inverts ``job_ready_o``, which is far from the drop-return loop.
 
 ``make mutants-equiv`` runs eqy on each survivor that has a setup in
 ``dv/mutants/equiv``. The gold tree is
@@ -1109,11 +1123,14 @@ same setup on a fault that a test kills, or on a deliberate test bug of
 exist only as controls and never enter the RTL. A control passes only when
 eqy reports a partition that is not equivalent, and its run stops there.
 
-The last run of each setup is listed below. Every setup ran in one
-``make mutants-equiv`` with 2 eqy jobs on the RTL of commit ``db56a1a``,
-which is the current RTL, on a machine shared with a
-CI run, so the times are wall times under load. The whole run took 55
-minutes.
+The last run of each setup is listed below. The ten older setups ran in one
+``make mutants-equiv`` with 2 eqy jobs on the RTL of commit ``db56a1a``, on
+a machine shared with a CI run. That run took 55 minutes. The setup of
+mutant 43 and control c3 ran later through ``equiv.py`` with those two ids,
+with 2 eqy jobs on four cores shared with other builds, on the RTL of
+commit ``896bd7e``. That commit changed only the LLR buffer size in the
+package, which none of the modules of the older setups uses. All times are
+wall times under load.
 
 =========== ================================ ================================
 Setup       Proof                            Result
@@ -1130,6 +1147,8 @@ mutant 41   pbd_plan_code                    equivalent, 192 partitions,
                                              4 minutes
 mutant 42   pbd_plan_code                    equivalent, 192 partitions,
                                              5 minutes
+mutant 43   pbd_llr_store, RAM wrapper       equivalent, 805 partitions,
+            black box                        46 minutes
 control 17  pbd_track_est                    refuted at ``valid_q``, 3 minutes
 control 24  pbd_demap, core black box        refuted at ``amp_nvar_q``,
                                              under 1 minute
@@ -1137,6 +1156,8 @@ control 30  pbd_plan_code                    refuted at ``kb_class_q``,
                                              2 minutes
 control c1  pbd_demap_core                   refuted at ``acc_q``, under
                                              1 minute
+control c3  pbd_llr_store, RAM wrapper       refuted at ``drop_return``,
+            black box                        3 minutes
 =========== ================================ ================================
 
 Every partition is proved by k-induction of depth 5, and no partition is

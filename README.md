@@ -115,12 +115,14 @@ The sign-off checks give the results below.
 |----------------------------|----------------------------------------------------------------|------------------|
 | Line and branch coverage   | 95.5% of lines, 96.4% of branches, no exclusion (limit 90%); 5 of 8 Block split bins not hit, listed as a known failure | `make coverage`  |
 | Formal proofs              | 8 proofs pass, all unbounded                                   | `make formal`    |
-| Mutants                    | 33 killed, 6 proved equivalent, 2 waived, 1 open (mutant 43)   | `make mutants`, `make mutants-equiv` |
+| Mutants                    | 33 killed, 7 proved equivalent, 2 waived                       | `make mutants`, `make mutants-equiv` |
 
 These were measured by `.ci/run` on two cores at commit `298efce`, with
 `make coverage` and the later steps run again after two fixes of the
-coverage script (Pawcatuck-BDM Verification Plan, section 8.3). The proofs
-of the equivalent mutants were run by `make mutants-equiv` on the same RTL.
+coverage script (Pawcatuck-BDM Verification Plan, section 8.3). That run
+left mutant 43 open. Its proof was run later through the script of
+`make mutants-equiv` on the RTL of commit `896bd7e`, and the other six
+proofs by `make mutants-equiv` on the RTL of the CI run.
 
 ## Synthesis
 
@@ -242,7 +244,8 @@ CI runs `.ci/run`, which installs the Python packages and ccache and runs
 `make lint`, `make test`, `make coverage`, `make elab`, `make formal`,
 and `make mutants` with as many jobs as `nproc` gives, printing the wall time
 of each step. `make mutants-equiv` runs outside CI, because its proofs take
-about an hour of processor time.
+about an hour of processor time, and the setup of mutant 43 adds about 25
+minutes. It needs `PDK_ROOT` for the SRAM views that this setup reads.
 Build output goes to `build/`. `make synth`, `make pnr`, `make gate` and
 `make gate-top` are release targets outside CI.
 
