@@ -348,7 +348,8 @@ class pbd_ref_model;
                        exp.desc.user_tag, field, expected_value, got));
   endfunction
 
-  function void on_report(int unsigned slot, pbd_report_t report, logic [63:0] payload[$], bit written);
+  function void on_report(int unsigned slot, pbd_report_t report, logic [63:0] payload[$], bit written,
+                          int unsigned extent = 0);
     pbd_expect exp;
     bit        decoded;
     bit        burst;
@@ -375,6 +376,7 @@ class pbd_ref_model;
     exp = expected.pop_front();
     history.push_back(report);
     history_blocks.push_back(exp.par.cb);
+    history_written.push_back(written);
     plan_cov.on_report(report, exp.desc, exp.accepted);
     tb_info($sformatf("%s report %0d tag %0d outcome %0d reason %0d iter %0d esn0 %0d timing %0d freq %0d",
                       name, exp.index, report.user_tag, report.outcome, report.reason, report.iterations,
@@ -391,6 +393,12 @@ class pbd_ref_model;
     end
     if (report.rsvd3 != 0) mismatch(exp, "reserved bits", 0, report.rsvd3);
     block_fields(exp, report);
+
+    // Blocks decoded before a drop or flush can reach the payload slot, but
+    // never past the words of the whole payload
+    if (report.outcome inside {OUT_DROPPED, OUT_FLUSHED} && extent > (exp.desc.a_bits + 63) / 64) begin
+      mismatch(exp, "payload words written for a slot ended early", (exp.desc.a_bits + 63) / 64, extent);
+    end
 
     // invariant: good means syndrome, CRC and the payload all right
     if (report.outcome == OUT_GOOD || report.payload_good) begin
@@ -587,6 +595,7 @@ class pbd_ref_model;
 
   pbd_report_t       history[$];
   int unsigned       history_blocks[$];
+  bit                history_written[$];
   longint unsigned   gap_first[$];
   longint unsigned   gap_count[$];
   longint unsigned   flush_start_w[$];

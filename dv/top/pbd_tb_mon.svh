@@ -11,6 +11,7 @@ class pbd_monitor;
   // writes seen on the bus, not the memory model's copy
   pbd_mem             seen;
   bit                 pay_written[int unsigned];
+  int unsigned        pay_extent[int unsigned];
 
   // AXI4 write pairing
   pbd_burst           aw_q[$];
@@ -61,6 +62,7 @@ class pbd_monitor;
     l_pending_addr.delete();
     l_pending_data.delete();
     pay_written.delete();
+    pay_extent.delete();
   endfunction
 
   function bit in_ring(longint unsigned addr, longint unsigned base, int unsigned bytes);
@@ -85,7 +87,7 @@ class pbd_monitor;
     while (aw_q.size() > 0 && w_data_q.size() > 0) begin
       longint unsigned addr = aw_q[0].addr + 8 * aw_q[0].beat;
       seen.write(addr, w_data_q[0], w_strb_q[0]);
-      if (in_ring(addr, pay_base, slot_bytes * ring_size)) pay_written[int'((addr - pay_base) / slot_bytes)] = 1;
+      if (in_ring(addr, pay_base, slot_bytes * ring_size)) note_payload(addr);
       void'(w_data_q.pop_front());
       void'(w_strb_q.pop_front());
       aw_q[0].beat++;
@@ -131,12 +133,21 @@ class pbd_monitor;
     end
   endfunction
 
+  // Words from the slot start up to the highest one written
+  function void note_payload(longint unsigned addr);
+    int unsigned slot = int'((addr - pay_base) / slot_bytes);
+    int unsigned word = int'((addr - pay_base) % slot_bytes / 8);
+    pay_written[slot] = 1;
+    if (!pay_extent.exists(slot) || pay_extent[slot] <= word) pay_extent[slot] = word + 1;
+  endfunction
+
   // A report counts once its write response has arrived
   function void report_done(pbd_burst burst);
     pbd_report_t     report;
     int unsigned     slot;
     logic [63:0]     payload[$];
     bit              written;
+    int unsigned     extent;
     if (burst.len != 3 || (burst.addr - rpt_base) % 32 != 0) begin
       tb_error($sformatf("%s: report written as %0d beats at %h", name, burst.len + 1, burst.addr));
       return;
@@ -147,8 +158,10 @@ class pbd_monitor;
       payload.push_back(seen.read(pay_base + slot_bytes * slot + 8 * w));
     end
     written = pay_written.exists(slot) && pay_written[slot];
+    extent  = pay_extent.exists(slot) ? pay_extent[slot] : 0;
     pay_written[slot] = 0;
-    ref_model.on_report(slot, report, payload, written);
+    pay_extent[slot]  = 0;
+    ref_model.on_report(slot, report, payload, written, extent);
   endfunction
 
   // ------------------------------------------------------------------------
