@@ -143,8 +143,10 @@ class pbd_cover_mon;
   pbd_flush_mark          marks[$];
   int unsigned            history_seen;
 
-  // multi-block slots by user tag
+  // multi-block slots by user tag, and where the blocks of each were at its
+  // first drop cycle
   pbd_block_track         tracks[int unsigned];
+  pbd_block_track         dropped_at[int unsigned];
   bit                     flush_was;
 
   function new(string name, virtual pbd_axi_if axi, virtual pbd_axil_if axil, pbd_ref_model ref_model,
@@ -180,6 +182,7 @@ class pbd_cover_mon;
     watchdog_pending = 0;
     marks.delete();
     tracks.delete();
+    dropped_at.delete();
     flush_was        = 0;
   endfunction
 
@@ -348,11 +351,26 @@ class pbd_cover_mon;
   // Blocks of multi-block slots
   // --------------------------------------------------------------------------
 
+  function bit holds(pbd_block_track track, int unsigned split);
+    case (split)
+      SPLIT_RATE_RECOVERY: return track.pushed < track.blocks && !track.ended;
+      SPLIT_QUEUE:         return track.popped < track.pushed;
+      SPLIT_DECODER:       return track.handed < track.popped;
+      default:             return track.handed > 0;
+    endcase
+  endfunction
+
   function void split_sample(int unsigned split_event, pbd_block_track track);
-    if (track.pushed < track.blocks && !track.ended) block_split.sample(split_event, SPLIT_RATE_RECOVERY);
-    if (track.popped < track.pushed) block_split.sample(split_event, SPLIT_QUEUE);
-    if (track.handed < track.popped) block_split.sample(split_event, SPLIT_DECODER);
-    if (track.handed > 0) block_split.sample(split_event, SPLIT_OUTPUT);
+    for (int unsigned split = SPLIT_RATE_RECOVERY; split <= SPLIT_OUTPUT; split++) begin
+      if (holds(track, split)) block_split.sample(split_event, split);
+    end
+  endfunction
+
+  function string split_text(pbd_block_track track);
+    string text = $sformatf("%0d blocks, %0d pushed, %0d taken by the decoder, %0d handed to pbd_out", track.blocks,
+                            track.pushed, track.popped, track.handed);
+    if (track.ended) text = {text, ", slot end pushed"};
+    return text;
   endfunction
 
   // Flush and drop are sampled before the handshakes of the same cycle
@@ -362,6 +380,11 @@ class pbd_cover_mon;
     flush_was = jobs.flush;
     if (jobs.drop.valid) foreach (tracks[key]) if (tracks[key].seq == jobs.drop.seq) begin
       split_sample(SPLIT_BY_DROP, tracks[key]);
+      if (!dropped_at.exists(key)) begin
+        pbd_block_track copy = new tracks[key];
+        dropped_at[key] = copy;
+        tb_info($sformatf("%s: drop of tag %0d with %s", name, key, split_text(copy)));
+      end
     end
 
     if (jobs.ctx_take && jobs.ctx.code.cb_last != 0) begin

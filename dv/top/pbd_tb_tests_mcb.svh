@@ -263,6 +263,103 @@ class pbd_mcb_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Overflow drop with blocks in the decoder queue
+  // --------------------------------------------------------------------------
+
+  // Two rejected entries fill a ring of two, and the ring stays full. Of the
+  // first burst, pbd_out holds block 0, the decoder output block 1 and the
+  // decoder block 2 with one buffer, and its slot end waits in the queue.
+  // Block 0 of the second burst takes the other buffer and waits in the
+  // queue behind it, and rate recovery waits for a buffer for block 1 until
+  // the write counter reaches the second burst's window and drops it. The
+  // ring is held 600 samples past that point. The bursts taken afterwards
+  // lie three slots apart, so the decoder keeps up with them.
+  localparam int unsigned DROP_HOLD     = 600;
+  localparam int unsigned DROP_SPACING  = 3;
+  localparam int unsigned DROP_RECOVERY = 2;
+
+  task drop_test();
+    pbd_slot_info    ahead   = plan.slots[0];
+    pbd_slot_info    dropped = plan.slots[1];
+    pbd_slot_info    recovery[$];
+    pbd_report_t     report;
+    pbd_block_track  track;
+    int unsigned     drops  = 0;
+    int unsigned     waited = 0;
+    int unsigned     total;
+    longint unsigned deadline;
+    logic [31:0]     status;
+
+    describe_plan();
+    for (int k = 1; k <= int'(DROP_RECOVERY); k++) recovery.push_back(plan.slots[1 + k * DROP_SPACING]);
+    total = 4 + recovery.size();
+    e.ctrl.ring_size = 2;
+    e.ref_model.overflow_watch = 1;
+    start(t.iter_set(32));
+    e.ctrl.service_on = 0;
+
+    for (int k = 0; k < 2; k++) e.post_slot(t.reject_copy(ahead, 16'h7500 + k));
+    e.post_slot(ahead);
+    e.post_slot(dropped);
+    foreach (recovery[n]) e.post_slot(recovery[n]);
+    e.ctrl.doorbell();
+    e.wait_reports(2, 20000, "reports that fill the ring");
+
+    // hold the ring, counting drop events
+    deadline = t.counter_at(e, dropped.rel_start - SEARCH_HALF - MF_HALF + SBUF_DEPTH + DROP_HOLD);
+    while (((e.chan.next_cnt() - deadline) & ((64'd1 << CNT_W) - 1)) >= (64'd1 << 47)) begin
+      repeat (128) @(posedge e.axil.clk);
+      e.drv.read_ok(REG_IRQ_STATUS, status);
+      if (status[IRQ_DROP]) begin
+        drops++;
+        tb_info($sformatf("drop event %0d at counter %h", drops, e.chan.next_cnt()));
+        e.drv.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_DROP);
+      end
+      if (e.ref_model.reports != 2) tb_fail($sformatf("%0d reports written into a held ring of 2", e.ref_model.reports));
+    end
+    if (drops != 1) tb_error($sformatf("%0d drop events while the ring was held, expected 1", drops));
+    e.ctrl.service_on = 1;
+    e.wait_reports(total, 400000, "bursts after the ring was released");
+
+    // The model has checked the reason and the write counter of the drop
+    t.expect_outcome(e, ahead, OUT_GOOD, "burst ahead of the dropped one");
+    t.expect_outcome(e, dropped, OUT_DROPPED, "burst dropped with a block queued");
+    if (t.report_of(e, dropped, report) && report.reason != RSN_OVERFLOW) begin
+      tb_error($sformatf("tag %0d dropped with reason %0d, expected OVERFLOW", dropped.user_tag, report.reason));
+    end
+    foreach (recovery[n]) t.expect_outcome(e, recovery[n], OUT_GOOD, "burst after the drop");
+
+    // Where the blocks were. A burst whose first block never reached the
+    // decoder has no payload word written.
+    if (!e.cover_mon.dropped_at.exists(dropped.user_tag)) begin
+      tb_error($sformatf("no drop of tag %0d seen on the job handshakes", dropped.user_tag));
+    end else begin
+      track = e.cover_mon.dropped_at[dropped.user_tag];
+      tb_info($sformatf("tag %0d dropped with %s", dropped.user_tag, e.cover_mon.split_text(track)));
+      if (!e.cover_mon.holds(track, SPLIT_QUEUE)) begin
+        tb_error("no block of the dropped burst in the decoder queue at the drop");
+      end
+      foreach (e.ref_model.history[h]) if (e.ref_model.history[h].user_tag == 15'(dropped.user_tag)) begin
+        if (track.popped == 0 && e.ref_model.history_written[h]) begin
+          tb_error("payload words written for the dropped burst, none of whose blocks reached the decoder");
+        end
+      end
+    end
+
+    // counters, and both buffers back with rate recovery
+    t.expect_counter(e, CNT_DROPPED, 1, "dropped");
+    t.expect_counter(e, CNT_REJECTED, 2, "rejected");
+    t.expect_counter(e, CNT_GAP, 0, "gap");
+    do begin
+      repeat (64) @(posedge e.axil.clk);
+      waited += 64;
+      e.drv.read_ok(REG_STATUS, status);
+    end while (!status[0] && waited < 20000);
+    if (!status[0]) tb_error($sformatf("STATUS %h, not idle %0d cycles after the last report", status, waited));
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Throughput
   // --------------------------------------------------------------------------
 
@@ -290,6 +387,7 @@ class pbd_mcb_tests;
       "mcb_fail":       fail_test();
       "mcb_flush":      flush_test();
       "mcb_overload":   overload_test();
+      "mcb_drop":       drop_test();
       "mcb_throughput": throughput_test();
       default:          found = 0;
     endcase

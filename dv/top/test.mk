@@ -85,6 +85,7 @@ $(eval $(call top_test,mcb_high_esn0,mcb_high_esn0,+max_cycles=300000))
 $(eval $(call top_test,mcb_fail,mcb_fail,+max_cycles=700000))
 $(eval $(call top_test,mcb_flush,mcb_flush,+max_cycles=1300000))
 $(eval $(call top_test,mcb_overload,mcb_overload,+max_cycles=2800000))
+$(eval $(call top_test,mcb_drop,mcb_overload,+max_cycles=600000))
 $(eval $(call top_test,mcb_throughput,mcb_throughput,+max_cycles=1600000))
 
 # two instances on one memory model
