@@ -349,8 +349,9 @@ on the integrated design.
        from pbd_rrec that pbd_ldpc passes on in order behind the slot's
        blocks, and pbd_out writes the report only on that item.
      - top_mcb_flush (flush, overflow drop and reset in each split state),
-       and the llr_store and out proofs of ``make formal`` at C of 2 and 3
-       with a flush and a drop in each split state
+       top_mcb_drop (overflow drop with a block of the dropped burst in the
+       decoder queue), and the llr_store and out proofs of ``make formal``
+       at C of 2 and 3 with a flush and a drop in each split state
      - closed
    * - M3
      - Overload at 32 iterations without early stop, 16APSK, N = 3,270,

@@ -28,9 +28,15 @@ mutant and the coverage check are listed at present.
 * ``make coverage`` fails on five of the eight Block split bins. The four
   flush bins (blocks in rate recovery, in the decoder queue, in the decoder
   and at pbd_out) are reached only by ``top_mcb_flush``, which fails above
-  and leaves no coverage database. No test reaches a drop while blocks of
-  the dropped burst wait in the decoder queue. Line coverage (95.5% of
-  lines, 96.4% of branches) and every other cover point pass.
+  and leaves no coverage database. The fifth, a drop while a block of the
+  dropped burst waits in the decoder queue, is hit in the database of
+  ``top_mcb_drop`` (``make run-top_mcb_drop``, seed 1). ``top_mcb_flush``
+  reaches it too at its overflow drop (four blocks pushed, three taken by
+  the decoder, one at pbd_out, as its cover monitor logs), but that database
+  is lost with the later failure. A complete ``make test`` and ``make
+  coverage`` have not been run since ``top_mcb_drop`` was added, so the
+  count of five holes is that of the last complete run. Line coverage
+  (95.5% of lines, 96.4% of branches) and every other cover point pass.
 * ``mutant_43`` is a surviving mutant of pbd_llr_store that no test sees and
   no proof covers (section 5).
 
@@ -424,7 +430,12 @@ the cover points are listed below.
   run. The databases of ``top_mcb_basic`` and ``top_target_throughput`` hit
   every Code blocks bin from C = 2 up that is not excluded. No complete run
   has read the Block split bins yet, because ``top_mcb_flush`` is listed in
-  section 1 and ``top_mcb_overload`` was not run with the new monitor.
+  section 1 and ``top_mcb_overload`` was not run with the new monitor. The
+  database of ``top_mcb_drop`` alone hits the drop bins of rate recovery and
+  of the decoder queue. In ``top_mcb_overload`` (seed 1) all seven drops, of
+  bursts 9, 14 and so on to 39, came with block 0 at pbd_out, block 1 in the
+  decoder and block 2 in rate recovery, as its cover monitor logs, so that
+  test never reaches the decoder queue.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.

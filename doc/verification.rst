@@ -677,6 +677,10 @@ top_mcb_flush      16APSK, N = 3,270, A = 2,490 (C = 3, Zc = 88, 42 layers) at 3
 top_mcb_overload   40 back-to-back bursts of that code, some dropped for
                    overflow, at least three in four good among the bursts
                    reported after the first drop
+top_mcb_drop       two bursts of that code behind a held report ring of two
+                   entries, the second dropped for overflow while its block 0
+                   waits in the decoder queue, then two good bursts three
+                   slots apart
 top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
                    with Zc = 72 (P = 32, pilots off, 7 to 42 layers),
                    back to back at 20 iterations without early stop, none
@@ -696,10 +700,27 @@ estimation and rate recovery of two blocks and at least 6,300 for one job of
 output and the decoder each keep one block and the decoder queue a fourth,
 so the bursts dropped and flushed behind the held ring have six blocks,
 enough to leave rate recovery waiting for a buffer. The Block split cover
-point of section 5 records where the blocks actually were. For the overload
-case the Pawcatuck-BDM Design Review counts 57 good bursts of 120 when a
-dropped slot's jobs still decode and 100 when they cost no decoder time, so
-three in four separates the two.
+point of section 5 records where the blocks actually were.
+
+In ``top_mcb_drop`` two rejected entries fill the ring and the ring is held.
+The blocks of the first burst back up behind pbd_out and keep one buffer in
+the decoder. Block 0 of the second burst takes the other buffer and waits in
+the decoder queue, and rate recovery waits for a buffer for block 1 until the
+write counter reaches the window start of the second burst plus 16,384
+samples. The ring is released 600 samples later. The test reads where the
+blocks were at the drop from the job handshakes and fails unless a block of
+the second burst was still queued. It then requires the overflow reason, which
+the reference model checks against the write counter, exactly one drop event
+in ``IRQ_STATUS.drop``, no payload word written for the dropped burst when
+none of its blocks reached the decoder, counter 6 at 1, ``STATUS.idle`` after
+the last report, and GOOD for the first burst and the two later ones. An
+overload alone does not place a drop in the queue. In
+``make run-top_mcb_overload`` (seed 1) every drop came with block 0 at
+pbd_out, block 1 in the decoder and block 2 in rate recovery.
+
+For the overload case the Pawcatuck-BDM Design Review counts 57 good bursts of
+120 when a dropped slot's jobs still decode and 100 when they cost no decoder
+time, so three in four separates the two.
 
 The throughput campaign of section 4 (``top_target_throughput``) follows its
 50 bursts of 1,000 symbols with the stream of ``top_mcb_throughput`` taken
@@ -856,6 +877,23 @@ The cover monitor takes these points from what the ports show, as follows:
   room is not visible at the ports, so the bin for a ring freed in the cycle
   of a check is approximated by the next write burst within 16 cycles of the
   consumer index write.
+
+The cases that aim at the Block split bins are listed below, with the places
+that the plan of each test sets out to reach.
+
+================================== ======================== ================
+Case                               Places aimed at          Test
+================================== ======================== ================
+Flush 2,500 samples after a        rate recovery, decoder   top_mcb_flush
+three-block burst ends             queue, decoder
+Overflow drop of a six-block       every place              top_mcb_flush
+burst behind a held report ring
+Flush of a six-block burst behind  every place              top_mcb_flush
+a held report ring
+Overflow drop of a three-block     rate recovery, decoder   top_mcb_drop
+burst whose block 0 waits in the   queue
+decoder queue behind a held burst
+================================== ======================== ================
 
 pbd_llr_store and pbd_rrec_rmw carry RTL cover properties (a push on a full
 decoder queue, a flush with a buffer queued or in the decoder, forwarding in
