@@ -777,6 +777,11 @@ class pbd_ref_model;
   real               accuracy_sigmas = 5.0;
   real               roll_off[4]     = '{0.05, 0.1, 0.2, 0.35};
 
+  // Es/N0 limit of the esn0 bound, and Es/N0 of the interpolation error, in
+  // dB for each coefficient set
+  real               esn0_limit_db[4] = '{7.0, 10.0, 10.0, 10.0};
+  real               esn0_floor_db[4] = '{20.0, 23.0, 23.0, 23.0};
+
   // Count, mean index and spread sum (k - mean)^2 of preamble and postamble
   function void known_spread(int nsym, int preamble, bit postamble, output real count, output real mean,
                              output real spread);
@@ -823,6 +828,25 @@ class pbd_ref_model;
       tb_error($sformatf("%s report %0d (tag %0d): %s expected %0d, got %0d, off by %0d where %.1f is allowed",
                          name, exp.index, exp.desc.user_tag, field, expected_value, got, error < 0 ? -error : error,
                          limit));
+    end
+  endfunction
+
+  // Above the limit of its coefficient set the report may fall as far as the
+  // Es/N0 seen through the interpolation error, rho rho_i / (rho + rho_i),
+  // and it is still held to the Es/N0 sent from above
+  function void esn0_check(pbd_expect exp, int got, real rho, real sigma, int set);
+    real limit = accuracy_sigmas * sigma * 256.0 + 1.0;
+    real rho_i;
+    int  low;
+    if (exp.slot.esn0_q8 <= int'(esn0_limit_db[set] * 256.0)) begin
+      accuracy_field(exp, "esn0 (Q7.8)", exp.slot.esn0_q8, got, sigma, 1.0 / 256.0);
+      return;
+    end
+    rho_i = $pow(10.0, esn0_floor_db[set] / 10.0);
+    low   = int'(2560.0 * $log10(rho * rho_i / (rho + rho_i)));
+    if (got - exp.slot.esn0_q8 > limit || low - got > limit) begin
+      tb_error($sformatf("%s report %0d (tag %0d): esn0 (Q7.8) expected %0d to %0d, got %0d, where %.1f is allowed",
+                         name, exp.index, exp.desc.user_tag, low, exp.slot.esn0_q8, got, limit));
     end
   endfunction
 
@@ -876,7 +900,6 @@ class pbd_ref_model;
     // Es/N0 over preamble, postamble and the full pilot blocks
     region = nsym - preamble - int'(UW_LEN);
     known  = preamble + int'(UW_LEN) + (slot.pilots != 0 ? 4 * (region / 64) : 0);
-    accuracy_field(exp, "esn0 (Q7.8)", slot.esn0_q8, int'(report.esn0),
-                   10.0 / $ln(10.0) * $sqrt((1.0 + 2.0 / rho) / known), 1.0 / 256.0);
+    esn0_check(exp, int'(report.esn0), rho, 10.0 / $ln(10.0) * $sqrt((1.0 + 2.0 / rho) / known), exp.set.mf_sel % 4);
   endfunction
 endclass
