@@ -68,4 +68,25 @@ def corner_offset(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
-ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset)
+# Nearly noise-free bursts of every coefficient set, timed across one sample
+# (tau from -0.23 to +0.19 symbol in steps of 1/12), so that the interpolation
+# error alone sets the reported Es/N0. The group is the coefficient set.
+FLOOR_ESN0  = 60.0
+FLOOR_STEPS = 6
+
+
+def esn0_floor(rng):
+    slots = []
+    for mf_sel in range(4):
+        for pre, pilots in ((0, 0), (1, 0), (3, 1)):
+            for step in range(FLOOR_STEPS):
+                slot = burst(rng, 1000, MOD_QPSK, pre, pilots, 800, esn0_db=FLOOR_ESN0,
+                             tau=0.02 + (step - FLOOR_STEPS / 2) / (2 * FLOOR_STEPS))
+                slot.mf_sel = mf_sel
+                slot.group = mf_sel
+                slots.append(slot)
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)])
+
+
+ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset, esn0_floor=esn0_floor)

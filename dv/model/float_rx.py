@@ -540,6 +540,10 @@ def decode(app, bg2, z, layers, settings, alpha=0.75):
 ACCURACY_SIGMAS = 5.0
 ROLL_OFFS       = (0.05, 0.1, 0.2, 0.35)
 
+# Limit of the esn0 bound and Es/N0 of the interpolation error per set, in dB
+ESN0_LIMIT_DB   = (7.0, 10.0, 10.0, 10.0)
+ESN0_FLOOR_DB   = (20.0, 23.0, 23.0, 23.0)
+
 
 def known_indices(nsym, preamble, postamble):
     k = np.arange(preamble)
@@ -602,6 +606,14 @@ def accuracy_errors(result, mf_sel=3, phase_noise=0.0):
     limits = accuracy_limits(slot, mf_sel, phase_noise)
     errors = dict(freq=(result.freq - slot.foff) * 65536, timing=(result.timing - slot.tau) * 256,
                   esn0=(result.esn0_db - slot.esn0_db) * 256)
+
+    # Above the limit the report may fall to the Es/N0 seen through the
+    # interpolation error
+    if slot.esn0_db > ESN0_LIMIT_DB[mf_sel]:
+        rho = 10 ** (slot.esn0_db / 10.0)
+        rho_i = 10 ** (ESN0_FLOOR_DB[mf_sel] / 10.0)
+        low_db = 10 * np.log10(rho * rho_i / (rho + rho_i))
+        errors["esn0"] = max(result.esn0_db - slot.esn0_db, min(result.esn0_db - low_db, 0.0)) * 256
     return [(name, value, limits[name]) for name, value in errors.items() if abs(value) > limits[name]]
 
 

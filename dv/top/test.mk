@@ -196,6 +196,14 @@ $(eval $(call target_split,target_loss_apsk_full,esn0,7,4600000,target_loss.py))
 $(eval $(call target_split,target_detect_full,chunk,7,2300000,target_detect.py))
 $(eval $(call target_split,target_esn0_full,esn0,7,1900000,target_esn0.py))
 
+# Es/N0 reported through the interpolation error of each coefficient set, on
+# the float receiver alone, outside make test
+.PHONY: float-esn0_floor
+float-esn0_floor:
+	@mkdir -p $(BUILD)/gen/esn0_floor
+	@$(PYTHON) $(TOP_GEN) esn0_floor --seed $(SEED) --out $(BUILD)/gen/esn0_floor
+	@$(PYTHON) $(TARGET_DIR)/esn0_floor.py --gen $(BUILD)/gen/esn0_floor
+
 # About half an hour per Es/N0 point for the multi-block loss campaign
 $(eval $(call target_split,target_loss_mcb_full,esn0,7,19000000,target_loss.py))
 
