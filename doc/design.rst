@@ -512,6 +512,35 @@ postamble. A symbol is issued only while the 12-entry output queue has room
 for it, for every symbol in flight and for an end marker, and symbol indices
 are counted where the queue is read.
 
+The cubic interpolator sets a floor under the reported Es/N0. At two samples
+per symbol its error grows towards the band edge, so it vanishes for symbols
+on the sample grid and peaks half a sample off it. At roll-off 0.05 the
+33-tap filter adds intersymbol interference of its own. pbd_track counts the
+error as noise of fixed power relative to the signal, so the report follows
+``10 log10(1 / (1/rho + 1/rho_f))``, where rho_f depends on the roll-off and
+on the timing offset of the burst. The floating-point receiver uses the same
+interpolator and shows the same floor. The lowest Es/N0 that it reports for
+bursts sent at 60 dB with timing offsets across one sample is listed below
+(``make float-esn0_floor``, 18 bursts per set).
+
+=== ======== ================
+Set Roll-off Lowest report
+=== ======== ================
+0   0.05     23.02 dB
+1   0.1      24.84 dB
+2   0.2      27.18 dB
+3   0.35     26.37 dB
+=== ======== ================
+
+In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
+1 to 3) the RTL reported 25.25 to 26.95 dB, within 0.35 dB of
+``float_rx.py`` on the same stimulus for every burst. The 16APSK burst that
+once reported 24.8 dB at 28 dB corresponds to a rho_f of 27.6 dB. The floor is a property of the cubic interpolator and not
+a fault of the arithmetic, and the implementation-loss reference uses the
+same interpolator, so the RTL is unchanged. Section 4.5 of the Pawcatuck-BDM
+Interface Specification takes rho_i about 2 dB below these figures and limits
+the bound of ``esn0`` to 13 dB below rho_i.
+
 The context leaves for pbd_track once the unique word has been estimated and
 the stream of the slot before has ended. The stream sequencer then takes the
 burst read with its own copy of the slot's sequence number, epoch, length,

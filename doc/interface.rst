@@ -705,9 +705,9 @@ chance, and an estimator somewhat worse than the bound still meets it. The
 step covers the rounding of the report and of the value sent.
 
 The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
-is 0 dB or more, in white Gaussian noise, with a carrier offset of up to 2% of
-the symbol rate, a symbol-rate offset of up to 50 ppm and a timing offset
-inside the search window. They also assume that coefficient set ``s`` holds
+is 0 dB or more, up to the limit given below for ``esn0``, in white Gaussian
+noise, with a carrier offset of up to 2% of the symbol rate, a symbol-rate
+offset of up to 50 ppm and a timing offset inside the search window. They also assume that coefficient set ``s`` holds
 the 33-tap root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
 for ``s`` of 0 to 3), unit energy in Q1.15, because the timing estimate is
 calibrated to the pulse of the set that ``SH_MF_SEL`` selects. A second burst
@@ -771,8 +771,37 @@ also follows a random walk of variance q rad^2 per symbol, the variance of
 ``freq`` grows by ``q / (4 pi^2)`` times the sum over j >= 1 of
 ``(sum over k in K with k >= j of (k - m) / S)^2``.
 
+The bound of ``esn0`` holds up to the Es/N0 limit of the coefficient set in
+use. The symbols are taken from the filtered samples by a cubic Lagrange
+interpolator at two samples per symbol, whose error grows as the symbol times
+move away from the sample grid and as the roll-off falls. The estimate sees
+that error as added noise of a fixed power relative to the signal, at an Es/N0
+of rho_i or more. Above the limit a burst passes when the report is at most
+the bound above the value sent and at most the bound below
+``10 log10(rho rho_i / (rho + rho_i))``. As the Es/N0 grows, the report
+therefore levels off at about ``10 log10 rho_i`` or more, at a level set by
+the timing offset of the burst, and never exceeds the value sent by more than
+the bound. The limits, and rho_i as a ratio in dB, of the coefficient sets
+are listed below.
+
+=== ======== ======= ======
+Set Roll-off Limit   rho_i
+=== ======== ======= ======
+0   0.05     7 dB    20 dB
+1   0.1      10 dB   23 dB
+2   0.2      10 dB   23 dB
+3   0.35     10 dB   23 dB
+=== ======== ======= ======
+
+Each limit lies 13 dB below rho_i. There the interpolation error lowers the
+report by at most 0.21 dB, less than one standard deviation of the estimate
+from the largest number of known symbols that a burst can carry (L = 388, for
+N = 4,096 and P = 128 with pilots).
+
 The allowed errors at roll-off 0.35 and without phase noise are listed below
-for some common bursts, in steps of each field and for ``esn0`` in dB.
+for some common bursts, in steps of each field and for ``esn0`` in dB. Above
+the limit the ``esn0`` value is the bound at each end of the range given
+above.
 
 ====== ==== ====== ====== ===== ====== ====== ========
 N      P    Pilots Es/N0  freq  timing drift  esn0

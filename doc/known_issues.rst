@@ -173,12 +173,19 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
-* Above the range of the accuracy target the reported Es/N0 can fall short.
-  A 16APSK burst of N = 4,096 sent at 28 dB (``top_mcb_basic``, seed 1,
-  before its high-rate codes moved to 22 dB) decoded GOOD but reported
-  24.8 dB, 3.2 dB low where the reference model allows 3.14 dB. The cause
-  has not been looked into. ``top_mcb_high_esn0`` sends the same two codes
-  at 28 dB, and it passed at seed 1, so the shortfall depends on the noise.
+* The reported Es/N0 levels off at the floor of the cubic interpolator,
+  which lies at 23 dB or more and is set by the roll-off and the timing
+  offset of the burst. Section 4.5 of the interface specification limits the
+  bound of ``esn0`` to 10 dB (7 dB at roll-off 0.05) and bounds the report
+  above that by the floor rho_i of the coefficient set. A burst sent at
+  28 dB can be reported 3 dB or more low, so a report above about 20 dB
+  tells the adaptive coding controller only that the Es/N0 is at least
+  that high, less the bound.
+* At roll-off 0.05 the floor (23.02 dB at its lowest in
+  ``make float-esn0_floor``) lowers the report of a burst half a sample off
+  the sample grid by up to about 0.6 dB at 15 dB, the edge of the accuracy
+  target. ``make run-target_esn0`` measures the bias at roll-off 0.35 only,
+  so the target has not been measured at the other roll-offs.
 * The drift estimate of pbd_estim rests on the timing of 14 of the 16
   unique-word symbols, and it is less accurate than the bound of section 4.5
   of the interface specification assumes. In ``make run-estim_unit`` the RMS
