@@ -12,8 +12,8 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test, one
-mutant and the coverage check are listed at present.
+``make test`` reports it as a known failure and not as a pass. Three tests,
+one mutant and the coverage check are listed at present.
 
 * ``top_mcb_flush`` fails. Its split flush, overflow drop, reset and the
   bursts after the reset pass, and then it flushes while a six-block burst
@@ -25,6 +25,19 @@ mutant and the coverage check are listed at present.
   decoder job queue behind a held pbd_out and keep the flush open, against
   section 9.3 of the Pawcatuck-BDM Interface Specification. The RTL has not
   been changed for it yet.
+* ``top_mcb_high_esn0`` and ``top_mcb_basic`` fail, because every
+  base-graph-1 burst decodes BAD after 20 iterations (both bursts of
+  ``top_mcb_high_esn0`` at seeds 1 to 3, and the 12 base-graph-1 bursts of
+  ``top_mcb_basic`` at seed 1, where the run stopped at its error limit
+  after every report and no base-graph-2 burst had an error). Since
+  the LLR buffers were cut to 52 rows, a row index has 6 bits, and the last
+  circular-buffer row of base graph 1 in pbd_rrec (``LAST_ROW_BG1``, 67)
+  truncates to 3, so rate recovery wraps every base-graph-1 block after
+  row 3. In a copy of the RTL with that constant set to 51,
+  ``top_mcb_high_esn0`` passed at seeds 1 to 3. The Es/N0 reports of
+  ``top_mcb_high_esn0`` (25.25 to 26.95 dB at 28 dB) meet section 4.5 of
+  the interface specification in both. The RTL has not been changed for it
+  yet, and the other tests with base-graph-1 codes have not been run on it.
 * ``make coverage`` fails on five of the eight Block split bins. The four
   flush bins (blocks in rate recovery, in the decoder queue, in the decoder
   and at pbd_out) are reached only by ``top_mcb_flush``, which fails above
@@ -186,6 +199,11 @@ The limitations below are known in the design as it stands.
   the sample grid by up to about 0.6 dB at 15 dB, the edge of the accuracy
   target. ``make run-target_esn0`` measures the bias at roll-off 0.35 only,
   so the target has not been measured at the other roll-offs.
+* At roll-off 0.05 the timing estimate can exceed its bound at high Es/N0.
+  A 16APSK burst of N = 500 with P = 64 and pilots at 30 dB, sent 0.02
+  symbol late, was reported 4/256 symbol off where 3.1 is allowed (a
+  probe run of the ``rolloff`` test on its own stimulus, not part of
+  ``make test``). The cause has not been looked into.
 * The drift estimate of pbd_estim rests on the timing of 14 of the 16
   unique-word symbols, and it is less accurate than the bound of section 4.5
   of the interface specification assumes. In ``make run-estim_unit`` the RMS
