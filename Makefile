@@ -16,8 +16,13 @@ export PBD_ROOT
 # coverage only merges the databases of the last make test.
 COVER_FLAGS ?= --coverage-line --coverage-user $(PBD_ROOT)/dv/coverage.vlt
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique -O2 -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
+          --x-assign unique --x-initial unique -O2 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# C++ optimization, passed to the model's own make. The code evaluated every
+# cycle and the run-time library stay at -O1. Constructors, initial values
+# and coverage tables run once, and at -O0 they compile in far less time.
+VL_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Parallelism follows the cores the run may use (nproc honours taskset).
 # Verilator splits its output into files and functions small enough to
@@ -57,7 +62,7 @@ build-$(1):
 	@mkdir -p $(BUILD)/$(1)
 	+@$(call timed,$(BUILD)/$(1)/build.time) sh -c '$(VERILATOR) $(VFLAGS) $(VL_SPLIT) --verilate-jobs $(JOBS) \
 	  -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o $(BUILD)/$(1)/sim \
-	  && $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk' > $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk $(VL_OPT)' > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
