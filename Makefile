@@ -95,15 +95,19 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
 
 all: lint test elab
 
-# The longest runs start first, so that the short unit tests fill the cores
-# at the end of the run instead of one long top-level run
-SLOW_FIRST := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk top_target_loss_mcb \
-              top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
+# The top-level build starts first, and the longest runs next, so that the
+# short unit tests fill the cores at the end of the run instead of one long
+# top-level run. Make starts the builds and generators of every goal before
+# the first run, so a top-level build listed only as a prerequisite would
+# share the job slots with every generator and unit build.
+BUILD_FIRST := top_sim
+SLOW_FIRST  := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk \
+               top_target_loss_mcb top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@printf '%s\n' $(sort $(TESTS)) > $(BUILD)/tests.txt
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter $(TESTS),$(SLOW_FIRST)) \
+	@$(MAKE) --no-print-directory -k $(addprefix build-,$(BUILD_FIRST)) $(addprefix run-,$(filter $(TESTS),$(SLOW_FIRST)) \
 	  $(filter-out $(SLOW_FIRST),$(TESTS))) || true
 	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt $(BUILD)/tests.txt
 
