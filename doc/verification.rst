@@ -1515,10 +1515,14 @@ lists them, slowest first, with their totals.
 8.1 Build and run structure
 ---------------------------
 
-``make test`` starts the longest runs first (``SLOW_FIRST`` in the
-Makefile), so that the short unit tests fill the cores at the end of the run
-instead of one long top-level run. The slow-rate watchdog tests switch the
-stream to 0.25 Msym/s only 300 samples before their first burst.
+``make test`` starts the top-level build first (``BUILD_FIRST`` in the
+Makefile) and then the longest runs (``SLOW_FIRST``), so that the short unit
+tests fill the cores at the end of the run instead of one long top-level
+run. GNU make starts the prerequisites of every goal, the builds and the
+generators, before the first simulation. The top-level build is therefore
+named as a goal of its own, or it would share the job slots with every
+generator and unit build. The slow-rate watchdog tests switch the stream to
+0.25 Msym/s only 300 samples before their first burst.
 
 Parallelism follows the cores that the run may use. ``.ci/run`` calls
 ``make -j $(nproc)``, and ``nproc`` honours ``taskset``. Each Verilator build
@@ -1528,6 +1532,15 @@ set to ``JOBS`` (``nproc`` by default), and the C++ compile of the model then
 runs as a sub-make that shares the job slots of the calling make. A build on
 its own uses every core, and several builds at once never run more compilers
 than ``make -j`` allows.
+
+The sub-make compiles the code that is evaluated every cycle, and the
+Verilator run-time library, at -O1, and the code that runs once at -O0
+(``VL_OPT`` in the Makefile). The code that runs once holds the
+constructors, the random initial values and the tables of the coverage
+points, and it is about 40% of the generated source of the top level.
+Before, every file was compiled at -O1 (``-CFLAGS -O1``, which Verilator
+places after its own -Os), so the simulation code is compiled as before.
+``-march=native`` is never used.
 
 One Verilator binary (``top_sim``) serves every top-level test. It holds two
 instances (``-GINSTANCES=2`` in ``dv/top/pbd_tb_top.f``), and a test starts
@@ -1553,8 +1566,8 @@ A mutant copy takes the stimulus files of the last ``make test`` with their
 times, so its make regenerates only what the mutant touched, and it shares
 the compiler cache of ``make test``. How much of a unit's generated code the
 cache saves for a mutant was not measured. The mutant binaries are built without
-line coverage, as before, and the binaries of ``make test`` serve
-``make coverage`` without a rebuild.
+line coverage, as before, with the optimization levels above, and the
+binaries of ``make test`` serve ``make coverage`` without a rebuild.
 
 No test was shortened and none was removed. Every test, plusarg, cycle
 limit, check, assertion and cover bin of ``make test`` is as before, and so
@@ -1688,7 +1701,114 @@ eight-core bound has not been measured on the current test list. The
 number of cores and the load of the machine it ran on were not recorded by
 the project.
 
-8.4 Earlier step times
+8.4 Processor time of make test
+-------------------------------
+
+The aim is a ``make test`` that uses at most 80% of the processor seconds of
+commit ``0abfb11``, with every test, seed, burst count, check and cover bin
+kept, both measured by ``make times`` on the same machine. Both runs were
+started as ``taskset -c 0-3 make -j 2 test JOBS=2`` on a machine of 8 cores,
+with ``ccache`` installed and an empty build folder. Cores 4 to 7 ran layout
+flows, and cores 0 to 3 were shared with other builds, simulations, formal
+proofs and a synthesis run, at a load average of 17 to 25 over the 8 cores.
+Each ``make test`` got about half a core, so neither run finished in the
+time available, and the figures below cover the steps that both had
+finished.
+
+Under that load the processor time of one step is not repeatable. Six runs
+of one ``ldpc_sweep`` binary took between 2.9 and 6.1 processor seconds,
+and each stimulus generator, the same code with the same seed in both runs,
+took between 0.64 and 1.74 times as long in the second run. A difference
+below about 20% in a single step is within this spread.
+
+The table below gives the builds made to choose the optimization levels,
+each once and with an empty compiler cache. "Cycle" is the code evaluated
+every cycle with the run-time library, and "once" is the code that runs
+once (section 8.1).
+
+============================================== ============ ============ ============
+Build (processor s)                            Cycle -O1,   Cycle -O2,   Cycle -O1,
+                                               once -O1     once -O0     once -O0
+                                               (before)                  (kept)
+============================================== ============ ============ ============
+``ldpc_sim``                                   150          119          99
+``ldpc_sim`` without line coverage             not built    101          94
+``ldpc_sim``, ``--output-groups 4``            not built    130          not built
+``top_sim``                                    655          741          608
+``top_sim`` without line coverage              not built    664          not built
+============================================== ============ ============ ============
+
+The runs below were made one at a time, interleaved, on these binaries.
+``ldpc_sweep`` ran six times on each unit build, and part 3 of
+``top_target_loss_qpsk`` (400,000 cycles) ran twice on each top-level build.
+Every run of one test wrote the same log, apart from the times and a
+source path. The unit builds and the first column of the top-level builds
+come from ``0abfb11``, the other top-level builds from this branch, whose
+LLR buffers have more rows.
+
+============================================== ============ ============ ============
+Run (processor s)                              Cycle -O1,   Cycle -O2,   Cycle -O1,
+                                               once -O1     once -O0     once -O0
+============================================== ============ ============ ============
+``ldpc_sweep``, mean (least)                   4.19 (3.48)  3.77 (2.89)  3.72 (3.41)
+``ldpc_sweep`` without line coverage           not built    3.53 (2.98)  3.99 (3.70)
+Campaign part, two runs                        38.1, 39.9   41.1, 34.5   not run
+Campaign part without line coverage            not built    35.0, 36.3   not built
+============================================== ============ ============ ============
+
+-O2 on the cycle code gave no gain beyond the spread and made the
+top-level build larger, so the cycle code stays at -O1, as before. The
+code that runs once is compiled at -O0, which made the top-level build
+about 7% smaller. The unit builds did not change beyond the spread, since
+most of their time is the Verilator run-time library and the precompiled
+header, which ``ccache`` shares between them. Grouping the output files
+(``--output-groups``) did not shorten the unit build either.
+
+A second top-level binary without ``--coverage-line`` for the six target
+campaigns was built and not kept. It ran a campaign part 5 to 9% faster
+than the binaries with line coverage (means of two runs), so it pays for
+its own build of 664 s only over more than 7,000 processor seconds of
+runs. The campaigns of ``make test`` are limited to 19.1 million cycles in
+all, about 2,300 s at 8,500 cycles a second, and the first two regression
+seeds took 405 and 372 s in the ``0abfb11`` run, so even both together stay
+short of that. The comparison of ``make coverage`` that moving a run would need was
+therefore not made.
+
+``make times`` gave the totals below for the steps that both runs had
+finished, all builds and generators that were done in both and
+``gen_check``.
+
+======================================= ================ ================
+Steps finished in both runs             ``0abfb11``      Branch
+                                        (processor s)    (processor s)
+======================================= ================ ================
+``top_sim`` build                       655              608
+Other builds (7 unit builds)            102              107
+53 stimulus generators                  468              489
+``gen_check``                           5                5
+Total                                   1,231            1,209
+======================================= ================ ================
+
+The branch therefore takes about 98% of the processor time of ``0abfb11``
+on the steps measured, well above the aim of 80%. The rest of ``make test``
+is simulation, which the branch compiles as before, so its share is not
+expected to change. The 18 builds and 53 generators that the ``0abfb11``
+run had finished took 1,681 processor seconds, so simulation is roughly
+three quarters of the 8,174 s of section 8.3. A sampling profile (``perf record``) of the campaign part
+spent most of its time in the evaluation of instance 0, and about 12% in
+the random initial values of variables that the testbench and the RTL
+create during the run (``--x-initial unique``). The aim cannot be reached
+by the build settings alone.
+
+With the 8,174 processor seconds of section 8.3 less the 47 s saved on the
+top-level build, ``.ci/run`` on two cores would take about 4,060 s for
+``make test`` (half its processor time) and 851 s for the other steps,
+about 82 minutes. The complete run of section 8.3 took 102 minutes against
+the 82 minutes that the same estimate gives for it, so the estimate is
+short by the time that the two cores stand idle, and the run does not meet
+the 90-minute bound.
+
+8.5 Earlier step times
 ----------------------
 
 The step times below were taken with the earlier two binaries, on a shared
