@@ -21,7 +21,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # C++ optimization, passed to the model's own make. The code evaluated every
 # cycle and the run-time library stay at -O1. Constructors, initial values
-# and coverage tables run once, and at -O0 they compile in far less time.
+# and coverage tables run once, so they are compiled at -O0 to save build time.
 VL_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Parallelism follows the cores the run may use (nproc honours taskset).
