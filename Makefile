@@ -16,8 +16,13 @@ export PBD_ROOT
 # coverage only merges the databases of the last make test.
 COVER_FLAGS ?= --coverage-line --coverage-user $(PBD_ROOT)/dv/coverage.vlt
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique -O2 -CFLAGS -O1 +define+PBD_SIM $(COVER_FLAGS)
+          --x-assign unique --x-initial unique -O2 +define+PBD_SIM $(COVER_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# C++ optimization, passed to the model's own make. The code evaluated every
+# cycle and the run-time library stay at -O1. Constructors, initial values
+# and coverage tables run once, so they are compiled at -O0 to save build time.
+VL_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Parallelism follows the cores the run may use (nproc honours taskset).
 # Verilator splits its output into files and functions small enough to
@@ -57,7 +62,7 @@ build-$(1):
 	@mkdir -p $(BUILD)/$(1)
 	+@$(call timed,$(BUILD)/$(1)/build.time) sh -c '$(VERILATOR) $(VFLAGS) $(VL_SPLIT) --verilate-jobs $(JOBS) \
 	  -f $(3) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o $(BUILD)/$(1)/sim \
-	  && $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk' > $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk $(VL_OPT)' > $(BUILD)/$(1)/build.log 2>&1 \
 	  || (echo "build failed: $(1), see $(BUILD)/$(1)/build.log"; tail -20 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
@@ -90,15 +95,19 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk))
 
 all: lint test elab
 
-# The longest runs start first, so that the short unit tests fill the cores
-# at the end of the run instead of one long top-level run
-SLOW_FIRST := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk top_target_loss_mcb \
-              top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
+# The top-level build starts first, and the longest runs next, so that the
+# short unit tests fill the cores at the end of the run instead of one long
+# top-level run. Make starts the builds and generators of every goal before
+# the first run, so a top-level build listed only as a prerequisite would
+# share the job slots with every generator and unit build.
+BUILD_FIRST := top_sim
+SLOW_FIRST  := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk \
+               top_target_loss_mcb top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@printf '%s\n' $(sort $(TESTS)) > $(BUILD)/tests.txt
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(filter $(TESTS),$(SLOW_FIRST)) \
+	@$(MAKE) --no-print-directory -k $(addprefix build-,$(BUILD_FIRST)) $(addprefix run-,$(filter $(TESTS),$(SLOW_FIRST)) \
 	  $(filter-out $(SLOW_FIRST),$(TESTS))) || true
 	@$(PBD_ROOT)/dv/scripts/summary.sh $(BUILD)/results $(PBD_ROOT)/dv/known_failures.txt $(BUILD)/tests.txt
 
