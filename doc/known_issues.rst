@@ -322,9 +322,6 @@ The limitations below are known in the design as it stands.
   held for a long time, flushed jobs can wait in that queue and keep the
   flush open, although section 9.3 of the Pawcatuck-BDM Interface
   Specification counts slots waiting for pbd_out as idle.
-* ``dv/gate/gate.sh`` takes the flow's synthesized netlist when a unit has
-  no routed one, and names the netlist in its PASS line, so ``make gate``
-  can pass for a unit whose layout did not finish.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.

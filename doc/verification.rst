@@ -1220,8 +1220,11 @@ pass of every simulation, so the coverage flags stay in ``make test``.
 6.2 Gate-level tests
 --------------------
 
-``make gate`` runs a short Icarus test on the netlist of each laid-out unit
-with the kit's cell models and ``-gno-specify``. Every test starts from
+``make gate`` runs a short Icarus test on the routed netlist (``6_final.v``)
+of each laid-out unit with the kit's cell models and ``-gno-specify``. A unit
+without a routed netlist fails, and is never tested on its synthesized
+netlist instead. ``dv/gate/gate.sh`` takes any other netlist as its fourth
+argument, as ``make gate-top`` does. Every test starts from
 unknown state, applies reset, checks that every control output is known from
 then on, and drives one transfer whose expected result comes from the
 Pawcatuck-BDM Interface Specification.

@@ -24,10 +24,15 @@ done
 [[ -n "${PDK_ROOT:-}" && -d $cells ]] || fail "standard cell models not found"
 [[ -f $bench ]] || fail "no testbench $bench"
 
-# The routed netlist where the layout finished, else the synthesized one
-netlist=${4:-$results/6_final.v}
-[[ -f $netlist || -n ${4:-} ]] || netlist=$results/1_2_yosys.v
-[[ -f $netlist ]] || fail "no netlist $netlist"
+# The routed netlist, unless one is named. A unit whose layout has not
+# finished fails here, and never falls back to its synthesized netlist.
+if [[ -n ${4:-} ]]; then
+  netlist=$4
+  [[ -f $netlist ]] || fail "no netlist $netlist"
+else
+  netlist=$results/6_final.v
+  [[ -f $netlist ]] || fail "no routed netlist $netlist, make pnr-$unit has not finished"
+fi
 
 # SRAM macros use the kit's behavioural models
 macros=()

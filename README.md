@@ -235,7 +235,7 @@ high in reset, which is fixed.
 | `make targets-full` | the full target campaigns, one simulation per Es/N0 point or detection chunk, side by side under `-j N` |
 | `make synth`     | synthesis and slow-corner timing of the whole instance, `TOP=<module>` for one module |
 | `make pnr`       | OpenROAD layout on IHP SG13G2, unit by unit, read by `syn/pnr_check.sh` |
-| `make gate`      | Icarus tests of the synthesized unit netlists, started from unknown state |
+| `make gate`      | Icarus tests of the routed unit netlists, started from unknown state      |
 | `make gate-top`  | reset test in Icarus and `top_wrap` in Verilator on the netlist of `make synth` |
 
 CI runs `.ci/run`, which installs the Python packages and ccache and runs
