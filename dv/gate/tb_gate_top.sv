@@ -7,10 +7,16 @@
 module tb_gate_top;
   import pbd_pkg::*;
 
-  localparam int unsigned CYCLE_LIMIT   = 2_000;
+  // The clears of the two 8,192-word sample buffer banks take the longest
+  localparam int unsigned CYCLE_LIMIT   = 12_000;
+  localparam int unsigned PROGRESS      = 1_000;
   localparam int unsigned HOLD_CYCLES   = 200;
   localparam int unsigned STATUS_INIT   = 2;
+  localparam logic [31:0] STATUS_READY  = 32'h0000_0005;
   localparam logic [31:0] DESC_PROD     = 32'h0000_0003;
+  localparam logic [CNT_W-1:0] FIRST_CNT = 48'hABCD_0123_4567;
+  localparam int unsigned CNT_GAPS      = 13;
+  localparam int unsigned COUNT_DELAY   = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -20,7 +26,10 @@ module tb_gate_top;
   // Netlist
   // ==========================================================================
 
+  logic                     s_axis_tvalid;
   logic                     s_axis_tready;
+  logic [2*SAMPLE_W-1:0]    s_axis_tdata;
+  logic [CNT_W-1:0]         s_axis_tuser;
   logic                     awvalid;
   logic [AXI_ID_W-1:0]      awid;
   logic [AXI_ADDR_W-1:0]    awaddr;
@@ -60,10 +69,10 @@ module tb_gate_top;
   pbd_top u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .s_axis_tvalid_i (1'b0),
+      .s_axis_tvalid_i (s_axis_tvalid),
       .s_axis_tready_o (s_axis_tready),
-      .s_axis_tdata_i  ('0),
-      .s_axis_tuser_i  ('0),
+      .s_axis_tdata_i  (s_axis_tdata),
+      .s_axis_tuser_i  (s_axis_tuser),
       .m_axi_awvalid_o (awvalid),
       .m_axi_awready_i (1'b0),
       .m_axi_awid_o    (awid),
@@ -126,6 +135,7 @@ module tb_gate_top;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) fail("cycle watchdog");
+    if (cycle % PROGRESS == 0) $display("cycle %0d at %0t", cycle, $realtime);
   end
 
   // Addresses and data are qualified by their valid
@@ -234,6 +244,7 @@ module tb_gate_top;
   // ==========================================================================
 
   logic [31:0] status;
+  int unsigned clear_end;
 
   // While init_done still reads 0, no sample may have been accepted and no
   // AXI4 request issued before the read started.
@@ -257,14 +268,20 @@ module tb_gate_top;
     l_araddr  = '0;
     l_rready  = 1'b0;
 
+    // One sample, offered from the release on
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = 24'h5A5_3C3;
+    s_axis_tuser  = FIRST_CNT;
+
     // Reset from unknown state
     repeat (3) @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
     in_reset = 1'b1;
     repeat (4) @(negedge clk);
-    in_reset = 1'b0;
-    rst_n    = 1'b1;
+    in_reset      = 1'b0;
+    rst_n         = 1'b1;
+    s_axis_tvalid = 1'b1;
 
     // First register access in the first cycle after the release
     expect_read(REG_ID, PBD_ID_VALUE);
@@ -277,6 +294,38 @@ module tb_gate_top;
     expect_read(REG_DESC_PROD, DESC_PROD);
     repeat (HOLD_CYCLES) @(negedge clk);
     check_status();
+
+    // RAM clears. The sample has waited with its valid set since the release.
+    while (s_axis_tready !== 1'b1) @(negedge clk);
+    clear_end = cycle;
+    $display("RAM clears ended, s_axis_tready_o high at cycle %0d", clear_end);
+
+    // In the first cycle of the open port, the sample and a STATUS read
+    l_arvalid = 1'b1;
+    l_araddr  = REG_STATUS;
+    #1;
+    if (s_axis_tvalid !== 1'b1 || s_axis_tready !== 1'b1) fail("sample not accepted");
+    if (l_arready !== 1'b1) fail("STATUS read not accepted in the first cycle after the clears");
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    l_arvalid     = 1'b0;
+    l_rready      = 1'b1;
+    while (l_rvalid !== 1'b1) @(negedge clk);
+    if (l_rresp !== AXI_RESP_OKAY) fail($sformatf("STATUS read: response %b", l_rresp));
+    if (l_rdata !== STATUS_READY) begin
+      fail($sformatf("STATUS %h in the first cycle after the clears, expected %h", l_rdata,
+                     STATUS_READY));
+    end
+    @(negedge clk);
+    l_rready = 1'b0;
+
+    // The write counter moves past the one sample, which is no gap
+    repeat (COUNT_DELAY) @(negedge clk);
+    expect_read(REG_SAMPLE_CNT_LO, 32'(FIRST_CNT + 1));
+    expect_read(REG_SAMPLE_CNT_HI, 32'((FIRST_CNT + 1) >> 32));
+    expect_read(REG_CNT_BASE + 4 * CNT_GAPS, 32'd0);
+    expect_read(REG_STATUS, STATUS_READY);
+    if (s_axis_tready !== 1'b1) fail("s_axis_tready_o low after the clears");
 
     // Every output is low while rst_ni is low
     if (reset_high != '0) begin
