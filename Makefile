@@ -148,9 +148,9 @@ TOP ?= pbd_top
 PNR_UNITS ?= pbd_ctrl pbd_plan pbd_ingest pbd_out pbd_detect pbd_demap \
              pbd_estim pbd_track pbd_mf pbd_rrec pbd_llr_store pbd_ldpc
 
-# Gate-level tests in Icarus of the laid-out units that have a gate testbench
-GATE_BENCHES := $(patsubst tb_gate_%.sv,pbd_%,$(notdir $(wildcard $(PBD_ROOT)/dv/gate/tb_gate_*.sv)))
-GATE_UNITS   ?= $(filter $(GATE_BENCHES),$(PNR_UNITS))
+# Gate-level tests in Icarus of every laid-out unit. A unit without a gate
+# testbench or a routed netlist fails.
+GATE_UNITS ?= $(PNR_UNITS)
 
 .PHONY: synth pnr gate gate-top
 
