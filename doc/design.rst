@@ -1638,11 +1638,13 @@ Repair    none needed                      1 antenna violation, 1 diode
 3                                          40, 16, 8, 0
 ========= ================================ ================================
 
-``make gate`` passes on the routed netlists (``6_final.v``) of pbd_ctrl and
+``make gate`` passed on the routed netlists (``6_final.v``) of pbd_ctrl and
 pbd_out, in 32 and 46 cycles. The routed netlists of pbd_ingest and pbd_plan
 did not exist yet, so their tests ran on the netlists of the flow's
 synthesis (``1_2_yosys.v``, from the same commit) and passed in 8,699 and 68
-cycles. pbd_demap has no gate testbench. The layout of pbd_ingest stopped in global
+cycles. ``make gate`` no longer falls back to a synthesized netlist, and
+fails for a unit without a routed one. pbd_demap had no gate testbench then.
+The layout of pbd_ingest stopped in global
 routing (section 7.6). pbd_mf and pbd_track were in the flow, and
 pbd_detect, pbd_estim and pbd_plan waited for it, when these figures were
 taken. pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with this

@@ -120,19 +120,32 @@ The sign-off targets below exist but are not met, or run with limits.
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
   the Pawcatuck-BDM Design Description.
-* ``make gate`` passes on the routed netlists of pbd_ctrl and pbd_out and on
-  the flow's synthesized netlists of pbd_ingest and pbd_plan, from commit
-  ``c8a1b74``. The routed netlists of pbd_ingest and pbd_plan do not exist
-  yet, so they have not been simulated.
+* ``make gate`` fails. It takes only routed netlists, and no unit has one of
+  the current RTL. pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no
+  gate testbench. The testbenches of pbd_demap, pbd_ingest, pbd_mf,
+  pbd_track and pbd_detect pass on synthesized netlists of commit
+  ``896bd7e`` (Pawcatuck-BDM Verification Plan, section 6.2). Those of
+  pbd_ctrl and pbd_out passed on their routed netlists of commit
+  ``c8a1b74``, whose RTL has changed since.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found
   ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
   the Pawcatuck-BDM Interface Specification, and the ready is now held low
   in reset.
-* The Icarus reset test of ``make gate-top`` stops at cycle 224, before the
-  RAM clears end, so an unknown value that appears only when they finish is
-  not checked. The Verilator run is two-state.
+* The gate-level test of pbd_detect fails on its netlist from ``make synth``
+  of commit ``896bd7e``. In the peak search ``stat_o.progress`` becomes
+  unknown at cycle 356, because the back sequencer of pbd_detect_peak
+  (``back_q``) takes an unknown state during the division of the first
+  hypothesis, so its step output is unknown too. The division registers and
+  the correlator lanes have no reset, and the RTL simulation, which is
+  two-state, passes the same testbench with the expected peak, timing and
+  frequency. The source of the unknown value has not been traced further.
+* The Icarus reset test of ``make gate-top`` has been run alone on the
+  netlist of ``make synth`` of commit ``896bd7e``, and passed to the end of
+  the RAM clears. ``top_wrap`` has not been run on that netlist. The timing
+  step of that ``make synth`` was stopped before its end, after the netlist
+  had been written, so no timing result exists for it.
 * ``top_flush_random`` failed in the first complete ``make test`` of the
   merged RTL. A flush that came while the peak search of pbd_detect had its
   shared CORDIC running left the CORDIC to finish, and its done arrived with

@@ -1224,10 +1224,75 @@ pass of every simulation, so the coverage flags stay in ``make test``.
 of each laid-out unit with the kit's cell models and ``-gno-specify``. A unit
 without a routed netlist fails, and is never tested on its synthesized
 netlist instead. ``dv/gate/gate.sh`` takes any other netlist as its fourth
-argument, as ``make gate-top`` does. Every test starts from
-unknown state, applies reset, checks that every control output is known from
-then on, and drives one transfer whose expected result comes from the
-Pawcatuck-BDM Interface Specification.
+argument, as ``make gate-top`` does. ``make gate`` covers every unit of
+``PNR_UNITS`` and fails for a unit that has no testbench. Every test starts
+from unknown state, applies reset, checks that every control output is known
+from then on, and drives at least one transfer. The expected result is
+computed in the testbench from the Pawcatuck-BDM Interface Specification, or,
+at the ports inside the instance, from the formats of the Pawcatuck-BDM
+Design Description. The testbenches are listed below.
+
+=========== ================================== ===================================================
+Testbench   Transfer                           Expected result
+=========== ================================== ===================================================
+pbd_ctrl    Register reads and a doorbell      ID and version values, the doorbell read back and
+            write                              on ``desc_prod_o``
+pbd_plan    One descriptor fetch of 2 beats    Fetch address, length and ID, and the context
+                                               rejected for parity
+pbd_ingest  400 samples, then one detector     Counter, sample and flags of every beat
+            read of 40 outputs
+pbd_out     One report burst of 4 beats        Address, length, ID, ``wlast`` and a report
+                                               producer index of 1
+pbd_detect  One search window (P = 32) with a  L(h) of section 7.2 of the specification, so a
+            noise-free preamble at a carrier   single burst at timing 0, peak and second peak
+            phase of 30 degrees                within 16 of their Q0.16 values, frequency
+                                               within 2
+pbd_mf      One read of 33 outputs over an     The convolution with the 33 symmetric taps,
+            impulse (I 2047, Q -2048), with    rounded half up and saturated, exactly, which
+            set 2 selected of four different   repeats the stored taps. Counter, tag and last
+            coefficient sets                   flag of every output
+pbd_track   One noise-free QPSK burst of 64    Every data symbol at 4,096 per unit-energy point
+            symbols (P = 32, pilots off) at a  within 2% (82), ``amp`` of 4,096, ``nvar`` of at
+            gain of 5,000 and a phase of 30    most 16, no unique-word error and ``esn0_valid``
+            degrees
+pbd_demap   A QPSK slot at a noise variance    Max-log LLRs over the constellation tables of
+            of 0.5 and a 16APSK slot at 1.0,   section 5.4 of the specification, at 0.25 nat per
+            each symbol a noise-free point of  LSB, within 1 LSB plus 2%
+            its label
+=========== ================================== ===================================================
+
+The tolerances cover the arithmetic that replaces the exact formula in the
+design: the CORDIC magnitude of pbd_detect, the logarithm tables of the gain
+in pbd_track and the reciprocal table of pbd_demap, whose unit test uses the
+same tolerance. The known symbols of pbd_track and pbd_detect are generated
+in the testbench from the PRBS9 of the specification and checked against its
+hex tables. pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no gate
+testbench, so ``make gate`` fails for them.
+
+The results below were taken on synthesized netlists of the RTL of commit
+``896bd7e``, because no routed netlist of that commit existed yet. The
+netlists of pbd_demap and pbd_ingest come from the synthesis step of their
+layout flows (``1_2_yosys.v``), and those of pbd_mf, pbd_track and
+pbd_detect from ``make synth TOP=<unit>``, because those units were not in a
+layout. Each ran through ``dv/gate/gate.sh`` with the netlist named. No
+routed netlist has been tested with these testbenches. The testbenches of
+pbd_mf, pbd_track and pbd_detect were also run on the RTL in Verilator
+before their netlists existed, and passed with the same results.
+
+=========== ====================== ======= ======================================
+Testbench   Netlist                Cycles  Result
+=========== ====================== ======= ======================================
+pbd_demap   ``1_2_yosys.v``        165     passed, 72 LLRs, worst error 0.45 LSB
+pbd_ingest  ``1_2_yosys.v``        8,699   passed
+pbd_mf      ``make synth``         150     passed, 33 outputs exact
+pbd_track   ``make synth``         253     passed, worst symbol error 18.8
+pbd_detect  ``make synth``         356     failed, ``stat_o.progress`` unknown
+=========== ====================== ======= ======================================
+
+The pbd_detect test stays in the suite and is listed in the Pawcatuck-BDM
+Known Issues. The earlier results of pbd_ctrl, pbd_out and pbd_plan
+(section 7.4 of the Pawcatuck-BDM Design Description) were taken on commit
+``c8a1b74`` and have not been repeated.
 
 ``make gate-top`` checks the netlist of the whole instance that ``make synth``
 left in ``build/synth/pbd_top`` (``GATE_NETLIST`` names another one). It is
@@ -1252,25 +1317,37 @@ pbd_top        Icarus with the kit's cell and    ``rst_ni`` unknown for 3 cycles
                                                  known while their valid is asserted. The ID
                                                  register is read from the first cycle
                                                  after the release, then the version
-                                                 register and ``STATUS``. While
+                                                 register and ``STATUS``. One sample is
+                                                 offered from the release on. While
                                                  ``init_done`` reads 0, no sample may have
                                                  been accepted and no AXI4 request issued. A
                                                  doorbell write is read back, and
                                                  ``STATUS`` is checked again 200 cycles
-                                                 later. The cycle limit is 2,000.
+                                                 later. In the first cycle in which
+                                                 ``s_axis_tready_o`` is high, after the RAM
+                                                 clears, the sample must be accepted, and a
+                                                 ``STATUS`` read presented in that cycle
+                                                 must be accepted and return 0x00000005.
+                                                 Eight cycles later ``SAMPLE_CNT_LO`` and
+                                                 ``SAMPLE_CNT_HI`` must give the sample's
+                                                 counter plus one and the gap counter
+                                                 zero. The cycle limit is 12,000.
 top_wrap       Verilator with the standard       ``top_wrap`` of section 3.2 with the
                cells written out as logic and    top-level testbench, memory model and
                the kit's SRAM models in their    reference model, from random initial
                ``FUNCTIONAL`` form               state, at a limit of 200,000 cycles
 ============== ================================= ==========================================
 
-The Icarus run does not wait for the RAM clears, which take about 8,500
-cycles, more than an hour at the 2 cycles a second that Icarus reached on the
-whole instance in an earlier run. The
-end of the clears is seen only in the Verilator run, which cannot start its
-first slot before ``init_done``. Note that an unknown value that appears only
-when the clears finish is therefore not caught. ``top_wrap`` is the default
-test because it decodes five bursts in fewer than half the cycles of
+The Icarus run waits for the RAM clears, because an unknown value that
+appears only when they finish would otherwise go unseen, and the Verilator
+run is two-state. The specification gives no cycle count for the clears. The
+two banks of the sample buffer clear 8,192 words each and finish last, at
+cycle 8,202 of the testbench in an RTL simulation in Verilator, so the cycle
+limit of 12,000 leaves about half as much again. The specification gives no
+delay from an accepted sample to the write counter either, and the test
+allows eight cycles.
+
+``top_wrap`` is the default test because it decodes five bursts in fewer than half the cycles of
 ``top_e2e_qpsk``. ``GATE_TEST`` and ``GATE_CYCLES`` select another top-level
 test that injects nothing, for example ``GATE_TEST=e2e_qpsk
 GATE_CYCLES=1500000``.
@@ -1294,15 +1371,38 @@ and reaching one fails the target.
 ======================================= ========= =====================================
 Step                                    Limit     Setting
 ======================================= ========= =====================================
-Icarus compile and reset test together  2,700 s   ``GATE_RESET_TIMEOUT`` plus 900 s
-Icarus reset test (``vvp``)             1,800 s   ``GATE_RESET_TIMEOUT``
+Icarus compile and reset test together  5,400 s   ``GATE_RESET_TIMEOUT`` plus 900 s
+Icarus reset test (``vvp``)             4,500 s   ``GATE_RESET_TIMEOUT``
 Stimulus generation, cell rewrite       600 s     ``GATE_STEP_TIMEOUT``, each
 Verilator, C++ compile                  3,600 s   ``GATE_BUILD_TIMEOUT``, each
 Test run                                5,400 s   ``GATE_RUN_TIMEOUT``
 ======================================= ========= =====================================
 
-The figures below were measured by one ``make gate-top`` on the netlist of
-``make synth`` from the RTL of commit ``c8a1b74`` (608,783 cells, 95,642
+The reset test to the end of the RAM clears was run alone, through
+``dv/gate/gate.sh`` with the limits of ``make gate-top``, on the netlist of
+``make synth`` from the RTL of commit ``896bd7e`` (596,386 cells, 86,813
+flip-flops, 202 SRAM macros). Yosys took 3,142 s for that netlist, and the
+timing step that follows it was stopped unfinished. The machine was shared
+with two layout flows and other builds, at a load average of about 17 on
+eight cores. The results are given below.
+
+======================================= ========== ============ ===============================
+Step                                    Wall time  Peak memory  Result
+======================================= ========== ============ ===============================
+Icarus compile (``iverilog``)           170 s      6.1 GB       built
+Icarus reset test (``vvp``)             2,093 s    2.3 GB       passed, 8,220 cycles
+======================================= ========== ============ ===============================
+
+``s_axis_tready_o`` rose at cycle 8,202. In that cycle the sample and the
+``STATUS`` read were both accepted, and the read returned 0x00000005. The
+write counter then read the sample's counter plus one and the gap counter
+zero. Every control output was low in reset and known at every falling edge
+from the release to the end. The run took about 3.9 cycles a second, so the
+limit of 4,500 s for ``vvp`` is a little over twice the time measured.
+``top_wrap`` was not run on this netlist.
+
+The figures below were measured earlier by one ``make gate-top`` on the
+netlist of ``make synth`` from the RTL of commit ``c8a1b74`` (608,783 cells, 95,642
 flip-flops, 202 SRAM macros). The machine was shared with two layout flows
 and other builds, at a load average of about 17 on eight cores. Times are
 wall-clock times under that load.
@@ -1321,7 +1421,8 @@ C++ compile, -O0, 4 jobs                683 s      1.7 GB       built
 ======================================= ========== ============ ===============================
 
 In the reset test every control output was low while ``rst_ni`` was low and
-known at every falling edge from the release to the end at cycle 224. In
+known at every falling edge from the release to the end at cycle 224, which
+that version of the test reached before the RAM clears ended. In
 ``top_wrap`` the reference model checked all five reports and payloads
 across the sample-counter wrap without an error.
 

@@ -208,10 +208,13 @@ have been placed again since, and that floorplan has not been run
 (Pawcatuck-BDM Design Description, section 7.6). pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
 unit out at full size, and their reduced builds do not exist yet.
 
-`make gate` tests the netlist of each laid-out unit in Icarus from unknown
-state, with one register or data transfer each. It passes on the routed
-netlists of pbd_ctrl and pbd_out, and on the netlists of the flow's
-synthesis of pbd_ingest and pbd_plan, whose layouts had not finished.
+`make gate` tests the routed netlist of each laid-out unit in Icarus from
+unknown state, with at least one register or data transfer each, and fails
+for a unit without a routed netlist or a testbench. It passed on the routed
+netlists of pbd_ctrl and pbd_out of commit `c8a1b74`. No unit has a routed
+netlist of the current RTL yet. The testbenches of pbd_demap, pbd_ingest,
+pbd_mf, pbd_track and pbd_detect pass on synthesized netlists of commit
+`896bd7e`, and pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have none.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
 netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
@@ -219,7 +222,11 @@ netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
 in reset and known from the release to the end of the reset test at cycle
 224, and the reference model checked the five reports and payloads of
 `top_wrap`. An earlier run on the released RTL had found `m_axi_bready_o`
-high in reset, which is fixed.
+high in reset, which is fixed. The reset test now runs on to the end of the
+RAM clears, then takes a sample and a `STATUS` read in the first cycle the
+sample port is open. Run alone on the netlist of commit `896bd7e`, it passed
+at cycle 8,220 after 2,093 s of simulation, and `top_wrap` was not run on
+that netlist.
 
 ## Build and test
 
