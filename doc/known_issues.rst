@@ -135,12 +135,17 @@ The sign-off targets below exist but are not met, or run with limits.
   in reset.
 * The gate-level test of pbd_detect fails on its netlist from ``make synth``
   of commit ``896bd7e``. In the peak search ``stat_o.progress`` becomes
-  unknown at cycle 356, because the back sequencer of pbd_detect_peak
-  (``back_q``) takes an unknown state during the division of the first
-  hypothesis, so its step output is unknown too. The division registers and
-  the correlator lanes have no reset, and the RTL simulation, which is
-  two-state, passes the same testbench with the expected peak, timing and
-  frequency. The source of the unknown value has not been traced further.
+  unknown at cycle 356. The division step counter of pbd_detect_peak
+  (``div_step_q``) has no reset. It is loaded with zero when a hypothesis is
+  handed to the divider, but the synthesized next-state logic of its bit 0
+  selects between two paths that both give zero, so in a four-state
+  simulation it stays unknown. The back sequencer (``back_q``) reads it in
+  the first division step and becomes unknown, and with it the search step
+  and ``stat_o.progress``. In hardware the counter is loaded correctly, and
+  the RTL simulation, which is two-state, passes the same testbench with the
+  expected peak, timing and frequency. The counter is control state, which
+  the RTL rules require to be reset, so the fix is a reset of
+  ``div_step_q``.
 * The Icarus reset test of ``make gate-top`` has been run alone on the
   netlist of ``make synth`` of commit ``896bd7e``, and passed to the end of
   the RAM clears. ``top_wrap`` has not been run on that netlist. The timing

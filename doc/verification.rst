@@ -1289,8 +1289,8 @@ pbd_track   ``make synth``         253     passed, worst symbol error 18.8
 pbd_detect  ``make synth``         356     failed, ``stat_o.progress`` unknown
 =========== ====================== ======= ======================================
 
-The pbd_detect test stays in the suite and is listed in the Pawcatuck-BDM
-Known Issues. The earlier results of pbd_ctrl, pbd_out and pbd_plan
+The pbd_detect test stays in the suite and is listed, with its cause, in
+the Pawcatuck-BDM Known Issues. The earlier results of pbd_ctrl, pbd_out and pbd_plan
 (section 7.4 of the Pawcatuck-BDM Design Description) were taken on commit
 ``c8a1b74`` and have not been repeated.
 
