@@ -121,10 +121,11 @@ The sign-off targets below exist but are not met, or run with limits.
   reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
   the Pawcatuck-BDM Design Description.
 * ``make gate`` fails. It takes only routed netlists, and no unit has one of
-  the current RTL. pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no
-  gate testbench. The testbenches of pbd_demap, pbd_ingest, pbd_mf,
-  pbd_track and pbd_detect pass on synthesized netlists of commit
-  ``896bd7e`` (Pawcatuck-BDM Verification Plan, section 6.2). Those of
+  the current RTL. pbd_rrec, pbd_llr_store and pbd_ldpc have no gate
+  testbench, and that of pbd_estim passes flagged contexts only. The
+  testbenches of pbd_demap, pbd_ingest, pbd_mf, pbd_track and pbd_estim pass
+  on synthesized netlists of commit ``896bd7e``, and that of pbd_detect
+  fails (Pawcatuck-BDM Verification Plan, section 6.2). Those of
   pbd_ctrl and pbd_out passed on their routed netlists of commit
   ``c8a1b74``, whose RTL has changed since.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``

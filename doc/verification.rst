@@ -1247,6 +1247,8 @@ pbd_detect  One search window (P = 32) with a  L(h) of section 7.2 of the specif
             noise-free preamble at a carrier   single burst at timing 0, peak and second peak
             phase of 30 degrees                within 16 of their Q0.16 values, frequency
                                                within 2
+pbd_estim   Two contexts flagged NOT_DETECTED  Both passed on unchanged and in order, with no
+            and GAP                            read request and no data beat
 pbd_mf      One read of 33 outputs over an     The convolution with the 33 symmetric taps,
             impulse (I 2047, Q -2048), with    rounded half up and saturated, exactly, which
             set 2 selected of four different   repeats the stored taps. Counter, tag and last
@@ -1266,18 +1268,19 @@ design: the CORDIC magnitude of pbd_detect, the logarithm tables of the gain
 in pbd_track and the reciprocal table of pbd_demap, whose unit test uses the
 same tolerance. The known symbols of pbd_track and pbd_detect are generated
 in the testbench from the PRBS9 of the specification and checked against its
-hex tables. pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no gate
-testbench, so ``make gate`` fails for them.
+hex tables. The test of pbd_estim passes flagged contexts only, so none of
+its estimation datapath carries a transfer. pbd_rrec, pbd_llr_store and
+pbd_ldpc have no gate testbench, so ``make gate`` fails for them.
 
 The results below were taken on synthesized netlists of the RTL of commit
 ``896bd7e``, because no routed netlist of that commit existed yet. The
 netlists of pbd_demap and pbd_ingest come from the synthesis step of their
-layout flows (``1_2_yosys.v``), and those of pbd_mf, pbd_track and
-pbd_detect from ``make synth TOP=<unit>``, because those units were not in a
-layout. Each ran through ``dv/gate/gate.sh`` with the netlist named. No
+layout flows (``1_2_yosys.v``), and those of pbd_mf, pbd_track, pbd_detect
+and pbd_estim from ``make synth TOP=<unit>``, because those units were not
+in a layout. Each ran through ``dv/gate/gate.sh`` with the netlist named. No
 routed netlist has been tested with these testbenches. The testbenches of
-pbd_mf, pbd_track and pbd_detect were also run on the RTL in Verilator
-before their netlists existed, and passed with the same results.
+pbd_mf, pbd_track, pbd_detect and pbd_estim were also run on the RTL in
+Verilator before their netlists existed, and passed with the same results.
 
 =========== ====================== ======= ======================================
 Testbench   Netlist                Cycles  Result
@@ -1287,6 +1290,7 @@ pbd_ingest  ``1_2_yosys.v``        8,699   passed
 pbd_mf      ``make synth``         150     passed, 33 outputs exact
 pbd_track   ``make synth``         253     passed, worst symbol error 18.8
 pbd_detect  ``make synth``         356     failed, ``stat_o.progress`` unknown
+pbd_estim   ``make synth``         56      passed
 =========== ====================== ======= ======================================
 
 The pbd_detect test stays in the suite and is listed, with its cause, in
