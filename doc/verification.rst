@@ -1280,7 +1280,7 @@ and pbd_estim from ``make synth TOP=<unit>``, because those units were not
 in a layout. Each ran through ``dv/gate/gate.sh`` with the netlist named. No
 routed netlist has been tested with these testbenches. The testbenches of
 pbd_mf, pbd_track, pbd_detect and pbd_estim were also run on the RTL in
-Verilator before their netlists existed, and passed with the same results.
+Verilator, which is two-state, and all four passed there.
 
 =========== ====================== ======= ======================================
 Testbench   Netlist                Cycles  Result
@@ -1294,9 +1294,9 @@ pbd_estim   ``make synth``         56      passed
 =========== ====================== ======= ======================================
 
 The pbd_detect test stays in the suite and is listed, with its cause, in
-the Pawcatuck-BDM Known Issues. The earlier results of pbd_ctrl, pbd_out and pbd_plan
-(section 7.4 of the Pawcatuck-BDM Design Description) were taken on commit
-``c8a1b74`` and have not been repeated.
+the Pawcatuck-BDM Known Issues. The earlier results of pbd_ctrl, pbd_out and
+pbd_plan (section 7.4 of the Pawcatuck-BDM Design Description) were taken on
+commit ``c8a1b74`` and have not been repeated.
 
 ``make gate-top`` checks the netlist of the whole instance that ``make synth``
 left in ``build/synth/pbd_top`` (``GATE_NETLIST`` names another one). It is
