@@ -124,19 +124,38 @@ The sign-off targets below exist but are not met, or run with limits.
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
   the Pawcatuck-BDM Design Description.
-* ``make gate`` passes on the routed netlists of pbd_ctrl and pbd_out and on
-  the flow's synthesized netlists of pbd_ingest and pbd_plan, from commit
-  ``c8a1b74``. The routed netlists of pbd_ingest and pbd_plan do not exist
-  yet, so they have not been simulated.
+* ``make gate`` fails. It takes only routed netlists, and no unit has one of
+  the current RTL. pbd_rrec, pbd_llr_store and pbd_ldpc have no gate
+  testbench, and that of pbd_estim passes flagged contexts only. The
+  testbenches of pbd_demap, pbd_ingest, pbd_mf, pbd_track and pbd_estim pass
+  on synthesized netlists of commit ``896bd7e``, and that of pbd_detect
+  fails (Pawcatuck-BDM Verification Plan, section 6.2). Those of
+  pbd_ctrl and pbd_out passed on their routed netlists of commit
+  ``c8a1b74``, whose RTL has changed since.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found
   ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
   the Pawcatuck-BDM Interface Specification, and the ready is now held low
   in reset.
-* The Icarus reset test of ``make gate-top`` stops at cycle 224, before the
-  RAM clears end, so an unknown value that appears only when they finish is
-  not checked. The Verilator run is two-state.
+* The gate-level test of pbd_detect fails on its netlist from ``make synth``
+  of commit ``896bd7e``. In the peak search ``stat_o.progress`` becomes
+  unknown at cycle 356. The division step counter of pbd_detect_peak
+  (``div_step_q``) has no reset. It is loaded with zero when a hypothesis is
+  handed to the divider, but the synthesized next-state logic of its bit 0
+  selects between two paths that both give zero, so in a four-state
+  simulation it stays unknown. The back sequencer (``back_q``) reads it in
+  the first division step and becomes unknown, and with it the search step
+  and ``stat_o.progress``. In hardware the counter is loaded correctly, and
+  the RTL simulation, which is two-state, passes the same testbench with the
+  expected peak, timing and frequency. The counter is control state, which
+  the RTL rules require to be reset, so the fix is a reset of
+  ``div_step_q``.
+* The Icarus reset test of ``make gate-top`` has been run alone on the
+  netlist of ``make synth`` of commit ``896bd7e``, and passed to the end of
+  the RAM clears. ``top_wrap`` has not been run on that netlist. The timing
+  step of that ``make synth`` was stopped before its end, after the netlist
+  had been written, so no timing result exists for it.
 * ``top_flush_random`` failed in the first complete ``make test`` of the
   merged RTL. A flush that came while the peak search of pbd_detect had its
   shared CORDIC running left the CORDIC to finish, and its done arrived with
@@ -338,9 +357,6 @@ The limitations below are known in the design as it stands.
   held for a long time, flushed jobs can wait in that queue and keep the
   flush open, although section 9.3 of the Pawcatuck-BDM Interface
   Specification counts slots waiting for pbd_out as idle.
-* ``dv/gate/gate.sh`` takes the flow's synthesized netlist when a unit has
-  no routed one, and names the netlist in its PASS line, so ``make gate``
-  can pass for a unit whose layout did not finish.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.
