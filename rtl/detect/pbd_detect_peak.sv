@@ -307,6 +307,17 @@ module pbd_detect_peak
     end
   end
 
+  // Division step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_step_q <= DIV_RANGE;
+    end else if (back_q == BK_IDLE) begin
+      div_step_q <= DIV_RANGE;
+    end else if (back_q == BK_DIVIDE) begin
+      div_step_q <= div_step_q + DIV_STEP_W'(1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       running_max_q <= '0;
@@ -320,14 +331,12 @@ module pbd_detect_peak
           div_zero_q  <= norm_zero_q;
           div_angle_q <= cordic_angle;
           rem_q       <= (DEN_W + 2)'(cordic_mag);
-          div_step_q  <= DIV_RANGE;
         end
       end
 
       // A zero denominator gives a zero metric and a numerator at or above
       // it saturates. Anything else takes 16 steps.
       BK_DIVIDE: begin
-        div_step_q <= div_step_q + DIV_STEP_W'(1);
         if (div_step_q == DIV_RANGE) begin
           if (div_den_q == '0) begin
             quot_q <= '0;
