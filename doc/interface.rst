@@ -1031,8 +1031,8 @@ and the layer count is computed once per burst, so every code block of a
 burst runs the same layers. The layer count is ``max(4, cols - 22)``, at most
 46, for base graph 1, and ``max(4, cols - 10)``, at most 42, for base graph 2.
 Under the rules of section 6.1 base graph 1 is used only above rate 0.67, so a
-base-graph-1 decode needs at most 13 layers, and the heaviest supported
-decode is base graph 2 with all 42 layers.
+base-graph-1 code has at most 35 columns and its decode needs at most 13
+layers, and the heaviest supported decode is base graph 2 with all 42 layers.
 
 6.4 Rate matching and bit interleaving
 --------------------------------------
@@ -1069,13 +1069,19 @@ gives the reject reason:
    * A = 0
    * ceil(A / 8) is larger than the payload slot size in bytes (section 3.3)
    * the data region holds no data symbol
-   * K' > E_0, the smallest E_r.
+   * K' > E_0, the smallest E_r
+   * the code has more than 52 transmitted columns (``cols`` of section 6.3),
+     which an LLR buffer of 52 rows cannot hold.
 
    The segmentation of section 6.1 keeps K' within Kcb, so no entry is
-   refused for its lifting size. Under these checks C is at most 9 and block 0
-   holds at most 8 known bits. A burst carries at most 16,192 coded bits, and
-   base graph 2 above A = 292 needs 100 A <= 67 G, which limits A to 10,848
-   and C to ceil(10,872 / 1,256) = 9. Base graph 1 gives at most C = 6.
+   refused for its lifting size. Base graph 2 has 52 columns in all, and a
+   base-graph-1 code has at most 35 (section 6.3), so the column check
+   refuses no entry that passes the checks above it.
+
+   Under these checks C is at most 9 and block 0 holds at most 8 known bits.
+   A burst carries at most 16,192 coded bits, and base graph 2 above A = 292
+   needs 100 A <= 67 G, which limits A to 10,848 and C to
+   ceil(10,872 / 1,256) = 9. Base graph 1 gives at most C = 6.
 
 4. LATE, when ``(W - window start) mod 2^48`` is greater than 14,336 and less
    than 2^47, W being the write counter. 14,336 is the buffer size of 16,384

@@ -73,7 +73,9 @@ plan_unit         pbd_plan       code parameters of 600 descriptors against
                                  reason, a parity-bad first descriptor,
                                  entries across the counter wrap, the stored
                                  end ageing out and kept across a flush, drop
-                                 and flush marks, the protect pointer
+                                 and flush marks, the protect pointer; the
+                                 LLR row check with base graph 1 forced on
+                                 19 entries of 36 to 68 columns
 ingest_random     pbd_ingest     samples against a model, chunk readiness,
                                  round robin at chunk boundaries, cancels
                                  with end markers, counter jumps, gap marks

@@ -27,6 +27,7 @@ UW_LEN       = 16
 PILOT_PERIOD = 64
 PILOT_FIRST  = 60
 ZC_MAX       = 128
+LLR_ROWS     = 52
 KCB_BG1      = 2816
 KCB_BG2      = 1280
 CRC24A_POLY  = 0x864CFB
@@ -154,6 +155,8 @@ def code_params(slot, pay_slot=0):
     ncb = (50 if bg2 else 66) * z
     filler = k - kprime
     cols_tx = 2 + -(-min(max(e_blocks) + filler, ncb) // z)
+    if cols_tx > LLR_ROWS:
+        return result
     layers = max(4, cols_tx - (10 if bg2 else 22))
     layers = min(layers, 42 if bg2 else 46)
     result.update(supported=1, bg2=int(bg2), zc=z, ils=ils, kb=kb, k=k, filler=filler,

@@ -9,7 +9,9 @@ derive() returns a dict of the parameters of a supported entry or the string
 test: one line per descriptor with the inputs of INPUT_FIELDS followed by the
 expected fields in the order of VECTOR_FIELDS (unsupported entries carry
 zeros). Lines are grouped by payload slot setting, because the setting is
-static.
+static. With --guard it writes entries whose parameters are derived with base
+graph 1 forced, for a test that forces the graph choice of pbd_plan, so that
+the rule on LLR rows can refuse them.
 """
 
 import argparse
@@ -36,6 +38,7 @@ CRC_LEN = 24
 CORE_LAYERS = 4
 KCB = {True: 1280, False: 2816}
 MAX_BLOCKS = 9
+LLR_ROWS = 52
 A_MAX = (1 << 14) - 1
 
 # PAY_SLOT setting to slot bytes, 3 is reserved and taken as 512
@@ -69,8 +72,13 @@ def block_bits(symbols, qm, blocks):
     return [qm * share if r < blocks - extra else qm * share + qm for r in range(blocks)]
 
 
-def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0):
-    """Return a dict of code parameters, or "unsupported"."""
+def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0, graph_2=None,
+           row_limit=LLR_ROWS):
+    """Return a dict of code parameters, or "unsupported".
+
+    graph_2 overrides the base graph choice when it is not None, and
+    row_limit None lifts the rule on LLR rows.
+    """
     if nsym < 64 or nsym > 4096 or rv != 0 or reserved != 0 or a_bits == 0:
         return "unsupported"
     if math.ceil(a_bits / 8) > SLOT_BYTES[pay_slot]:
@@ -86,6 +94,8 @@ def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0):
     qm = modulation + 1
     g_bits = data_syms * qm
     bg2 = a_bits <= 292 or 100 * a_bits <= 67 * g_bits
+    if graph_2 is not None:
+        bg2 = graph_2
     b_bits = a_bits + CRC_LEN
     blocks, kprime, known = segment(b_bits, bg2)
     assert blocks <= MAX_BLOCKS
@@ -110,16 +120,19 @@ def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0):
     filler = k - kprime
     ncb = (50 if bg2 else 66) * zc
     cols_tx = 2 + math.ceil(min(max(e_list) + filler, ncb) / zc)
+    if row_limit is not None and cols_tx > row_limit:
+        return "unsupported"
     layers = max(CORE_LAYERS, cols_tx - (10 if bg2 else 22))
     layers = min(layers, 42 if bg2 else 46)
     split = next((r for r, e in enumerate(e_list) if e > e_list[0]), blocks)
     return dict(bg2=int(bg2), ils=ils, zc=zc, kb=kb, kprime=kprime, k=k, filler=filler,
                 ncb=ncb, e=e_list[0], data_syms=data_syms, qm=qm, layers=layers,
-                cb_last=blocks - 1, known=known, e_split=split, e_list=e_list)
+                cb_last=blocks - 1, known=known, e_split=split, e_list=e_list,
+                cols_tx=cols_tx)
 
 
-def vector_line(case):
-    res = derive(*case)
+def vector_line(case, graph_2=None):
+    res = derive(*case, graph_2=graph_2)
     if res == "unsupported":
         return " ".join(str(v) for v in list(case) + [0] * len(VECTOR_FIELDS))
     values = [1] + [res[f] for f in VECTOR_FIELDS[1:]]
@@ -151,6 +164,11 @@ def self_check():
     assert derive(3048, 0, 1, 0, 4021)["bg2"] == 0
     # Uneven split: 1,001 symbols in 3 blocks give 333, 334, 334
     assert block_bits(1001, 2, 3) == [666, 668, 668]
+    # pi/2-BPSK, N = 776 and 789, A = 293 under base graph 1: Zc = 15, F = 13
+    # and E + F = 741 and 754, which take 52 and 53 columns
+    assert derive(776, 0, 0, 0, 293)["bg2"] == 1
+    assert derive(776, 0, 0, 0, 293, graph_2=False)["cols_tx"] == 52
+    assert derive(789, 0, 0, 0, 293, graph_2=False) == "unsupported"
 
 
 # ----------------------------------------------------------------------------
@@ -193,6 +211,29 @@ def long_case(rng, graph_2, blocks):
     return (nsym, rng.randint(0, 3), modulation, rng.randint(0, 1), a_bits, 2)
 
 
+def guard_cases():
+    """Entries that the rate rule gives to base graph 2, spread over the
+    column counts that base graph 1 would give them, on both sides of 52."""
+    cases = []
+    for a_bits, modulation in ((293, 0), (1259, 2), (3000, 1)):
+        wanted = {36, 44, 51, 52, 53, 60, 68}
+        for nsym in range(64, 4097):
+            case = (nsym, 0, modulation, 0, a_bits, 0)
+            natural = derive(*case)
+            forced = derive(*case, graph_2=False, row_limit=None)
+            if natural == "unsupported" or not natural["bg2"] or forced == "unsupported":
+                continue
+            if forced["cols_tx"] in wanted:
+                wanted.discard(forced["cols_tx"])
+                cases.append(case)
+    forced = [derive(*case, graph_2=False, row_limit=None) for case in cases]
+    if {LLR_ROWS, LLR_ROWS + 1} - {res["cols_tx"] for res in forced}:
+        sys.exit("code_params: guard set misses the 52-column edge")
+    if not any(res["cb_last"] > 0 and res["cols_tx"] <= LLR_ROWS for res in forced):
+        sys.exit("code_params: guard set has no accepted segmented entry")
+    return cases
+
+
 REQUIRED = ([f"bg2 C={c}" for c in range(1, 10)] + [f"bg1 C={c}" for c in range(1, 7)] +
             ["known=0", "known>0", "even split", "uneven split"])
 
@@ -202,9 +243,20 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--count", type=int, default=600)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--guard", action="store_true",
+                        help="write the entries of the LLR row rule, base graph 1 forced")
     args = parser.parse_args()
     self_check()
     rng = random.Random(args.seed)
+
+    if args.guard:
+        cases = guard_cases()
+        with open(args.out, "w", encoding="ascii") as handle:
+            handle.write("\n".join(vector_line(case, graph_2=False) for case in cases) + "\n")
+        refused = sum(derive(*case, graph_2=False) == "unsupported" for case in cases)
+        print(f"code_params: {len(cases)} descriptors with base graph 1 forced, "
+              f"{refused} refused for their LLR rows")
+        return
 
     # Edges: shortest and longest bursts, the base graph and Kb thresholds
     cases = [(64, 0, 1, 0, 1, 0), (64, 0, 0, 0, 8, 0), (4096, 3, 3, 1, 2792, 0),

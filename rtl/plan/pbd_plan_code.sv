@@ -557,7 +557,13 @@ module pbd_plan_code
           end
         end
 
+        // A code with bits past the last LLR row is refused. The rate rule of
+        // the graph choice keeps every BG1 code within 35 columns, so this
+        // never fires on a real entry.
         ST_LAYERS: begin
+          if (columns_tx > (LAYER_W + 1)'(LLR_ROWS)) begin
+            unsupported_q <= 1'b1;
+          end
           if (columns_tx < (LAYER_W + 1)'(CORE_LAYERS) + (LAYER_W + 1)'(bg2_q ? BG2_SYS_COLS
                                                                                : BG1_SYS_COLS)) begin
             layers_q <= LAYER_W'(CORE_LAYERS);
@@ -608,6 +614,7 @@ module pbd_plan_code
   `PBD_ASSERT(
       a_known_below_count,
       done_o |-> known_q < 4'(cb_count) && e_split_q != '0 && (CB_W + 1)'(e_split_q) <= cb_count)
+  `PBD_ASSERT(a_rows_fit, done_o && !unsupported_q |-> columns_tx <= (LAYER_W + 1)'(LLR_ROWS))
   `PBD_ASSERT(a_single_block_plain,
               done_o && cb_last_q == '0 |-> known_q == '0 && e_split_q == CB_W'(1))
 

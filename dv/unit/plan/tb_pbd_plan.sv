@@ -430,7 +430,7 @@ module tb_pbd_plan;
     cfg.enable = 1'b1;
   endtask
 
-  task automatic code_phase(input string path);
+  task automatic code_phase(input string path, input bit fetch_errors = 1);
     int fd;
     int values[INPUT_FIELDS+CODE_FIELDS];
     int code[CODE_FIELDS];
@@ -455,7 +455,7 @@ module tb_pbd_plan;
       d = make_desc(next_start, values[0], values[1], values[2], values[3], values[4], sf_number,
                     count);
       // A few read error responses among them
-      if ($urandom_range(99) < 3) begin
+      if (fetch_errors && $urandom_range(99) < 3) begin
         post(d, RSN_FETCH, 1);
       end else begin
         post(d, code[0] != 0 ? RSN_NONE : RSN_UNSUPPORTED, 0, code[0] != 0, code);
@@ -476,6 +476,7 @@ module tb_pbd_plan;
   endtask
 
   string vector_path;
+  string guard_path;
   pbd_desc_t d;
   pbd_cnt_t base;
   int unsigned issued_base;
@@ -498,6 +499,7 @@ module tb_pbd_plan;
     model_sf_seen      = 0;
     sf_number          = 16'h0100;
     if (!$value$plusargs("vectors=%s", vector_path)) fail("no +vectors");
+    if (!$value$plusargs("guard=%s", guard_path)) fail("no +guard");
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -526,6 +528,17 @@ module tb_pbd_plan;
     // Code parameters against the Python model, with ring wrap and backpressure
     // ------------------------------------------------------------------------
     code_phase(vector_path);
+
+    // ------------------------------------------------------------------------
+    // LLR row rule, base graph 1 forced
+    // ------------------------------------------------------------------------
+    // No descriptor reaches the rule through the rate rule of the graph
+    // choice, so the choice is forced to base graph 1 on entries that it gives
+    // to base graph 2. Expected values are those of the Python model under the
+    // same force.
+    force u_dut.u_check.u_code.bg2_select = 1'b0;
+    code_phase(guard_path, 0);
+    release u_dut.u_check.u_code.bg2_select;
     set_pay_slot(0);
 
     // ------------------------------------------------------------------------
