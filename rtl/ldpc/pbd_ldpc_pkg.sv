@@ -12,14 +12,15 @@ package pbd_ldpc_pkg;
 
   localparam int unsigned EDGE_MAX = 197;
   localparam int unsigned EDGE_W = 8;
-  localparam int unsigned COL_W = 7;
+  // One LLR row per column. The decoded BG1 layers end at column 42.
+  localparam int unsigned COLS = LLR_ROWS;
+  localparam int unsigned COL_W = ROW_W;
   localparam int unsigned SHIFT_RAW_W = 9;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned LAYER_CNT_W = 6;
   localparam int unsigned LAYER_RAM_MAX = 42;
   localparam int unsigned BG1_LAYER_MAX = 21;
   localparam int unsigned BG2_LAYER_MAX = 42;
-  localparam int unsigned COLS = LLR_ROWS;
   localparam int unsigned POS_W = 5;
   localparam int unsigned MAG_W = CHK_W - 1;
   // Check magnitudes saturate well below the APP limit, so that a saturated

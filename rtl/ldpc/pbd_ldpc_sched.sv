@@ -220,6 +220,7 @@ module pbd_ldpc_sched
   `PBD_ASSERT(credit_in_range, inflight_q <= QBUF_CNT_W'(QBUF_DEPTH))
   `PBD_ASSERT(layers_in_range, layers_inflight_q <= LAYERS_IN_FLIGHT_W'(REC_DEPTH))
   `PBD_ASSERT(rows_in_range, rows_out_q <= ROW_CNT_W'(ROW_CREDIT))
+  `PBD_ASSERT(column_in_range, (issue && (mode_i != MODE_COLLECT)) |-> (32'(rom_col) < COLS))
   `PBD_ASSERT_KNOWN(issue_known, issue_o)
 
 endmodule

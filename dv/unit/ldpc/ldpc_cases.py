@@ -23,7 +23,7 @@ from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_bas
 
 # Decoder figures from the specification
 LANES = 128
-ROWS = 68
+ROWS = 52
 APP_MAX = 127
 CHK_MAX = 47
 LLR_MAX = 31
@@ -155,7 +155,7 @@ def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng, known=0):
 
 def rom_order(rom_path):
     """Layer column order as committed in the generated ROM."""
-    pattern = re.compile(r"8'd\d+\s*: bg(\d)_column = \{1'b(\d), 7'd(\d+)\};")
+    pattern = re.compile(r"8'd\d+\s*: bg(\d)_column = \{1'b(\d), \d+'d(\d+)\};")
     order = {0: [[]], 1: [[]]}
     with open(rom_path, encoding="ascii") as handle:
         for line in handle:

@@ -20,7 +20,8 @@ EDGE_MAX = 197
 LAYER_MAX = 42
 ILS_COUNT = 8
 SHIFT_W = 9
-COL_W = 7
+LLR_ROWS = 52
+COL_W = 6
 
 # Pipeline figures the ordering is tuned for (cycles after the last read of a
 # layer to its first write, write to next read of a column, layers in flight)
@@ -106,6 +107,8 @@ def main():
         for row, columns in enumerate(order):
             base.append(address)
             for position, col in enumerate(columns):
+                if col >= LLR_ROWS:
+                    sys.exit(f"BG{bg2 + 1} layer {row} reads column {col}, past the LLR rows")
                 shifts = [int(graphs[ils][row, col]) for ils in range(ILS_COUNT)]
                 last = position == len(columns) - 1
                 edges.append((bg2, address, col, last, shifts))
