@@ -40,8 +40,11 @@ module pbd_rrec
   localparam int unsigned LANE_W = $clog2(LANES);
 
   localparam logic [ROW_W-1:0] CLEAR_LAST = ROW_W'(LLR_ROWS - 1);
-  localparam logic [ROW_W-1:0] LAST_ROW_BG1 = ROW_W'(BG1_COLS - 1);
-  localparam logic [ROW_W-1:0] LAST_ROW_BG2 = ROW_W'(BG2_COLS - 1);
+  // Cursors wrap after the last LLR row, which is the end of the BG2 circular
+  // buffer. pbd_plan refuses any code that would carry bits past that row,
+  // so a BG1 block ends before the wrap and never reaches the end of its own
+  // buffer of 66 Zc.
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(LLR_ROWS - 1);
   localparam logic [ROW_W-1:0] RESUME_BG1 = ROW_W'(BG1_SYS_COLS);
   localparam logic [ROW_W-1:0] RESUME_BG2 = ROW_W'(BG2_SYS_COLS);
   localparam logic [APP_W-1:0] APP_FILLER = APP_W'(127);
@@ -95,7 +98,6 @@ module pbd_rrec
   logic [NSYM_W-1:0] stride;
   logic [ NCB_W-1:0] span_q;
   logic [ NCB_W-1:0] filler_start_q;
-  logic [ ROW_W-1:0] last_row_q;
   logic [ ROW_W-1:0] resume_row_q;
   logic [ ROW_W-1:0] filler_row_q;
   logic [LANE_W-1:0] filler_lane_q;
@@ -117,7 +119,6 @@ module pbd_rrec
       e_q            <= '0;
       span_q         <= '0;
       filler_start_q <= '0;
-      last_row_q     <= '0;
       resume_row_q   <= '0;
       cb_last_q      <= '0;
       e_split_q      <= '0;
@@ -131,7 +132,6 @@ module pbd_rrec
       e_q            <= ctx_i.code.e;
       span_q         <= ctx_i.code.ncb - NCB_W'(ctx_i.code.filler);
       filler_start_q <= NCB_W'(ctx_i.code.kprime) - NCB_W'({ctx_i.code.zc, 1'b0});
-      last_row_q     <= ctx_i.code.bg2 ? LAST_ROW_BG2 : LAST_ROW_BG1;
       resume_row_q   <= ctx_i.code.bg2 ? RESUME_BG2 : RESUME_BG1;
       cb_last_q      <= ctx_i.code.cb_last;
       e_split_q      <= ctx_i.code.e_split;
@@ -307,7 +307,7 @@ module pbd_rrec
         .filler_row_i (filler_row_q),
         .filler_lane_i(filler_lane_q),
         .resume_row_i (resume_row_q),
-        .last_row_i   (last_row_q),
+        .last_row_i   (LAST_ROW),
         .kill_i       (kill),
         .load_i       (load),
         .load_row_i   (start_row[cursor]),
@@ -642,6 +642,16 @@ module pbd_rrec
   // Assertions
   // ==========================================================================
 
+  // Bits and fillers of the largest BG1 block against the LLR rows from row 2
+`ifndef SYNTHESIS
+  int unsigned bg1_span;
+  int unsigned bg1_room;
+
+  assign bg1_span = 32'(ctx_i.code.e) + 32'(ctx_i.code.filler)
+                  + ((ctx_i.code.e_split <= ctx_i.code.cb_last) ? 32'(ctx_i.code.qm) : 0);
+  assign bg1_room = (LLR_ROWS - 2) * 32'(ctx_i.code.zc);
+`endif
+
   `PBD_ASSERT(job_held, ($past(job_valid_o && !job_ready_i)
                         && !flushing && !drop_hit) |-> (job_valid_o && $stable(job_o)))
   `PBD_ASSERT(write_own_buffer, wr_o.valid |-> !owner_i[wr_o.buf_idx])
@@ -661,6 +671,8 @@ module pbd_rrec
   `PBD_ASSERT(
       known_in_first_row,
       accept_ctx && (ctx_i.reason == RSN_NONE) |-> ((ctx_i.code.known <= ctx_i.code.cb_last) && (ZC_W'(ctx_i.code.known) < ctx_i.code.zc)))
+  `PBD_ASSERT(bg1_inside_rows,
+              accept_ctx && (ctx_i.reason == RSN_NONE) && !ctx_i.code.bg2 |-> bg1_span <= bg1_room)
   `PBD_ASSERT(share_exact, (state_q == ST_ALLOC) |-> (32'(share_q) * 32'(qm_q) == 32'(e_q)))
   `PBD_ASSERT(single_block_share,
               ((state_q == ST_ALLOC) && (cb_last_q == '0)) |-> (share_q == ctx_q.code.data_syms))

@@ -166,5 +166,8 @@ module pbd_rrec_start
   `PBD_ASSERT(lane_reduced,
               ((state_q == ST_DIVIDE) && (count_q == '0)) |-> (rem_next < NCB_W'(zc_i)))
   `PBD_ASSERT(span_nonzero, start_i |-> (span_i != '0))
+  `PBD_ASSERT(
+      row_inside_buffer,
+      ((state_q == ST_DIVIDE) && (count_q == '0)) |-> (32'(FIRST_ROW) + 32'(quot_next) < LLR_ROWS))
 
 endmodule

@@ -27,7 +27,7 @@ import numpy as np
 from py3gpp import nrRateMatchLDPC
 
 LANES = 128
-ROWS = 68
+ROWS = 52
 APP_MAX = 127
 LLR_MAX = 31
 
@@ -162,6 +162,8 @@ def make_llrs(code, rng, mode):
 
 def recover(code, f, llrs):
     zc = code['zc']
+    if f.max() + 2 * zc >= ROWS * zc:
+        sys.exit('code %r reaches past the %d LLR rows' % (code, ROWS))
     app = np.zeros(ROWS * zc, dtype=np.int64)
     np.add.at(app, f + 2 * zc, llrs)
     app = np.clip(app, -APP_MAX, APP_MAX)

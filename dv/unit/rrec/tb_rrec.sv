@@ -871,6 +871,24 @@ module tb_rrec;
     end
   endtask
 
+  // Without a fixed hold, the random pop delays stop once rate recovery holds
+  // the aimed slot, and block 0 of that slot is held until the abort. Random
+  // delays would otherwise decide whether a split state that needs the decode
+  // of block 0 is ever reached.
+  function automatic bit aiming();
+    return (abort_kind != "") && (hold == 0) && (abort_time < 0)
+        && (split inside {SPLIT_FILL, SPLIT_WAIT, SPLIT_ENDED, SPLIT_CLOSE});
+  endfunction
+
+  function automatic bit aimed_slot_open();
+    return aiming() && (u_rrec.state_q != u_rrec.ST_IDLE)
+        && (u_rrec.ctx_q.seq == SEQ_W'(abort_slot));
+  endfunction
+
+  function automatic bit aimed_block(input int index, input int block);
+    return aiming() && (index == abort_slot) && (block == 0);
+  endfunction
+
   // Holds a decoded buffer as a decode would. A flush or a reset takes the
   // buffer back, and a drop of the slot ends the decode early.
   task automatic hold_buffer(input int index, input longint since, output bit abandon,
@@ -879,7 +897,8 @@ module tb_rrec;
     abandon     = 1'b0;
     dropped     = 1'b0;
     cycles_left = (hold > 0) ? hold : (release_delay > 0) ? $urandom % (release_delay + 1) : 0;
-    repeat (cycles_left) begin
+    while ((cycles_left > 0) || aimed_block(index, dec_block)) begin
+      cycles_left = (cycles_left > 0) ? cycles_left - 1 : 0;
       @(posedge clk);
       if (flush.start || reset_since(since)) begin
         abandon = 1'b1;
@@ -912,7 +931,14 @@ module tb_rrec;
     decoder_done = 1'b0;
     wait (rst_n && init_done);
     while (next_slot < slots.size()) begin
-      if (pop_delay > 0) repeat ($urandom % (pop_delay + 1)) @(posedge clk);
+      if (pop_delay > 0) begin
+        int unsigned delay;
+        delay = $urandom % (pop_delay + 1);
+        repeat (delay) begin
+          if (aimed_slot_open()) break;
+          @(posedge clk);
+        end
+      end
       job_ready <= 1'b1;
       @(posedge clk);
       while (!job_valid) @(posedge clk);
