@@ -194,7 +194,8 @@ SIZES       1           K, Ncb, largest E_r, K' against the smallest E_r
 FILLER      1           F
 SPAN        1           min(largest E_r + F, Ncb)
 COLUMNS     1 to 67     transmitted columns, one Zc per cycle
-LAYERS      1           layer count
+LAYERS      1           layer count, check of the transmitted columns
+                        against the 52 LLR rows
 DONE        1           parameters valid
 =========== =========== ======================================================
 
@@ -209,6 +210,20 @@ taken from K', which gives the same value as B does, because K' = B for one
 block and K' is above 640 for more. The segmentation adds C + 17 cycles to a
 descriptor. ``make run-plan_unit`` measures 45 to 119 cycles from start to
 done over one to nine blocks.
+
+LAYERS refuses a code with more than 52 transmitted columns, because its bits
+would need LLR rows past 51. No descriptor that passes the other checks is
+refused by it. Base graph 2 has 52 columns. Base graph 1 is chosen only when
+100 A > 67 G, so G < 1.5 A. With one block, E = G, K' = A + 24 and
+F = 22 Zc - K', so E + F < 0.5 A + 22 Zc < 33 Zc, because A < K' <= 22 Zc.
+With C blocks, the largest E_r is at most G / C + 4 and K' is at least
+(A + 24) / C + 24, so E + F < 0.5 A / C + 22 Zc < 33 Zc again, because
+A / C < K'. A base-graph-1 code therefore has at most 2 + 33 = 35 columns.
+The check is kept as a guard, and the assertion ``a_rows_fit`` holds every
+accepted code within the 52 rows.
+``make run-plan_unit`` reaches it by forcing the graph choice to base graph 1
+on entries that the rate rule gives to base graph 2, and expects the reject
+from the reference model under the same force, on both sides of 52 columns.
 
 3.3 pbd_ingest
 --------------
@@ -826,7 +841,7 @@ gives the exact quotient because E_r is a multiple of Qm. The product has a
 stage of its own. Blocks from ``code.e_split`` on take one symbol more.
 
 For each block pbd_rrec takes a free buffer, alternating between the two, and
-clears its 68 rows at one row per cycle. Filler lanes are set to +127, and so
+clears its 52 rows at one row per cycle. Filler lanes are set to +127, and so
 are the first ``code.known`` lanes of row 0 in block 0, which hold the known
 bits. Row 0 lies in the first 2Zc columns, which are never transmitted, so no
 cursor writes the known bits afterwards. In parallel, ``pbd_rrec_start``
@@ -845,6 +860,16 @@ write issued up to the cycle before the read. Only the sums written in the
 two cycles after the read can be missing from it, and these two are
 forwarded to an update of the same row. The ECC flags of a forwarded read are
 dropped.
+
+The buffer has one row per column of base graph 2, rows 0 to 51, and every
+cursor wraps from row 51 back to row 2. For base graph 2 that is the end of
+the circular buffer (Ncb = 50 Zc). The buffer of a base-graph-1 code is
+66 Zc long and would end at row 67, but pbd_plan refuses any code whose bits
+pass row 51 (section 3.2), and a base-graph-1 code ends by row 34. Such a
+block therefore never reaches the wrap. The assertion ``bg1_inside_rows``
+checks every accepted base-graph-1 context for E_r + F <= 50 Zc with the
+largest E_r, and ``row_inside_buffer`` in ``pbd_rrec_start`` checks every
+cursor start row.
 
 When the last beat of a block has drained, pbd_rrec pushes a block job
 (``pbd_dec_job_t``) with the buffer and the block index into the decoder
@@ -988,6 +1013,11 @@ saturated APP value must keep its check messages saturated after
 normalization (0.75 (127 - 47) = 60). With a limit of 63 a decode that runs
 on after convergence, with early stop off, wears its APP values down and
 fails.
+
+Columns are LLR rows. The 21 base-graph-1 layers that the decoder runs end at
+column 42, and base graph 2 ends at column 51, so the column scoreboard has
+52 entries and a column number is 6 bits (``COLS`` and ``COL_W`` of
+``pbd_ldpc_pkg``). The ROM generator stops on any column past 51.
 
 A column scoreboard stalls a read of a column whose previous write is still
 pending. An uncorrectable word in an LLR row read for decoding is handled at
@@ -1166,7 +1196,7 @@ Memory             Unit           Organization                       Ports
 ================== ============== ================================== ==========
 Sample buffer      pbd_ingest     two banks of 8,192 words of 24     single
                                   sample bits and a gap flag         port each
-LLR buffer 0, 1    pbd_llr_store  68 rows of 128 lanes of 8 bits,    1R1W
+LLR buffer 0, 1    pbd_llr_store  52 rows of 128 lanes of 8 bits,    1R1W
                                   16 code words per row
 Check signs        pbd_ldpc       197 edges of 128 bits              1R1W
 Check records      pbd_ldpc       42 layers of 128 lanes of 16 bits  1R1W
@@ -1195,14 +1225,17 @@ Memory             Array (words x  Macros                           Count Area (
                    bits)
 ================== =============== ================================ ===== ============
 Sample buffer      2 x 8,192 x 31  RM_IHPSG13_1P_8192x32_c4             2    1,879,830
-LLR buffer 0, 1    2 x 68 x 1,152  RM_IHPSG13_2P_64x32_c2, rows 64     72    3,788,703
-                                   to 67 in flip-flops
+LLR buffer 0, 1    2 x 52 x 1,152  RM_IHPSG13_2P_64x32_c2, rows 52     72    3,788,703
+                                   to 63 unused
 Check signs        197 x 144       RM_IHPSG13_2P_256x32_c2_bm_bist      5      481,333
 Check records      42 x 2,304      RM_IHPSG13_2P_64x32_c2              72    3,788,703
 Shift table        197 x 21        RM_IHPSG13_2P_256x32_c2_bm_bist      1       96,267
 Q buffer           32 x 1,296      RM_IHPSG13_2P_64x32_c2              41    2,157,456
 Total                                                                 193   12,192,293
 ================== =============== ================================ ===== ============
+
+No row of any RAM is kept in flip-flops. An LLR buffer of 52 rows fills 52 of
+the 64 words of one bank of 36 macros.
 
 The slow-corner clock-to-output of the 8,192-word macro is 9.43 ns of the
 10.417 ns cycle, so the sample buffer sets ``READ_STAGE`` and registers the
@@ -1391,7 +1424,7 @@ pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
 pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
-pbd_llr_store  70,142 16,633     0 1,624,819 +1.73 ns     72 none                      none                          none
+pbd_llr_store  42,675  6,049     0   782,094 +2.02 ns     72 none                      none                          none
 pbd_ldpc      201,966 26,370     0 3,508,897 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
                                                              job, 20 iterations
 pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
@@ -1401,6 +1434,28 @@ The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
 taken before the sample queue of pbd_detect (32 filtered samples) and the
 stream sequencer of pbd_estim were added, and ``make synth`` has not been run
 on these two units since.
+
+The LLR buffers had 68 rows, one per column of base graph 1, until they were
+cut to the 52 rows of section 3.9. No 2P macro lies between 64 and 256 words,
+so rows 64 to 67 of each buffer were kept in flip-flops, 4,608 per buffer
+with a registered read of 1,152 more. The table below compares pbd_llr_store
+at 68 rows (commit ``9da56e4``) with the 52 rows of the current RTL.
+
+========================== ================== ================== ===================================
+Figure                     68 rows            52 rows            Make target
+========================== ================== ================== ===================================
+Cells                      72,479             42,675             ``make synth TOP=pbd_llr_store``
+Flip-flops                 17,577             6,049              ``make synth TOP=pbd_llr_store``
+Standard-cell area (um2)   1,700,947          782,094            ``make synth TOP=pbd_llr_store``
+SRAM macros                72, 3,788,704 um2  72, 3,788,704 um2  ``make synth TOP=pbd_llr_store``
+Worst setup slack          +1.73 ns           +2.02 ns           ``make synth TOP=pbd_llr_store``
+========================== ================== ================== ===================================
+
+The 11,528 flip-flops removed are the 9,216 tail-row bits, the 2,304 bits of
+the two tail read registers and a few select bits. Both runs meet setup at
+96 MHz on the slow corner, with the worst path from a macro read through the
+SECDED check. The macro count is unchanged, because 52 and 68 rows both take
+one bank of 64-word macros per buffer.
 
 pbd_ldpc was synthesized again with the block jobs, and before them it had
 192,340 cells, 26,024 flip-flops and 3,395,071 um2 with the same slack.
@@ -1419,12 +1474,10 @@ Together they fell from 6,190,436 to 3,396,465 um2, by 45%.
 
 The worst path of pbd_ingest runs from the sample buffer macro to the register
 in front of the SECDED check. The worst path of pbd_llr_store runs from an LLR
-buffer macro through the tail-row multiplexer and the SECDED check. The
-standard-cell area of pbd_llr_store includes the 9,216 flip-flops of the tail
-rows. The worst path of pbd_estim runs from the ``drop_i`` input to the read
-cancel, and its worst internal path has +2.57 ns. The worst path of pbd_mf
-runs from the sample counter input through a 48-bit subtract into the output
-queue.
+buffer macro through the SECDED check. The worst path of pbd_estim runs from
+the ``drop_i`` input to the read cancel, and its worst internal path has
++2.57 ns. The worst path of pbd_mf runs from the sample counter input through
+a 48-bit subtract into the output queue.
 
 The word widths as built are given below.
 

@@ -222,11 +222,6 @@ The limitations below are known in the design as it stands.
   its loop, so the first symbol of a slot can wait up to three cycles. The
   budget of section 5 of the Pawcatuck-BDM Design Description is met on every
   stream of ``make run-track_pilots`` with this wait.
-* The LLR buffers have 68 rows, one per column of base graph 1, and no 2P
-  macro lies between 64 and 256 words, so rows 64 to 67 of each buffer are
-  4,608 flip-flops. The supported codes should need no more than 52 rows. The
-  row count has not been reduced, because it changes the buffer organisation
-  that pbd_rrec and pbd_ldpc share.
 * The SRAM macros' BIST ports are tied off, so the macros have no memory test
   access.
 * The SRAM macros do not resolve a read and a write of the same row in one
