@@ -68,7 +68,7 @@ class pbd_status_tests;
   pbd_plan_file plan;
 
   localparam int unsigned SCRUB_STEP  = 256;
-  localparam int unsigned LLR_DEPTH   = 68;
+  localparam int unsigned LLR_DEPTH   = 52;
   localparam int unsigned OUT_BUDGET  = 300;
 
   function new(pbd_tests t);
@@ -241,7 +241,7 @@ class pbd_status_tests;
   // depth. A double-bit word is not written back, so it is flipped back
   // once its scrub read has been counted and before the next pass.
   task ecc_multi_test();
-    localparam int unsigned WORD = 60;
+    localparam int unsigned WORD = 40;
     localparam longint unsigned PASS = LLR_DEPTH * SCRUB_STEP;
     logic [INJECT_W-1:0] original[2];
     logic [INJECT_W-1:0] value;
