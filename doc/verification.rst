@@ -165,7 +165,9 @@ rrec_mix          pbd_rrec       data, not-detected, late, gap and overflow
                                  correctable upsets, four cursors that end
                                  their rows on the same beats, and a
                                  three-block slot dropped on ``drop_i``
-                                 while its block 1 fills
+                                 while its block 1 fills, with the decoder
+                                 model taking and holding block 0 of that
+                                 slot without random delays
 rrec_flush        pbd_rrec       flush with one buffer queued and the other in
                                  the decoder
 rrec_rate         pbd_rrec       cycles per symbol for every Qm
