@@ -109,6 +109,10 @@ module pbd_tb_inject (
   function automatic void serve(pbd_inject_cmd cmd);
     cmd.depth = depth_of(cmd.ram);
     cmd.width = width_of(cmd.ram);
+    // A word past the array would be read as X and written nowhere
+    if ((cmd.op inside {INJ_FLIP, INJ_PEEK}) && (cmd.addr >= cmd.depth)) begin
+      tb_fail($sformatf("memory %0d has %0d words, no word %0d", cmd.ram, cmd.depth, cmd.addr));
+    end
     case (cmd.op)
       INJ_SNAP: begin
         for (int unsigned a = 0; a < cmd.depth; a++) begin

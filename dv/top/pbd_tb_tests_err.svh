@@ -1049,7 +1049,7 @@ class pbd_err_tests;
   task scrub_test();
     pbd_inject_cmd       cmd;
     int unsigned         ram[4]  = '{RAM_LLR0, RAM_LLR1, RAM_REC, RAM_SIGN};
-    int unsigned         addr[4] = '{60, 61, 40, 190};
+    int unsigned         addr[4] = '{50, 51, 40, 190};
     int unsigned         depth_max = 0;
     logic [INJECT_W-1:0] original[4];
 
