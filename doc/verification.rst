@@ -73,7 +73,9 @@ plan_unit         pbd_plan       code parameters of 600 descriptors against
                                  reason, a parity-bad first descriptor,
                                  entries across the counter wrap, the stored
                                  end ageing out and kept across a flush, drop
-                                 and flush marks, the protect pointer
+                                 and flush marks, the protect pointer; the
+                                 LLR row check with base graph 1 forced on
+                                 19 entries of 36 to 68 columns
 ingest_random     pbd_ingest     samples against a model, chunk readiness,
                                  round robin at chunk boundaries, cancels
                                  with end markers, counter jumps, gap marks
@@ -163,7 +165,9 @@ rrec_mix          pbd_rrec       data, not-detected, late, gap and overflow
                                  correctable upsets, four cursors that end
                                  their rows on the same beats, and a
                                  three-block slot dropped on ``drop_i``
-                                 while its block 1 fills
+                                 while its block 1 fills, with the decoder
+                                 model taking and holding block 0 of that
+                                 slot without random delays
 rrec_flush        pbd_rrec       flush with one buffer queued and the other in
                                  the decoder
 rrec_rate         pbd_rrec       cycles per symbol for every Qm
