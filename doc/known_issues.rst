@@ -138,19 +138,6 @@ The sign-off targets below exist but are not met, or run with limits.
   ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
   the Pawcatuck-BDM Interface Specification, and the ready is now held low
   in reset.
-* The gate-level test of pbd_detect fails on its netlist from ``make synth``
-  of commit ``896bd7e``. In the peak search ``stat_o.progress`` becomes
-  unknown at cycle 356. The division step counter of pbd_detect_peak
-  (``div_step_q``) has no reset. It is loaded with zero when a hypothesis is
-  handed to the divider, but the synthesized next-state logic of its bit 0
-  selects between two paths that both give zero, so in a four-state
-  simulation it stays unknown. The back sequencer (``back_q``) reads it in
-  the first division step and becomes unknown, and with it the search step
-  and ``stat_o.progress``. In hardware the counter is loaded correctly, and
-  the RTL simulation, which is two-state, passes the same testbench with the
-  expected peak, timing and frequency. The counter is control state, which
-  the RTL rules require to be reset, so the fix is a reset of
-  ``div_step_q``.
 * The Icarus reset test of ``make gate-top`` has been run alone on the
   netlist of ``make synth`` of commit ``896bd7e``, and passed to the end of
   the RAM clears. ``top_wrap`` has not been run on that netlist. The timing

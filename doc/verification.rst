@@ -1352,12 +1352,17 @@ pbd_demap   ``1_2_yosys.v``        165     passed, 72 LLRs, worst error 0.45 LSB
 pbd_ingest  ``1_2_yosys.v``        8,699   passed
 pbd_mf      ``make synth``         150     passed, 33 outputs exact
 pbd_track   ``make synth``         253     passed, worst symbol error 18.8
-pbd_detect  ``make synth``         356     failed, ``stat_o.progress`` unknown
+pbd_detect  ``make synth``         1,130   passed (commit ``2d07304``)
 pbd_estim   ``make synth``         56      passed
 =========== ====================== ======= ======================================
 
-The pbd_detect test stays in the suite and is listed, with its cause, in
-the Pawcatuck-BDM Known Issues. The earlier results of pbd_ctrl, pbd_out and
+On the netlist of commit ``896bd7e`` the pbd_detect test failed at cycle 356
+with ``stat_o.progress`` unknown. The division step counter of
+pbd_detect_peak had no reset, and its synthesized next-state logic kept the
+unknown value in a four-state simulation. The counter is now reset and held
+at its first step while the divider is idle, ``make run-detect_unit`` passes,
+and the test passed on the netlist of ``make synth TOP=pbd_detect`` of commit
+``2d07304``. The earlier results of pbd_ctrl, pbd_out and
 pbd_plan (section 7.4 of the Pawcatuck-BDM Design Description) were taken on
 commit ``c8a1b74`` and have not been repeated.
 

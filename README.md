@@ -216,9 +216,8 @@ for a unit without a routed netlist or a testbench. It passed on the routed
 netlists of pbd_ctrl and pbd_out of commit `c8a1b74`. No unit has a routed
 netlist of the current RTL yet. The testbenches of pbd_demap, pbd_ingest,
 pbd_mf, pbd_track and pbd_estim pass on synthesized netlists of commit
-`896bd7e`, that of pbd_detect fails on an unknown value that the four-state
-simulation cannot resolve (Pawcatuck-BDM Known Issues), and pbd_rrec,
-pbd_llr_store and pbd_ldpc have none.
+`896bd7e`, that of pbd_detect on the netlist of `make synth TOP=pbd_detect`
+of commit `2d07304`, and pbd_rrec, pbd_llr_store and pbd_ldpc have none.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
 netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
