@@ -1824,7 +1824,7 @@ skips fixed macros. The capacity adjustment of 0.5 is not the cause, since
 the bank footprints have no capacity before any derating. Bank 0 is now
 mirrored, so the pins of both banks face one band of about 542 um between
 them that opens onto the free strip at the right, and no net needs to cross
-a bank. This floorplan has not been run yet.
+a bank. Section 7.8 gives the run of this floorplan.
 
 7.7 Reduced pbd_ldpc
 --------------------
@@ -1837,3 +1837,44 @@ of the decoder memories to one eighth and leaves the layer schedule and the
 control logic as they are. The two constants are fixed in the package, so
 they must first be made settable from the synthesis command line. The
 reduced build has not been made.
+
+7.8 pbd_ingest with facing banks
+--------------------------------
+
+The floorplan with facing banks was laid out by ``make pnr-pbd_ingest`` on
+commit ``896bd7e`` with two threads beside a second flow
+(``make -j2 pnr NUM_CORES=2``). Global routing passed after 12 extra
+iterations, and every net was routed without a router DRC violation. The
+run failed the hold check at both corners, as the results below show.
+
+============================ ===============
+Figure                       pbd_ingest
+============================ ===============
+Cells                        18,707
+SRAM macros                  2
+Area, cells and macros       2,156,297 um2
+Die                          3,610,000 um2
+Setup slack, slow corner     +0.505 ns
+Hold slack, slow corner      -0.083 ns
+Setup slack, fast corner     +4.622 ns
+Hold slack, fast corner      -0.011 ns
+Unrouted nets                0 of 19,067
+Router DRC violations        0
+Flow wall time               108 minutes
+============================ ===============
+
+Global routing took 15 minutes and detailed routing 84. The detailed router
+went from 7,725 violations through 2,726, 2,548, 102 and 1 to 0 in its first
+round, from 158 through 18 and 26 to 0 after 12 antenna diodes, and from 2
+to 0 after one more diode.
+
+The hold violations were classified with OpenSTA on the final netlist and
+parasitics. All 13 violating endpoints at the slow corner and all 4 at the
+fast corner are address and data inputs of the two SRAM macros (``A_ADDR``
+and ``A_DIN``), driven by registers of the scrub and port logic of each
+bank. No port and no register-to-register path fails. The macros have a
+hold time of 0.66 ns at the slow corner, and the clock tree reaches them
+through six delay buffers, later than the launching registers. The hold
+repair after global routing (margin 0.2 ns, 36 buffers) left too little
+margin for the routed parasitics on these pins. Hold repair with a larger
+margin on the macro inputs has not been run.

@@ -115,11 +115,12 @@ The sign-off targets below exist but are not met, or run with limits.
   router, 33 to 40 minutes for the first round and 13 to 15 minutes for
   each round after an antenna repair. The detailed router took about two
   hours of the 2.6 to 2.8 hours of each flow.
-* ``make pnr-pbd_ingest`` stopped in global routing with an overflow of
-  12,912, all over or beside its two SRAM banks, whose footprints have no
-  routing track (Pawcatuck-BDM Design Description, section 7.6). The banks
-  have been placed again with their pins facing each other, and that
-  floorplan has not been run.
+* ``make pnr-pbd_ingest`` on commit ``896bd7e`` routed every net without a
+  router DRC violation but failed the hold check, with -0.083 ns at the slow
+  corner and -0.011 ns at the fast corner, all at the address and data
+  inputs of its SRAM macros (Pawcatuck-BDM Design Description, section
+  7.8). This is the second run of the unit that reached its end, after the
+  global-route failure of commit ``56b2671``.
 * The flow synthesizes pbd_plan to 70,974 cells, above the 40,000 cells up to
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
