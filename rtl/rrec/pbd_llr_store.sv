@@ -38,6 +38,7 @@ module pbd_llr_store
     // Owner per buffer: 0 rate recovery, 1 decoder
     output logic           [             1:0] owner_o,
     output logic                              idle_o,
+    output logic                              flush_idle_o,
     output pbd_ecc_event_t [LLR_ECC_RAMS-1:0] ecc_o
 );
 
@@ -312,7 +313,12 @@ module pbd_llr_store
 
   // Rate recovery sees no free buffer until both clears are done
   assign owner_o = init_done_o ? owner_q : '1;
-  assign idle_o  = (owner_q == '0) && (count_q == '0);
+  assign idle_o = (owner_q == '0) && (count_q == '0);
+
+  // A flush marks every item queued while it lasts, so those items hold no
+  // buffer and wait only for pbd_out. Waiting for an empty queue would keep
+  // the flush open while software holds the report ring.
+  assign flush_idle_o = (owner_q == '0);
 
   // ==========================================================================
   // Assertions
@@ -321,11 +327,13 @@ module pbd_llr_store
   logic [BUFFERS-1:0] queued;
   logic [BUFFERS-1:0] queued_twice;
   logic               stray_buffer;
+  logic               unmarked;
 
   always_comb begin
     queued       = '0;
     queued_twice = '0;
     stray_buffer = 1'b0;
+    unmarked     = 1'b0;
     for (int entry = 0; entry < QUEUE; entry++) begin
       if (entry_valid[entry] && queue_q[entry].ctx.buf_valid) begin
         queued_twice[queue_q[entry].buf_idx] = queued[queue_q[entry].buf_idx];
@@ -333,6 +341,10 @@ module pbd_llr_store
         if (queue_q[entry].slot_end || queue_q[entry].flushed) begin
           stray_buffer = 1'b1;
         end
+      end
+      if (entry_valid[entry] && (queue_q[entry].slot_end ? (queue_q[entry].ctx.reason == RSN_NONE)
+                                                         : !queue_q[entry].flushed)) begin
+        unmarked = 1'b1;
       end
     end
   end
@@ -413,6 +425,11 @@ module pbd_llr_store
   `PBD_ASSERT(flush_clears_queue, flush_i.start |=> (queued == '0))
   `PBD_ASSERT(flush_job_unbuffered, (flush_i.start && job_valid_o) |-> !job_o.ctx.buf_valid)
   `PBD_ASSERT(idle_owned_by_rrec, idle_o |-> (owner_q == '0))
+
+  // Flush end behind a held decoder
+  `PBD_ASSERT(flush_marks_queue, (flush_i.active && !flush_i.start) |-> !unmarked)
+  `PBD_ASSERT(flush_idle_in_flush, (flush_i.active && !flush_i.start) |-> flush_idle_o)
+  `PBD_COVER(flush_idle_with_queued, flush_i.active && flush_idle_o && job_valid_o && !job_ready_i)
 
   // Block jobs and slot-end items
   `PBD_ASSERT(end_unbuffered, (push && job_i.slot_end) |-> !job_i.ctx.buf_valid)
