@@ -112,6 +112,7 @@ module pbd_top
   logic                         ldpc_init_done;
   logic                         plan_idle;
   logic                         store_idle;
+  logic                         store_flush_idle;
   logic                         ldpc_idle;
   logic                         flush_idle;
   logic                         instance_idle;
@@ -131,9 +132,11 @@ module pbd_top
     plan_cfg.enable = static_cfg.enable & init_done;
   end
 
-  // Flush end: no stage from detect to ldpc processes a slot
+  // Flush end: no stage from detect to ldpc processes a slot and no buffer
+  // is held past rate recovery. Flushed items queued for the decoder only
+  // wait for pbd_out, so they keep STATUS.idle low but not the flush.
   always_comb begin
-    flush_idle = plan_idle & store_idle;
+    flush_idle = plan_idle & store_flush_idle;
     for (int stage = int'(STG_DETECT); stage <= int'(STG_LDPC); stage++) begin
       if (stage_stat[stage].busy) begin
         flush_idle = 1'b0;
@@ -478,6 +481,7 @@ module pbd_top
     .job_o          (dec_job),
     .owner_o        (owner),
     .idle_o         (store_idle),
+    .flush_idle_o   (store_flush_idle),
     .ecc_o          (ecc_events[INGEST_ECC_RAMS+:LLR_ECC_RAMS])
   );
 
@@ -515,9 +519,10 @@ module pbd_top
   );
 
   // STATUS.idle also waits for slots that only wait at a stage output. A
-  // finished slot held by pbd_detect or passed through pbd_ldpc counts as
-  // idle for the flush, so that a flush can end while pbd_out is held.
-  assign instance_idle = flush_idle & ldpc_idle & !det_ctx_valid;
+  // finished slot held by pbd_detect, queued for the decoder or passed
+  // through pbd_ldpc counts as idle for the flush, so that a flush can end
+  // while pbd_out is held.
+  assign instance_idle = flush_idle & store_idle & ldpc_idle & !det_ctx_valid;
 
   // ==========================================================================
   // Output
@@ -573,5 +578,28 @@ module pbd_top
   `PBD_ASSERT(a_no_axis_ready_before_init, !init_done |-> !s_axis_tready_o)
   `PBD_ASSERT(a_no_ar_before_init, !init_done |-> !m_axi_arvalid_o)
   `PBD_ASSERT(a_no_aw_before_init, !init_done |-> !m_axi_awvalid_o)
+
+  // Flush end while pbd_out holds its input from the decoder
+`ifndef SYNTHESIS
+  localparam int unsigned FLUSH_BOUND = 32000;
+
+  logic        out_held;
+  logic [15:0] flush_age_q;
+
+  assign out_held = (ldpc_ctx_valid && !ldpc_ctx_ready) || (ldpc_pay_valid && !ldpc_pay_ready);
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      flush_age_q <= '0;
+    end else if (!flush.active) begin
+      flush_age_q <= '0;
+    end else if (flush_age_q != '1) begin
+      flush_age_q <= flush_age_q + 16'd1;
+    end
+  end
+`endif
+
+  `PBD_ASSERT(a_flush_held_bound, (flush.active && out_held) |-> (flush_age_q < 16'(FLUSH_BOUND)))
+  `PBD_COVER(c_flush_end_held, flush.active && out_held && flush_idle)
 
 endmodule
