@@ -761,6 +761,7 @@ module pbd_ldpc
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
   `PBD_ASSERT(idle_holds_nothing, idle_o |-> !stat_o.busy && !ctx_valid_o && !pay_valid_o)
   `PBD_ASSERT(no_access_after_abandon, (state_q == ST_PASS) |-> !wr_o.valid && !rd_o.valid)
+  `PBD_ASSERT(flush_leaves_idle, (flush_i.active && !flush_i.start) |-> !stat_o.busy)
   `PBD_ASSERT(slot_end_not_decoded, (state_q != ST_IDLE && state_q != ST_PASS) |-> !slot_end_q)
   `PBD_ASSERT(block_in_burst, accept && !job_i.slot_end |-> job_i.block <= job_i.ctx.code.cb_last)
   `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
