@@ -4,7 +4,13 @@
 
 module fv_llr_store
   import pbd_pkg::*;
-(
+#(
+    // Flush sequencer in the loop and pbd_out held for ever
+    parameter bit          HELD        = 1'b0,
+    parameter int unsigned ACK_BOUND   = 31999,
+    parameter int unsigned FLUSH_BOUND = 32000,
+    parameter int unsigned MIN_CYCLES  = 4
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,7 +25,12 @@ module fv_llr_store
     input pbd_release_t ldpc_release_i,
     input logic         job_valid_i,
     input pbd_dec_job_t job_i,
-    input logic         job_ready_i
+    input logic         job_ready_i,
+
+    // Held task only
+    input logic flush_request_i,
+    input logic others_idle_i,
+    input logic hold_i
 );
 
   logic             init_done;
@@ -30,6 +41,7 @@ module fv_llr_store
   pbd_dec_job_t     job;
   logic       [1:0] owner;
   logic             idle;
+  logic             flush_idle;
   pbd_ecc_event_t [LLR_ECC_RAMS-1:0] ecc;
 
   pbd_llr_store u_dut (
@@ -55,6 +67,7 @@ module fv_llr_store
       .job_o         (job),
       .owner_o       (owner),
       .idle_o        (idle),
+      .flush_idle_o  (flush_idle),
       .ecc_o         (ecc)
   );
 
@@ -348,6 +361,78 @@ module fv_llr_store
       l_decoder1: assert ((holder_q[1] == HOLD_LDPC) == decoder_holds[1]);
       l_pending : assert (!drop_pending_q || (drop_seq_q == in_seq_q) || (dropped_end != '0));
       l_abandon : assert (!(drop_pending_q && (drop_seq_q == in_seq_q)) || in_abandoned_q);
+    end
+  end
+
+  // ==========================================================================
+  // Flush behind a held pbd_out
+  // ==========================================================================
+
+  // The flush comes from the sequencer of pbd_ctrl, whose end waits for the
+  // store and for the rest of the instance. pbd_out stops taking items from
+  // a free cycle on, so the decoder takes no job after it. The rest of the
+  // instance is idle from ACK_BOUND cycles into the flush on.
+  if (HELD) begin : g_held
+    localparam int unsigned AGE_W = $clog2(FLUSH_BOUND + 2);
+
+    pbd_flush_t        sequencer_flush;
+    logic              flush_done;
+    logic [STAGES-1:0] trip;
+    logic              scrub_tick;
+    logic [AGE_W-1:0]  age_q;
+    logic              hold_q;
+
+    pbd_ctrl_wdog #(
+        .MIN_FLUSH_CYCLES(MIN_CYCLES)
+    ) u_sequencer (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .limit_i         ('0),
+        .stage_stat_i    ('0),
+        .trip_o          (trip),
+        .flush_request_i (flush_request_i),
+        .idle_i          (others_idle_i && flush_idle),
+        .flush_o         (sequencer_flush),
+        .flush_done_o    (flush_done),
+        .scrub_interval_i('0),
+        .scrub_tick_o    (scrub_tick)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q  <= '0;
+        hold_q <= 1'b0;
+      end else begin
+        hold_q <= hold_q || hold_i;
+        if (!sequencer_flush.active) begin
+          age_q <= '0;
+        end else if (age_q != '1) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      assume (flush_i == sequencer_flush);
+      if (rst_ni) begin
+        if (hold_q || hold_i) begin
+          assume (!job_ready_i);
+        end
+        if (sequencer_flush.active && (age_q >= AGE_W'(ACK_BOUND))) begin
+          assume (others_idle_i);
+        end
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        p_flush_bound : assert (!sequencer_flush.active || (age_q < AGE_W'(FLUSH_BOUND)));
+        p_store_idle  : assert (!(sequencer_flush.active && !sequencer_flush.start) || flush_idle);
+        p_flush_start : assert (!sequencer_flush.start || (sequencer_flush.active && (age_q == '0)));
+        p_flush_held  : assert (!sequencer_flush.active || (u_sequencer.held_q
+                                == ((age_q > AGE_W'(MIN_CYCLES)) ? MIN_CYCLES : age_q)));
+        c_held_flush  : cover (hold_q && sequencer_flush.active && flush_idle && job_valid);
+      end
     end
   end
 
