@@ -123,21 +123,25 @@ below.
 Signal            1 when                                       Used by
 ================= ============================================ ===============
 ``flush_idle``    pbd_plan has no fetch outstanding, no stage  flush sequencer
-                  from pbd_detect to pbd_ldpc is busy, the
-                  decoder queue is empty and both LLR buffers
-                  belong to pbd_rrec
-``instance_idle`` ``flush_idle`` is 1, pbd_detect offers no    ``STATUS.idle``
-                  context and pbd_ldpc reports ``idle_o``
+                  from pbd_detect to pbd_ldpc is busy and both
+                  LLR buffers belong to pbd_rrec
+``instance_idle`` ``flush_idle`` is 1, the decoder queue is    ``STATUS.idle``
+                  empty, pbd_detect offers no context and
+                  pbd_ldpc reports ``idle_o``
 ================= ============================================ ===============
 
 The busy flag of a stage is the one its watchdog uses. pbd_detect drops it for
 a slot that waits at its output with a reject, drop or not-detected reason.
 pbd_ldpc is not busy in its pass state, nor while ``pbd_ldpc_pack`` alone
 holds a slot, because only pbd_out can hold those slots there.
-``instance_idle`` counts those slots as held, as section 3.3 of the
-Pawcatuck-BDM Interface Specification requires, and ``flush_idle`` does not,
-as section 9.3 requires. Every other stage stays busy until its last context
-and output beat have left.
+Items in the decoder queue are treated the same way. During a flush every
+queued item is a flushed block job without a buffer or a slot-end item, so
+it only waits for pbd_out behind the decoder. ``instance_idle`` counts those
+slots as held, as section 3.3 of the Pawcatuck-BDM Interface Specification
+requires, and ``flush_idle`` does not, as section 9.3 requires. A flush
+therefore ends while pbd_out is held behind a full report ring, with flushed
+items still in the decoder queue, in pbd_ldpc and in pbd_rrec. Every other
+stage stays busy until its last context and output beat have left.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -949,6 +953,27 @@ for a free buffer or for room in the decoder queue. Those waits end only when
 the decoder moves on, and a decoder held by pbd_out behind a full report
 ring can keep them going past the watchdog limit.
 
+The store gives two idle outputs. ``idle_o`` is 1 when both buffers belong to
+rate recovery and the decoder queue is empty, and feeds ``STATUS.idle``.
+``flush_idle_o`` is 1 when both buffers belong to rate recovery, whatever the
+queue holds, and feeds the flush end. A flush marks every queued item in its
+start cycle and every item pushed while it lasts, so a queued item then holds
+no buffer and needs no decode. pbd_ldpc passes such items on without a
+decode, so behind a held pbd_out they wait for ring room and nothing else.
+No block job with a buffer is pushed during a flush, so ``flush_idle_o`` is 1
+from the cycle after the flush start to the flush end
+(``flush_idle_in_flush``).
+
+Flushed items can stay queued after the flush end. A slot that restarts after
+the flush is pushed behind them and cannot overtake them, because the queue
+keeps push order. Its first block job takes a buffer that the flush returned,
+and the flushed items ahead of it hold none, so no buffer is released twice.
+A drop passes over flushed items, and a second flush marks them again with
+no effect. The same holds for the item that pbd_rrec may still be waiting to
+push when the flush ends, because the flush has already marked its context
+and its abandon flag. A stage before pbd_rrec that offers a context while
+pbd_rrec waits to push stays busy, and it still holds the flush open.
+
 3.10 pbd_ldpc
 -------------
 
@@ -1012,7 +1037,9 @@ decisions are collected.
 
 The watchdog sees pbd_ldpc busy from setup to the end of collection, except
 while a decoded job waits for ``pbd_ldpc_pack`` to hand the previous item to
-pbd_out, because only pbd_out can hold it there. The
+pbd_out, because only pbd_out can hold it there. During a flush every job
+goes to the pass state, so pbd_ldpc is not busy from the cycle after the
+flush start on (``flush_leaves_idle``). The
 output ``idle_o`` is 1 only when the controller is idle and
 ``pbd_ldpc_pack`` holds no slot, so that ``STATUS.idle`` also waits for a
 context that is passed straight on or still being sent to pbd_out.

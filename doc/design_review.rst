@@ -312,7 +312,7 @@ so it was checked in the same way before its design work began, against the
 whole architecture and the Pawcatuck-BDM Interface Specification. The faults
 found are listed below. Each fix is in the architecture and the
 specification. A row is closed once the tests and proofs that it names pass
-on the integrated design.
+on the integrated design. Row M6 was found after the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -387,4 +387,19 @@ on the integrated design.
      - The generator self-check against the worked examples of the
        specification, section 6.7 (B = 1,281, 1,392 and 2,513, and known
        bits from a B + 24 C that is not a multiple of C), and top_mcb_basic
+     - closed
+   * - M6
+     - C = 6 behind a full report ring, with block 0 held at pbd_out, block 1
+       in the decoder, block 2 in the decoder queue and rate recovery filling
+       block 3. A flush marks the queued job and pbd_rrec pushes the slot-end
+       item, so two flushed items wait in the queue behind the held decoder.
+       The flush end waits for an empty queue and the flush never ends.
+     - high
+     - The flush end waits for both buffers to be back with rate recovery,
+       not for an empty queue. Every item queued during a flush is flushed
+       and holds no buffer, so it only waits for pbd_out. ``STATUS.idle``
+       still waits for an empty queue.
+     - top_mcb_flush (flush behind the held ring), the held task of the
+       llr_store proof of ``make formal``, and ``a_flush_held_bound`` in
+       every top-level test
      - closed

@@ -696,7 +696,11 @@ estimation and rate recovery of two blocks and at least 6,300 for one job of
 output and the decoder each keep one block and the decoder queue a fourth,
 so the bursts dropped and flushed behind the held ring have six blocks,
 enough to leave rate recovery waiting for a buffer. The Block split cover
-point of section 5 records where the blocks actually were. For the overload
+point of section 5 records where the blocks actually were. In ``make
+run-top_mcb_flush`` (seed 1) the flush behind the held ring ended 57 cycles
+after the ``CTRL.flush`` write, as seen by the testbench, which reads
+``STATUS`` every 16 cycles. Flushed items were then still queued for the
+decoder (cover point ``flush_idle_with_queued`` of pbd_llr_store). For the overload
 case the Pawcatuck-BDM Design Review counts 57 good bursts of 120 when a
 dropped slot's jobs still decode and 100 when they cost no decoder time, so
 three in four separates the two.
@@ -1371,6 +1375,20 @@ item queued. Its cover task reaches every split state with a flush and a drop
 within 6 steps. ``make formal-llr_store`` took 122 s of wall time for both
 tasks on a shared machine.
 
+The held task of the llr_store proof puts the flush sequencer of pbd_ctrl in
+the loop and holds pbd_out for ever. The sequencer drives the store's flush,
+and its idle input is the store's ``flush_idle_o`` together with a free
+input for the rest of the instance. From a free cycle on the decoder takes no
+job, as when pbd_out no longer takes the decoder's output. The task proves by
+k-induction at depth 4, unbounded, that the store is flush-idle from the cycle
+after each flush start to the flush end and that the flush ends within
+32,000 cycles of its start when the rest of the instance is idle from 31,999
+cycles on. The held queue therefore adds nothing to the flush time. The task
+took 10 minutes of wall time on a machine loaded with four other top-level
+builds. A bounded check of 12 steps of the same task, run once by hand on a
+copy of the RTL with the earlier flush end, which waited for an empty
+decoder queue, fails ``p_store_idle`` at step 4.
+
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
 slot queue head that is offered while empty, an LLR release without a held
@@ -1423,6 +1441,13 @@ cover                                   depth 24       split state at C of 2 and
                                                        and rate recovery waiting), and a
                                                        flush with a slot of C = 2 decoding
                                                        block 0 with the rest queued
+llr_store     pbd_llr_store and the     smtbmc         with the decoder taking no job from a
+held          flush sequencer of        k-induction,   free cycle on, the store is
+              pbd_ctrl_wdog, pbd_out    depth 4,       flush-idle from the cycle after the
+              held for ever             unbounded      flush start, and the flush ends within
+                                                       32,000 cycles when the rest of the
+                                                       instance is idle from 31,999 cycles
+                                                       after its start
 flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
@@ -1451,7 +1476,9 @@ The harnesses assume the following of the neighbours:
   each slot one to three blocks, and pushes only flushed block jobs without a
   buffer once a flush or a drop of the slot has been seen. Drops, decoder
   releases and all buffer accesses are free. The RAM wrapper is replaced by a
-  stand-in without storage whose read data are free values.
+  stand-in without storage whose read data are free values. In the held task
+  the flush comes from the sequencer, whose requests are free, and the
+  decoder's ready is low for ever from a free cycle on.
 * flush: stage activity, watchdog limits and flush requests are free. The
   bound of 31,999 cycles on the stages is the specification's flush bound less
   the cycle the sequencer needs to see them idle.
@@ -1486,6 +1513,12 @@ llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_m
                                           ``block_of_next_slot``, ``drop_returns_queued``,
                                           ``pop_end_in_order``, ``pop_block_in_order``,
                                           ``drop_marks_head``
+llr_store    pbd_llr_store, pbd_ldpc,     ``flush_idle_in_flush`` and
+held         pbd_top                      ``flush_marks_queue`` in the store,
+                                          ``flush_leaves_idle`` in pbd_ldpc,
+                                          ``a_flush_held_bound`` (the flush ends within
+                                          32,000 cycles while pbd_out holds its input)
+                                          in pbd_top
 flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
 out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``
