@@ -12,25 +12,17 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test, one
-mutant and the coverage check are listed at present.
+``make test`` reports it as a known failure and not as a pass. One mutant and
+the coverage check are listed at present.
 
-* ``top_mcb_flush`` fails. Its split flush, overflow drop, reset and the
-  bursts after the reset pass, and then it flushes while a six-block burst
-  is held behind a full report ring, with blocks at pbd_out, in the decoder,
-  in its queue and in rate recovery. That flush never ends, and the flush
-  bound assertion of pbd_ctrl (``a_flush_bound``, 32,000 cycles) stops the
-  run about 890,000 cycles in (seed 1, on the binary of the last CI run).
-  This is the weakness listed in section 5, where flushed jobs wait in the
-  decoder job queue behind a held pbd_out and keep the flush open, against
-  section 9.3 of the Pawcatuck-BDM Interface Specification. The RTL has not
-  been changed for it yet.
 * ``make coverage`` fails on five of the eight Block split bins. The four
   flush bins (blocks in rate recovery, in the decoder queue, in the decoder
-  and at pbd_out) are reached only by ``top_mcb_flush``, which fails above
-  and leaves no coverage database. No test reaches a drop while blocks of
-  the dropped burst wait in the decoder queue. Line coverage (95.5% of
-  lines, 96.4% of branches) and every other cover point pass.
+  and at pbd_out) are reached only by ``top_mcb_flush``. That test failed
+  until the flush end stopped waiting for an empty decoder queue, and
+  ``make coverage`` has not been run on its database since. No test reaches
+  a drop while blocks of the dropped burst wait in the decoder queue. Line
+  coverage (95.5% of lines, 96.4% of branches) and every other cover point
+  pass.
 * ``mutant_43`` is a surviving mutant of pbd_llr_store that no test sees and
   no proof covers (section 5).
 
@@ -318,10 +310,16 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
-* The flush ends only when the decoder job queue is empty. If pbd_out is
-  held for a long time, flushed jobs can wait in that queue and keep the
-  flush open, although section 9.3 of the Pawcatuck-BDM Interface
-  Specification counts slots waiting for pbd_out as idle.
+* A flush still waits for a stage from pbd_detect to pbd_demap that offers a
+  flushed context to pbd_rrec. Behind a held pbd_out, pbd_ldpc and the four
+  entries of the decoder queue take the items of the slots in flight, and
+  pbd_rrec then waits to push its next item. pbd_rrec is not busy while it
+  waits, but the stage before it stays busy while its context waits, so a
+  flush with more items in flight than that room stays open until pbd_out
+  moves on, against section 9.3 of the Pawcatuck-BDM Interface
+  Specification. ``top_mcb_flush`` has one slot in flight at its held flush
+  and does not reach this case. It follows from reading the RTL and has no
+  test.
 * ``dv/gate/gate.sh`` takes the flow's synthesized netlist when a unit has
   no routed one, and names the netlist in its PASS line, so ``make gate``
   can pass for a unit whose layout did not finish.
@@ -423,8 +421,9 @@ the cover points are listed below.
 * The Code blocks and Block split points joined ``make coverage`` after that
   run. The databases of ``top_mcb_basic`` and ``top_target_throughput`` hit
   every Code blocks bin from C = 2 up that is not excluded. No complete run
-  has read the Block split bins yet, because ``top_mcb_flush`` is listed in
-  section 1 and ``top_mcb_overload`` was not run with the new monitor.
+  has read the Block split bins yet, because ``top_mcb_flush`` failed until
+  the flush end was fixed and ``top_mcb_overload`` was not run with the new
+  monitor.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.
