@@ -17,12 +17,13 @@ the coverage check are listed at present.
 
 * ``make coverage`` fails on five of the eight Block split bins. The four
   flush bins (blocks in rate recovery, in the decoder queue, in the decoder
-  and at pbd_out) are reached only by ``top_mcb_flush``. That test failed
-  until the flush end stopped waiting for an empty decoder queue, and
-  ``make coverage`` has not been run on its database since. No test reaches
-  a drop while blocks of the dropped burst wait in the decoder queue. Line
-  coverage (95.5% of lines, 96.4% of branches) and every other cover point
-  pass.
+  and at pbd_out) are reached only by ``top_mcb_flush``, which failed until
+  the flush end stopped waiting for an empty decoder queue. Its database of
+  ``make run-top_mcb_flush`` at seed 1 on the fixed RTL hits those four bins
+  and also the drop bin with blocks in the decoder queue, which no other
+  test reaches. ``make coverage`` needs a complete ``make test`` and has not
+  been run since, so the entry stays. Line coverage (95.5% of lines, 96.4% of
+  branches) and every other cover point passed in the last complete run.
 * ``mutant_43`` is a surviving mutant of pbd_llr_store that no test sees and
   no proof covers (section 5).
 

@@ -1347,8 +1347,9 @@ passes only when every one of its tasks reports PASS. A failed, undecided or
 cut proof, a missing tool or an elaboration error fails the target, and each
 proof is cut after 30 minutes.
 
-The proofs take about 120 s of processor time in all, and ``make -j2 formal``
-took 169 s of wall time on a shared machine.
+The proofs took about 120 s of processor time in all, and ``make -j2 formal``
+took 169 s of wall time on a shared machine, before the held task of the
+llr_store proof added about 220 s of processor time.
 
 Every proof is unbounded and holds for every reachable state. The out and
 link proofs close by k-induction because their harnesses add induction
@@ -1383,9 +1384,9 @@ job, as when pbd_out no longer takes the decoder's output. The task proves by
 k-induction at depth 4, unbounded, that the store is flush-idle from the cycle
 after each flush start to the flush end and that the flush ends within
 32,000 cycles of its start when the rest of the instance is idle from 31,999
-cycles on. The held queue therefore adds nothing to the flush time. The task
-took 10 minutes of wall time on a machine loaded with four other top-level
-builds. A bounded check of 12 steps of the same task, run once by hand on a
+cycles on. The held queue therefore adds nothing to the flush time. In
+``make formal`` the task took 218 s of processor time and 553 s of wall time
+on a shared machine, beside the other two tasks. A bounded check of 12 steps of the same task, run once by hand on a
 copy of the RTL with the earlier flush end, which waited for an empty
 decoder queue, fails ``p_store_idle`` at step 4.
 
