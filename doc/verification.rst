@@ -704,7 +704,11 @@ estimation and rate recovery of two blocks and at least 6,300 for one job of
 output and the decoder each keep one block and the decoder queue a fourth,
 so the bursts dropped and flushed behind the held ring have six blocks,
 enough to leave rate recovery waiting for a buffer. The Block split cover
-point of section 5 records where the blocks actually were.
+point of section 5 records where the blocks actually were. In ``make
+run-top_mcb_flush`` (seed 1) the flush behind the held ring ended 57 cycles
+after the ``CTRL.flush`` write, as seen by the testbench, which reads
+``STATUS`` every 16 cycles. Flushed items were then still queued for the
+decoder (cover point ``flush_idle_with_queued`` of pbd_llr_store).
 
 In ``top_mcb_drop`` two rejected entries fill the ring and the ring is held.
 The blocks of the first burst back up behind pbd_out and keep one buffer in
@@ -1519,8 +1523,9 @@ passes only when every one of its tasks reports PASS. A failed, undecided or
 cut proof, a missing tool or an elaboration error fails the target, and each
 proof is cut after 30 minutes.
 
-The proofs take about 120 s of processor time in all, and ``make -j2 formal``
-took 169 s of wall time on a shared machine.
+The proofs took about 120 s of processor time in all, and ``make -j2 formal``
+took 169 s of wall time on a shared machine, before the held task of the
+llr_store proof added about 220 s of processor time.
 
 Every proof is unbounded and holds for every reachable state. The out and
 link proofs close by k-induction because their harnesses add induction
@@ -1546,6 +1551,20 @@ has marked its slot's queued block jobs and is still open or has its slot-end
 item queued. Its cover task reaches every split state with a flush and a drop
 within 6 steps. ``make formal-llr_store`` took 122 s of wall time for both
 tasks on a shared machine.
+
+The held task of the llr_store proof puts the flush sequencer of pbd_ctrl in
+the loop and holds pbd_out for ever. The sequencer drives the store's flush,
+and its idle input is the store's ``flush_idle_o`` together with a free
+input for the rest of the instance. From a free cycle on the decoder takes no
+job, as when pbd_out no longer takes the decoder's output. The task proves by
+k-induction at depth 4, unbounded, that the store is flush-idle from the cycle
+after each flush start to the flush end and that the flush ends within
+32,000 cycles of its start when the rest of the instance is idle from 31,999
+cycles on. The held queue therefore adds nothing to the flush time. In
+``make formal`` the task took 218 s of processor time and 553 s of wall time
+on a shared machine, beside the other two tasks. A bounded check of 12 steps of the same task, run once by hand on a
+copy of the RTL with the earlier flush end, which waited for an empty
+decoder queue, fails ``p_store_idle`` at step 4.
 
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
@@ -1599,6 +1618,13 @@ cover                                   depth 24       split state at C of 2 and
                                                        and rate recovery waiting), and a
                                                        flush with a slot of C = 2 decoding
                                                        block 0 with the rest queued
+llr_store     pbd_llr_store and the     smtbmc         with the decoder taking no job from a
+held          flush sequencer of        k-induction,   free cycle on, the store is
+              pbd_ctrl_wdog, pbd_out    depth 4,       flush-idle from the cycle after the
+              held for ever             unbounded      flush start, and the flush ends within
+                                                       32,000 cycles when the rest of the
+                                                       instance is idle from 31,999 cycles
+                                                       after its start
 flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
               sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
                                         depth 4,       31,999 cycles after its start; start
@@ -1627,7 +1653,9 @@ The harnesses assume the following of the neighbours:
   each slot one to three blocks, and pushes only flushed block jobs without a
   buffer once a flush or a drop of the slot has been seen. Drops, decoder
   releases and all buffer accesses are free. The RAM wrapper is replaced by a
-  stand-in without storage whose read data are free values.
+  stand-in without storage whose read data are free values. In the held task
+  the flush comes from the sequencer, whose requests are free, and the
+  decoder's ready is low for ever from a free cycle on.
 * flush: stage activity, watchdog limits and flush requests are free. The
   bound of 31,999 cycles on the stages is the specification's flush bound less
   the cycle the sequencer needs to see them idle.
@@ -1662,6 +1690,12 @@ llr_store    pbd_llr_store                ``buf0_owner_matches``, ``buf1_owner_m
                                           ``block_of_next_slot``, ``drop_returns_queued``,
                                           ``pop_end_in_order``, ``pop_block_in_order``,
                                           ``drop_marks_head``
+llr_store    pbd_llr_store, pbd_ldpc,     ``flush_idle_in_flush`` and
+held         pbd_top                      ``flush_marks_queue`` in the store,
+                                          ``flush_leaves_idle`` in pbd_ldpc,
+                                          ``a_flush_held_bound`` (the flush ends within
+                                          32,000 cycles while pbd_out holds its input)
+                                          in pbd_top
 flush        pbd_ctrl_wdog                ``a_flush_bound``, ``a_flush_hold``
 out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``
