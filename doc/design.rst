@@ -1678,33 +1678,34 @@ Router DRC violations        0              0
 Flow wall time               158 minutes    165 minutes
 ============================ ============== ==============
 
-pbd_demap passes the same checks on the RTL of commit ``56b2671``, laid out
+pbd_demap passes the same checks on the RTL of commit ``896bd7e``, laid out
 with two threads beside a second flow (``make -j2 pnr NUM_CORES=2``), with
-the results below from the same final stage.
+the results below from the same final stage. Its RTL, the package and the
+common blocks have not changed since that commit.
 
 ============================ ===============
 Figure                       pbd_demap
 ============================ ===============
-Cells                        28,896
-Standard-cell area           397,684 um2
-Die                          1,118,856 um2
-Setup slack, slow corner     +0.98 ns
-Hold slack, slow corner      +0.43 ns
-Setup slack, fast corner     +3.31 ns
-Hold slack, fast corner      +0.12 ns
-Unrouted nets                0 of 29,351
+Cells                        29,713
+Standard-cell area           409,496 um2
+Die                          1,112,582 um2
+Setup slack, slow corner     +0.817 ns
+Hold slack, slow corner      +0.453 ns
+Setup slack, fast corner     +3.318 ns
+Hold slack, fast corner      +0.167 ns
+Unrouted nets                0 of 30,182
 Router DRC violations        0
-Flow wall time               166 minutes
+Flow wall time               133 minutes
 ============================ ===============
 
-Its detailed router took 128 minutes of the 166, and global routing 21.
-The violations after each iteration of the first round were 12,938, 5,053,
-4,618, 138, 1 and 0. The antenna repair then inserted 3 diodes, and the
-second round went from 11 through 1 to 0 violations. The worst setup path
-at the slow corner runs from the reset input to a slot register. The slot
-context that pbd_demap carries grew with multi-block bursts
-after commit ``56b2671``, so this layout must be run again on the current
-RTL.
+Its detailed router took 102 minutes of the 133, and global routing 19.
+The violations after each iteration of the first round were 13,243, 4,889,
+4,650, 164, 10 and 0. The antenna repair then inserted 2 diodes, and the
+second round went from 13 through 4 and 2 to 0 violations. The earlier
+layout of commit ``56b2671`` (28,896 cells, +0.98 ns slow-corner setup)
+predates the multi-block slot context and the fast-corner input bound of
+section 7.2. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
+the routed netlist of commit ``896bd7e`` in 165 cycles.
 
 The worst hold path of both units runs from a register to an output port at
 the fast corner (``static_o[666]`` and ``rpt_prod_o[14]``), so the extra
@@ -1748,19 +1749,14 @@ Repair    none needed                      1 antenna violation, 1 diode
 ========= ================================ ================================
 
 ``make gate`` passed on the routed netlists (``6_final.v``) of pbd_ctrl and
-pbd_out, in 32 and 46 cycles. The routed netlists of pbd_ingest and pbd_plan
-did not exist yet, so their tests ran on the netlists of the flow's
-synthesis (``1_2_yosys.v``, from the same commit) and passed in 8,699 and 68
-cycles. ``make gate`` no longer falls back to a synthesized netlist, and
-fails for a unit without a routed one. pbd_demap had no gate testbench then.
-The layout of pbd_ingest stopped in global
-routing (section 7.6). pbd_mf and pbd_track were in the flow, and
-pbd_detect, pbd_estim and pbd_plan waited for it, when these figures were
-taken. pbd_rrec, pbd_llr_store and pbd_ldpc have not been laid out with this
-setup. The RTL of pbd_ctrl and pbd_out changed after commit ``c8a1b74``
-(the flush end input of pbd_ctrl, the payload slot register and the
-multi-block payload path), so their layouts and gate tests must be run
-again.
+pbd_out of commit ``c8a1b74``, in 32 and 46 cycles. The RTL of pbd_ctrl and
+pbd_out changed after that commit (the flush end input of pbd_ctrl, the
+payload slot register and the multi-block payload path), so their layouts
+and gate tests must be run again. On commit ``896bd7e`` pbd_demap passed
+(above) and pbd_ingest routed but failed hold (section 7.8). pbd_mf and
+pbd_track followed them in the same ``make pnr`` run and had not finished
+when these figures were taken. pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
+pbd_llr_store and pbd_ldpc have no layout with this setup.
 
 7.5 Cause of the earlier failures
 ---------------------------------
@@ -1904,4 +1900,5 @@ hold time of 0.66 ns at the slow corner, and the clock tree reaches them
 through six delay buffers, later than the launching registers. The hold
 repair after global routing (margin 0.2 ns, 36 buffers) left too little
 margin for the routed parasitics on these pins. Hold repair with a larger
-margin on the macro inputs has not been run.
+margin on the macro inputs has not been run. The gate test of ``make gate``
+(``dv/gate/gate.sh``) passed on the routed netlist in 8,699 cycles.

@@ -73,14 +73,12 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` passes on pbd_ctrl and pbd_out only, on the RTL of commit
-  ``c8a1b74``, with positive setup and hold slack at both corners after
-  detailed routing, no unrouted net and no router DRC violation. The RTL of
-  pbd_ctrl changed after that commit, when its flush end got an input of
-  its own, so pbd_ctrl must be laid out again. pbd_ingest and pbd_plan were
-  in the flow when these results were taken, and pbd_detect, pbd_demap,
-  pbd_estim, pbd_track, pbd_mf, pbd_rrec, pbd_llr_store and pbd_ldpc have
-  not been laid out with this setup.
+* ``make pnr`` passes on the current RTL for pbd_demap only (commit
+  ``896bd7e``). pbd_ctrl and pbd_out passed on commit ``c8a1b74`` and must
+  be laid out again, because their RTL changed since. pbd_ingest failed its
+  hold check (below). pbd_mf and pbd_track were in the flow when these
+  results were taken, and pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
+  pbd_llr_store and pbd_ldpc have not been laid out with this setup.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
@@ -102,14 +100,14 @@ The sign-off targets below exist but are not met, or run with limits.
   which the requirements accept a full-size layout, and pbd_ldpc has no
   reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
   the Pawcatuck-BDM Design Description.
-* ``make gate`` fails. It takes only routed netlists, and no unit has one of
-  the current RTL. pbd_rrec, pbd_llr_store and pbd_ldpc have no gate
-  testbench, and that of pbd_estim passes flagged contexts only. The
-  testbenches of pbd_demap, pbd_ingest, pbd_mf, pbd_track and pbd_estim pass
-  on synthesized netlists of commit ``896bd7e``, and that of pbd_detect
-  fails (Pawcatuck-BDM Verification Plan, section 6.2). Those of
-  pbd_ctrl and pbd_out passed on their routed netlists of commit
-  ``c8a1b74``, whose RTL has changed since.
+* ``make gate`` fails. It takes only routed netlists, and of the current
+  RTL only pbd_demap and pbd_ingest have one, on which the gate tests pass.
+  pbd_rrec, pbd_llr_store and pbd_ldpc have no gate testbench, and that of
+  pbd_estim passes flagged contexts only. The testbenches of pbd_mf,
+  pbd_track, pbd_detect and pbd_estim have run on synthesized netlists only
+  (Pawcatuck-BDM Verification Plan, section 6.2). Those of pbd_ctrl and
+  pbd_out passed on their routed netlists of commit ``c8a1b74``, whose RTL
+  has changed since.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found

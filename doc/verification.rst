@@ -1360,6 +1360,13 @@ pbd_detect  ``make synth``         1,130   passed (commit ``2d07304``)
 pbd_estim   ``make synth``         56      passed
 =========== ====================== ======= ======================================
 
+The layouts of pbd_demap and pbd_ingest on commit ``896bd7e`` then reached
+their end, and ``dv/gate/gate.sh``, the step that ``make gate`` runs for
+each unit, passed on both routed netlists (``6_final.v``) in 165 and 8,699
+cycles. The pbd_ingest layout fails its hold check
+(Pawcatuck-BDM Design Description, section 7.8), so its gate result is for
+information only.
+
 On the netlist of commit ``896bd7e`` the pbd_detect test failed at cycle 356
 with ``stat_o.progress`` unknown. The division step counter of
 pbd_detect_peak had no reset, and its synthesized next-state logic kept the

@@ -9,8 +9,8 @@ and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. `make gate-top`
-passes on the netlist of commit `c8a1b74`, and the layout and its gate-level
-test pass on pbd_ctrl and pbd_out only (see Layout below). The
+passed on the netlist of commit `c8a1b74`, and of the current RTL only
+pbd_demap passes its layout and gate-level test (see Layout below). The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
 
@@ -187,34 +187,35 @@ negative slack at either corner or a port without both delay bounds. The
 Pawcatuck-BDM Design Description, section 7, gives the setup and its
 reasons.
 
-pbd_ctrl and pbd_out pass the checks of `syn/pnr_check.sh` on the RTL of
-commit `c8a1b74`, laid out side by side with three threads each on a shared
-machine, and pbd_demap on the RTL of commit `56b2671` with two threads. Their figures after detailed routing, from the final stage of
-`make pnr` with extracted parasitics, are listed below. Cells exclude fill
-and antenna diodes.
+The table below gives the figures after detailed routing, from the final
+stage of `make pnr` with extracted parasitics, of every unit whose flow
+reached its end with the current setup. Cells exclude fill and antenna
+diodes. pbd_ctrl and pbd_out were laid out side by side with three threads
+each on a shared machine, and pbd_demap and pbd_ingest with two.
 
-| Unit     | Cells  | Cell area (um2) | Setup slow / fast   | Hold slow / fast    | Unrouted | Router DRC | Flow time   | Make target |
-|----------|--------|-----------------|---------------------|---------------------|----------|------------|-------------|-------------|
-| pbd_ctrl | 17,549 | 328,005         | +1.71 ns / +5.15 ns | +0.46 ns / +0.14 ns | 0        | 0          | 158 minutes | `make pnr`  |
-| pbd_out  | 20,987 | 412,088         | +1.12 ns / +3.64 ns | +0.46 ns / +0.13 ns | 0        | 0          | 165 minutes | `make pnr`  |
-| pbd_demap | 28,896 | 397,684        | +0.98 ns / +3.31 ns | +0.43 ns / +0.12 ns | 0        | 0          | 166 minutes | `make pnr`  |
+| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Unrouted | Router DRC | Flow time   | Check  |
+|------------|-----------|--------|-----------------------|-------------------------|----------|------------|-------------|--------|
+| pbd_ctrl   | `c8a1b74` | 17,549 | +1.71 ns / +5.15 ns   | +0.46 ns / +0.14 ns     | 0        | 0          | 158 minutes | passed |
+| pbd_out    | `c8a1b74` | 20,987 | +1.12 ns / +3.64 ns   | +0.46 ns / +0.13 ns     | 0        | 0          | 165 minutes | passed |
+| pbd_demap  | `896bd7e` | 29,713 | +0.817 ns / +3.318 ns | +0.453 ns / +0.167 ns   | 0        | 0          | 133 minutes | passed |
+| pbd_ingest | `896bd7e` | 18,707 | +0.505 ns / +4.622 ns | -0.083 ns / -0.011 ns   | 0        | 0          | 108 minutes | failed |
 
-The RTL of pbd_ctrl and pbd_out changed after commit `c8a1b74` (the flush
-end input of pbd_ctrl, the payload slot register and the multi-block payload
-path), so both must be laid out again, and the slot context that pbd_demap
-carries grew after commit `56b2671`. `make pnr` as a whole does not pass
-yet, because the other units have no finished layout with this setup. The
-run of pbd_ingest on commit `56b2671` stopped in global routing, because
-nets crossed its SRAM banks, where no routing layer has a track. Its banks
-have been placed again since, and that floorplan has not been run
-(Pawcatuck-BDM Design Description, section 7.6). pbd_ldpc and pbd_plan are above the 40,000 cells up to which the flow lays a
-unit out at full size, and their reduced builds do not exist yet.
+Only the layout of pbd_demap counts for the current RTL. The RTL of
+pbd_ctrl and pbd_out changed after commit `c8a1b74`, so both must be laid
+out again. pbd_ingest now routes with its SRAM banks facing each other, but
+13 address and data inputs of its macros miss hold at the slow corner and 4
+at the fast corner (Pawcatuck-BDM Design Description, section 7.8). pbd_mf
+and pbd_track had not finished when these figures were taken, and the other
+units have no layout with this setup. `make pnr` as a whole therefore does
+not pass. pbd_ldpc and pbd_plan are above the 40,000 cells up to which the
+flow lays a unit out at full size, and their reduced builds do not exist
+yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
 for a unit without a routed netlist or a testbench. It passed on the routed
-netlists of pbd_ctrl and pbd_out of commit `c8a1b74`. No unit has a routed
-netlist of the current RTL yet. The testbenches of pbd_demap, pbd_ingest,
+netlists of pbd_ctrl and pbd_out of commit `c8a1b74`, and its per-unit step
+(`dv/gate/gate.sh`) on those of pbd_demap and pbd_ingest of commit `896bd7e`. The testbenches of pbd_demap, pbd_ingest,
 pbd_mf, pbd_track and pbd_estim pass on synthesized netlists of commit
 `896bd7e`, that of pbd_detect on the netlist of `make synth TOP=pbd_detect`
 of commit `2d07304`, and pbd_rrec, pbd_llr_store and pbd_ldpc have none.
