@@ -554,9 +554,11 @@ Set Roll-off Lowest report
 In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
 1 to 3) the RTL reported 25.25 to 26.95 dB, within 0.35 dB of
 ``float_rx.py`` on the same stimulus for every burst. The 16APSK burst that
-once reported 24.8 dB at 28 dB corresponds to a rho_f of 27.6 dB. The floor is a property of the cubic interpolator and not
-a fault of the arithmetic, and the implementation-loss reference uses the
-same interpolator, so the RTL is unchanged. Section 4.5 of the Pawcatuck-BDM
+once reported 24.8 dB at 28 dB corresponds to a rho_f of 27.6 dB. The floor
+is a property of the cubic interpolator and not a fault of the arithmetic,
+and the implementation-loss reference uses the same interpolator, so the
+RTL is unchanged. On commit ``4f76f8d`` the test passed at seed 1 in
+``make test`` and at seeds 2 and 3 on the same binary. Section 4.5 of the Pawcatuck-BDM
 Interface Specification takes rho_i about 2 dB below these figures and limits
 the bound of ``esn0`` to 13 dB below rho_i.
 

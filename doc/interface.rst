@@ -705,10 +705,11 @@ chance, and an estimator somewhat worse than the bound still meets it. The
 step covers the rounding of the report and of the value sent.
 
 The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
-is 0 dB or more, up to the limit given below for ``esn0``, in white Gaussian
-noise, with a carrier offset of up to 2% of the symbol rate, a symbol-rate
-offset of up to 50 ppm and a timing offset inside the search window. They also assume that coefficient set ``s`` holds
-the 33-tap root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
+is 0 dB or more (for ``esn0`` up to the limit given below), in white
+Gaussian noise, with a carrier offset of up to 2% of the symbol rate, a
+symbol-rate offset of up to 50 ppm and a timing offset inside the search
+window. They also assume that coefficient set ``s`` holds the 33-tap
+root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
 for ``s`` of 0 to 3), unit energy in Q1.15, because the timing estimate is
 calibrated to the pulse of the set that ``SH_MF_SEL`` selects. A second burst
 in a contention slot is not white Gaussian noise, so the bounds do not apply

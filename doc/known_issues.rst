@@ -13,7 +13,18 @@ Pawcatuck-BDM Known Issues
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
 ``make test`` reports it as a known failure and not as a pass. No test and
-no check are listed at present.
+one check are listed at present.
+
+* ``make coverage`` fails on one bin of the MODCOD transition cover point:
+  on instance 0 no slot with base graph 1 and 8PSK is followed by a rejected
+  entry of base graph 1 and pi/2-BPSK. The other 767 transition bins of the
+  two instances, every other cover point, 95.6% of lines and 96.4% of
+  branches are hit (``.ci/run`` on commit ``4f76f8d``). The bin was hit in
+  the last complete run, on commit ``298efce``. The likely cause is that the
+  shorter LLR buffer clear of the 52-row buffers moves the slots of the
+  random reset regression (``top_regress_1`` to ``top_regress_3``) against
+  its random resets, but this has not been checked, and no directed case
+  has been added for the bin yet.
 
 2 Requirement targets
 =====================
@@ -119,15 +130,6 @@ The sign-off targets below exist but are not met, or run with limits.
   the RAM clears. ``top_wrap`` has not been run on that netlist. The timing
   step of that ``make synth`` was stopped before its end, after the netlist
   had been written, so no timing result exists for it.
-* ``top_flush_random`` failed in the first complete ``make test`` of the
-  merged RTL. A flush that came while the peak search of pbd_detect had its
-  shared CORDIC running left the CORDIC to finish, and its done arrived with
-  the search already idle, which the assertion ``cordic_done_expected``
-  caught. The search now starts the CORDIC only while it is idle and ignores
-  the done of an abandoned search. ``make run-detect_unit``,
-  ``make run-top_flush_random``, ``make run-top_e2e_qpsk`` and
-  ``make run-target_detect`` were run on the fix, but the complete
-  ``make test`` and ``make coverage`` have not been run again since.
 * The link rule is proved on pbd_demap only, and its concurrent checker is
   bound into pbd_demap in the demap unit tests only. The other stages rely on
   the top-level scoreboard for order and exactly-once delivery.
