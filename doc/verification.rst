@@ -1874,6 +1874,34 @@ it as on a binary of one instance.
 8.3 Complete runs
 -----------------
 
+The latest complete run is that of commit ``4f76f8d``, on a clean clone
+with an empty ``HOME`` and ``CI=true`` under ``taskset -c 0-3`` on a
+machine of 8 cores, while two layout flows held the other four. Its
+coverage step failed on one MODCOD transition bin (Pawcatuck-BDM Known
+Issues, section 1), which ended the run. The bin was then listed, and
+``make elab``, ``make formal`` and ``make mutants`` were run by hand on the
+same clone and cores. The steps took the wall times below.
+
+====================== ============ ==========================================
+Step                   Wall time    Result
+====================== ============ ==========================================
+``make lint``          20 s         clean
+``make -j 4 test``     2,026 s      131 passed, 0 failed, no known failure
+``make coverage``      8 s          95.6% of lines, 96.4% of branches, 1
+                                    transition bin not hit
+``make elab``          30 s         clean
+``make -j 4 formal``   86 s         9 proofs and 1 cover task PASS
+``make mutants``       305 s        42 rows: 33 killed, 7 proved, 2 waived,
+                                    0 open, PASS
+====================== ============ ==========================================
+
+``make times`` gave 7,415 processor seconds for the 199 builds, generators
+and runs of ``make test``. The baseline of section 8.4 did not finish on
+this machine, so no ratio is given, and no two-core run has been made on
+this commit.
+
+The run before it follows.
+
 ``.ci/run`` was run on a clean clone of commit ``298efce`` with an empty
 ``HOME`` and ``CI=true`` under ``taskset -c 0,1``. Two layout flows held
 four other cores, and two more cores carried short checks outside the run,

@@ -113,16 +113,19 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.5% of lines, 96.4% of branches, no exclusion (limit 90%); 5 of 8 Block split bins not hit, listed as a known failure | `make coverage`  |
-| Formal proofs              | 8 proofs pass, all unbounded                                   | `make formal`    |
-| Mutants                    | 33 killed, 7 proved equivalent, 2 waived                       | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%); every Block split bin hit; 1 of 768 MODCOD transition bins not hit, listed as a known failure | `make coverage`  |
+| Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
+| Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
-These were measured by `.ci/run` on two cores at commit `298efce`, with
-`make coverage` and the later steps run again after two fixes of the
-coverage script (Pawcatuck-BDM Verification Plan, section 8.3). That run
-left mutant 43 open. Its proof was run later through the script of
-`make mutants-equiv` on the RTL of commit `896bd7e`, and the other six
-proofs by `make mutants-equiv` on the RTL of the CI run.
+These and the target figures above were measured by `.ci/run` on a clean
+clone of commit `4f76f8d` with four cores (Pawcatuck-BDM Verification Plan,
+section 8.3). Its coverage step failed on the one transition bin, which was
+then listed, and `make elab`, `make formal` and `make mutants` were run by
+hand on the same clone. The proof of mutant 43 was run through the script
+of `make mutants-equiv` on the RTL of commit `896bd7e`, and the other six
+proofs by `make mutants-equiv` on the RTL of commit `db56a1a`. The
+equivalence setups read only modules whose RTL is unchanged since, apart
+from the LLR buffer size, which none of the six reads.
 
 ## Synthesis
 
