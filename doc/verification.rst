@@ -1178,6 +1178,14 @@ commit ``896bd7e``. That commit changed only the LLR buffer size in the
 package, which none of the modules of the older setups uses. All times are
 wall times under load.
 
+pbd_plan_code (the rule on LLR rows) and pbd_llr_store (the flush idle)
+changed after those runs, so mutants 41, 42 and 43 and controls 30 and c3
+ran again through ``equiv.py`` with those ids and 4 eqy jobs on the RTL of
+commit ``4f76f8d``. The three mutants were proved equivalent again, in 221,
+213 and 1,670 processor seconds, and both controls were refuted, control 30
+at ``kb_class_q`` and control c3 at ``drop_return``. The table keeps the
+figures of the first runs.
+
 =========== ================================ ================================
 Setup       Proof                            Result
 =========== ================================ ================================

@@ -121,11 +121,13 @@ These and the target figures above were measured by `.ci/run` on a clean
 clone of commit `4f76f8d` with four cores (Pawcatuck-BDM Verification Plan,
 section 8.3). Its coverage step failed on the one transition bin, which was
 then listed, and `make elab`, `make formal` and `make mutants` were run by
-hand on the same clone. The proof of mutant 43 was run through the script
-of `make mutants-equiv` on the RTL of commit `896bd7e`, and the other six
-proofs by `make mutants-equiv` on the RTL of commit `db56a1a`. The
-equivalence setups read only modules whose RTL is unchanged since, apart
-from the LLR buffer size, which none of the six reads.
+hand on the same clone. The proofs of mutants 41, 42 and 43 and their
+controls 30 and c3 were run through the script of `make mutants-equiv` on
+the RTL of commit `4f76f8d` (all proved, both controls refuted), and the
+proofs of mutants 15, 19, 21 and 22 by `make mutants-equiv` on the RTL of
+commit `db56a1a`. The modules those four setups read have not changed
+since, and the only change of the package, the LLR buffer size, is not
+used by them.
 
 ## Synthesis
 
