@@ -959,8 +959,9 @@ Code blocks  C3_x_BPSK_x_bg1 C4_x_BPSK_x_bg1          More blocks than a 4,096-s
 ==================
 
 The make targets are listed below with their state. CI runs ``make lint``,
-``make test``, ``make coverage``, ``make elab``, ``make formal``,
-``make mutants`` and ``make mutants-equiv``.
+``make test``, ``make coverage``, ``make elab``, ``make formal`` and
+``make mutants``. ``make mutants-equiv`` runs outside CI, because its proofs
+take about an hour of processor time.
 
 ============= ========================================================================== =========
 Target        Checks                                                                     State
