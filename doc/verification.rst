@@ -350,7 +350,9 @@ top_commit         sets committed before, during and after the prefetch of their
                    descriptor, the bank each slot used
 top_reject         parity, every unsupported rule, overlapping, touching and
                    out-of-order entries, bursts across the counter wrap, a late
-                   entry
+                   entry, and an 8PSK burst on base graph 1 followed by a
+                   pi/2-BPSK entry on base graph 1 that starts inside it
+                   (REJECTED, OVERLAP)
 top_muted          muted carrier with P = 64 and 128, an empty slot, good bursts
                    around them
 top_b2b_long       back-to-back 1,000- and 4,096-symbol bursts after an idle
@@ -913,6 +915,16 @@ counts from the database.
 excluded below. It also fails when an excluded bin is hit, because each
 exclusion states that the bin cannot occur. The transition cross has no
 excluded bin.
+
+The regression reaches the transition bins by chance, because its resets
+and skip floor can turn a planned outcome into another one. The bin of
+8PSK-BG1 to BPSK-BG1 with outcome REJECTED on instance 0 has been missed
+this way, so ``top_reject`` sets it up directly with an 8PSK burst on base
+graph 1 (N = 225, P = 64, A = 300, 18 dB) and a pi/2-BPSK entry on base
+graph 1 (N = 500, P = 64, A = 300) that starts 100 samples before the end
+of that burst and is rejected with reason OVERLAP. The coverage database of
+``make run-top_reject`` (seed 1) alone counts the bin once, as read with
+the parser of ``dv/scripts/coverage.py``.
 
 The run of ``top_cover`` alone (the commands of ``make run-top_cover`` on a
 build with ``--coverage-user`` and without ``--coverage-line``) hit all 62

@@ -2,7 +2,7 @@
 # pbd_scenarios.py : slot plans of the top-level tests
 # ============================================================================
 
-from pbd_gen import (KIND_BURST, KIND_EMPTY, KIND_MUTED, KIND_NONE, MOD_QPSK, Slot)
+from pbd_gen import (KIND_BURST, KIND_EMPTY, KIND_MUTED, KIND_NONE, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, Slot)
 
 GUARD = 8
 
@@ -116,12 +116,22 @@ def reject(rng):
     after_wrap.rel_start = wrap.rel_start + 2 * (wrap.nsym + GUARD)
     slots.append(after_wrap)
 
+    # An 8PSK burst on base graph 1 and a pi/2-BPSK entry on base graph 1
+    # that starts inside it, so the MODCOD transition between them is
+    # rejected on every run. Both codes take A = 300 at a rate above 0.67.
+    eight = channel(rng, Slot(0, 225, MOD_8PSK, 1, 0, 300, superframe=1), esn0_db=18.0)
+    eight.rel_start = after_wrap.rel_start + 2 * (after_wrap.nsym + GUARD)
+    slots.append(eight)
+    inside = none(nsym=500, modulation=MOD_PI2BPSK, a=300)
+    inside.rel_start = eight.rel_start + 2 * eight.nsym - 100
+    slots.append(inside)
+
     # posted once the counter is far past its start
     late = none(nsym=300, group=1)
     late.rel_start = 0
     slots.append(late)
     follow = good(a=100, nsym=300, group=1)
-    follow.rel_start = after_wrap.rel_start + 2 * (after_wrap.nsym + GUARD) + 16000
+    follow.rel_start = eight.rel_start + 2 * (eight.nsym + GUARD) + 16000
     slots.append(follow)
     return dict(slots=slots, segments=[(0, 6)], wrap_at=wrap.rel_start + 500)
 
@@ -443,7 +453,7 @@ SCENARIOS.update(ERR_SCENARIOS)
 # Target campaigns
 # ----------------------------------------------------------------------------
 
-from pbd_gen import MOD_16APSK, MOD_8PSK, MOD_PI2BPSK  # noqa: E402
+from pbd_gen import MOD_16APSK  # noqa: E402
 
 TARGET_GUARD = 32
 
