@@ -140,10 +140,13 @@ The faults are listed below.
        chained pilot phases when pilots are on, and otherwise by the loop,
        whose pull-in covers the residual. Signal power for Es/N0 is estimated
        block by block.
-     - estim_unit, and top_corner_offset (2% offset, pilots off, on
+     - estim_unit, top_corner_offset (2% offset, pilots off, on
        1,000-symbol bursts with P = 64 and 128, 300-symbol bursts with
-       P = 32 and a 4,096-symbol 16APSK burst). The planned top_phase test
-       (P = 32 on 1,000- and 4,096-symbol bursts) is not written.
+       P = 32 and a 4,096-symbol 16APSK burst), and top_phase (2% offset of
+       either sign, pilots off, P = 32, 15 dB, 16 bursts of 1,000 and 12 of
+       4,096 symbols over all four constellations, payload and Es/N0), which
+       fails on one 16APSK burst of 1,000 symbols (Pawcatuck-BDM Known
+       Issues, section 1)
    * - 11
      - With pilots on, data regions whose length modulo 64 was 0 or 61 to 63
        had no pilot layout.

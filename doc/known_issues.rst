@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. No test and
+``make test`` reports it as a known failure and not as a pass. One test and
 one check are listed at present.
 
 * ``make coverage`` fails on one bin of the MODCOD transition cover point:
@@ -25,6 +25,25 @@ one check are listed at present.
   random reset regression (``top_regress_1`` to ``top_regress_3``) against
   its random resets, but this has not been checked, and no directed case
   has been added for the bin yet.
+* ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
+  of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
+  base graph 2), a carrier offset of +2% (1311 in 2^-16) and 15 dB. The model
+  expects GOOD, and the report is BAD after the limit of 20 iterations, with
+  ``uw_errors`` 0, ``esn0`` 3857 (15.07 dB) and ``freq`` 1251. The
+  frequency error of 60 in 2^-16 lies within the bound of 126.6 of section
+  4.5 of the Pawcatuck-BDM Interface Specification, which sets no decode
+  requirement for such a burst, so no field of the report breaks the
+  specification. The floating-point receiver decodes the burst GOOD after
+  13 iterations from its own preamble estimate of 1275. Run outside
+  ``make test`` with that estimate replaced by the RTL's 1251, it also
+  decodes BAD after 20 iterations, and at 1191 it loses the unique word.
+  The failure therefore follows from the pull-in limit of the acquisition
+  gains and the preamble estimator at P = 32, both listed in section 4,
+  which leave the fix of finding 10 of the Pawcatuck-BDM Design Review
+  short for 16APSK at this offset. The other 27 bursts decoded GOOD with
+  every measurement within its bounds, and so did all 32 bursts of an
+  earlier draw of the scenario with 16 bursts of each length, which was cut
+  to 12 long bursts for run time.
 
 2 Requirement targets
 =====================

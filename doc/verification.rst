@@ -385,6 +385,12 @@ top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
                    P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
                    for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
                    pilots off, decoded, ``freq`` within its bound
+top_phase          carrier offsets of plus and minus 2% with P = 32 and pilots
+                   off at 15 dB, 16 bursts of 1,000 and 12 of 4,096 symbols,
+                   every constellation at a code rate near 0.47 in the
+                   2,048-byte payload slot, every burst GOOD with the model's
+                   payload, ``uw_errors`` within the limit and ``esn0`` and
+                   the other measurements within their bounds
 top_regress_1      random plans on two instances sharing the memory model, built
 top_regress_2      to reach every MODCOD transition with every outcome, each
 top_regress_3      instance reset at random intervals, a run of slots flushed
@@ -523,13 +529,30 @@ The last five tests of the table work as follows.
   limit of 16, because near these points a decodable burst can have more
   unique-word errors than the default limit allows.
 
-The top-level tests below are planned and not yet written.
+top_phase sends the case of finding 10 of the Pawcatuck-BDM Design Review.
+With P = 32 the postamble would refine ``freq`` only where 48 D^2 / P^3 is
+at most 20 dB, and it is 31.4 dB for N = 1,000 and 43.9 dB for N = 4,096, so
+the frequency comes from the preamble alone. At 15 dB the Cramér-Rao
+standard deviation of that estimate is 25 in 2^-16, a phase walk of 0.4
+cycle across a 1,000-symbol burst and 1.6 cycles across a 4,096-symbol one,
+and without pilots only the loop removes it. A loop that slips rotates the
+symbols after the slip, so the decode fails, and the unique word is in error
+where the slip lasts to the postamble. The sign of the offset alternates
+over the constellations and flips every four bursts, so each length holds
+both signs equally often. With 28 bursts a branch error on 5% of bursts
+shows in at least one burst with a probability of 76% (56% over the 16
+bursts of 1,000 symbols and 46% over the 12 of 4,096). The number of long
+bursts is set by the run time, which was 138 processor seconds in
+``make run-top_phase`` on a loaded machine. The floating-point receiver
+(``float_rx.py --accuracy``) decodes all 28 bursts of seed 1 GOOD with
+every measurement within its bounds. The RTL decodes 27 of them, and the
+burst it reports BAD is listed in the Pawcatuck-BDM Known Issues, section 1.
+
+The top-level test below is planned and not yet written.
 
 ===================== =========================================================
 Test                  Checks
 ===================== =========================================================
-top_phase             2% offset, pilots off, 15 dB, P = 32, 1,000- and
-                      4,096-symbol bursts, payload and Es/N0
 top_staging_crc       a payload staging bit flipped by force in the instance
 ===================== =========================================================
 

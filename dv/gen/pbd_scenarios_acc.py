@@ -2,10 +2,11 @@
 # pbd_scenarios_acc.py : slot plans of the measurement accuracy tests
 # ============================================================================
 
-from pbd_gen import MOD_16APSK, MOD_8PSK, MOD_QPSK, Slot
+from pbd_gen import MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, Slot
 
-GUARD = 8
-PPM   = 1.0e-6
+GUARD         = 8
+PPM           = 1.0e-6
+PAY_SLOT_2048 = 2
 
 
 def place(slots, first=0, guard=GUARD):
@@ -68,6 +69,30 @@ def corner_offset(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
+# Carrier offset of plus and minus 2% with a 32-symbol preamble and no
+# pilots. The postamble cannot refine the frequency at 15 dB with P = 32, so
+# the loop alone carries the phase across the data. Every constellation runs
+# at a code rate near 0.47, which needs the 2,048-byte payload slot. The
+# sign alternates over the constellations and flips every four bursts, so
+# each length holds both signs equally often.
+PHASE_CODES  = {1000: ((MOD_PI2BPSK, 450), (MOD_QPSK, 900), (MOD_8PSK, 1350), (MOD_16APSK, 1800)),
+                4096: ((MOD_PI2BPSK, 1900), (MOD_QPSK, 3800), (MOD_8PSK, 5700), (MOD_16APSK, 7600))}
+PHASE_BURSTS = {1000: 16, 4096: 12}
+
+
+def phase(rng):
+    slots = []
+    for nsym, count in PHASE_BURSTS.items():
+        codes = PHASE_CODES[nsym]
+        for n in range(count):
+            modulation, a_bits = codes[n % len(codes)]
+            sign = 1 if (n + n // len(codes)) % 2 == 0 else -1
+            slots.append(burst(rng, nsym, modulation, 0, 0, a_bits, foff=0.02 * sign))
+    slots = [slots[n] for n in rng.permutation(len(slots))]
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
+
+
 # Nearly noise-free bursts of every coefficient set, timed across one sample
 # (tau from -0.23 to +0.19 symbol in steps of 1/12), so that the interpolation
 # error alone sets the reported Es/N0. The group is the coefficient set.
@@ -89,4 +114,5 @@ def esn0_floor(rng):
     return dict(slots=slots, segments=[(0, 6)])
 
 
-ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset, esn0_floor=esn0_floor)
+ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset, phase=phase,
+                          esn0_floor=esn0_floor)

@@ -1086,6 +1086,7 @@ class pbd_tests;
       "drift":          drift_test();
       "window":         window_test();
       "corner_offset":  corner_offset_test();
+      "phase":          phase_test();
       "regress":        regress_test();
       "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full",
       "target_loss_mcb", "target_loss_mcb_full":

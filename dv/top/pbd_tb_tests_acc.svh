@@ -18,8 +18,9 @@
     end
     foreach (e.ref_model.history[n]) begin
       pbd_report_t report = e.ref_model.history[n];
-      tb_info($sformatf("%s tag %0d timing %0d freq %0d drift %0d esn0 %0d", what, report.user_tag,
-                        int'(report.timing), int'(report.freq), int'(report.drift), int'(report.esn0)));
+      tb_info($sformatf("%s tag %0d timing %0d freq %0d drift %0d esn0 %0d uw %0d iter %0d", what,
+                        report.user_tag, int'(report.timing), int'(report.freq), int'(report.drift),
+                        int'(report.esn0), report.uw_errors, report.iterations));
     end
     pass_or_fail();
   endtask
@@ -34,4 +35,11 @@
 
   task corner_offset_test();
     accuracy_run("carrier offset at 2%", 500000);
+  endtask
+
+  // Bursts of 1,000 and 4,096 symbols with P = 32 and pilots off, which
+  // carry payloads that need the 2,048-byte payload slot
+  task phase_test();
+    env[0].ctrl.pay_slot = plan.pay_slot;
+    accuracy_run("phase across the data without pilots", 950000);
   endtask

@@ -49,10 +49,12 @@ $(eval $(call top_test,gap,gap,+max_cycles=200000))
 $(eval $(call top_test,skip,skip,+max_cycles=350000))
 $(eval $(call top_test,idle_overlap,idle_overlap,+max_cycles=200000))
 
-# measurement accuracy, symbol-rate and carrier offsets, timing window edges
+# measurement accuracy, symbol-rate and carrier offsets, timing window edges,
+# phase across long bursts without pilots
 $(eval $(call top_test,drift,drift,+max_cycles=600000))
 $(eval $(call top_test,window,window,+max_cycles=300000))
 $(eval $(call top_test,corner_offset,corner_offset,+max_cycles=600000))
+$(eval $(call top_test,phase,phase,+max_cycles=1100000))
 # error paths, watchdogs, interrupts and mixed traffic
 $(eval $(call top_test,ecc,ecc,+max_cycles=450000))
 $(eval $(call top_test,wdog,wdog,+max_cycles=450000))
