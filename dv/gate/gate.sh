@@ -49,6 +49,16 @@ mapfile -t macros < <(printf '%s\n' "${macros[@]}" | awk 'NF && !seen[$0]++')
 
 mkdir -p "$out"
 
+# Stimulus and expected values from the testbench's own generator
+generator=$root/dv/gate/gen_gate_$name.py
+plusargs=()
+if [[ -f $generator ]]; then
+  command -v python3 > /dev/null || fail "python3 not found"
+  timeout "${GATE_STEP_TIMEOUT:-600}" python3 "$generator" --out "$out" > "$out/gen.log" 2>&1 \
+    || fail "$(basename "$generator"), see $out/gen.log"
+  plusargs+=("+data=$out")
+fi
+
 # An optional address-space limit keeps the whole instance from starving
 # other jobs on a shared machine. Hitting it fails the run.
 [[ -z ${GATE_MEM_KB:-} ]] || ulimit -v "$GATE_MEM_KB" || fail "memory limit"
@@ -61,7 +71,8 @@ mkdir -p "$out"
   fail "iverilog, see $out/build.log"
 }
 /usr/bin/time -f "run: %e s wall, %M kB peak" -o "$out/run.time" \
-  timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
+  timeout "${GATE_TIMEOUT:-600}" vvp -n "$out/sim.vvp" ${plusargs[@]+"${plusargs[@]}"} \
+  > "$out/run.log" 2>&1
 status=$?
 cat "$out/build.time" "$out/run.time" | sed "s|^|gate $unit: |"
 grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
