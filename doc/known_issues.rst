@@ -310,6 +310,14 @@ The limitations below are known in the design as it stands.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
+* The acceptance checks refuse a code only when K' exceeds E_0, so codes of
+  rate close to 1 are accepted that cannot be decoded even without noise.
+  The smallest code of base graph 2 (A = 6, K' = 30, Zc = 5) in a QPSK burst
+  of N = 64 and P = 32 has E = 32 and four layers, and the bit-true decoder
+  model of the unit test leaves three or four of its 30 information bits
+  wrong from noiseless LLRs at limits of 1, 2, 8 and 20 iterations. With
+  N = 68 (E = 40) it decodes in one iteration. This was found with the model while choosing
+  the case of the pbd_ldpc gate test and has not been run on the RTL.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
