@@ -1760,6 +1760,27 @@ pbd_track followed them in the same ``make pnr`` run and had not finished
 when these figures were taken. pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
 pbd_llr_store and pbd_ldpc have no layout with this setup.
 
+The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore
+run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit
+``6b6bcd9``, through ``dv/gate/gate.sh`` with the netlist named. They reach
+the netlist only through the unit ports, so they need no change for the
+routed netlist, on which they have not run yet. All three passed (section 6.2
+of the Pawcatuck-BDM Verification Plan). The synthesis runs are listed below.
+They were limited to four cores and ran beside two layout flows, at a load
+average of about 15 on eight cores. The setup slack is that of the timing
+step of ``make synth`` at the slow corner, before placement.
+
+============== ======== =========== ======= ========== ====== ===========
+Unit           Yosys    make synth  Cells   Flip-flops Macros Setup slack
+============== ======== =========== ======= ========== ====== ===========
+pbd_rrec       239 s    349 s       54,985  10,600     0      +2.231 ns
+pbd_llr_store  272 s    371 s       42,663  6,049      72     +2.017 ns
+pbd_ldpc       1,215 s  1,663 s     201,162 26,308     128    +1.974 ns
+============== ======== =========== ======= ========== ====== ===========
+
+The gate test of pbd_rrec took 228 cycles, that of pbd_llr_store 91 and that
+of pbd_ldpc 665, of which 205 are its RAM clears.
+
 7.5 Cause of the earlier failures
 ---------------------------------
 

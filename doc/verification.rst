@@ -1308,36 +1308,52 @@ computed in the testbench from the Pawcatuck-BDM Interface Specification, or,
 at the ports inside the instance, from the formats of the Pawcatuck-BDM
 Design Description. The testbenches are listed below.
 
-=========== ================================== ===================================================
-Testbench   Transfer                           Expected result
-=========== ================================== ===================================================
-pbd_ctrl    Register reads and a doorbell      ID and version values, the doorbell read back and
-            write                              on ``desc_prod_o``
-pbd_plan    One descriptor fetch of 2 beats    Fetch address, length and ID, and the context
-                                               rejected for parity
-pbd_ingest  400 samples, then one detector     Counter, sample and flags of every beat
-            read of 40 outputs
-pbd_out     One report burst of 4 beats        Address, length, ID, ``wlast`` and a report
-                                               producer index of 1
-pbd_detect  One search window (P = 32) with a  L(h) of section 7.2 of the specification, so a
-            noise-free preamble at a carrier   single burst at timing 0, peak and second peak
-            phase of 30 degrees                within 16 of their Q0.16 values, frequency
-                                               within 2
-pbd_estim   Two contexts flagged NOT_DETECTED  Both passed on unchanged and in order, with no
-            and GAP                            read request and no data beat
-pbd_mf      One read of 33 outputs over an     The convolution with the 33 symmetric taps,
-            impulse (I 2047, Q -2048), with    rounded half up and saturated, exactly, which
-            set 2 selected of four different   repeats the stored taps. Counter, tag and last
-            coefficient sets                   flag of every output
-pbd_track   One noise-free QPSK burst of 64    Every data symbol at 4,096 per unit-energy point
-            symbols (P = 32, pilots off) at a  within 2% (82), ``amp`` of 4,096, ``nvar`` of at
-            gain of 5,000 and a phase of 30    most 16, no unique-word error and ``esn0_valid``
-            degrees
-pbd_demap   A QPSK slot at a noise variance    Max-log LLRs over the constellation tables of
-            of 0.5 and a 16APSK slot at 1.0,   section 5.4 of the specification, at 0.25 nat per
-            each symbol a noise-free point of  LSB, within 1 LSB plus 2%
-            its label
-=========== ================================== ===================================================
+============= ================================== ===================================================
+Testbench     Transfer                           Expected result
+============= ================================== ===================================================
+pbd_ctrl      Register reads and a doorbell      ID and version values, the doorbell read back and
+              write                              on ``desc_prod_o``
+pbd_plan      One descriptor fetch of 2 beats    Fetch address, length and ID, and the context
+                                                 rejected for parity
+pbd_ingest    400 samples, then one detector     Counter, sample and flags of every beat
+              read of 40 outputs
+pbd_out       One report burst of 4 beats        Address, length, ID, ``wlast`` and a report
+                                                 producer index of 1
+pbd_detect    One search window (P = 32) with a  L(h) of section 7.2 of the specification, so a
+              noise-free preamble at a carrier   single burst at timing 0, peak and second peak
+              phase of 30 degrees                within 16 of their Q0.16 values, frequency
+                                                 within 2
+pbd_estim     Two contexts flagged NOT_DETECTED  Both passed on unchanged and in order, with no
+              and GAP                            read request and no data beat
+pbd_mf        One read of 33 outputs over an     The convolution with the 33 symmetric taps,
+              impulse (I 2047, Q -2048), with    rounded half up and saturated, exactly, which
+              set 2 selected of four different   repeats the stored taps. Counter, tag and last
+              coefficient sets                   flag of every output
+pbd_track     One noise-free QPSK burst of 64    Every data symbol at 4,096 per unit-energy point
+              symbols (P = 32, pilots off) at a  within 2% (82), ``amp`` of 4,096, ``nvar`` of at
+              gain of 5,000 and a phase of 30    most 16, no unique-word error and ``esn0_valid``
+              degrees
+pbd_demap     A QPSK slot at a noise variance    Max-log LLRs over the constellation tables of
+              of 0.5 and a 16APSK slot at 1.0,   section 5.4 of the specification, at 0.25 nat per
+              each symbol a noise-free point of  LSB, within 1 LSB plus 2%
+              its label
+pbd_rrec      One 16APSK slot of 65 symbols      The LLR buffer of section 6.4 of the specification,
+              (A = 6, Zc = 5, E = 260, so 30     every position of all 52 rows exactly, the block
+              bits repeat), LLRs of -31 to 31    job with its buffer, then the slot-end item
+pbd_llr_store Four rows written on the rate-     Rows read back exactly on both ports two cycles
+              recovery side and one read back    after the read, a cleared row known and without
+              there, a block job pushed and      ECC flags, both buffers shown taken until the RAM
+              popped, the rows and a cleared row clears end, and the owner bits, ``idle_o`` and
+              read on the decoder side, then a   ``flush_idle_o`` of section 3.9 of the design
+              release                            description from reset on and after each step
+pbd_ldpc      Two noiseless blocks of base graph Iteration counts, syndrome and CRC flags and
+              2 (A = 6, K' = 30, Zc = 5, E = 40, payload words from the layered min-sum model of
+              four layers), one at an iteration  the unit test and from py3gpp, one release per
+              limit of 1 with early stop and one buffer, and each slot end passed on unchanged
+              at 3 without, each in its own
+              buffer and epoch and followed by
+              its slot end
+============= ================================== ===================================================
 
 The tolerances cover the arithmetic that replaces the exact formula in the
 design: the CORDIC magnitude of pbd_detect, the logarithm tables of the gain
@@ -1345,8 +1361,29 @@ in pbd_track and the reciprocal table of pbd_demap, whose unit test uses the
 same tolerance. The known symbols of pbd_track and pbd_detect are generated
 in the testbench from the PRBS9 of the specification and checked against its
 hex tables. The test of pbd_estim passes flagged contexts only, so none of
-its estimation datapath carries a transfer. pbd_rrec, pbd_llr_store and
-pbd_ldpc have no gate testbench, so ``make gate`` fails for them.
+its estimation datapath carries a transfer.
+
+The testbenches of pbd_rrec and pbd_ldpc read their stimulus and expected
+values from a Python script beside them (``dv/gate/gen_gate_rrec.py`` and
+``dv/gate/gen_gate_ldpc.py``). ``dv/gate/gate.sh`` runs the script of a unit
+into its output folder before the simulation, and a failing script fails the
+test. Both take the code parameters of section 6.1 of the specification from
+``dv/scripts/code_params.py`` and lay out the LLR buffer by the bit selection,
+bit interleaving and combining rules of section 6.4. The pbd_ldpc script codes
+the block with py3gpp and takes the iteration count and the syndrome flag from
+the bit-true min-sum model of the decoder unit test, which must also return
+the code word, and checks CRC24A with py3gpp. The first block runs at an
+iteration limit of 1, the one setting with early stop on at which the count
+does not depend on the early-stop rule, because early stop in pbd_ldpc can
+end one iteration later than a zero syndrome alone would (Pawcatuck-BDM Known
+Issues, section 4). The second block runs its limit of three iterations
+without early stop, so its check messages are read back from the check RAMs.
+The early-stop decision itself is not exercised at the gate level. The
+pbd_llr_store testbench computes its rows itself. The LLR store models of the
+pbd_rrec and pbd_ldpc testbenches answer a read two cycles after it and
+return an unknown word for a read of the row written in the same cycle,
+which the SRAM macros leave undefined. The model of pbd_rrec starts with
+every row unknown.
 
 The results below were taken on synthesized netlists of the RTL of commit
 ``896bd7e``, because no routed netlist of that commit existed yet. The
@@ -1385,6 +1422,31 @@ and the test passed on the netlist of ``make synth TOP=pbd_detect`` of commit
 ``2d07304``. The earlier results of pbd_ctrl, pbd_out and
 pbd_plan (section 7.4 of the Pawcatuck-BDM Design Description) were taken on
 commit ``c8a1b74`` and have not been repeated.
+
+pbd_rrec, pbd_llr_store and pbd_ldpc have no layout yet, so their
+testbenches were run on the netlists of ``make synth TOP=<unit>`` from the RTL
+of commit ``6b6bcd9``, each through ``dv/gate/gate.sh`` with the netlist
+named. The machine was shared with two layout flows and other builds, at a
+load average of about 15 on eight cores, and the wall times are given under
+that load. The results are listed below.
+
+============= ======= ======= ============ ============ =========================
+Testbench     Cells   Cycles  Compile      Run          Result
+============= ======= ======= ============ ============ =========================
+pbd_rrec      54,985  228     17 s         35 s         passed, 260 positions
+                                                        exact
+pbd_llr_store 42,663  91      11 s         16 s         passed, 6 rows read back
+pbd_ldpc      201,162 665     45 s         112 s        passed, 2 blocks
+============= ======= ======= ============ ============ =========================
+
+The pbd_ldpc compile takes 2.0 GB, and its run stays well inside the limit
+of 600 s that ``dv/gate/gate.sh`` sets on ``vvp``. The three testbenches were also run on the RTL in Verilator,
+each in the same number of cycles as on its netlist. The run of pbd_ldpc has
+the design's assertions off. Verilator turns the unknown reset of the first
+three cycles into a random value, and with the reset high there the
+assertion ``scrub_write_clean`` of the shift table fired at the first clock
+edge, before any reset. Each testbench was also checked to fail on one
+changed expected value.
 
 ``make gate-top`` checks the netlist of the whole instance that ``make synth``
 left in ``build/synth/pbd_top`` (``GATE_NETLIST`` names another one). It is

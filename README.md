@@ -223,7 +223,8 @@ netlists of pbd_ctrl and pbd_out of commit `c8a1b74`, and its per-unit step
 (`dv/gate/gate.sh`) on those of pbd_demap and pbd_ingest of commit `896bd7e`. The testbenches of pbd_demap, pbd_ingest,
 pbd_mf, pbd_track and pbd_estim pass on synthesized netlists of commit
 `896bd7e`, that of pbd_detect on the netlist of `make synth TOP=pbd_detect`
-of commit `2d07304`, and pbd_rrec, pbd_llr_store and pbd_ldpc have none.
+of commit `2d07304`, and those of pbd_rrec, pbd_llr_store and pbd_ldpc on
+the netlists of `make synth TOP=<unit>` of commit `6b6bcd9`.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
 netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
