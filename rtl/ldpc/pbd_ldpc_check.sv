@@ -140,11 +140,13 @@ module pbd_ldpc_check
 
   assign rec_old = pbd_ldpc_rec_t'(rec_rdata);
 
-  always_comb begin
+  // The lane temporaries are block variables, written before they are read
+  // in every lane, so they hold no state between lanes or cycles.
+  always_comb begin : p_q_lanes
+    logic        [ MAG_W-1:0] mag;
+    logic signed [DIFF_W-1:0] message;
+    logic signed [DIFF_W-1:0] diff;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      automatic logic        [ MAG_W-1:0] mag;
-      automatic logic signed [DIFF_W-1:0] message;
-      automatic logic signed [DIFF_W-1:0] diff;
       mag = (rec_old[lane].pos == in_edge_i.pos) ? rec_old[lane].min2 : rec_old[lane].min1;
       if (in_edge_i.fresh || in_follow_i[lane]) begin
         message = '0;
@@ -205,14 +207,14 @@ module pbd_ldpc_check
 
   // Normalized magnitudes are compared directly. Because 0.75 x is monotonic,
   // the minimum of the normalized values is the normalized minimum.
-  always_comb begin
+  always_comb begin : p_min_lanes
+    // The two fraction bits of 3x fall away in the normalization
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ NORM_W:0] triple;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MAG_W-1:0] norm;
+    logic             sign;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      // The two fraction bits of 3x fall away in the normalization
-      /* verilator lint_off UNUSEDSIGNAL */
-      automatic logic [ NORM_W:0] triple;
-      /* verilator lint_on UNUSEDSIGNAL */
-      automatic logic [MAG_W-1:0] norm;
-      automatic logic             sign;
       triple = (NORM_W + 1)'(mag_q[lane]) + ((NORM_W + 1)'(mag_q[lane]) << 1);
       norm   = (triple[NORM_W:2] > (NORM_W - 1)'(MAG_MAX)) ? MAG_MAX : triple[MAG_W+1:2];
       sign   = q_q[lane][APP_W-1];

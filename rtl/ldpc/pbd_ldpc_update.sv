@@ -203,11 +203,13 @@ module pbd_ldpc_update
   assign q_word   = qbuf_rdata[LANES*APP_W-1:0];
   assign old_word = qbuf_rdata[QDATA_W-1:LANES*APP_W];
 
-  always_comb begin
+  // The lane temporaries are block variables, written before they are read
+  // in every lane, so they hold no state between lanes or cycles.
+  always_comb begin : p_app_lanes
+    logic        [MAG_W-1:0] mag;
+    logic signed [SUM_W-1:0] message;
+    logic signed [SUM_W-1:0] sum;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      automatic logic        [MAG_W-1:0] mag;
-      automatic logic signed [SUM_W-1:0] message;
-      automatic logic signed [SUM_W-1:0] sum;
       mag = (rec_head[lane].pos == upd_ctl_q.pos) ? rec_head[lane].min2 : rec_head[lane].min1;
       if (rec_head[lane].sign ^ q_word[lane][APP_W-1]) begin
         message = -SUM_W'(mag);
