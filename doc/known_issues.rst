@@ -12,19 +12,9 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test and
-one check are listed at present.
+``make test`` reports it as a known failure and not as a pass. One test is
+listed at present.
 
-* ``make coverage`` fails on one bin of the MODCOD transition cover point:
-  on instance 0 no slot with base graph 1 and 8PSK is followed by a rejected
-  entry of base graph 1 and pi/2-BPSK. The other 767 transition bins of the
-  two instances, every other cover point, 95.6% of lines and 96.4% of
-  branches are hit (``.ci/run`` on commit ``4f76f8d``). The bin was hit in
-  the last complete run, on commit ``298efce``. The likely cause is that the
-  shorter LLR buffer clear of the 52-row buffers moves the slots of the
-  random reset regression (``top_regress_1`` to ``top_regress_3``) against
-  its random resets, but this has not been checked, and no directed case
-  has been added for the bin yet.
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
   of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
   base graph 2), a carrier offset of +2% (1311 in 2^-16) and 15 dB. The model
@@ -450,8 +440,9 @@ the cover points are listed below.
 * The ECC cover point counts the report flags only, not each RAM, and the
   Superframe change point has no bin for a change held for a busy bank.
 * The transition cross is closed by the three seeds of the random reset
-  regression together. Seeds 1 and 2 hit 381 of the 384 bins of each
-  instance, and seed 3 the rest.
+  regression together with ``top_reject``, which sets up 8PSK-BG1 to
+  BPSK-BG1 with outcome REJECTED on instance 0 in every run. That bin was
+  left unhit by the three seeds once the LLR buffer clear became shorter.
 * The Code blocks and Block split points joined ``make coverage`` after that
   run. The databases of ``top_mcb_basic`` and ``top_target_throughput`` hit
   every Code blocks bin from C = 2 up that is not excluded. No complete run
