@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import functools
 import os
 import sys
 import zlib
@@ -209,17 +210,33 @@ def code_blocks(b_seq, par):
     return blocks
 
 
-def syndrome_ok(bm, z, codeword):
-    rows, cols = bm.shape
-    for r in range(rows):
-        acc = np.zeros(z, dtype=np.int64)
-        for c in range(cols):
-            shift = int(bm[r, c])
-            if shift >= 0:
-                acc ^= np.roll(codeword[c * z:(c + 1) * z], -(shift % z))
-        if acc.any():
-            return False
-    return True
+@functools.lru_cache(maxsize=None)
+def base_graph(ils, bg):
+    graph = _load_basegraph(ils, bg)
+    graph.flags.writeable = False
+    return graph
+
+
+# Code word index of every lane of every circulant, and the first index row
+# of each base-graph row, for np.add.reduceat
+@functools.lru_cache(maxsize=None)
+def check_gather(ils, bg, z):
+    lanes = np.arange(z)
+    index = []
+    starts = []
+    count = 0
+    for row in base_graph(ils, bg):
+        used = np.flatnonzero(row >= 0)
+        shifts = row[used].astype(np.int64)
+        index.append(used[:, None] * z + (lanes[None, :] + shifts[:, None]) % z)
+        starts.append(count)
+        count += len(used)
+    return np.concatenate(index), np.array(starts, dtype=np.int64)
+
+
+def syndrome_ok(ils, bg, z, codeword):
+    index, starts = check_gather(ils, bg, z)
+    return not (np.add.reduceat(codeword[index], starts, axis=0) & 1).any()
 
 
 def ldpc_encode(cbits, par):
@@ -227,9 +244,8 @@ def ldpc_encode(cbits, par):
     # encoder is called with the set that holds Zc and the codeword is checked
     z, ils, bg = par["zc"], par["ils"], 2 if par["bg2"] else 1
     msg = np.concatenate([cbits, np.zeros(par["filler"], dtype=np.int64)])
-    bm = _load_basegraph(ils, bg)
-    codeword = np.array(_encode_thangaraj(bm, z, msg), dtype=np.int64) % 2
-    if not syndrome_ok(bm, z, codeword):
+    codeword = np.array(_encode_thangaraj(base_graph(ils, bg), z, msg), dtype=np.int64) % 2
+    if not syndrome_ok(ils, bg, z, codeword):
         raise RuntimeError("LDPC codeword fails its own parity check")
     d = codeword[2 * z:].copy()
     d[par["kprime"] - 2 * z:par["k"] - 2 * z] = -1

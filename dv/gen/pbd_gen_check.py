@@ -7,12 +7,13 @@ import os
 import sys
 
 import numpy as np
+from py3gpp.nrLDPCEncode import _check_cw, _encode_thangaraj
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from pbd_gen import (MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, PILOT_FIRST, PILOT_PERIOD,  # noqa: E402
-                     Slot, _load_basegraph, burst_symbols, code_params, crc24a, crc24b,
-                     encode_slot, map_symbols)
+from pbd_gen import (LIFT_SETS, MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, PILOT_FIRST,  # noqa: E402
+                     PILOT_PERIOD, ZC_MAX, Slot, _load_basegraph, burst_symbols, code_params, crc24a,
+                     crc24b, encode_slot, map_symbols, syndrome_ok)
 
 # ----------------------------------------------------------------------------
 # Hand-worked parameters
@@ -104,6 +105,31 @@ def check_table():
         split = next((r for r, e in enumerate(e_blocks) if e != e_blocks[0]), blocks)
         check(par["e"] == e_blocks[0] and par["e_split"] == split,
               "{}: e {} and e_split {}".format(name, e_blocks[0], split))
+
+
+# ----------------------------------------------------------------------------
+# Parity check against py3gpp
+# ----------------------------------------------------------------------------
+
+# At every lifting size up to 128 the parity check must give py3gpp's result
+# on py3gpp's code word of a random message, and fail it with one bit flipped
+def check_parity():
+    rng = np.random.default_rng(38212)
+    differ = []
+    for bg in (1, 2):
+        for ils, sizes in enumerate(LIFT_SETS):
+            for z in sizes:
+                if z > ZC_MAX:
+                    continue
+                bm = _load_basegraph(ils, bg)
+                msg = rng.integers(0, 2, (bm.shape[1] - bm.shape[0]) * z)
+                codeword = np.array(_encode_thangaraj(bm, z, msg), dtype=np.int64) % 2
+                flipped = codeword.copy()
+                flipped[int(rng.integers(0, len(flipped)))] ^= 1
+                if syndrome_ok(ils, bg, z, codeword) != _check_cw(bm, z, codeword) or syndrome_ok(ils, bg, z, flipped):
+                    differ.append((bg, z))
+    check(not differ, "LDPC parity check agrees with py3gpp's at every Zc{}".format(
+        "" if not differ else ", except (base graph, Zc) {}".format(differ)))
 
 
 # ----------------------------------------------------------------------------
@@ -232,6 +258,7 @@ def round_trip(nsym, pre, pilots, modulation, a_bits, pay_slot, fail_block=-1):
 
 def main():
     check_table()
+    check_parity()
     for case in ROUND_TRIPS:
         round_trip(*case)
 
