@@ -425,13 +425,35 @@ def shape(symbols, tau, beta, length, drift=0.0):
     # symbol k is centred on sample 2 (k (1 + drift) + tau) of the returned block
     period = 1.0 + drift
     norm = rrc_norm(beta) / np.sqrt(period)
+    centre = np.arange(len(symbols)) * period + tau
+    lo = np.maximum(0, np.floor(2 * (centre - TX_SPAN * period)).astype(np.int64))
+    hi = np.minimum(length, np.ceil(2 * (centre + TX_SPAN * period)).astype(np.int64) + 1)
+    width = np.maximum(hi - lo, 0)
+
+    # pulses of every symbol, one row each
+    span = int(width.max()) if len(width) else 0
+    offset = np.arange(span)
+    inside = offset[None, :] < width[:, None]
+    n = lo[:, None] + offset[None, :]
+    t = (n[inside] / 2.0 - np.broadcast_to(centre[:, None], n.shape)[inside]) / period
+    pulses = np.zeros(n.shape, dtype=complex)
+    pulses[inside] = np.broadcast_to((symbols * norm)[:, None], n.shape)[inside] * rrc(t, beta)
+
+    # Each sample adds its terms in symbol order, so the sums round as they
+    # did when the symbols were added one at a time. The symbols that reach
+    # sample n start at first[n] and run while lo stays at or below n.
     out = np.zeros(length, dtype=complex)
+    if not len(symbols):
+        return out
     n = np.arange(length)
-    for k, s in enumerate(symbols):
-        centre = k * period + tau
-        lo = max(0, int(np.floor(2 * (centre - TX_SPAN * period))))
-        hi = min(length, int(np.ceil(2 * (centre + TX_SPAN * period))) + 1)
-        out[lo:hi] += s * norm * rrc((n[lo:hi] / 2.0 - centre) / period, beta)
+    first = np.searchsorted(hi, n, side="right")
+    for term in range(len(symbols)):
+        k = first + term
+        reach = k < len(symbols)
+        reach[reach] = lo[k[reach]] <= n[reach]
+        if not reach.any():
+            break
+        out[reach] += pulses[k[reach], n[reach] - lo[k[reach]]]
     return out
 
 
