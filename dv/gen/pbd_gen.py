@@ -395,8 +395,9 @@ def burst_symbols(slot, par, fbits):
 def rrc(t, beta):
     t = np.asarray(t, dtype=float)
     out = np.zeros_like(t)
-    centre = np.isclose(t, 0.0)
-    edge = np.isclose(np.abs(t), 1.0 / (4.0 * beta))
+    # np.isclose at its default tolerances, written out for speed
+    centre = np.abs(t) <= 1e-8
+    edge = np.abs(np.abs(t) - 1.0 / (4.0 * beta)) <= 1e-8 + 1e-5 * (1.0 / (4.0 * beta))
     rest = ~(centre | edge)
     out[centre] = 1.0 + beta * (4.0 / np.pi - 1.0)
     out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
