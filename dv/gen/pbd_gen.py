@@ -352,12 +352,10 @@ def apsk_points():
 APSK = apsk_points()
 
 
-def map_symbols(bits, modulation, first_index):
-    qm = QM[modulation]
-    groups = bits.reshape(-1, qm)
+def map_groups(groups, modulation, index):
+    """Symbols of Qm-bit groups sent at burst symbol positions index."""
     if modulation == MOD_PI2BPSK:
-        k = first_index + np.arange(len(groups))
-        return (1 - 2 * groups[:, 0]) * np.exp(1j * np.pi / 4 * (1 + 2 * (k % 2)))
+        return (1 - 2 * groups[:, 0]) * np.exp(1j * np.pi / 4 * (1 + 2 * (index % 2)))
     if modulation == MOD_QPSK:
         return ((1 - 2 * groups[:, 0]) + 1j * (1 - 2 * groups[:, 1])) / np.sqrt(2)
     if modulation == MOD_8PSK:
@@ -370,20 +368,22 @@ def map_symbols(bits, modulation, first_index):
     return APSK[label]
 
 
+def map_symbols(bits, modulation, first_index):
+    groups = bits.reshape(-1, QM[modulation])
+    return map_groups(groups, modulation, first_index + np.arange(len(groups)))
+
+
 def burst_symbols(slot, par, fbits):
     preamble_len = 32 * (slot.pre + 1)
     symbols = np.zeros(slot.nsym, dtype=complex)
     symbols[:preamble_len] = PREAMBLE[:preamble_len]
-    region = par["region"]
+    region = np.arange(par["region"])
+    pilot = region % PILOT_PERIOD >= PILOT_FIRST if slot.pilots else np.zeros(len(region), dtype=bool)
+    symbols[preamble_len + region[pilot]] = PILOT[region[pilot] % PILOT_PERIOD - PILOT_FIRST]
+    data = preamble_len + region[~pilot]
     qm = par["qm"]
-    m = 0
-    for j in range(region):
-        k = preamble_len + j
-        if slot.pilots and j % PILOT_PERIOD >= PILOT_FIRST:
-            symbols[k] = PILOT[j % PILOT_PERIOD - PILOT_FIRST]
-        else:
-            symbols[k] = map_symbols(fbits[qm * m:qm * m + qm], slot.modulation, k)[0]
-            m += 1
+    groups = fbits[:qm * len(data)].reshape(-1, qm)
+    symbols[data] = map_groups(groups, slot.modulation, data)
     symbols[slot.nsym - UW_LEN:] = UW
     return symbols
 
