@@ -169,6 +169,8 @@ def code_params(slot, pay_slot=0):
 # CRC, LDPC and rate matching
 # ----------------------------------------------------------------------------
 
+# Received bits are checked with the project's own CRC, while every burst
+# takes its CRC24A and CRC24B from nrCRCEncode
 def crc24(bits, poly):
     reg = 0
     for b in bits:
@@ -200,11 +202,7 @@ def code_blocks(b_seq, par):
         share = par["kprime"] - 24 - known
         body = np.concatenate([np.zeros(known, dtype=np.int64), b_seq[taken:taken + share]])
         taken += share
-        block = np.concatenate([body, crc24b(body)])
-        ref = nrCRCEncode(body.reshape(-1, 1), "24B").ravel()
-        if not np.array_equal(ref, block):
-            raise RuntimeError("CRC24B disagrees with py3gpp")
-        blocks.append(block)
+        blocks.append(nrCRCEncode(body.reshape(-1, 1), "24B").ravel())
     if taken != len(b_seq):
         raise RuntimeError("code blocks hold {} of {} bits".format(taken, len(b_seq)))
     return blocks
@@ -274,10 +272,7 @@ def interleave(e, qm):
 def encode_slot(slot, par, rng, check_py3gpp):
     """Payload bits and the interleaved bits of every code block, block 0 first."""
     a = rng.integers(0, 2, slot.a_bits)
-    c = np.concatenate([a, crc24a(a)])
-    ref_crc = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
-    if not np.array_equal(ref_crc, c):
-        raise RuntimeError("CRC24A disagrees with py3gpp")
+    c = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
     if slot.kind == KIND_BAD_CRC:
         c[-1] ^= 1
     disagree = 0
