@@ -467,20 +467,11 @@ def to_field(value, width):
     return format(value, "0{}x".format(width))
 
 
+# Bit 0 of the payload is the MSB of byte 0, and byte 0 the low byte of word 0
 def pack_payload(bits):
-    words = []
-    for w in range(-(-len(bits) // 64)):
-        value = 0
-        chunk = bits[64 * w:64 * w + 64]
-        for byte in range(8):
-            octet = 0
-            for b in range(8):
-                index = 8 * byte + b
-                bit = int(chunk[index]) if index < len(chunk) else 0
-                octet |= bit << (7 - b)
-            value |= octet << (8 * byte)
-        words.append(value)
-    return words
+    padded = np.zeros(64 * -(-len(bits) // 64), dtype=np.uint8)
+    padded[:len(bits)] = bits
+    return np.packbits(padded).view("<u8").tolist()
 
 
 def build(name, seed, out_dir, check_py3gpp):
@@ -564,7 +555,8 @@ def build(name, seed, out_dir, check_py3gpp):
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "stream.hex"), "w") as fh:
-        fh.write("\n".join(to_hex(((q & 0xFFF) << 12) | (i & 0xFFF), 6) for i, q in zip(i_part, q_part)))
+        words = ((q_part & 0xFFF) << 12) | (i_part & 0xFFF)
+        fh.write("\n".join(map("{:06x}".format, words.tolist())))
         fh.write("\n")
     segments = plan.get("segments", [(0, 6)])
     with open(os.path.join(out_dir, "stream_meta.hex"), "w") as fh:
