@@ -89,6 +89,7 @@ class Slot:
 # Code parameters
 # ----------------------------------------------------------------------------
 
+@functools.lru_cache(maxsize=None)
 def lifting_size(kb, kprime):
     best = None
     for set_index, sizes in enumerate(LIFT_SETS):
