@@ -66,11 +66,28 @@ def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift):
     last = min(int(np.ceil(start + 2 * (tau + nsym * stretch))) + 40, raw.size)
     n = np.arange(first, last)
     t = (n - start) / 2.0
+
+    # Samples within 12 symbols of each symbol, from a window two samples
+    # wider than that on each side
+    k = np.arange(nsym)
+    lo = np.clip(np.floor(start + 2 * (k * stretch + tau - 12)).astype(np.int64) - 2 - first, 0, n.size)
+    hi = np.clip(np.ceil(start + 2 * (k * stretch + tau + 12)).astype(np.int64) + 3 - first, 0, n.size)
+    grid = lo[:, None] + np.arange(int((hi - lo).max()))[None, :]
+    inside = grid < hi[:, None]
+    d = t[grid[inside]] - np.broadcast_to((k * stretch)[:, None], grid.shape)[inside] - tau
+    near = np.zeros(grid.shape, dtype=bool)
+    near[inside] = np.abs(d) < 12
+    terms = np.zeros(grid.shape, dtype=complex)
+    terms[near] = np.broadcast_to(syms[:, None], grid.shape)[near] * fm.rrc(d[np.abs(d) < 12])
+
+    # Added symbol by symbol, so every sample sums its terms in the same
+    # order. The samples near one symbol are consecutive.
+    count = near.sum(axis=1)
+    column = near.argmax(axis=1)
     sig = np.zeros(n.size, complex)
-    for k in range(nsym):
-        d = t - k * stretch - tau
-        sel = np.abs(d) < 12
-        sig[sel] += syms[k] * fm.rrc(d[sel])
+    for index in range(nsym):
+        a = grid[index, column[index]]
+        sig[a:a + count[index]] += terms[index, column[index]:column[index] + count[index]]
     sig *= fm.NOMINAL_LEVEL / fm.PULSE_NORM * np.exp(1j * (phase + 2 * np.pi * freq * t))
     raw[first:last] += sig
     return syms
