@@ -188,12 +188,21 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
     iterations = max_iter
     row_reads = [0] * ROWS
     followed = None
+
+    # lane gathers of np.roll(x, -shift) and np.roll(x, shift)
+    lanes = np.arange(zc)
+    turns = {}
+    for layer in range(layers):
+        shifts = [int(matrix[layer, col]) % zc for col in order[bg2][layer]]
+        turns[layer] = (shifts, [(lanes + shift) % zc for shift in shifts],
+                        [(lanes - shift) % zc for shift in shifts])
+
     for iteration in range(1, max_iter + 1):
         clean = True
         for layer in range(layers):
             cols = order[bg2][layer]
-            shifts = [int(matrix[layer, col]) % zc for col in cols]
-            reads = np.array([np.roll(app[col], -shift) for col, shift in zip(cols, shifts)])
+            shifts, forward, back = turns[layer]
+            reads = np.array([app[col][gather] for col, gather in zip(cols, forward)])
             if iteration == 1:
                 old = np.zeros_like(reads)
             else:
@@ -206,6 +215,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             # followed row skips old messages until its layer comes round
             for edge, (col, shift) in enumerate(zip(cols, shifts)):
                 row_reads[col] += 1
+                if not erase:
+                    continue
                 now = np.zeros(zc, dtype=bool)
                 if erase and erase[0] == col and erase[1] == row_reads[col]:
                     now = erased_lanes(zc, erase[2])
@@ -225,12 +236,13 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             q = np.clip(reads - old, -APP_MAX, APP_MAX)
             mags = np.minimum(CHK_MAX, (3 * np.abs(q)) >> 2)
             signs = (q < 0).astype(int)
-            new = np.zeros_like(q)
-            for edge in range(len(cols)):
-                others = [j for j in range(len(cols)) if j != edge]
-                magnitude = mags[others].min(axis=0)
-                sign = signs[others].sum(axis=0) % 2
-                new[edge] = np.where(sign == 1, -magnitude, magnitude)
+
+            # minimum and sign over the other edges, from the two smallest
+            ranked = np.sort(mags, axis=0)
+            lowest = mags == ranked[0]
+            magnitude = np.where(lowest & (lowest.sum(axis=0) == 1), ranked[1], ranked[0])
+            sign = (signs.sum(axis=0) - signs) % 2
+            new = np.where(sign == 1, -magnitude, magnitude)
             messages[layer] = new
             updated = np.clip(q + new, -APP_MAX, APP_MAX)
             hard_new = (updated < 0).astype(int)
@@ -238,8 +250,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
                 clean = False
             if np.any(hard_new.sum(axis=0) % 2):
                 clean = False
-            for edge, (col, shift) in enumerate(zip(cols, shifts)):
-                app[col] = np.roll(updated[edge], shift)
+            for edge, (col, gather) in enumerate(zip(cols, back)):
+                app[col] = updated[edge][gather]
         if early_stop and clean:
             iterations = iteration
             break
