@@ -13,6 +13,7 @@ decoder specification. Usage:
 ldpc_cases.py <test> <output file> <ROM file>
 """
 
+import functools
 import re
 import sys
 
@@ -59,8 +60,19 @@ def systematic_columns(bg2):
     return 10 if bg2 else 22
 
 
+@functools.lru_cache(maxsize=None)
 def base_graph(bg2, zc):
-    return _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
+    matrix = _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
+    matrix.flags.writeable = False
+    return matrix
+
+
+@functools.lru_cache(maxsize=None)
+def encoder_matrices(bg2, zc):
+    """py3gpp's encoding submatrices and lifted parity-check matrix."""
+    matrix = base_graph(bg2, zc).astype(float)
+    submatrices = _gen_submat(matrix, systematic_columns(bg2), zc, 2 if bg2 else 1)
+    return submatrices, _lift_basegraph(matrix, zc)
 
 
 def crc_ok(bits, kind):
@@ -122,11 +134,8 @@ def encode(bg2, zc, kprime, rng, crc_good=True, block=None):
     k = sys_cols * zc
     message = np.zeros(k, dtype=int)
     message[:kprime] = block
-    matrix = base_graph(bg2, zc).astype(float)
-    k_b = sys_cols
-    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = _gen_submat(matrix, k_b, zc, 2 if bg2 else 1)
+    (pcm_a, pcm_b_inv, pcm_c1, pcm_c2), pcm = encoder_matrices(bg2, zc)
     code = _encode(message, pcm_a, pcm_b_inv, pcm_c1, pcm_c2).astype(int)
-    pcm = _lift_basegraph(matrix, zc)
     assert not np.any((pcm @ code) % 2), "encoder output fails the parity checks"
     return code
 
