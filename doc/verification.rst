@@ -660,19 +660,34 @@ The generator splits a payload into code blocks by the segmentation rules of
 the Pawcatuck-BDM Interface Specification (base graph, C, K', known bits and
 the E_r split) and calls py3gpp per block only, for CRC24B, LDPC encoding and
 rate matching. py3gpp segments with the Kcb of TS 38.212 and moves to base
-graph 1 above A = 3,824, so it is never given a whole payload. Plans of
-single-block bursts give the same stream, payload and channel files as
-before the extension. The testbench derives every block parameter again and
-must agree with the generator.
+graph 1 above A = 3,824, so it is never given a whole payload. The CRC24A
+of the payload and the CRC24B of every block are the bits that py3gpp's
+``nrCRCEncode`` appends. The LDPC code word of a block comes from py3gpp's
+encoding method (``_encode_thangaraj``) on py3gpp's base graph of the set
+that holds Zc, and must pass the parity check of that base graph. With
+``--check-py3gpp``, which the top-level tests pass and the target campaigns
+and regression plans do not, the rate matching of every block is also
+compared with ``nrRateMatchLDPC`` (8PSK excepted, as py3gpp has no Qm of 3),
+and the code words of good bursts with ``nrLDPCEncode``. The generator only
+counts the ``nrLDPCEncode`` disagreements in ``summary.txt``, because that
+function takes the shift set from K instead of Zc. Plans of single-block
+bursts give the same stream, payload and channel files as before the
+extension. The testbench derives every block parameter again and must agree
+with the generator.
 
 gen_check is a test of the generator alone. It compares the derivation with
 values worked by hand for B = 1,281, 1,392, 2,513 (both base graphs), 5,025
 and 10,824 (K' = 1,227 with three known bits), the payload slot limit and a
-K' above E_r. It then sends multi-block bursts of every constellation over an
-ideal channel, takes hard decisions from the noiseless symbols, solves the
-punctured columns from the parity checks, and requires CRC24B on every block
-and CRC24A on the payload. A burst with one block sent as random bits must
-fail that block alone.
+K' above E_r. At every lifting size up to 128 of both base graphs, the
+generator's parity check must give the result of py3gpp's own check on
+py3gpp's code word of a random message, and must fail that code word with
+one bit flipped. gen_check then sends multi-block bursts of every
+constellation over an ideal channel, takes hard decisions from the noiseless
+symbols, solves the punctured columns from the parity checks, and requires
+CRC24B on every block and CRC24A on the payload. These CRCs are computed by
+the generator's own bit-serial CRC, not by py3gpp, so they check
+``nrCRCEncode`` independently. A burst with one block sent as random bits
+must fail that block alone.
 
 The reference model checks ``cb_last`` and ``cb_failed`` on every decoded
 report, ``crc_ok`` and ``syndrome_ok`` against the failed-block count, and the
