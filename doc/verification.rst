@@ -2174,6 +2174,53 @@ the 82 minutes that the same estimate gives for it, so the estimate is
 short by the time that the two cores stand idle, and the run does not meet
 the 90-minute bound.
 
+The stimulus generators were then made faster with their output unchanged.
+The pulses of a burst are computed in one call, the data symbols are mapped
+in one call, payload words and stream words are packed with NumPy, and each
+lifting size is looked up once. Each base graph is loaded from py3gpp once
+per set and graph, and the parity check of a code word sums index gathers.
+Every LDPC code word still comes from py3gpp's ``_encode_thangaraj``, and
+every CRC24A and CRC24B from py3gpp's ``nrCRCEncode``, which is now called
+once per payload and per block and no longer beside a CRC of the
+generator's own. The decoder model of the LDPC unit tests gathers its lanes
+by index and builds py3gpp's encoder matrices once per code. Each sample
+still adds its pulse terms in symbol order, so every sum rounds as before.
+
+Every generator call of ``dv/top/test.mk`` (55 calls, 50 distinct, for each
+``SEED``) was run with the code of commit ``cabcba8`` and with the changed
+code, for ``SEED`` 1 and 2, and every file written was compared byte for
+byte. All 873 files and the 97 logs of the distinct calls were identical, as
+were the 73 files of the 38 unit test generator calls at ``SEED`` 1 and of
+the generators of the ``pbd_rrec`` and ``pbd_ldpc`` gate testbenches. The
+processor seconds below were taken with ``/usr/bin/time`` on each call, two
+calls at a time under ``taskset -c 0-3`` on the loaded machine described
+above, not by ``make times``. A call shared by two tests was run once and
+counted for each.
+
+The table below gives the processor seconds of the generator steps.
+
+========================================== ============ ============
+Generator steps of make test (processor s) Before       After
+========================================== ============ ============
+55 top-level generator calls, ``SEED`` 1   557          140
+55 top-level generator calls, ``SEED`` 2   566          143
+``gen_check``                              4.8          7.8
+38 unit test generator calls, ``SEED`` 1   112          74
+``estim_gen.py``, two unit test inputs     34.7         25.1
+``ldpc_cases.py``, eight unit test inputs  45.3         18.1
+========================================== ============ ============
+
+The unit test generators ran two at a time, the code before beside the code
+after. ``gen_track.py``, which was not changed, took 12.6 s in the first run
+and 15.9 s in the second, so the unit figures carry a spread of about 25%.
+``gen_check`` takes longer because it now compares the parity check with
+py3gpp's at every lifting size. The saving is about 415 s, about 6% of the
+7,415 s that ``make times`` gave in section 8.3, which does not time the
+unit test generators. The generators were under 9% of ``make test``, so they
+alone cannot bring it to 80% of the processor time. In a cProfile run of
+``target_loss_mcb`` (21 s), py3gpp's ``_encode_thangaraj`` took about 42% of
+the time and ``nrCRCEncode``, which works one bit at a time, about 24%.
+
 8.5 Earlier step times
 ----------------------
 
