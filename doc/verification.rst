@@ -660,19 +660,34 @@ The generator splits a payload into code blocks by the segmentation rules of
 the Pawcatuck-BDM Interface Specification (base graph, C, K', known bits and
 the E_r split) and calls py3gpp per block only, for CRC24B, LDPC encoding and
 rate matching. py3gpp segments with the Kcb of TS 38.212 and moves to base
-graph 1 above A = 3,824, so it is never given a whole payload. Plans of
-single-block bursts give the same stream, payload and channel files as
-before the extension. The testbench derives every block parameter again and
-must agree with the generator.
+graph 1 above A = 3,824, so it is never given a whole payload. The CRC24A
+of the payload and the CRC24B of every block are the bits that py3gpp's
+``nrCRCEncode`` appends. The LDPC code word of a block comes from py3gpp's
+encoding method (``_encode_thangaraj``) on py3gpp's base graph of the set
+that holds Zc, and must pass the parity check of that base graph. With
+``--check-py3gpp``, which the top-level tests pass and the target campaigns
+and regression plans do not, the rate matching of every block is also
+compared with ``nrRateMatchLDPC`` (8PSK excepted, as py3gpp has no Qm of 3),
+and the code words of good bursts with ``nrLDPCEncode``. The generator only
+counts the ``nrLDPCEncode`` disagreements in ``summary.txt``, because that
+function takes the shift set from K instead of Zc. Plans of single-block
+bursts give the same stream, payload and channel files as before the
+extension. The testbench derives every block parameter again and must agree
+with the generator.
 
 gen_check is a test of the generator alone. It compares the derivation with
 values worked by hand for B = 1,281, 1,392, 2,513 (both base graphs), 5,025
 and 10,824 (K' = 1,227 with three known bits), the payload slot limit and a
-K' above E_r. It then sends multi-block bursts of every constellation over an
-ideal channel, takes hard decisions from the noiseless symbols, solves the
-punctured columns from the parity checks, and requires CRC24B on every block
-and CRC24A on the payload. A burst with one block sent as random bits must
-fail that block alone.
+K' above E_r. At every lifting size up to 128 of both base graphs, the
+generator's parity check must give the result of py3gpp's own check on
+py3gpp's code word of a random message, and must fail that code word with
+one bit flipped. gen_check then sends multi-block bursts of every
+constellation over an ideal channel, takes hard decisions from the noiseless
+symbols, solves the punctured columns from the parity checks, and requires
+CRC24B on every block and CRC24A on the payload. These CRCs are computed by
+the generator's own bit-serial CRC, not by py3gpp, so they check
+``nrCRCEncode`` independently. A burst with one block sent as random bits
+must fail that block alone.
 
 The reference model checks ``cb_last`` and ``cb_failed`` on every decoded
 report, ``crc_ok`` and ``syndrome_ok`` against the failed-block count, and the
@@ -2158,6 +2173,53 @@ about 82 minutes. The complete run of section 8.3 took 102 minutes against
 the 82 minutes that the same estimate gives for it, so the estimate is
 short by the time that the two cores stand idle, and the run does not meet
 the 90-minute bound.
+
+The stimulus generators were then made faster with their output unchanged.
+The pulses of a burst are computed in one call, the data symbols are mapped
+in one call, payload words and stream words are packed with NumPy, and each
+lifting size is looked up once. Each base graph is loaded from py3gpp once
+per set and graph, and the parity check of a code word sums index gathers.
+Every LDPC code word still comes from py3gpp's ``_encode_thangaraj``, and
+every CRC24A and CRC24B from py3gpp's ``nrCRCEncode``, which is now called
+once per payload and per block and no longer beside a CRC of the
+generator's own. The decoder model of the LDPC unit tests gathers its lanes
+by index and builds py3gpp's encoder matrices once per code. Each sample
+still adds its pulse terms in symbol order, so every sum rounds as before.
+
+Every generator call of ``dv/top/test.mk`` (55 calls, 50 distinct, for each
+``SEED``) was run with the code of commit ``cabcba8`` and with the changed
+code, for ``SEED`` 1 and 2, and every file written was compared byte for
+byte. All 873 files and the 97 logs of the distinct calls were identical, as
+were the 73 files of the 38 unit test generator calls at ``SEED`` 1 and of
+the generators of the ``pbd_rrec`` and ``pbd_ldpc`` gate testbenches. The
+processor seconds below were taken with ``/usr/bin/time`` on each call, two
+calls at a time under ``taskset -c 0-3`` on the loaded machine described
+above, not by ``make times``. A call shared by two tests was run once and
+counted for each.
+
+The table below gives the processor seconds of the generator steps.
+
+========================================== ============ ============
+Generator steps of make test (processor s) Before       After
+========================================== ============ ============
+55 top-level generator calls, ``SEED`` 1   557          140
+55 top-level generator calls, ``SEED`` 2   566          143
+``gen_check``                              4.8          7.8
+38 unit test generator calls, ``SEED`` 1   112          74
+``estim_gen.py``, two unit test inputs     34.7         25.1
+``ldpc_cases.py``, eight unit test inputs  45.3         18.1
+========================================== ============ ============
+
+The unit test generators ran two at a time, the code before beside the code
+after. ``gen_track.py``, which was not changed, took 12.6 s in the first run
+and 15.9 s in the second, so the unit figures carry a spread of about 25%.
+``gen_check`` takes longer because it now compares the parity check with
+py3gpp's at every lifting size. The saving is about 415 s, about 6% of the
+7,415 s that ``make times`` gave in section 8.3, which does not time the
+unit test generators. The generators were under 9% of ``make test``, so they
+alone cannot bring it to 80% of the processor time. In a cProfile run of
+``target_loss_mcb`` (21 s), py3gpp's ``_encode_thangaraj`` took about 42% of
+the time and ``nrCRCEncode``, which works one bit at a time, about 24%.
 
 8.5 Earlier step times
 ----------------------

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import functools
 import os
 import sys
 import zlib
@@ -88,6 +89,7 @@ class Slot:
 # Code parameters
 # ----------------------------------------------------------------------------
 
+@functools.lru_cache(maxsize=None)
 def lifting_size(kb, kprime):
     best = None
     for set_index, sizes in enumerate(LIFT_SETS):
@@ -168,6 +170,8 @@ def code_params(slot, pay_slot=0):
 # CRC, LDPC and rate matching
 # ----------------------------------------------------------------------------
 
+# Received bits are checked with the project's own CRC, while every burst
+# takes its CRC24A and CRC24B from nrCRCEncode
 def crc24(bits, poly):
     reg = 0
     for b in bits:
@@ -199,27 +203,39 @@ def code_blocks(b_seq, par):
         share = par["kprime"] - 24 - known
         body = np.concatenate([np.zeros(known, dtype=np.int64), b_seq[taken:taken + share]])
         taken += share
-        block = np.concatenate([body, crc24b(body)])
-        ref = nrCRCEncode(body.reshape(-1, 1), "24B").ravel()
-        if not np.array_equal(ref, block):
-            raise RuntimeError("CRC24B disagrees with py3gpp")
-        blocks.append(block)
+        blocks.append(nrCRCEncode(body.reshape(-1, 1), "24B").ravel())
     if taken != len(b_seq):
         raise RuntimeError("code blocks hold {} of {} bits".format(taken, len(b_seq)))
     return blocks
 
 
-def syndrome_ok(bm, z, codeword):
-    rows, cols = bm.shape
-    for r in range(rows):
-        acc = np.zeros(z, dtype=np.int64)
-        for c in range(cols):
-            shift = int(bm[r, c])
-            if shift >= 0:
-                acc ^= np.roll(codeword[c * z:(c + 1) * z], -(shift % z))
-        if acc.any():
-            return False
-    return True
+@functools.lru_cache(maxsize=None)
+def base_graph(ils, bg):
+    graph = _load_basegraph(ils, bg)
+    graph.flags.writeable = False
+    return graph
+
+
+# Code word index of every lane of every circulant, and the first index row
+# of each base-graph row, for np.add.reduceat
+@functools.lru_cache(maxsize=None)
+def check_gather(ils, bg, z):
+    lanes = np.arange(z)
+    index = []
+    starts = []
+    count = 0
+    for row in base_graph(ils, bg):
+        used = np.flatnonzero(row >= 0)
+        shifts = row[used].astype(np.int64)
+        index.append(used[:, None] * z + (lanes[None, :] + shifts[:, None]) % z)
+        starts.append(count)
+        count += len(used)
+    return np.concatenate(index), np.array(starts, dtype=np.int64)
+
+
+def syndrome_ok(ils, bg, z, codeword):
+    index, starts = check_gather(ils, bg, z)
+    return not (np.add.reduceat(codeword[index], starts, axis=0) & 1).any()
 
 
 def ldpc_encode(cbits, par):
@@ -227,9 +243,8 @@ def ldpc_encode(cbits, par):
     # encoder is called with the set that holds Zc and the codeword is checked
     z, ils, bg = par["zc"], par["ils"], 2 if par["bg2"] else 1
     msg = np.concatenate([cbits, np.zeros(par["filler"], dtype=np.int64)])
-    bm = _load_basegraph(ils, bg)
-    codeword = np.array(_encode_thangaraj(bm, z, msg), dtype=np.int64) % 2
-    if not syndrome_ok(bm, z, codeword):
+    codeword = np.array(_encode_thangaraj(base_graph(ils, bg), z, msg), dtype=np.int64) % 2
+    if not syndrome_ok(ils, bg, z, codeword):
         raise RuntimeError("LDPC codeword fails its own parity check")
     d = codeword[2 * z:].copy()
     d[par["kprime"] - 2 * z:par["k"] - 2 * z] = -1
@@ -258,10 +273,7 @@ def interleave(e, qm):
 def encode_slot(slot, par, rng, check_py3gpp):
     """Payload bits and the interleaved bits of every code block, block 0 first."""
     a = rng.integers(0, 2, slot.a_bits)
-    c = np.concatenate([a, crc24a(a)])
-    ref_crc = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
-    if not np.array_equal(ref_crc, c):
-        raise RuntimeError("CRC24A disagrees with py3gpp")
+    c = nrCRCEncode(a.reshape(-1, 1), "24A").ravel()
     if slot.kind == KIND_BAD_CRC:
         c[-1] ^= 1
     disagree = 0
@@ -336,12 +348,10 @@ def apsk_points():
 APSK = apsk_points()
 
 
-def map_symbols(bits, modulation, first_index):
-    qm = QM[modulation]
-    groups = bits.reshape(-1, qm)
+def map_groups(groups, modulation, index):
+    """Symbols of Qm-bit groups sent at burst symbol positions index."""
     if modulation == MOD_PI2BPSK:
-        k = first_index + np.arange(len(groups))
-        return (1 - 2 * groups[:, 0]) * np.exp(1j * np.pi / 4 * (1 + 2 * (k % 2)))
+        return (1 - 2 * groups[:, 0]) * np.exp(1j * np.pi / 4 * (1 + 2 * (index % 2)))
     if modulation == MOD_QPSK:
         return ((1 - 2 * groups[:, 0]) + 1j * (1 - 2 * groups[:, 1])) / np.sqrt(2)
     if modulation == MOD_8PSK:
@@ -354,20 +364,22 @@ def map_symbols(bits, modulation, first_index):
     return APSK[label]
 
 
+def map_symbols(bits, modulation, first_index):
+    groups = bits.reshape(-1, QM[modulation])
+    return map_groups(groups, modulation, first_index + np.arange(len(groups)))
+
+
 def burst_symbols(slot, par, fbits):
     preamble_len = 32 * (slot.pre + 1)
     symbols = np.zeros(slot.nsym, dtype=complex)
     symbols[:preamble_len] = PREAMBLE[:preamble_len]
-    region = par["region"]
+    region = np.arange(par["region"])
+    pilot = region % PILOT_PERIOD >= PILOT_FIRST if slot.pilots else np.zeros(len(region), dtype=bool)
+    symbols[preamble_len + region[pilot]] = PILOT[region[pilot] % PILOT_PERIOD - PILOT_FIRST]
+    data = preamble_len + region[~pilot]
     qm = par["qm"]
-    m = 0
-    for j in range(region):
-        k = preamble_len + j
-        if slot.pilots and j % PILOT_PERIOD >= PILOT_FIRST:
-            symbols[k] = PILOT[j % PILOT_PERIOD - PILOT_FIRST]
-        else:
-            symbols[k] = map_symbols(fbits[qm * m:qm * m + qm], slot.modulation, k)[0]
-            m += 1
+    groups = fbits[:qm * len(data)].reshape(-1, qm)
+    symbols[data] = map_groups(groups, slot.modulation, data)
     symbols[slot.nsym - UW_LEN:] = UW
     return symbols
 
@@ -379,8 +391,9 @@ def burst_symbols(slot, par, fbits):
 def rrc(t, beta):
     t = np.asarray(t, dtype=float)
     out = np.zeros_like(t)
-    centre = np.isclose(t, 0.0)
-    edge = np.isclose(np.abs(t), 1.0 / (4.0 * beta))
+    # np.isclose at its default tolerances, written out for speed
+    centre = np.abs(t) <= 1e-8
+    edge = np.abs(np.abs(t) - 1.0 / (4.0 * beta)) <= 1e-8 + 1e-5 * (1.0 / (4.0 * beta))
     rest = ~(centre | edge)
     out[centre] = 1.0 + beta * (4.0 / np.pi - 1.0)
     out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
@@ -409,13 +422,35 @@ def shape(symbols, tau, beta, length, drift=0.0):
     # symbol k is centred on sample 2 (k (1 + drift) + tau) of the returned block
     period = 1.0 + drift
     norm = rrc_norm(beta) / np.sqrt(period)
+    centre = np.arange(len(symbols)) * period + tau
+    lo = np.maximum(0, np.floor(2 * (centre - TX_SPAN * period)).astype(np.int64))
+    hi = np.minimum(length, np.ceil(2 * (centre + TX_SPAN * period)).astype(np.int64) + 1)
+    width = np.maximum(hi - lo, 0)
+
+    # pulses of every symbol, one row each
+    span = int(width.max()) if len(width) else 0
+    offset = np.arange(span)
+    inside = offset[None, :] < width[:, None]
+    n = lo[:, None] + offset[None, :]
+    t = (n[inside] / 2.0 - np.broadcast_to(centre[:, None], n.shape)[inside]) / period
+    pulses = np.zeros(n.shape, dtype=complex)
+    pulses[inside] = np.broadcast_to((symbols * norm)[:, None], n.shape)[inside] * rrc(t, beta)
+
+    # Each sample adds its terms in symbol order, so the sums round as they
+    # did when the symbols were added one at a time. The symbols that reach
+    # sample n start at first[n] and run while lo stays at or below n.
     out = np.zeros(length, dtype=complex)
+    if not len(symbols):
+        return out
     n = np.arange(length)
-    for k, s in enumerate(symbols):
-        centre = k * period + tau
-        lo = max(0, int(np.floor(2 * (centre - TX_SPAN * period))))
-        hi = min(length, int(np.ceil(2 * (centre + TX_SPAN * period))) + 1)
-        out[lo:hi] += s * norm * rrc((n[lo:hi] / 2.0 - centre) / period, beta)
+    first = np.searchsorted(hi, n, side="right")
+    for term in range(len(symbols)):
+        k = first + term
+        reach = k < len(symbols)
+        reach[reach] = lo[k[reach]] <= n[reach]
+        if not reach.any():
+            break
+        out[reach] += pulses[k[reach], n[reach] - lo[k[reach]]]
     return out
 
 
@@ -433,20 +468,11 @@ def to_field(value, width):
     return format(value, "0{}x".format(width))
 
 
+# Bit 0 of the payload is the MSB of byte 0, and byte 0 the low byte of word 0
 def pack_payload(bits):
-    words = []
-    for w in range(-(-len(bits) // 64)):
-        value = 0
-        chunk = bits[64 * w:64 * w + 64]
-        for byte in range(8):
-            octet = 0
-            for b in range(8):
-                index = 8 * byte + b
-                bit = int(chunk[index]) if index < len(chunk) else 0
-                octet |= bit << (7 - b)
-            value |= octet << (8 * byte)
-        words.append(value)
-    return words
+    padded = np.zeros(64 * -(-len(bits) // 64), dtype=np.uint8)
+    padded[:len(bits)] = bits
+    return np.packbits(padded).view("<u8").tolist()
 
 
 def build(name, seed, out_dir, check_py3gpp):
@@ -530,7 +556,8 @@ def build(name, seed, out_dir, check_py3gpp):
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "stream.hex"), "w") as fh:
-        fh.write("\n".join(to_hex(((q & 0xFFF) << 12) | (i & 0xFFF), 6) for i, q in zip(i_part, q_part)))
+        words = ((q_part & 0xFFF) << 12) | (i_part & 0xFFF)
+        fh.write("\n".join(map("{:06x}".format, words.tolist())))
         fh.write("\n")
     segments = plan.get("segments", [(0, 6)])
     with open(os.path.join(out_dir, "stream_meta.hex"), "w") as fh:

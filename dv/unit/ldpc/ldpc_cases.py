@@ -13,6 +13,7 @@ decoder specification. Usage:
 ldpc_cases.py <test> <output file> <ROM file>
 """
 
+import functools
 import re
 import sys
 
@@ -59,8 +60,19 @@ def systematic_columns(bg2):
     return 10 if bg2 else 22
 
 
+@functools.lru_cache(maxsize=None)
 def base_graph(bg2, zc):
-    return _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
+    matrix = _load_basegraph(lifting_set(zc), 2 if bg2 else 1).astype(int)
+    matrix.flags.writeable = False
+    return matrix
+
+
+@functools.lru_cache(maxsize=None)
+def encoder_matrices(bg2, zc):
+    """py3gpp's encoding submatrices and lifted parity-check matrix."""
+    matrix = base_graph(bg2, zc).astype(float)
+    submatrices = _gen_submat(matrix, systematic_columns(bg2), zc, 2 if bg2 else 1)
+    return submatrices, _lift_basegraph(matrix, zc)
 
 
 def crc_ok(bits, kind):
@@ -122,11 +134,8 @@ def encode(bg2, zc, kprime, rng, crc_good=True, block=None):
     k = sys_cols * zc
     message = np.zeros(k, dtype=int)
     message[:kprime] = block
-    matrix = base_graph(bg2, zc).astype(float)
-    k_b = sys_cols
-    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = _gen_submat(matrix, k_b, zc, 2 if bg2 else 1)
+    (pcm_a, pcm_b_inv, pcm_c1, pcm_c2), pcm = encoder_matrices(bg2, zc)
     code = _encode(message, pcm_a, pcm_b_inv, pcm_c1, pcm_c2).astype(int)
-    pcm = _lift_basegraph(matrix, zc)
     assert not np.any((pcm @ code) % 2), "encoder output fails the parity checks"
     return code
 
@@ -188,12 +197,21 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
     iterations = max_iter
     row_reads = [0] * ROWS
     followed = None
+
+    # lane gathers of np.roll(x, -shift) and np.roll(x, shift)
+    lanes = np.arange(zc)
+    turns = {}
+    for layer in range(layers):
+        shifts = [int(matrix[layer, col]) % zc for col in order[bg2][layer]]
+        turns[layer] = (shifts, [(lanes + shift) % zc for shift in shifts],
+                        [(lanes - shift) % zc for shift in shifts])
+
     for iteration in range(1, max_iter + 1):
         clean = True
         for layer in range(layers):
             cols = order[bg2][layer]
-            shifts = [int(matrix[layer, col]) % zc for col in cols]
-            reads = np.array([np.roll(app[col], -shift) for col, shift in zip(cols, shifts)])
+            shifts, forward, back = turns[layer]
+            reads = np.array([app[col][gather] for col, gather in zip(cols, forward)])
             if iteration == 1:
                 old = np.zeros_like(reads)
             else:
@@ -206,6 +224,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             # followed row skips old messages until its layer comes round
             for edge, (col, shift) in enumerate(zip(cols, shifts)):
                 row_reads[col] += 1
+                if not erase:
+                    continue
                 now = np.zeros(zc, dtype=bool)
                 if erase and erase[0] == col and erase[1] == row_reads[col]:
                     now = erased_lanes(zc, erase[2])
@@ -225,12 +245,13 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             q = np.clip(reads - old, -APP_MAX, APP_MAX)
             mags = np.minimum(CHK_MAX, (3 * np.abs(q)) >> 2)
             signs = (q < 0).astype(int)
-            new = np.zeros_like(q)
-            for edge in range(len(cols)):
-                others = [j for j in range(len(cols)) if j != edge]
-                magnitude = mags[others].min(axis=0)
-                sign = signs[others].sum(axis=0) % 2
-                new[edge] = np.where(sign == 1, -magnitude, magnitude)
+
+            # minimum and sign over the other edges, from the two smallest
+            ranked = np.sort(mags, axis=0)
+            lowest = mags == ranked[0]
+            magnitude = np.where(lowest & (lowest.sum(axis=0) == 1), ranked[1], ranked[0])
+            sign = (signs.sum(axis=0) - signs) % 2
+            new = np.where(sign == 1, -magnitude, magnitude)
             messages[layer] = new
             updated = np.clip(q + new, -APP_MAX, APP_MAX)
             hard_new = (updated < 0).astype(int)
@@ -238,8 +259,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
                 clean = False
             if np.any(hard_new.sum(axis=0) % 2):
                 clean = False
-            for edge, (col, shift) in enumerate(zip(cols, shifts)):
-                app[col] = np.roll(updated[edge], shift)
+            for edge, (col, gather) in enumerate(zip(cols, back)):
+                app[col] = updated[edge][gather]
         if early_stop and clean:
             iterations = iteration
             break
