@@ -157,6 +157,12 @@ TOP ?= pbd_top
 PNR_UNITS ?= pbd_ctrl pbd_plan pbd_ingest pbd_out pbd_detect pbd_demap \
              pbd_estim pbd_track pbd_mf pbd_rrec pbd_llr_store pbd_ldpc
 
+# A unit laid out in parts reads the sub-modules that syn/blocks.mk lists for
+# it as macros. They are laid out first, up to the flow's abstract views, and
+# checked like a unit.
+include $(PBD_ROOT)/syn/blocks.mk
+PNR_BLOCKS = $(foreach unit,$(filter $(PBD_SPLIT_UNITS),$(PNR_UNITS)),$(PBD_BLOCKS_$(unit)))
+
 # Gate-level tests in Icarus of every laid-out unit. A unit without a gate
 # testbench or a routed netlist fails.
 GATE_UNITS ?= $(PNR_UNITS)
@@ -167,7 +173,7 @@ synth:
 	@BUILD=$(BUILD) $(PBD_ROOT)/syn/synth.sh $(TOP)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
+	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_BLOCKS) $(PNR_UNITS)
 
 gate:
 	@status=0; for unit in $(GATE_UNITS); do \
@@ -208,13 +214,16 @@ gate-top:
 # own Makefile is not safe to run in parallel (its floorplan copies have no
 # rule of their own), so each flow runs with -j1 under make -j2 pnr. With
 # PNR_RESUME=1 the flow goes on from the last stage it finished.
+$(foreach unit,$(PBD_SPLIT_UNITS),$(eval pnr-$(unit): $(addprefix pnr-,$(PBD_BLOCKS_$(unit)))))
+
 pnr-%:
 	@$(if $(PNR_RESUME),rm -f $(BUILD)/pnr/$*/flow.status,rm -rf $(BUILD)/pnr/$*)
 	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: flow log in $(BUILD)/pnr/$*/flow.log"
 	@TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PBD_ROOT)/syn/config.mk DESIGN_NAME=$* \
-	  WORK_HOME=$(BUILD)/pnr/$* >> $(BUILD)/pnr/$*/flow.log 2>&1; \
+	  WORK_HOME=$(BUILD)/pnr/$* $(if $(filter $*,$(PBD_BLOCK_NAMES)),generate_abstract) \
+	  >> $(BUILD)/pnr/$*/flow.log 2>&1; \
 	  echo $$? > $(BUILD)/pnr/$*/flow.status
 
 # ----------------------------------------------------------------------------

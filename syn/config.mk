@@ -136,3 +136,40 @@ endif
 
 # The macro grid joins VDD!, VDDARRAY! and VSS! to the core grid
 export PDN_TCL = $(PBD_ROOT)/syn/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Units laid out in parts
+# ----------------------------------------------------------------------------
+
+# A unit past about 40,000 cells after buffer removal is laid out in parts.
+# The sub-modules that blocks.mk lists for it are laid out first, each as a
+# design of its own from this file and pbd.sdc in a work folder beside the
+# unit's, up to the flow's generate_abstract target. The unit then reads
+# their abstracts as macros. The flow's own BLOCKS variable is not used,
+# because its rule finds each block by the folder layout of the flow's
+# designs/ tree and waits for a typical-corner Liberty model, which
+# generate_abstract does not write when CORNERS is set.
+include $(PBD_ROOT)/syn/blocks.mk
+
+PBD_BLOCKS      = $(PBD_BLOCKS_$(DESIGN_NAME))
+PBD_BLOCK_HOME  = $(abspath $(WORK_HOME)/..)
+
+ifneq ($(PBD_BLOCKS),)
+pbd_block_view = $(PBD_BLOCK_HOME)/$(1)/results/$(PLATFORM)/$(1)/base/$(1)$(2)
+
+# Synthesis reads the typical corner, and slang treats a module as a black
+# box only when ADDITIONAL_LIBS is set, so both take the slow model.
+export ADDITIONAL_LEFS      += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),.lef))
+export ADDITIONAL_GDS       += $(foreach block,$(PBD_BLOCKS),$(PBD_BLOCK_HOME)/$(block)/results/$(PLATFORM)/$(block)/base/6_final.gds)
+export ADDITIONAL_SLOW_LIBS += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_slow.lib))
+export ADDITIONAL_FAST_LIBS += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_fast.lib))
+export ADDITIONAL_TYP_LIBS  += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_slow.lib))
+export ADDITIONAL_LIBS      += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_slow.lib))
+export PBD_BLOCK_CELLS       = $(PBD_BLOCKS)
+endif
+
+# A sub-module laid out for its unit has its grid pins on TopMetal1 and no
+# ring, so that the unit's TopMetal2 straps can run across it.
+ifneq ($(filter $(DESIGN_NAME),$(PBD_BLOCK_NAMES)),)
+export PBD_PDN_BLOCK = 1
+endif

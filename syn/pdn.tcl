@@ -24,17 +24,27 @@ set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 # Standard cell grid
 # ----------------------------------------------------------------------------
 
-define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
-add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
-  -core_offsets {4.5} -connect_to_pads
-add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} \
-  -followpins -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
-add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
-add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
+# A sub-module laid out for its unit has no ring and leaves TopMetal2 to the
+# unit's grid, which joins the sub-module's TopMetal1 straps from above.
+if { [info exists ::env(PBD_PDN_BLOCK)] } {
+  define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1}
+  add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} \
+    -followpins
+  add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600}
+  add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+} else {
+  define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
+  add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
+    -core_offsets {4.5} -connect_to_pads
+  add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} \
+    -followpins -extend_to_core_ring
+  add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
+    -extend_to_core_ring
+  add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
+    -extend_to_core_ring
+  add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+  add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
+}
 
 # ----------------------------------------------------------------------------
 # SRAM macro grid
@@ -56,4 +66,15 @@ if { [llength $sram_cells] > 0 } {
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {20.0} -offset {4.0}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
+}
+
+# ----------------------------------------------------------------------------
+# Sub-module grid
+# ----------------------------------------------------------------------------
+
+# Sub-modules laid out first for this unit, read as macros
+if { [info exists ::env(PBD_BLOCK_CELLS)] && [llength $::env(PBD_BLOCK_CELLS)] > 0 } {
+  define_pdn_grid -macro -cells $::env(PBD_BLOCK_CELLS) -name {block} -voltage_domains {CORE} \
+    -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
+  add_pdn_connect -grid {block} -layers {TopMetal1 TopMetal2}
 }
