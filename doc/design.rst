@@ -1760,6 +1760,22 @@ pbd_track followed them in the same ``make pnr`` run and had not finished
 when these figures were taken. pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
 pbd_llr_store and pbd_ldpc have no layout with this setup.
 
+The cells that the flow would lay out were counted after its floorplan
+step, which removes the synthesis buffers, by running the flow's synthesis
+and floorplan alone on each unit (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> floorplan`` with
+``NUM_CORES=1``) on the RTL of commit ``6b6bcd9``. pbd_plan has 34,253
+cells, pbd_mf 43,494, pbd_track 46,956, pbd_llr_store 50,877 besides its 72
+SRAM macros, pbd_rrec 62,124, pbd_detect 71,151 and pbd_estim 84,824. Up to
+13% of them are tie cells, and in pbd_mf and pbd_track every tie cell holds
+the reset pin of a flip-flop without reset. pbd_track, pbd_rrec and
+pbd_estim are set up to be laid out in parts, with the sub-modules listed in
+``syn/blocks.mk`` read as macros. pbd_track_loop alone has 14,498 cells by
+the same command, and its floorplan has the sub-module power grid. The
+synthesis of pbd_track with that sub-module as a macro stopped in the
+flow's first step (Pawcatuck-BDM Known Issues, section 3). pbd_ldpc was not
+run.
+
 7.5 Cause of the earlier failures
 ---------------------------------
 

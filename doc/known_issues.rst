@@ -107,10 +107,24 @@ The sign-off targets below exist but are not met, or run with limits.
   inputs of its SRAM macros (Pawcatuck-BDM Design Description, section
   7.8). This is the second run of the unit that reached its end, after the
   global-route failure of commit ``56b2671``.
-* The flow synthesizes pbd_plan to 70,974 cells, above the 40,000 cells up to
-  which the requirements accept a full-size layout, and pbd_ldpc has no
-  reduced build yet. Its reduction (16 lanes) is described in section 7.7 of
-  the Pawcatuck-BDM Design Description.
+* After the buffer removal of its floorplan step, the flow lays out more
+  than 40,000 cells, the most that one flow finishes within a session, in
+  pbd_mf (43,494), pbd_track (46,956), pbd_llr_store (50,877 and 72 SRAM
+  macros), pbd_rrec (62,124), pbd_detect (71,151) and pbd_estim (84,824).
+  pbd_plan has 34,253 (Pawcatuck-BDM Design Description, section 7.4).
+  pbd_ldpc has no reduced build yet. Its reduction (16 lanes) is described
+  in section 7.7 of the same document.
+* pbd_track, pbd_rrec and pbd_estim are set up to be laid out in parts
+  (``syn/blocks.mk``), but the unit cannot yet be synthesized with its
+  sub-modules as macros. yosys-slang puts every localparam of a black-boxed
+  module on its instance as a parameter, and ``hierarchy -check`` then
+  refuses the Liberty cell of the sub-module, which has none. The flow run
+  of pbd_track with pbd_track_loop as a macro stopped there. The sub-module
+  side was run up to its floorplan and abstract views only. pbd_mf,
+  pbd_llr_store and pbd_detect have no split set up, because pbd_mf is one
+  module, the correlator of pbd_detect holds about three quarters of its
+  unit with no sub-module of its own, and the SECDED buffers of
+  pbd_llr_store are a parameterized common block.
 * ``make gate`` fails. It takes only routed netlists, and of the current
   RTL only pbd_demap and pbd_ingest have one, on which the gate tests pass.
   pbd_rrec, pbd_llr_store and pbd_ldpc have no gate testbench, and that of
