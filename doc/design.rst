@@ -1771,10 +1771,10 @@ SRAM macros, pbd_rrec 62,124, pbd_detect 71,151 and pbd_estim 84,824. Up to
 the reset pin of a flip-flop without reset. pbd_track, pbd_rrec and
 pbd_estim are set up to be laid out in parts, with the sub-modules listed in
 ``syn/blocks.mk`` read as macros. pbd_track_loop alone has 14,498 cells by
-the same command, and its floorplan has the sub-module power grid. The
-synthesis of pbd_track with that sub-module as a macro stopped in the
-flow's first step (Pawcatuck-BDM Known Issues, section 3). pbd_ldpc was not
-run.
+the same command, and its floorplan has the sub-module power grid. With
+abstract views written from that floorplan and its synthesized netlist in
+place of its source, pbd_track has 32,590 cells and the one macro by the
+same command. pbd_ldpc was not run.
 
 7.5 Cause of the earlier failures
 ---------------------------------

@@ -115,16 +115,16 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc has no reduced build yet. Its reduction (16 lanes) is described
   in section 7.7 of the same document.
 * pbd_track, pbd_rrec and pbd_estim are set up to be laid out in parts
-  (``syn/blocks.mk``), but the unit cannot yet be synthesized with its
-  sub-modules as macros. yosys-slang puts every localparam of a black-boxed
-  module on its instance as a parameter, and ``hierarchy -check`` then
-  refuses the Liberty cell of the sub-module, which has none. The flow run
-  of pbd_track with pbd_track_loop as a macro stopped there. The sub-module
-  side was run up to its floorplan and abstract views only. pbd_mf,
-  pbd_llr_store and pbd_detect have no split set up, because pbd_mf is one
-  module, the correlator of pbd_detect holds about three quarters of its
-  unit with no sub-module of its own, and the SECDED buffers of
-  pbd_llr_store are a parameterized common block.
+  (``syn/blocks.mk``), but no sub-module has been laid out to its end. The
+  way was run up to the floorplan of pbd_track with pbd_track_loop as its
+  one macro, from abstract views written from the floorplan of
+  pbd_track_loop and with its synthesized netlist in place of the routed
+  one. The gate tests of a unit in parts would need the netlists of its
+  sub-modules and have not been set up. pbd_mf, pbd_llr_store and
+  pbd_detect have no split set up, because pbd_mf is one module, the
+  correlator of pbd_detect holds about three quarters of its unit with no
+  sub-module of its own, and the SECDED buffers of pbd_llr_store are a
+  parameterized common block.
 * ``make gate`` fails. It takes only routed netlists, and of the current
   RTL only pbd_demap and pbd_ingest have one, on which the gate tests pass.
   pbd_rrec, pbd_llr_store and pbd_ldpc have no gate testbench, and that of

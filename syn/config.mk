@@ -166,6 +166,13 @@ export ADDITIONAL_FAST_LIBS += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_vi
 export ADDITIONAL_TYP_LIBS  += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_slow.lib))
 export ADDITIONAL_LIBS      += $(foreach block,$(PBD_BLOCKS),$(call pbd_block_view,$(block),_slow.lib))
 export PBD_BLOCK_CELLS       = $(PBD_BLOCKS)
+
+# yosys-slang puts every localparam of a black-boxed module on its instance,
+# and hierarchy then refuses the Liberty cell, which has none. The unit
+# therefore reads the routed netlist of each sub-module in place of its
+# source, and slang keeps only the ports of that netlist.
+export VERILOG_FILES := $(filter-out $(foreach block,$(PBD_BLOCKS),%/$(block).sv),$(VERILOG_FILES)) \
+                        $(foreach block,$(PBD_BLOCKS),$(PBD_BLOCK_HOME)/$(block)/results/$(PLATFORM)/$(block)/base/6_final.v)
 endif
 
 # A sub-module laid out for its unit has its grid pins on TopMetal1 and no
