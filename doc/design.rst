@@ -1770,7 +1770,7 @@ They were limited to four cores and ran beside two layout flows, at a load
 average of about 15 on eight cores. The setup slack is that of the timing
 step of ``make synth`` at the slow corner, before placement.
 
-============== ======== =========== ======= ========== ====== ===========
+============== ======== =========== ======= ========== ====== ====
 Unit           Yosys    make synth  Cells   Flip-flops Macros Setup slack
 ============== ======== =========== ======= ========== ====== ===========
 pbd_rrec       239 s    349 s       54,985  10,600     0      +2.231 ns
@@ -1780,6 +1780,22 @@ pbd_ldpc       1,215 s  1,663 s     201,162 26,308     128    +1.974 ns
 
 The gate test of pbd_rrec took 228 cycles, that of pbd_llr_store 91 and that
 of pbd_ldpc 665, of which 205 are its RAM clears.
+=======
+The cells that the flow would lay out were counted after its floorplan
+step, which removes the synthesis buffers, by running the flow's synthesis
+and floorplan alone on each unit (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> floorplan`` with
+``NUM_CORES=1``) on the RTL of commit ``6b6bcd9``. pbd_plan has 34,253
+cells, pbd_mf 43,494, pbd_track 46,956, pbd_llr_store 50,877 besides its 72
+SRAM macros, pbd_rrec 62,124, pbd_detect 71,151 and pbd_estim 84,824. Up to
+13% of them are tie cells, and in pbd_mf and pbd_track every tie cell holds
+the reset pin of a flip-flop without reset. pbd_track, pbd_rrec and
+pbd_estim are set up to be laid out in parts, with the sub-modules listed in
+``syn/blocks.mk`` read as macros. pbd_track_loop alone has 14,498 cells by
+the same command, and its floorplan has the sub-module power grid. With
+abstract views written from that floorplan and its synthesized netlist in
+place of its source, pbd_track has 32,590 cells and the one macro by the
+same command. pbd_ldpc was not run.
 
 7.5 Cause of the earlier failures
 ---------------------------------
