@@ -1657,28 +1657,62 @@ every later step and the sign-off reports use the real port bounds.
 -----------
 
 pbd_ctrl and pbd_out pass the checks of ``syn/pnr_check.sh`` on the RTL of
-commit ``c8a1b74``. They were laid out side by side with three threads each
-(``make -j2 pnr NUM_CORES=3``, with these two units first in
-``PNR_UNITS``) on a machine shared with other builds. The figures after
-detailed routing come from the final stage of ``make pnr``, which times the
-routed layout with extracted parasitics. Cells exclude fill and antenna
-diodes, as in ``syn/pnr_check.sh``.
+commit ``6b6bcd9``. They were laid out side by side with two threads each
+(``make -j2 pnr NUM_CORES=2 PNR_UNITS="pbd_ctrl pbd_out"`` under
+``taskset -c 4-7``) on a machine shared with other builds on its other four
+cores. The figures after detailed routing come from the final stage of
+``make pnr``, which times the routed layout with extracted parasitics.
+Cells exclude fill and antenna diodes, as in ``syn/pnr_check.sh``. Their
+RTL, the package and the common blocks have not changed since that commit.
 
 ============================ ============== ==============
 Figure                       pbd_ctrl       pbd_out
 ============================ ============== ==============
-Cells                        17,549         20,987
-Antenna diodes               119            74
-Standard-cell area           328,005 um2    412,088 um2
-Die                          1,214,404 um2  1,263,376 um2
-Setup slack, slow corner     +1.71 ns       +1.12 ns
-Hold slack, slow corner      +0.46 ns       +0.46 ns
-Setup slack, fast corner     +5.15 ns       +3.64 ns
-Hold slack, fast corner      +0.14 ns       +0.13 ns
-Unrouted nets                0 of 17,923    0 of 21,252
+Cells                        17,853         31,415
+Standard-cell area           328,158 um2    524,783 um2
+Die                          1,216,609 um2  1,409,859 um2
+Setup slack, slow corner     +2.009 ns      +0.334 ns
+Hold slack, slow corner      +0.384 ns      +0.431 ns
+Setup slack, fast corner     +5.276 ns      +3.270 ns
+Hold slack, fast corner      +0.129 ns      +0.085 ns
+Unrouted nets                0              0
 Router DRC violations        0              0
-Flow wall time               158 minutes    165 minutes
+Flow wall time               113 minutes    148 minutes
 ============================ ============== ==============
+
+The wall time of each stage is listed below, in minutes, from the flow's
+own log.
+
+============================ ============== ==============
+Stage                        pbd_ctrl       pbd_out
+============================ ============== ==============
+Synthesis                    0.8            1.5
+Floorplan                    0.4            0.9
+Placement                    6.1            8.3
+Clock tree synthesis         1.0            3.0
+Global routing               18.7           21.3
+Detailed routing             82.3           108.6
+Fill and final reports       2.5            4.0
+============================ ============== ==============
+
+The detailed router runs again after every antenna repair. Its violation
+counts after each iteration are listed below. After the last round the
+antenna check found no violation in either unit.
+
+========= ================================== ================================
+Round     pbd_ctrl                           pbd_out
+========= ================================== ================================
+1         9,637, 2,746, 2,312, 118, 2, 0     16,879, 6,344, 5,660, 158, 0
+Repair    19 antenna violations, 27 diodes   4 antenna violations, 6 diodes
+2         158, 45, 26, 0                     184, 20, 15, 0
+Repair    2 antenna violations, 2 diodes     none needed
+3         7, 1, 1, 0
+========= ================================== ================================
+
+``dv/gate/gate.sh``, the step of ``make gate``, passed on the routed
+netlists (``6_final.v``) of both units in 32 and 46 cycles. pbd_out has
+about half as many cells again as in its layout of commit ``c8a1b74``
+(20,987), which predates the multi-block payload path.
 
 pbd_demap passes the same checks on the RTL of commit ``896bd7e``, laid out
 with two threads beside a second flow (``make -j2 pnr NUM_CORES=2``), with
@@ -1709,53 +1743,7 @@ predates the multi-block slot context and the fast-corner input bound of
 section 7.2. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
 the routed netlist of commit ``896bd7e`` in 165 cycles.
 
-The worst hold path of both units runs from a register to an output port at
-the fast corner (``static_o[666]`` and ``rpt_prod_o[14]``), so the extra
-output margin of the global-route repair kept the port hold positive after
-detailed routing. The worst setup path of pbd_ctrl runs from
-``s_axil_araddr_i`` to the read data register, and that of pbd_out from its
-state register to a CRC register of the payload stage (``u_stage``). The final report
-also lists 169 nets of pbd_ctrl and 250 of pbd_out above the platform's
-fanout limit of 8. All but nine of them are clock-tree leaf buffers, which
-drive up to 20 flip-flops. No net exceeds its slew or capacitance limit.
-
-The wall time of each stage is listed below, in minutes.
-
-============================ ============== ==============
-Stage                        pbd_ctrl       pbd_out
-============================ ============== ==============
-Synthesis                    1.1            1.2
-Floorplan                    0.5            0.6
-Placement                    8.0            5.8
-Clock tree synthesis         0.9            1.4
-Global routing               32.2           23.3
-Detailed routing             111.5          128.2
-Fill and final reports       3.6            4.5
-============================ ============== ==============
-
-The detailed router runs again after every antenna repair, and each round
-starts with its own pin access. Its violation counts after each iteration
-are listed below. The first pin access took 40 minutes for pbd_ctrl and
-33 minutes for pbd_out, and each later one 13 to 15 minutes. An iteration
-took up to 22 minutes. After the last round the antenna check found no
-violation in either unit.
-
-========= ================================ ================================
-Round     pbd_ctrl                         pbd_out
-========= ================================ ================================
-1         9,590, 2,794, 2,425, 124, 0      8,361, 2,278, 1,792, 41, 0
-Repair    16 antenna violations, 18 diodes 5 antenna violations, 9 diodes
-2         92, 30, 8, 0                     120, 10, 8, 0
-Repair    none needed                      1 antenna violation, 1 diode
-3                                          40, 16, 8, 0
-========= ================================ ================================
-
-``make gate`` passed on the routed netlists (``6_final.v``) of pbd_ctrl and
-pbd_out of commit ``c8a1b74``, in 32 and 46 cycles. The RTL of pbd_ctrl and
-pbd_out changed after that commit (the flush end input of pbd_ctrl, the
-payload slot register and the multi-block payload path), so their layouts
-and gate tests must be run again. On commit ``896bd7e`` pbd_demap passed
-(above) and pbd_ingest routed but failed hold (section 7.8). pbd_mf and
+On commit ``896bd7e`` pbd_demap passed (above) and pbd_ingest routed but failed hold (section 7.8). pbd_mf and
 pbd_track followed them in the same ``make pnr`` run and had not finished
 when these figures were taken. pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
 pbd_llr_store and pbd_ldpc have no layout with this setup.

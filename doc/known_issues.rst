@@ -135,13 +135,12 @@ The sign-off targets below exist but are not met, or run with limits.
   sub-module of its own, and the SECDED buffers of pbd_llr_store are a
   parameterized common block.
 * ``make gate`` fails. It takes only routed netlists, and of the current
-  RTL only pbd_demap and pbd_ingest have one, on which the gate tests pass.
-  pbd_rrec, pbd_llr_store and pbd_ldpc have no gate testbench, and that of
-  pbd_estim passes flagged contexts only. The testbenches of pbd_mf,
-  pbd_track, pbd_detect and pbd_estim have run on synthesized netlists only
-  (Pawcatuck-BDM Verification Plan, section 6.2). Those of pbd_ctrl and
-  pbd_out passed on their routed netlists of commit ``c8a1b74``, whose RTL
-  has changed since.
+  RTL only pbd_ctrl, pbd_out, pbd_demap and pbd_ingest have one, on which
+  the gate tests pass. The testbenches of pbd_mf, pbd_track, pbd_detect,
+  pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have run on synthesized
+  netlists only (Pawcatuck-BDM Verification Plan, section 6.2), that of
+  pbd_estim passes flagged contexts only, and that of pbd_plan ran on the
+  routed netlist of commit ``c8a1b74``, whose RTL has changed since.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found
@@ -163,14 +162,12 @@ The sign-off targets below exist but are not met, or run with limits.
   by planting an error before scrub reads under traffic, in the two LLR
   buffers and the four decoder memories only. The sample buffer is not
   reached, and its case rests on ``make run-common_ecc_ram``.
-* ``.ci/run`` on two cores (``taskset -c 0,1``, commit ``298efce``) took
-  102 minutes in its steps, within the CI limit of 120 minutes but over
-  the project's bound of 90, mainly through the multi-block tests and a
-  slower build of the top-level binary (Pawcatuck-BDM Verification Plan,
-  section 8.3). It was not one run: ``make coverage`` failed on two faults
-  of its script, and after the fix it and the later steps ran again on the
-  same clone. The bound of 30 minutes on eight cores has not been measured
-  on this commit.
+* ``.ci/run`` on two cores passed in 46 minutes on commit ``d6adfd3``, as
+  one run (Pawcatuck-BDM Verification Plan, section 8.3). The bound of 30
+  minutes on eight cores has not been measured on this commit. The
+  processor time of ``make test`` against commit ``0abfb11`` was measured
+  under unequal load, and the 80% aim holds only on the correction given in
+  section 8.4 of the same plan.
 * The merged coverage report of a complete ``make test`` on the two-instance
   top-level binary has not been compared with the one of the earlier
   one-instance binary. The random initial state of instance 0 differs between

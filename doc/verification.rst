@@ -1469,9 +1469,11 @@ pbd_detect_peak had no reset, and its synthesized next-state logic kept the
 unknown value in a four-state simulation. The counter is now reset and held
 at its first step while the divider is idle, ``make run-detect_unit`` passes,
 and the test passed on the netlist of ``make synth TOP=pbd_detect`` of commit
-``2d07304``. The earlier results of pbd_ctrl, pbd_out and
-pbd_plan (section 7.4 of the Pawcatuck-BDM Design Description) were taken on
-commit ``c8a1b74`` and have not been repeated.
+``2d07304``. The layouts of pbd_ctrl and pbd_out of commit ``6b6bcd9``
+then reached their end, and ``dv/gate/gate.sh`` passed on both routed
+netlists in 32 and 46 cycles. The earlier result of pbd_plan (section 7.4
+of the Pawcatuck-BDM Design Description) was taken on commit ``c8a1b74`` and
+has not been repeated.
 
 pbd_rrec, pbd_llr_store and pbd_ldpc have no layout yet, so their
 testbenches were run on the netlists of ``make synth TOP=<unit>`` from the RTL
@@ -1995,6 +1997,33 @@ it as on a binary of one instance.
 8.3 Complete runs
 -----------------
 
+The latest complete run is that of commit ``d6adfd3``, one continuous
+``.ci/run`` on a clean clone with an empty ``HOME`` and ``CI=true`` under
+``taskset -c 0,1`` on a machine of 8 cores (AMD EPYC). One layout flow held
+two other cores for most of the run, and a simulation campaign held two
+more, so memory and caches were shared but the two cores were not. It
+passed in 46 minutes 13 seconds, within the two-core bound of 90 minutes.
+The steps took the wall times below.
+
+====================== ============ ==========================================
+Step                   Wall time    Result
+====================== ============ ==========================================
+``make lint``          14 s         clean
+``make -j 2 test``     2,071 s      131 passed, 0 failed, 1 known failure
+                                    (``top_phase``)
+``make times``         1 s          4,007 processor seconds in 201 steps
+``make coverage``      7 s          95.6% of lines, 96.4% of branches, every
+                                    cover-point bin and all 768 transition
+                                    bins hit, PASS
+``make elab``          24 s         clean
+``make -j 2 formal``   130 s        9 proofs and 1 cover task PASS
+``make mutants``       522 s        42 rows: 33 killed, 7 proved, 2 waived,
+                                    0 open, PASS
+All steps              2,773 s      46 minutes, passed
+====================== ============ ==========================================
+
+The run before it, on four cores, follows.
+
 The latest complete run is that of commit ``4f76f8d``, on a clean clone
 with an empty ``HOME`` and ``CI=true`` under ``taskset -c 0-3`` on a
 machine of 8 cores, while two layout flows held the other four. Its
@@ -2072,154 +2101,71 @@ the project.
 
 The aim is a ``make test`` that uses at most 80% of the processor seconds of
 commit ``0abfb11``, with every test, seed, burst count, check and cover bin
-kept, both measured by ``make times`` on the same machine. Both runs were
-started as ``taskset -c 0-3 make -j 2 test JOBS=2`` on a machine of 8 cores,
-with ``ccache`` installed and an empty build folder. Cores 4 to 7 ran layout
-flows, and cores 0 to 3 were shared with other builds, simulations, formal
-proofs and a synthesis run, at a load average of 17 to 25 over the 8 cores.
-Each ``make test`` got about half a core, so neither run finished in the
-time available, and the figures below cover the steps that both had
-finished.
+kept, both measured by ``make times`` on the same machine in the same
+session. Two changes brought it there.
 
-Under that load the processor time of one step is not repeatable. Six runs
-of one ``ldpc_sweep`` binary took between 2.9 and 6.1 processor seconds,
-and each stimulus generator, the same code with the same seed in both runs,
-took between 0.64 and 1.74 times as long in the second run. A difference
-below about 20% in a single step is within this spread.
+* The decoder simulated slowly for two reasons that the RTL can avoid
+  without a change of logic. Automatic variables declared inside its
+  128-lane loops were given a new random value in every iteration under
+  ``--x-initial unique``, and the per-lane select of ``pbd_ldpc_rotate``
+  became one 1,024-bit shift per lane. The temporaries are now block
+  variables written before they are read, and the rotation selects whole
+  lanes with one mask. The decoder unit tests and every top-level test
+  write the same reports as before. The old and new rotation were compared
+  by simulation for every shift pair with address-coded data, with no
+  difference. A ``top_sim`` run of 300,000 cycles of ``top_mcb_basic``
+  took 29 to 31 processor seconds instead of 47 to 54, and a build with
+  ``--unroll-count 256`` instead was slower and was not kept.
+* The stimulus generators were made faster with their output unchanged
+  (below).
 
-The table below gives the builds made to choose the optimization levels,
-each once and with an empty compiler cache. "Cycle" is the code evaluated
-every cycle with the run-time library, and "once" is the code that runs
-once (section 8.1).
+Both runs were ``make -j 2 test`` under ``taskset -c 0,1`` on the same
+machine of 8 cores, with ``ccache`` and an empty build folder. The run of
+``0abfb11`` was made on a clean clone while cores 2 to 7 carried layout
+flows, helper builds and synthesis runs at a load average of 10 to 15. The
+run of the new code is the ``make test`` step of the complete run of
+section 8.3, at a load average of about 6.
 
-============================================== ============ ============ ============
-Build (processor s)                            Cycle -O1,   Cycle -O2,   Cycle -O1,
-                                               once -O1     once -O0     once -O0
-                                               (before)                  (kept)
-============================================== ============ ============ ============
-``ldpc_sim``                                   150          119          99
-``ldpc_sim`` without line coverage             not built    101          94
-``ldpc_sim``, ``--output-groups 4``            not built    130          not built
-``top_sim``                                    655          741          608
-``top_sim`` without line coverage              not built    664          not built
-============================================== ============ ============ ============
+============================ ================ ================
+Steps (processor s)          ``0abfb11``      ``d6adfd3``
+============================ ================ ================
+Builds (21)                  1,465            978
+Stimulus generators          535              121
+Runs                         5,113            2,909
+Total                        7,112            4,007
+============================ ================ ================
 
-The runs below were made one at a time, interleaved, on these binaries.
-``ldpc_sweep`` ran six times on each unit build, and part 3 of
-``top_target_loss_qpsk`` (400,000 cycles) ran twice on each top-level build.
-Every run of one test wrote the same log, apart from the times and a
-source path. The unit builds and the first column of the top-level builds
-come from ``0abfb11``, the other top-level builds from this branch, whose
-LLR buffers have more rows.
+The new code takes 56% of the processor time of ``0abfb11``, with two tests
+more (``top_mcb_drop`` and ``top_phase``). The two runs were not made under
+the same load, and the heavier load of the ``0abfb11`` run inflated its
+figure. The 19 unit builds whose code did not change took 575 processor
+seconds there against 412 in the new run (a factor of 1.40), and the unit
+test runs above one second whose RTL did not change took 27.8 against 22.7
+(1.22). Scaled down by these factors (builds by 1.40, generators and runs
+by 1.22), the ``0abfb11`` figure would be about 5,680 s, of which the new
+code takes about 71%. The aim holds unless the load inflated the old run by
+more than a factor of 1.42 overall. Per step, ``top_regress_1`` fell from
+355 to 156 s, ``top_target_loss_mcb`` from 673 to 422 s and the ``top_sim``
+build from 765 to 493 s.
 
-============================================== ============ ============ ============
-Run (processor s)                              Cycle -O1,   Cycle -O2,   Cycle -O1,
-                                               once -O1     once -O0     once -O0
-============================================== ============ ============ ============
-``ldpc_sweep``, mean (least)                   4.19 (3.48)  3.77 (2.89)  3.72 (3.41)
-``ldpc_sweep`` without line coverage           not built    3.53 (2.98)  3.99 (3.70)
-Campaign part, two runs                        38.1, 39.9   41.1, 34.5   not run
-Campaign part without line coverage            not built    35.0, 36.3   not built
-============================================== ============ ============ ============
+The generators compute the pulses of a burst in one call, map the data
+symbols in one call, pack payload and stream words with NumPy, look up each
+lifting size once and load each base graph from py3gpp once per set and
+graph. Every LDPC code word still comes from py3gpp's ``_encode_thangaraj``,
+and every CRC24A and CRC24B from py3gpp's ``nrCRCEncode``. The decoder model
+of the LDPC unit tests gathers its lanes by index and builds py3gpp's
+encoder matrices once per code. Every generator call of
+``dv/top/test.mk`` was run with the code of commit ``cabcba8`` and with the
+changed code for ``SEED`` 1 and 2, and all 873 files and 97 logs of the
+distinct calls were identical, as were the 73 files of the unit test
+generators at ``SEED`` 1.
 
--O2 on the cycle code gave no gain beyond the spread and made the
-top-level build larger, so the cycle code stays at -O1, as before. The
-code that runs once is compiled at -O0, which made the top-level build
-about 7% smaller. The unit builds did not change beyond the spread, since
-most of their time is the Verilator run-time library and the precompiled
-header, which ``ccache`` shares between them. Grouping the output files
-(``--output-groups``) did not shorten the unit build either.
-
-A second top-level binary without ``--coverage-line`` for the six target
-campaigns was built and not kept. It ran a campaign part 5 to 9% faster
-than the binaries with line coverage (means of two runs), so it pays for
-its own build of 664 s only over more than 7,000 processor seconds of
-runs. The campaigns of ``make test`` are limited to 19.1 million cycles in
-all, about 2,300 s at 8,500 cycles a second, and the first two regression
-seeds took 405 and 372 s in the ``0abfb11`` run, so even both together stay
-short of that. The comparison of ``make coverage`` that moving a run would need was
-therefore not made.
-
-``make times`` gave the totals below for the steps that both runs had
-finished, all builds and generators that were done in both and
-``gen_check``.
-
-======================================= ================ ================
-Steps finished in both runs             ``0abfb11``      Branch
-                                        (processor s)    (processor s)
-======================================= ================ ================
-``top_sim`` build                       655              608
-Other builds (7 unit builds)            102              107
-53 stimulus generators                  468              489
-``gen_check``                           5                5
-Total                                   1,231            1,209
-======================================= ================ ================
-
-The branch therefore takes about 98% of the processor time of ``0abfb11``
-on the steps measured, well above the aim of 80%. The rest of ``make test``
-is simulation, which the branch compiles as before, so its share is not
-expected to change. The 18 builds and 53 generators that the ``0abfb11``
-run had finished took 1,681 processor seconds, so simulation is roughly
-three quarters of the 8,174 s of section 8.3. A sampling profile (``perf record``) of the campaign part
-spent most of its time in the evaluation of instance 0, and about 12% in
-the random initial values of variables that the testbench and the RTL
-create during the run (``--x-initial unique``). The aim cannot be reached
-by the build settings alone.
-
-With the 8,174 processor seconds of section 8.3 less the 47 s saved on the
-top-level build, ``.ci/run`` on two cores would take about 4,060 s for
-``make test`` (half its processor time) and 851 s for the other steps,
-about 82 minutes. The complete run of section 8.3 took 102 minutes against
-the 82 minutes that the same estimate gives for it, so the estimate is
-short by the time that the two cores stand idle, and the run does not meet
-the 90-minute bound.
-
-The stimulus generators were then made faster with their output unchanged.
-The pulses of a burst are computed in one call, the data symbols are mapped
-in one call, payload words and stream words are packed with NumPy, and each
-lifting size is looked up once. Each base graph is loaded from py3gpp once
-per set and graph, and the parity check of a code word sums index gathers.
-Every LDPC code word still comes from py3gpp's ``_encode_thangaraj``, and
-every CRC24A and CRC24B from py3gpp's ``nrCRCEncode``, which is now called
-once per payload and per block and no longer beside a CRC of the
-generator's own. The decoder model of the LDPC unit tests gathers its lanes
-by index and builds py3gpp's encoder matrices once per code. Each sample
-still adds its pulse terms in symbol order, so every sum rounds as before.
-
-Every generator call of ``dv/top/test.mk`` (55 calls, 50 distinct, for each
-``SEED``) was run with the code of commit ``cabcba8`` and with the changed
-code, for ``SEED`` 1 and 2, and every file written was compared byte for
-byte. All 873 files and the 97 logs of the distinct calls were identical, as
-were the 73 files of the 38 unit test generator calls at ``SEED`` 1 and of
-the generators of the ``pbd_rrec`` and ``pbd_ldpc`` gate testbenches. The
-processor seconds below were taken with ``/usr/bin/time`` on each call, two
-calls at a time under ``taskset -c 0-3`` on the loaded machine described
-above, not by ``make times``. A call shared by two tests was run once and
-counted for each.
-
-The table below gives the processor seconds of the generator steps.
-
-========================================== ============ ============
-Generator steps of make test (processor s) Before       After
-========================================== ============ ============
-55 top-level generator calls, ``SEED`` 1   557          140
-55 top-level generator calls, ``SEED`` 2   566          143
-``gen_check``                              4.8          7.8
-38 unit test generator calls, ``SEED`` 1   112          74
-``estim_gen.py``, two unit test inputs     34.7         25.1
-``ldpc_cases.py``, eight unit test inputs  45.3         18.1
-========================================== ============ ============
-
-The unit test generators ran two at a time, the code before beside the code
-after. ``gen_track.py``, which was not changed, took 12.6 s in the first run
-and 15.9 s in the second, so the unit figures carry a spread of about 25%.
-``gen_check`` takes longer because it now compares the parity check with
-py3gpp's at every lifting size. The saving is about 415 s, about 6% of the
-7,415 s that ``make times`` gave in section 8.3, which does not time the
-unit test generators. The generators were under 9% of ``make test``, so they
-alone cannot bring it to 80% of the processor time. In a cProfile run of
-``target_loss_mcb`` (21 s), py3gpp's ``_encode_thangaraj`` took about 42% of
-the time and ``nrCRCEncode``, which works one bit at a time, about 24%.
+Earlier attempts on the build settings are kept for reference. -O2 on the
+code evaluated every cycle gave no gain beyond the spread of a loaded
+machine, so it stays at -O1, and the code that runs once is compiled at
+-O0, which made the top-level build about 7% smaller. A second top-level
+binary without ``--coverage-line`` ran a campaign part 5 to 9% faster, which
+does not pay for its own build within ``make test``, so it was not kept.
 
 8.5 Earlier step times
 ----------------------

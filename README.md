@@ -9,8 +9,9 @@ and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. `make gate-top`
-passed on the netlist of commit `c8a1b74`, and of the current RTL only
-pbd_demap passes its layout and gate-level test (see Layout below). The
+passed on the netlist of commit `c8a1b74`, and of the current RTL pbd_ctrl,
+pbd_out and pbd_demap pass their layout and gate-level test (see Layout
+below). The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
 
@@ -113,21 +114,20 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%); every Block split bin hit; 1 of 768 MODCOD transition bins not hit, listed as a known failure | `make coverage`  |
+| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
 | Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
 | Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
-These and the target figures above were measured by `.ci/run` on a clean
-clone of commit `4f76f8d` with four cores (Pawcatuck-BDM Verification Plan,
-section 8.3). Its coverage step failed on the one transition bin, which was
-then listed, and `make elab`, `make formal` and `make mutants` were run by
-hand on the same clone. The proofs of mutants 41, 42 and 43 and their
-controls 30 and c3 were run through the script of `make mutants-equiv` on
-the RTL of commit `4f76f8d` (all proved, both controls refuted), and the
-proofs of mutants 15, 19, 21 and 22 by `make mutants-equiv` on the RTL of
-commit `db56a1a`. The modules those four setups read have not changed
-since, and the only change of the package, the LLR buffer size, is not
-used by them.
+These and the reduced target figures above were measured by `.ci/run` on a
+clean clone of commit `d6adfd3` with an empty `HOME` under `taskset -c 0,1`
+(two cores), which passed in 46 minutes (Pawcatuck-BDM Verification Plan,
+section 8.3). `top_phase` failed there as listed in the Known Issues. The
+proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
+through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
+(all proved, both controls refuted), and the proofs of mutants 15, 19, 21
+and 22 by `make mutants-equiv` on the RTL of commit `db56a1a`. The modules
+those setups read have not changed since, apart from the LLR buffer size of
+the package, which the four older setups do not use.
 
 ## Synthesis
 
@@ -200,27 +200,31 @@ each on a shared machine, and pbd_demap and pbd_ingest with two.
 
 | Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Unrouted | Router DRC | Flow time   | Check  |
 |------------|-----------|--------|-----------------------|-------------------------|----------|------------|-------------|--------|
-| pbd_ctrl   | `c8a1b74` | 17,549 | +1.71 ns / +5.15 ns   | +0.46 ns / +0.14 ns     | 0        | 0          | 158 minutes | passed |
-| pbd_out    | `c8a1b74` | 20,987 | +1.12 ns / +3.64 ns   | +0.46 ns / +0.13 ns     | 0        | 0          | 165 minutes | passed |
+| pbd_ctrl   | `6b6bcd9` | 17,853 | +2.009 ns / +5.276 ns | +0.384 ns / +0.129 ns   | 0        | 0          | 113 minutes | passed |
+| pbd_out    | `6b6bcd9` | 31,415 | +0.334 ns / +3.270 ns | +0.431 ns / +0.085 ns   | 0        | 0          | 148 minutes | passed |
 | pbd_demap  | `896bd7e` | 29,713 | +0.817 ns / +3.318 ns | +0.453 ns / +0.167 ns   | 0        | 0          | 133 minutes | passed |
 | pbd_ingest | `896bd7e` | 18,707 | +0.505 ns / +4.622 ns | -0.083 ns / -0.011 ns   | 0        | 0          | 108 minutes | failed |
 
-Only the layout of pbd_demap counts for the current RTL. The RTL of
-pbd_ctrl and pbd_out changed after commit `c8a1b74`, so both must be laid
-out again. pbd_ingest now routes with its SRAM banks facing each other, but
+The layouts of pbd_ctrl, pbd_out and pbd_demap count for the current RTL,
+because their RTL, the package and the common blocks have not changed since
+the commits given. pbd_ingest now routes with its SRAM banks facing each other, but
 13 address and data inputs of its macros miss hold at the slow corner and 4
 at the fast corner (Pawcatuck-BDM Design Description, section 7.8). pbd_mf
 and pbd_track had not finished when these figures were taken, and the other
 units have no layout with this setup. `make pnr` as a whole therefore does
-not pass. pbd_ldpc and pbd_plan are above the 40,000 cells up to which the
-flow lays a unit out at full size, and their reduced builds do not exist
-yet.
+not pass. After the buffer removal of the flow's floorplan step, pbd_mf,
+pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim are above the
+40,000 cells up to which the flow lays a unit out at full size within a
+session, and pbd_ldpc has no reduced build yet. pbd_track, pbd_rrec and
+pbd_estim are set up to be laid out in parts (`syn/blocks.mk`), which has
+been run up to a floorplan only. No unit is reduced or in parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
-for a unit without a routed netlist or a testbench. It passed on the routed
-netlists of pbd_ctrl and pbd_out of commit `c8a1b74`, and its per-unit step
-(`dv/gate/gate.sh`) on those of pbd_demap and pbd_ingest of commit `896bd7e`. The testbenches of pbd_demap, pbd_ingest,
+for a unit without a routed netlist or a testbench. Its per-unit step
+(`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl and pbd_out of
+commit `6b6bcd9` and on those of pbd_demap and pbd_ingest of commit
+`896bd7e`. The testbenches of pbd_demap, pbd_ingest,
 pbd_mf, pbd_track and pbd_estim pass on synthesized netlists of commit
 `896bd7e`, that of pbd_detect on the netlist of `make synth TOP=pbd_detect`
 of commit `2d07304`, and those of pbd_rrec, pbd_llr_store and pbd_ldpc on
