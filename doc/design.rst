@@ -1758,7 +1758,7 @@ They were limited to four cores and ran beside two layout flows, at a load
 average of about 15 on eight cores. The setup slack is that of the timing
 step of ``make synth`` at the slow corner, before placement.
 
-============== ======== =========== ======= ========== ====== ====
+============== ======== =========== ======= ========== ====== ===========
 Unit           Yosys    make synth  Cells   Flip-flops Macros Setup slack
 ============== ======== =========== ======= ========== ====== ===========
 pbd_rrec       239 s    349 s       54,985  10,600     0      +2.231 ns

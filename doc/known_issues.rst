@@ -71,11 +71,11 @@ figures carry more statistical noise. The full campaigns are run by
   from the bursts that detection keeps rather than from the estimators.
   Bursts that must report Es/N0 down to 0 dB use the longer preambles.
 * The implementation loss on a multi-block code (4,096-symbol 16APSK bursts
-  with five code blocks each, same 0.4 dB rule) is measured only in its
-  reduced form of 12 bursts per point, where the loss is 0.37 dB at seed 1
-  (``make run-target_loss_mcb``), close to the limit. The full form with 300
-  bursts per point (``make run-target_loss_mcb_full``) needs about 3.3 hours
-  of simulation and has not been run.
+  with five code blocks each, same 0.4 dB rule) is 0.37 dB in its reduced
+  form of 12 bursts per point (``make run-target_loss_mcb``), close to the
+  limit, and -0.05 dB in its full form of 300 bursts per point
+  (``make run-target_loss_mcb_full``, RTL of commit ``da5bec2``). The
+  reduced figure, which ``make test`` checks, lies 0.03 dB under the limit.
 
 3 Sign-off targets
 ==================

@@ -825,12 +825,17 @@ Make target                        Result                                       
 ================================== ================================================ =============
 ``make run-target_loss_mcb``       loss 0.37 dB (RTL at 11.95 dB, floating-point    met at seed 1
                                    receiver at 11.58 dB)
-``make run-target_loss_mcb_full``  not run                                          unmeasured
+``make run-target_loss_mcb_full``  loss -0.05 dB (RTL at 11.78 dB, floating-point   met at seed 1
+                                   receiver at 11.83 dB)
 ================================== ================================================ =============
 
-The full form needs about 3.3 hours of simulation and 50 minutes of stimulus
-generation, and it has not been run, so the multi-block loss has no figure at
-300 bursts per point.
+The full form ran at seed 1 on the RTL of commit ``da5bec2``, its seven
+simulations two at a time on two cores, each of 1,216 to 1,352 processor
+seconds after the faster decoder simulation of section 8.4. Stimulus
+generation took about 45 minutes with the generator of that commit, and the
+floating-point receiver step of the make target about 16 minutes. At every
+point from 11.6 to 12.2 dB the RTL block error rate was at or below that of
+the floating-point receiver.
 
 The throughput campaign has one form, which is the full one and also runs in
 ``make test``. ``make float-<test>`` runs the floating-point receiver alone
