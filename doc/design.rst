@@ -1743,10 +1743,41 @@ predates the multi-block slot context and the fast-corner input bound of
 section 7.2. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
 the routed netlist of commit ``896bd7e`` in 165 cycles.
 
-On commit ``896bd7e`` pbd_demap passed (above) and pbd_ingest routed but failed hold (section 7.8). pbd_mf and
-pbd_track followed them in the same ``make pnr`` run and had not finished
-when these figures were taken. pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
-pbd_llr_store and pbd_ldpc have no layout with this setup.
+pbd_plan passes the same checks on the RTL of commit ``be52ee0``, laid out
+whole with three threads beside a second flow (``make -j2 pnr NUM_CORES=3
+PNR_UNITS="pbd_plan pbd_rrec"`` under ``taskset -c 4-7``). In the same run
+pbd_rrec_cursor, the sub-module that pbd_rrec reads four times as a macro,
+passed the checks as a part. The unit pbd_rrec itself was still in the flow
+when these figures were taken. The RTL of both, the package and the common
+blocks have not changed since that commit.
+
+============================ =============== ================
+Figure                       pbd_plan        pbd_rrec_cursor
+============================ =============== ================
+Cells                        44,044          12,482
+Standard-cell area           770,799 um2     184,806 um2
+Die                          2,537,474 um2   413,205 um2
+Setup slack, slow corner     +1.288 ns       +0.758 ns
+Hold slack, slow corner      +0.420 ns       +0.355 ns
+Setup slack, fast corner     +3.128 ns       +2.801 ns
+Hold slack, fast corner      +0.076 ns       +0.195 ns
+Unrouted nets                0               0
+Router DRC violations        0               0
+Flow wall time               69 minutes      19 minutes
+============================ =============== ================
+
+pbd_plan has 44,044 cells after routing against 34,253 after the floorplan
+step, the difference being clock-tree, repair and hold buffers and tap
+cells. Its detailed router took 50 minutes and global routing 8. The first
+round went from 22,303 violations through 7,750, 6,819 and 156 to 0, and
+the rounds after the two antenna repairs from 119 through 11 and 7 to 0 and
+from 12 to 0. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
+the routed netlist of pbd_plan in 68 cycles.
+
+On commit ``896bd7e`` pbd_demap passed (above) and pbd_ingest routed but
+failed hold (section 7.8). pbd_mf and pbd_track followed them in the same
+``make pnr`` run and did not finish. pbd_detect, pbd_estim, pbd_rrec,
+pbd_llr_store and pbd_ldpc have no finished layout with this setup.
 
 The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore
 run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit
@@ -1768,7 +1799,7 @@ pbd_ldpc       1,215 s  1,663 s     201,162 26,308     128    +1.974 ns
 
 The gate test of pbd_rrec took 228 cycles, that of pbd_llr_store 91 and that
 of pbd_ldpc 665, of which 205 are its RAM clears.
-=======
+
 The cells that the flow would lay out were counted after its floorplan
 step, which removes the synthesis buffers, by running the flow's synthesis
 and floorplan alone on each unit (``make -f $FLOW_HOME/Makefile

@@ -93,12 +93,13 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` passes on the current RTL for pbd_demap only (commit
-  ``896bd7e``). pbd_ctrl and pbd_out passed on commit ``c8a1b74`` and must
-  be laid out again, because their RTL changed since. pbd_ingest failed its
-  hold check (below). pbd_mf and pbd_track were in the flow when these
-  results were taken, and pbd_detect, pbd_estim, pbd_plan, pbd_rrec,
-  pbd_llr_store and pbd_ldpc have not been laid out with this setup.
+* ``make pnr`` passes on the current RTL for pbd_ctrl and pbd_out (commit
+  ``6b6bcd9``), pbd_demap (commit ``896bd7e``) and pbd_plan (commit
+  ``be52ee0``). pbd_ingest failed its hold check (below). pbd_mf and
+  pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed but
+  pbd_rrec itself had not finished when these results were taken, and
+  pbd_detect, pbd_estim, pbd_llr_store and pbd_ldpc have not been laid out
+  with this setup.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout

@@ -10,7 +10,7 @@ and a payload for every decoded burst into rings in memory.
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. `make gate-top`
 passed on the netlist of commit `c8a1b74`, and of the current RTL pbd_ctrl,
-pbd_out and pbd_demap pass their layout and gate-level test (see Layout
+pbd_out, pbd_demap and pbd_plan pass their layout and gate-level test (see Layout
 below). The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
@@ -199,29 +199,32 @@ reasons.
 The table below gives the figures after detailed routing, from the final
 stage of `make pnr` with extracted parasitics, of every unit whose flow
 reached its end with the current setup. Cells exclude fill and antenna
-diodes. pbd_ctrl and pbd_out were laid out side by side with three threads
-each on a shared machine, and pbd_demap and pbd_ingest with two.
+diodes. pbd_ctrl, pbd_out, pbd_demap and pbd_ingest were laid out two at a
+time with two threads each on a shared machine, and pbd_plan with three.
 
 | Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Unrouted | Router DRC | Flow time   | Check  |
 |------------|-----------|--------|-----------------------|-------------------------|----------|------------|-------------|--------|
 | pbd_ctrl   | `6b6bcd9` | 17,853 | +2.009 ns / +5.276 ns | +0.384 ns / +0.129 ns   | 0        | 0          | 113 minutes | passed |
 | pbd_out    | `6b6bcd9` | 31,415 | +0.334 ns / +3.270 ns | +0.431 ns / +0.085 ns   | 0        | 0          | 148 minutes | passed |
 | pbd_demap  | `896bd7e` | 29,713 | +0.817 ns / +3.318 ns | +0.453 ns / +0.167 ns   | 0        | 0          | 133 minutes | passed |
+| pbd_plan   | `be52ee0` | 44,044 | +1.288 ns / +3.128 ns | +0.420 ns / +0.076 ns   | 0        | 0          | 69 minutes  | passed |
 | pbd_ingest | `896bd7e` | 18,707 | +0.505 ns / +4.622 ns | -0.083 ns / -0.011 ns   | 0        | 0          | 108 minutes | failed |
 
-The layouts of pbd_ctrl, pbd_out and pbd_demap count for the current RTL,
+The layouts of pbd_ctrl, pbd_out, pbd_demap and pbd_plan count for the current RTL,
 because their RTL, the package and the common blocks have not changed since
 the commits given. pbd_ingest now routes with its SRAM banks facing each other, but
 13 address and data inputs of its macros miss hold at the slow corner and 4
 at the fast corner (Pawcatuck-BDM Design Description, section 7.8). pbd_mf
-and pbd_track had not finished when these figures were taken, and the other
-units have no layout with this setup. `make pnr` as a whole therefore does
+and pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed
+but pbd_rrec itself had not finished when these figures were taken, and the
+other units have no layout with this setup. `make pnr` as a whole therefore does
 not pass. After the buffer removal of the flow's floorplan step, pbd_mf,
 pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim are above the
 40,000 cells up to which the flow lays a unit out at full size within a
 session, and pbd_ldpc has no reduced build yet. pbd_track, pbd_rrec and
-pbd_estim are set up to be laid out in parts (`syn/blocks.mk`), which has
-been run up to a floorplan only. No unit is reduced or in parts yet.
+pbd_estim are set up to be laid out in parts (`syn/blocks.mk`), of which
+only the part pbd_rrec_cursor has reached its end. No unit is reduced or in
+parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
