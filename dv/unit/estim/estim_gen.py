@@ -5,8 +5,9 @@
 """Writes samples.hex, slots.txt and symbols.txt for the pbd_estim testbench.
 Each slot line holds the descriptor, the detection result of the float model,
 the true offsets and the float-model estimates in the report units, the
-model's error at the end of the burst, and the drift bound of the
-specification."""
+model's error at the end of the burst, the drift bound of the specification,
+the coefficient set of the slot and the true timing and drift unrounded.
+With --campaign the accuracy bursts of every roll-off follow the cases."""
 
 import argparse
 import os
@@ -52,6 +53,16 @@ GROUPS = [
     (16.0, 0, 120, 6, None, 0, None),
     (15.0, 2, 300, 4, None, 0, None),
 ]
+
+# Accuracy campaign, run at every roll-off: Es/N0 dB, preamble code, symbols,
+# slots and symbol-rate offset in ppm (a list alternates, None draws within
+# 50 ppm). Carrier offset and start are drawn for every slot.
+CAMPAIGN = [
+    (20.0, 3, 4096, 48, [50, -50]),
+    (30.0, 1, 500, 96, 0),
+    (12.0, 3, 1000, 64, None),
+]
+ROLLOFFS = (0.05, 0.1, 0.2, 0.35)
 
 
 # ----------------------------------------------------------------------------
@@ -182,10 +193,12 @@ def drift_bound(esn0, pre_len, nsym):
 
 
 def set_rolloff(rolloff):
-    """Shapes the bursts and filters them with the set of this roll-off."""
+    """Shapes the bursts and filters them with the set of this roll-off. The
+    ratio tables are kept per sequence only, so they are cleared."""
     fm.ROLL_OFF = rolloff
     fm.rrc.__defaults__ = (rolloff,)
     fm.PULSE_NORM = np.sqrt(np.sum(fm.rrc((np.arange(fm.MF_TAPS) - fm.MF_TAPS // 2) / 2.0) ** 2))
+    fm._RATIO_TABLES.clear()
 
 
 def pick(value, index):
@@ -197,21 +210,31 @@ def main():
     ap.add_argument("--out", required=True)
     ap.add_argument("--seed", type=int, default=5)
     ap.add_argument("--rolloff", type=float, default=fm.ROLL_OFF)
+    ap.add_argument("--campaign", action="store_true")
     args = ap.parse_args()
-    set_rolloff(args.rolloff)
     rng = np.random.default_rng(args.seed)
 
     cases = []
     for group, (esn0, pre, nsym, count, offset, ppm, tau) in enumerate(GROUPS):
         for n in range(count):
             cases.append(dict(group=group, esn0=esn0, pre=pre, nsym=nsym, flags=0,
-                              offset=pick(offset, n), drift=ppm * 1e-6, start=pick(tau, n)))
-    extra = dict(group=len(GROUPS), esn0=20.0, pre=1, drift=0.0)
+                              offset=pick(offset, n), drift=ppm * 1e-6, start=pick(tau, n),
+                              rolloff=args.rolloff))
+    extra = dict(group=len(GROUPS), esn0=20.0, pre=1, drift=0.0, rolloff=args.rolloff)
     cases.append(dict(extra, nsym=200, flags=F_DROP))
     cases.append(dict(extra, nsym=300, flags=F_FLUSH))
     cases.append(dict(extra, nsym=300, flags=F_GAP))
     cases.append(dict(extra, nsym=200, flags=F_SKIP))
     cases.append(dict(extra, pre=0, nsym=200, flags=0))
+
+    # Campaign groups follow the flagged slots, one group per roll-off and row
+    if args.campaign:
+        for index, rolloff in enumerate(ROLLOFFS):
+            for row, (esn0, pre, nsym, count, ppm) in enumerate(CAMPAIGN):
+                for n in range(count):
+                    drift = rng.uniform(-50, 50) if ppm is None else pick(ppm, n)
+                    cases.append(dict(group=len(GROUPS) + 1 + len(CAMPAIGN) * index + row, esn0=esn0,
+                                      pre=pre, nsym=nsym, flags=0, drift=drift * 1e-6, rolloff=rolloff))
 
     pos = 600
     starts = []
@@ -219,50 +242,72 @@ def main():
         starts.append(pos)
         pos += 2 * c["nsym"] + 2 * SPACING_MARGIN
     total = pos + 600
-    clean = np.zeros(total, complex)
-    sigma = np.zeros(total)
-    syms = []
-    for n, c in enumerate(cases):
-        pre_len = 32 * (c["pre"] + 1)
-        c["tau"] = rng.uniform(-8, 8)
-        c["freq"] = rng.uniform(-0.02, 0.02)
-        if c.get("offset") is not None:
-            c["freq"] = c["offset"]
-        if c.get("start") is not None:
-            c["tau"] = c["start"]
-        c["phase"] = rng.uniform(-np.pi, np.pi)
-        syms.append(add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
-                              c["freq"], c["phase"], c["drift"]))
-        lo = starts[n] - SPACING_MARGIN
-        hi = starts[n] + 2 * c["nsym"] + SPACING_MARGIN
-        sigma[lo:hi] = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (c["esn0"] / 10) / 2)
-    raw = clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
-    raw = np.clip(np.round(raw.real), -2048, 2047) + 1j * np.clip(np.round(raw.imag), -2048, 2047)
-    fs = fm.matched_filter(raw)
+
+    # Bursts shaped and noise added per roll-off, each region filtered with
+    # the set of its own roll-off. The margins outlast the filter.
+    fs = None
+    syms = [None] * len(cases)
+    for rolloff in sorted(set(c["rolloff"] for c in cases)):
+        set_rolloff(rolloff)
+        clean = np.zeros(total, complex)
+        sigma = np.zeros(total)
+        inside = np.zeros(total, dtype=bool)
+        for n, c in enumerate(cases):
+            if c["rolloff"] != rolloff:
+                continue
+            pre_len = 32 * (c["pre"] + 1)
+            c["tau"] = rng.uniform(-8, 8)
+            c["freq"] = rng.uniform(-0.02, 0.02)
+            if c.get("offset") is not None:
+                c["freq"] = c["offset"]
+            if c.get("start") is not None:
+                c["tau"] = c["start"]
+            c["phase"] = rng.uniform(-np.pi, np.pi)
+            syms[n] = add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
+                                c["freq"], c["phase"], c["drift"])
+            lo = starts[n] - SPACING_MARGIN
+            hi = starts[n] + 2 * c["nsym"] + SPACING_MARGIN
+            sigma[lo:hi] = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (c["esn0"] / 10) / 2)
+            inside[lo:hi] = True
+        raw = clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+        raw = np.clip(np.round(raw.real), -2048, 2047) + 1j * np.clip(np.round(raw.imag), -2048, 2047)
+        filtered = fm.matched_filter(raw)
+        if fs is None:
+            fs = filtered
+        else:
+            fs[inside] = filtered[inside]
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "samples.hex"), "w") as f:
-        for v in fs:
-            f.write(f"{((int(v.imag) & 0x3FFF) << 14) | (int(v.real) & 0x3FFF):07x}\n")
+        f.write("".join(f"{((int(v.imag) & 0x3FFF) << 14) | (int(v.real) & 0x3FFF):07x}\n" for v in fs))
 
     with open(os.path.join(args.out, "slots.txt"), "w") as f, \
             open(os.path.join(args.out, "symbols.txt"), "w") as g:
-        for n, c in enumerate(cases):
-            pre_len = 32 * (c["pre"] + 1)
-            det = fm.detect(fs, starts[n], pre_len, THR[c["pre"]], 0.5, False)
-            det_freq_q = int(np.clip(round(det["freq"] * 65536), -32768, 32767))
-            est = estimate(fs, starts[n], pre_len, det["timing"], det_freq_q / 65536, c["nsym"])
-            error = end_error(fs, starts[n], est, syms[n])
-            true_phase = c["phase"] + 2 * np.pi * c["freq"] * c["tau"]
-            f.write(f"{starts[n]} {c['pre']} {c['nsym']} {c['flags']} {c['group']} "
-                    f"{int(round(c['esn0']))} "
-                    f"{det['timing']} {det_freq_q} {det['decision']} "
-                    f"{round(c['tau'] * 256)} {round(c['freq'] * (1 + c['drift']) * 65536)} "
-                    f"{round(fm._wrap(true_phase) / np.pi * 32768)} "
-                    f"{round(est['timing'] * 256)} {round(est['freq'] * 65536)} "
-                    f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
-                    f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
-                    f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])}\n")
+        lines = []
+        for rolloff in sorted(set(c["rolloff"] for c in cases)):
+            set_rolloff(rolloff)
+            for n, c in enumerate(cases):
+                if c["rolloff"] != rolloff:
+                    continue
+                pre_len = 32 * (c["pre"] + 1)
+                det = fm.detect(fs, starts[n], pre_len, THR[c["pre"]], 0.5, False)
+                det_freq_q = int(np.clip(round(det["freq"] * 65536), -32768, 32767))
+                est = estimate(fs, starts[n], pre_len, det["timing"], det_freq_q / 65536, c["nsym"])
+                error = end_error(fs, starts[n], est, syms[n])
+                true_phase = c["phase"] + 2 * np.pi * c["freq"] * c["tau"]
+                true_drift = float(np.clip(c["drift"] * DRIFT_SCALE, -DRIFT_MAX, DRIFT_MAX))
+                lines.append((n, f"{starts[n]} {c['pre']} {c['nsym']} {c['flags']} {c['group']} "
+                                 f"{int(round(c['esn0']))} "
+                                 f"{det['timing']} {det_freq_q} {det['decision']} "
+                                 f"{round(c['tau'] * 256)} {round(c['freq'] * (1 + c['drift']) * 65536)} "
+                                 f"{round(fm._wrap(true_phase) / np.pi * 32768)} "
+                                 f"{round(est['timing'] * 256)} {round(est['freq'] * 65536)} "
+                                 f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
+                                 f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
+                                 f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])} "
+                                 f"{ROLLOFFS.index(c['rolloff'])} {c['tau'] * 256:.4f} {true_drift:.4f}\n"))
+        for n, line in sorted(lines):
+            f.write(line)
             s = syms[n]
             codes = (s.real < 0).astype(int) + 2 * (s.imag < 0).astype(int)
             g.write("".join(str(x) for x in codes) + "\n")

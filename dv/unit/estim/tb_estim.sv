@@ -5,9 +5,10 @@
 module tb_estim;
   import pbd_pkg::*;
 
-  localparam int unsigned MAX_SLOTS = 128;
+  localparam int unsigned MAX_SLOTS = 1024;
   localparam int unsigned GROUPS    = 20;
-  localparam int unsigned WATCHDOG  = 2_000_000;
+  localparam int unsigned WATCHDOG  = 20_000_000;
+  localparam int unsigned DEPTH     = 4_194_304;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
   localparam int F_GAP   = 2;
@@ -17,10 +18,6 @@ module tb_estim;
 
   localparam int END_SYMBOLS  = 64;
   localparam int ESTIM_BUDGET = 1500;
-
-  // The generator shapes its bursts with roll-off 0.2 (coefficient set 2)
-  // unless +MF_SET names another set
-  logic [1:0] mf_set;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -80,7 +77,9 @@ module tb_estim;
     .stat_o         (stat)
   );
 
-  tb_fs_server u_server (
+  tb_fs_server #(
+    .DEPTH(DEPTH)
+  ) u_server (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .req_valid_i (rd_req_valid),
@@ -163,9 +162,19 @@ module tb_estim;
   int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
   int     true_drift [MAX_SLOTS], mod_drift [MAX_SLOTS], mod_end [MAX_SLOTS];
   int     drift_bound [MAX_SLOTS];
+  int     coef_set [MAX_SLOTS];
+  real    exact_tim [MAX_SLOTS], exact_drift [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
+
+  int ctx_seen;
+
+  // Sequence numbers are 8 bits wide, so a slot is found as the one nearest
+  // the next context expected at the output
+  function automatic int slot_of(logic [7:0] seq);
+    return ctx_seen + int'(signed'(8'(seq - 8'(ctx_seen + 100))));
+  endfunction
 
   task automatic fail(string msg);
     $display("TEST FAILED: %s", msg);
@@ -195,13 +204,14 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
-                  mod_drift[slots], mod_end[slots], drift_bound[slots]);
-      if (n == 20) begin
+                  mod_drift[slots], mod_end[slots], drift_bound[slots], coef_set[slots],
+                  exact_tim[slots], exact_drift[slots]);
+      if (n == 23) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -237,10 +247,10 @@ module tb_estim;
       $fatal(1);
     end
     if (fs_valid && fs_ready && fs.last && fs.tag == rd_req.tag && !fs.tag.pass) begin
-      pre_last_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+      pre_last_cycle[slot_of(u_dut.ctx_q.seq)] <= cycle;
       first_last_cycle <= cycle;
       if (fs.tag.req != 2'd2) begin
-        pre_end_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+        pre_end_cycle[slot_of(u_dut.ctx_q.seq)] <= cycle;
       end
     end
     // Preamble estimate, from the last preamble sample to the unique-word read
@@ -262,11 +272,6 @@ module tb_estim;
     ctx_in_valid = 1'b0;
     ctx_in       = '0;
     bank         = '0;
-    if (!$value$plusargs("MF_SET=%d", mf_set)) begin
-      mf_set = 2'd2;
-    end
-    bank[0].mf_sel = mf_set;
-    bank[1].mf_sel = mf_set;
     u_server.base = BASE;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -290,6 +295,7 @@ module tb_estim;
         ctx.reason = RSN_NOT_DETECTED;
       end
       @(negedge clk);
+      bank[ctx.epoch].mf_sel = 2'(coef_set[s]);
       ctx_in       = ctx;
       ctx_in_valid = 1'b1;
       do @(posedge clk); while (!ctx_in_ready);
@@ -319,7 +325,6 @@ module tb_estim;
   // Checks
   // ==========================================================================
 
-  int     ctx_seen;
   int     sym_slot;
   int     sym_count;
   int     sym_errors;
@@ -351,6 +356,10 @@ module tb_estim;
   real    bias_var [4][QUANTITIES];
   int     bias_n [4];
 
+  function automatic real rolloff(int set);
+    return (set == 3) ? 0.35 : (set == 2) ? 0.2 : (set == 1) ? 0.1 : 0.05;
+  endfunction
+
   // Count, mean index and spread of the known symbols: the preamble, and
   // the postamble when it is used
   task automatic known_spread(int preamble, int symbols, bit postamble, output real count,
@@ -375,6 +384,108 @@ module tb_estim;
     end
   endtask
 
+  // ==========================================================================
+  // Accuracy campaign
+  // ==========================================================================
+
+  // Groups past GROUPS + 1 hold the campaign bursts, three rows per roll-off.
+  // Each error is taken against the unrounded value sent and divided by the
+  // standard deviation behind the bound of its burst, with the variance of
+  // the report rounding (one step squared over 12) added. A group fails when
+  // the RMS of these ratios exceeds RATIO_MARGIN, or when a burst exceeds its
+  // bound of five Cramer-Rao deviations plus one step.
+  localparam int  CAMPAIGN_ROWS   = 3;
+  localparam int  CAMPAIGN_GROUPS = 4 * CAMPAIGN_ROWS;
+  localparam real RATIO_MARGIN    = 1.25;
+
+  int  camp_n      [CAMPAIGN_GROUPS];
+  real camp_tim    [CAMPAIGN_GROUPS];
+  real camp_drift  [CAMPAIGN_GROUPS];
+  real camp_mtim   [CAMPAIGN_GROUPS];
+  real camp_mdrift [CAMPAIGN_GROUPS];
+  real camp_sigt   [CAMPAIGN_GROUPS];
+  real camp_sigd   [CAMPAIGN_GROUPS];
+  int  camp_tmiss  [CAMPAIGN_GROUPS];
+  int  camp_dmiss  [CAMPAIGN_GROUPS];
+  int  camp_slot   [CAMPAIGN_GROUPS];
+
+  task automatic campaign_add(int s);
+    int  g;
+    real rho;
+    real xi;
+    real count;
+    real mean;
+    real spread;
+    real sigma_t;
+    real sigma_d;
+    real eff_t;
+    real eff_d;
+    real e_t;
+    real e_d;
+    g      = group[s] - GROUPS - 1;
+    rho    = $pow(10.0, esn0[s] / 10.0);
+    xi     = 1.0 / 12.0 + rolloff(coef_set[s]) * rolloff(coef_set[s]) * (0.25 - 2.0 / (PI * PI));
+    known_spread(32 * (pre[s] + 1), nsym[s], 1'b1, count, mean, spread);
+    sigma_t = 256.0 * $sqrt((1.0 / count + mean * mean / spread) / (8.0 * PI * PI * xi * rho));
+    sigma_d = 4194304.0 * $sqrt(1.0 / (8.0 * PI * PI * xi * rho * spread));
+    eff_t   = sigma_t * sigma_t + 1.0 / 12.0;
+    eff_d   = sigma_d * sigma_d + 1.0 / 12.0;
+
+    e_t = real'(int'(shortint'(ctx_out.est.timing))) - exact_tim[s];
+    e_d = real'(int'(shortint'(ctx_out.est.drift))) - exact_drift[s];
+    camp_n[g]++;
+    camp_slot[g] = s;
+    camp_tim[g] += e_t * e_t / eff_t;
+    camp_drift[g] += e_d * e_d / eff_d;
+    camp_sigt[g] += sigma_t * sigma_t;
+    camp_sigd[g] += sigma_d * sigma_d;
+    if (e_t > 5.0 * sigma_t + 1.0 || -e_t > 5.0 * sigma_t + 1.0) begin
+      camp_tmiss[g]++;
+    end
+    if (e_d > 5.0 * sigma_d + 1.0 || -e_d > 5.0 * sigma_d + 1.0) begin
+      camp_dmiss[g]++;
+    end
+    if ($test$plusargs("VERBOSE")) begin
+      $display("slot %0d: set %0d timing %0d/%0d/%.2f drift %0d/%0d/%.2f, deviations %.2f and %.1f",
+               s, coef_set[s], int'(shortint'(ctx_out.est.timing)), mod_tim[s], exact_tim[s],
+               int'(shortint'(ctx_out.est.drift)), mod_drift[s], exact_drift[s], sigma_t, sigma_d);
+    end
+
+    e_t = real'(mod_tim[s]) - exact_tim[s];
+    e_d = real'(mod_drift[s]) - exact_drift[s];
+    camp_mtim[g] += e_t * e_t / eff_t;
+    camp_mdrift[g] += e_d * e_d / eff_d;
+  endtask
+
+  task automatic campaign_report();
+    for (int g = 0; g < CAMPAIGN_GROUPS; g++) begin
+      int  s;
+      real rt;
+      real rd;
+      if (camp_n[g] == 0) begin
+        fail($sformatf("no bursts in campaign group %0d", g));
+        continue;
+      end
+      s  = camp_slot[g];
+      rt = $sqrt(camp_tim[g] / camp_n[g]);
+      rd = $sqrt(camp_drift[g] / camp_n[g]);
+      $display("roll-off %4.2f %0d dB P=%0d N=%0d n=%0d: timing rms/sigma %5.2f (model %5.2f, sigma %5.2f/256) drift rms/sigma %5.2f (model %5.2f, sigma %6.1f) beyond bound %0d and %0d",
+               rolloff(coef_set[s]), esn0[s], 32 * (pre[s] + 1), nsym[s], camp_n[g], rt,
+               $sqrt(camp_mtim[g] / camp_n[g]), $sqrt(camp_sigt[g] / camp_n[g]), rd,
+               $sqrt(camp_mdrift[g] / camp_n[g]), $sqrt(camp_sigd[g] / camp_n[g]),
+               camp_tmiss[g], camp_dmiss[g]);
+      if (rt > RATIO_MARGIN || rd > RATIO_MARGIN) begin
+        fail($sformatf("roll-off %4.2f %0d dB P=%0d N=%0d: rms over %4.2f deviations", rolloff(coef_set[s]),
+                       esn0[s], 32 * (pre[s] + 1), nsym[s], RATIO_MARGIN));
+      end
+      if (camp_tmiss[g] + camp_dmiss[g] > 0) begin
+        fail($sformatf("roll-off %4.2f %0d dB P=%0d N=%0d: %0d timing and %0d drift reports beyond the bound",
+                       rolloff(coef_set[s]), esn0[s], 32 * (pre[s] + 1), nsym[s], camp_tmiss[g],
+                       camp_dmiss[g]));
+      end
+    end
+  endtask
+
   // Frequency, timing at symbol 0 and phase at symbol 0, each in steps of
   // its report field
   task automatic add_bias(int s, int e_t, int e_f, int e_p);
@@ -387,7 +498,7 @@ module tb_estim;
     real spread;
     p     = int'(pre[s]);
     rho   = $pow(10.0, esn0[s] / 10.0);
-    alpha = (mf_set == 2'd3) ? 0.35 : (mf_set == 2'd2) ? 0.2 : (mf_set == 2'd1) ? 0.1 : 0.05;
+    alpha = rolloff(coef_set[s]);
     xi    = 1.0 / 12.0 + alpha * alpha * (0.25 - 2.0 / (PI * PI));
     bias_n[p]++;
     bias_sum[p][0] += e_f;
@@ -428,6 +539,17 @@ module tb_estim;
       sq_drift[g] = 0; msq_drift[g] = 0;
       group_n[g] = 0;
     end
+    for (int g = 0; g < CAMPAIGN_GROUPS; g++) begin
+      camp_n[g]      = 0;
+      camp_tim[g]    = 0;
+      camp_drift[g]  = 0;
+      camp_mtim[g]   = 0;
+      camp_mdrift[g] = 0;
+      camp_sigt[g]   = 0;
+      camp_sigd[g]   = 0;
+      camp_tmiss[g]  = 0;
+      camp_dmiss[g]  = 0;
+    end
     for (int p = 0; p < 4; p++) begin
       bias_n[p] = 0;
       for (int q = 0; q < QUANTITIES; q++) begin
@@ -446,7 +568,7 @@ module tb_estim;
   always @(posedge clk) begin
     if (rst_n && ctx_out_valid && ctx_out_ready) begin
       int s;
-      s = int'(ctx_out.seq) - 100;
+      s = slot_of(ctx_out.seq);
       ctx_cycle[s] = cycle;
       if (s != ctx_seen) begin
         fail($sformatf("context order: got %0d expected %0d", s, ctx_seen));
@@ -462,6 +584,8 @@ module tb_estim;
         end
       end else if (ctx_out.reason != RSN_NONE) begin
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
+      end else if (group[s] > GROUPS) begin
+        campaign_add(s);
       end else if (group[s] < GROUPS) begin
         int g;
         int e_t, e_f, e_p, e_d;
@@ -550,8 +674,8 @@ module tb_estim;
 
   // The estimate is complete when its context first shows at the output
   always @(posedge clk) begin
-    if (rst_n && ctx_out_valid && est_cycle[int'(ctx_out.seq) - 100] == 0) begin
-      est_cycle[int'(ctx_out.seq) - 100] = cycle;
+    if (rst_n && ctx_out_valid && est_cycle[slot_of(ctx_out.seq)] == 0) begin
+      est_cycle[slot_of(ctx_out.seq)] = cycle;
     end
   end
 
@@ -656,7 +780,7 @@ module tb_estim;
             latency_max[pre[s]] = est_cycle[s] - pre_end_cycle[s];
           end
           latency_n[pre[s]]++;
-          if (nsym[s] == 1000) begin
+          if (nsym[s] == 1000 && group[s] < GROUPS) begin
             $display("slot %0d (P=%0d, 1000 symbols, %0d dB, %s): estimation %0d cycles after the last %s sample, stream %0d cycles",
                      s, 32 * (pre[s] + 1), esn0[s], refined[s] ? "unique word used" : "preamble only",
                      ctx_cycle[s] - pre_last_cycle[s], refined[s] ? "unique-word" : "preamble",
@@ -756,6 +880,10 @@ module tb_estim;
     end
     if (bias_n[0] + bias_n[1] + bias_n[2] + bias_n[3] == 0) begin
       fail("no bursts for the mean error check");
+    end
+
+    if ($test$plusargs("ACCURACY")) begin
+      campaign_report();
     end
 
     // Both round to the report LSB, so the mean difference stays near zero

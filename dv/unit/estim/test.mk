@@ -19,4 +19,14 @@ $(BUILD)/gen_estim_set3/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_
 
 run-estim_set3: $(BUILD)/gen_estim_set3/slots.txt
 
-$(eval $(call vl_run,estim_set3,estim_unit,+GEN=$(BUILD)/gen_estim_set3 +MF_SET=3 +VERBOSE))
+$(eval $(call vl_run,estim_set3,estim_unit,+GEN=$(BUILD)/gen_estim_set3 +VERBOSE))
+
+# The cases followed by the timing and drift accuracy campaign, 208 bursts at
+# each of the four roll-offs
+$(BUILD)/gen_estim_accuracy/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py
+	@mkdir -p $(BUILD)/gen_estim_accuracy
+	@$(PYTHON) $< --out $(BUILD)/gen_estim_accuracy --seed 7 --campaign
+
+run-estim_accuracy: $(BUILD)/gen_estim_accuracy/slots.txt
+
+$(eval $(call vl_run,estim_accuracy,estim_unit,+GEN=$(BUILD)/gen_estim_accuracy +ACCURACY))
