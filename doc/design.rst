@@ -677,6 +677,8 @@ The RMS drift errors below were measured by ``make run-estim_unit`` in
 2^-22 units (4.19 is 1 ppm). The floating-point model of the unit test gives
 the same figures within one unit. On short bursts the drift is dominated by
 the timing error of the unique word, of which 14 symbols enter the estimate.
+The groups hold 3 to 10 bursts, too few for an RMS, which the campaign
+below measures.
 The test also checks every burst at 0 dB or more against the drift bound of
 the Pawcatuck-BDM Interface Specification, section 4.5, and the largest error
 on the 4,096-symbol bursts at plus and minus 50 ppm was 30 against a bound
@@ -697,6 +699,64 @@ Bursts                                      Offset     RMS drift error
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
 last 64 symbols after a common rotation (0.09 to 0.12 at 20 dB, measured by
 ``make run-estim_unit``) is within 0.001 of the model's.
+
+``make run-estim_accuracy`` measures the timing and drift estimates against
+the bounds of the Pawcatuck-BDM Interface Specification, section 4.5, at all
+four roll-offs. Each error is taken against the unrounded value sent and
+divided by the Cramér-Rao standard deviation behind the bound of its burst,
+with one step squared over 12 added to the variance for the rounding of the
+report. The RMS of these ratios per group is listed below for the RTL and, in
+parentheses, for the floating-point model of the unit test on the same
+bursts, together with the number of reports beyond the bound.
+
+======== ============================= ====== =========== =========== ======
+Roll-off Bursts                        Number Timing      Drift       Beyond
+======== ============================= ====== =========== =========== ======
+0.05     4,096 symbols, P = 128, 20 dB 48     1.50 (1.46) 1.62 (1.61) 0, 0
+0.05     500 symbols, P = 64, 30 dB    96     3.53 (3.50) 3.28 (3.29) 9, 11
+0.05     1,000 symbols, P = 128, 12 dB 64     1.04 (1.04) 1.20 (1.20) 0, 0
+0.1      4,096 symbols, P = 128, 20 dB 48     1.35 (1.35) 1.56 (1.56) 0, 1
+0.1      500 symbols, P = 64, 30 dB    96     2.77 (2.72) 2.59 (2.59) 3, 6
+0.1      1,000 symbols, P = 128, 12 dB 64     1.30 (1.30) 1.32 (1.32) 0, 0
+0.2      4,096 symbols, P = 128, 20 dB 48     1.08 (1.11) 1.35 (1.35) 0, 0
+0.2      500 symbols, P = 64, 30 dB    96     2.04 (2.02) 2.08 (2.08) 0, 2
+0.2      1,000 symbols, P = 128, 12 dB 64     1.33 (1.31) 1.08 (1.08) 0, 0
+0.35     4,096 symbols, P = 128, 20 dB 48     1.05 (1.00) 1.43 (1.43) 0, 0
+0.35     500 symbols, P = 64, 30 dB    96     1.83 (1.83) 1.71 (1.71) 0, 0
+0.35     1,000 symbols, P = 128, 12 dB 64     0.96 (0.96) 1.11 (1.11) 0, 0
+======== ============================= ====== =========== =========== ======
+
+The RTL follows its model within 0.05 in every group, so the excess lies in
+the algorithm and not in the arithmetic. Its main cause is self-noise from
+the unknown symbols next to the known ones. The outer correlations are taken
+half a symbol off the symbol times, where the filtered pulse of a
+neighbouring data symbol is far from zero (about 0.6 of its peak at small
+roll-off), so the data after the preamble and ahead of the unique word enter
+the ratio as noise that does not fall with the Es/N0. The pulse tail decays
+more slowly as the roll-off falls, which is why the 30 dB groups are worst at
+0.05. Leaving out the first two unique-word symbols removes only the nearest
+part. Probe runs of the model outside ``make test`` (60 bursts of N = 500,
+P = 64, without noise) gave a timing RMS of 1.67/256 symbol at roll-off 0.05
+and 0.98/256 at 0.2, against the deviation of 0.42/256 at 30 dB. With an
+untruncated 161-tap matched filter in place of the 33 taps the figure at 0.05
+was 1.86/256, so the truncation of the filter does not cause it, and the
+cubic interpolator is not in the timing path. A symbol-rate offset does not
+matter either: 100 bursts of 4,096 symbols at 20 dB gave drift ratios of 1.58
+at 0 ppm and 1.59 at -50 ppm (roll-off 0.05), and 1.36 and 1.40 (roll-off
+0.2). At 12 dB, where the self-noise is small, the three-point ratio over 14
+unique-word symbols is within 1.33 of the deviation.
+
+An estimator that correlates on-time samples of the known symbols with the
+derivative of the known signal has no such self-noise, because the pulse of
+every other symbol is zero at the symbol times. In the same probes, with
+on-time samples taken by a 32-tap windowed-sinc interpolator at the ratio
+estimate and two refinement steps, it left 0.34/256 symbol without noise at
+roll-off 0.05 (the intersymbol interference of the 33-tap filter) and 0.02
+at 0.2, and ratios of 0.96 to 1.25 at 15 dB. With the quadratic weights of
+``pbd_estim_timing`` in place of that interpolator it was 5 to 8/256 symbol
+off, so the estimator needs samples about as accurate as those of the Farrow
+interpolator and a second pass over the known symbols. It is not built, and
+the Pawcatuck-BDM Known Issues, section 4, lists the limitation.
 
 3.7 pbd_track
 -------------

@@ -12,8 +12,8 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test is
-listed at present.
+``make test`` reports it as a known failure and not as a pass. Two tests
+are listed at present.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
   of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
@@ -34,6 +34,14 @@ listed at present.
   every measurement within its bounds, and so did all 32 bursts of an
   earlier draw of the scenario with 16 bursts of each length, which was cut
   to 12 long bursts for run time.
+* ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
+  drift error exceeds 1.25 times the Cramér-Rao deviation behind the bound
+  of section 4.5 of the Pawcatuck-BDM Interface Specification at every
+  roll-off, and at roll-offs 0.05, 0.1 and 0.2 some reports lie beyond the
+  bound itself (at 0.05, 9 timing and 11 drift reports of 96 bursts of 500
+  symbols at 30 dB). The RTL follows the model of the estimator within 0.05
+  of a deviation, and the cause is the self-noise of the timing estimator
+  described in section 4.
 
 2 Requirement targets
 =====================
@@ -195,20 +203,30 @@ The limitations below are known in the design as it stands.
   the sample grid by up to about 0.6 dB at 15 dB, the edge of the accuracy
   target. ``make run-target_esn0`` measures the bias at roll-off 0.35 only,
   so the target has not been measured at the other roll-offs.
-* At roll-off 0.05 the timing estimate can exceed its bound at high Es/N0.
-  A 16APSK burst of N = 500 with P = 64 and pilots at 30 dB, sent 0.02
-  symbol late, was reported 4/256 symbol off where 3.1 is allowed (a
-  probe run of the ``rolloff`` test on its own stimulus, not part of
-  ``make test``). The cause has not been looked into.
-* The drift estimate of pbd_estim rests on the timing of 14 of the 16
-  unique-word symbols, and it is less accurate than the bound of section 4.5
-  of the interface specification assumes. In ``make run-estim_unit`` the RMS
-  error on 5 bursts of 4,096 symbols at -50 ppm and 20 dB is 28.1 in 2^-22,
-  against the standard deviation of 10.6 behind the bound of 54, and the
-  largest error on the 10 bursts at plus and minus 50 ppm is 40. A burst can
-  therefore exceed the bound now and then. On bursts below about 1,000
-  symbols the drift estimate is 85 to 385 in 2^-22 off (RMS), against 210 for
-  50 ppm, and the interpolator follows a line through two noisy timings.
+* The timing and drift estimates of pbd_estim exceed the bounds of section
+  4.5 of the interface specification at high Es/N0, most at small roll-off.
+  The three-point ratio takes its outer correlations half a symbol off the
+  symbol times, where the data symbols after the preamble and ahead of the
+  unique word leak in as noise that does not fall with the Es/N0. At 30 dB
+  on bursts of 500 symbols with P = 64, the RMS timing error is 3.53 times
+  the deviation behind the bound at roll-off 0.05 and 1.83 times at 0.35,
+  and the drift error 3.28 and 1.71 times (``make run-estim_accuracy``). On
+  4,096-symbol bursts at 20 dB the drift error is 1.35 to 1.62 times the
+  deviation, with or without a symbol-rate offset. The 33-tap filter and the
+  cubic interpolator are not the cause, because the timing estimate does not
+  pass through the interpolator and an untruncated filter leaves the error as
+  it is (section 3.6 of the Pawcatuck-BDM Design Description). This explains
+  a 16APSK burst of N = 500 with P = 64 and pilots at 30 dB and roll-off
+  0.05, sent 0.02 symbol late, that was reported 4/256 symbol off where 3.1
+  is allowed (a probe run of the ``rolloff`` test on its own stimulus). An
+  estimator on on-time samples of the known symbols removes the self-noise
+  in a floating-point probe, but needs a second pass over those symbols with
+  an accurate interpolator and per-symbol products during the read, and it
+  is not built. On bursts below about 1,000 symbols the drift estimate is 85
+  to 385 in 2^-22 off (RMS), against 210 for 50 ppm. That is close to the
+  deviation behind the bound there (309 at N = 300, P = 64 and 15 dB), so
+  such bursts do not resolve 50 ppm, and the interpolator follows a line
+  through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
   read (at most 937 cycles with P = 128 and 1,068 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before

@@ -118,6 +118,11 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  count, end flags and decisions, drop, flush,
                                  gap and skipped slots, and the busy flag on
                                  every cycle a slot is held
+estim_accuracy    pbd_estim      the cases of estim_unit, then 208 bursts
+                                 at each roll-off (section 2.1): RMS timing
+                                 and drift errors within 1.25 Cramér-Rao
+                                 deviations per group and every report
+                                 within its bound
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off
 track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
@@ -236,6 +241,44 @@ out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  the CRC recheck, the 4 KB rule, the
                                  300-cycle budget on single blocks
 ================= ============== ==============================================
+
+2.1 Timing and drift accuracy
+-----------------------------
+
+``estim_accuracy`` runs the estim_unit binary on the cases of estim_unit,
+followed by three groups of bursts at each of the roll-offs 0.05, 0.1, 0.2
+and 0.35. The generator shapes and filters each burst with the roll-off of
+its group, and the testbench sets ``mf_sel`` of the bank of each slot to
+match. Carrier offset, phase and start are drawn for every burst. The groups
+are listed below.
+
+====== ==== ====== ====== ================================
+N      P    Es/N0  Bursts Symbol-rate offset
+====== ==== ====== ====== ================================
+4,096  128  20 dB  48     plus and minus 50 ppm in turn
+500    64   30 dB  96     0
+1,000  128  12 dB  64     uniform within plus and minus 50
+                          ppm
+====== ==== ====== ====== ================================
+
+The expected values are the timing and drift sent by the generator,
+unrounded, with the drift saturated like the field. Each error is divided by
+the standard deviation behind its bound in section 4.5 of the Pawcatuck-BDM
+Interface Specification, computed by the testbench from the known symbols,
+the Es/N0 and the roll-off of the burst, with one step squared over 12 added
+to the variance for the rounding of the report. A group fails when the RMS of
+these ratios exceeds 1.25 for timing or drift, or when any report lies
+beyond its bound. An estimator at 1.25 deviations exceeds the bound of five
+deviations on about 6e-5 of bursts. For Gaussian errors the RMS of n ratios
+has a relative standard error of about 1/sqrt(2n), 10% for 48 bursts, 9% for
+64 and 7% for 96, so an estimator at the Cramér-Rao bound stays below the
+margin in a group of 48 with a probability of about 99.3%, and one at 1.5
+deviations fails it with about 95%. The same RMS of the floating-point model
+of the unit test is printed beside that of the RTL, to tell a limit of the
+algorithm from a fault of the arithmetic. The run takes about 30 seconds of
+generation and 16 seconds of simulation on one core. The results are given
+in section 3.6 of the Pawcatuck-BDM Design Description, and the test is a
+known failure.
 
 The rate recovery model is cross-checked against a direct NumPy
 implementation of sections 5.4.2.1 and 5.4.2.2 of TS 38.212. The decoder
