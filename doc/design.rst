@@ -740,7 +740,12 @@ P = 64, without noise) gave a timing RMS of 1.67/256 symbol at roll-off 0.05
 and 0.98/256 at 0.2, against the deviation of 0.42/256 at 30 dB. With an
 untruncated 161-tap matched filter in place of the 33 taps the figure at 0.05
 was 1.86/256, so the truncation of the filter does not cause it, and the
-cubic interpolator is not in the timing path. A symbol-rate offset does not
+cubic interpolator is not in the timing path. The timing search of
+``float_rx.py``, which correlates the same known symbols at eighth-sample
+offsets through a windowed-sinc interpolator, gave 1.96/256 at roll-off 0.05
+and 0.87/256 at 0.2 on the same probe bursts, derotated by the detected
+frequency, so the floating-point receiver
+shares the limit. A symbol-rate offset does not
 matter either: 100 bursts of 4,096 symbols at 20 dB gave drift ratios of 1.58
 at 0 ppm and 1.59 at -50 ppm (roll-off 0.05), and 1.36 and 1.40 (roll-off
 0.2). At 12 dB, where the self-noise is small, the three-point ratio over 14
