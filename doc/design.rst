@@ -757,11 +757,14 @@ every other symbol is zero at the symbol times. In the same probes, with
 on-time samples taken by a 32-tap windowed-sinc interpolator at the ratio
 estimate and two refinement steps, it left 0.34/256 symbol without noise at
 roll-off 0.05 (the intersymbol interference of the 33-tap filter) and 0.02
-at 0.2, and ratios of 0.96 to 1.25 at 15 dB. With the quadratic weights of
-``pbd_estim_timing`` in place of that interpolator it was 5 to 8/256 symbol
-off, so the estimator needs samples about as accurate as those of the Farrow
-interpolator and a second pass over the known symbols. It is not built, and
-the Pawcatuck-BDM Known Issues, section 4, lists the limitation.
+at 0.2, and ratios of 0.96 to 1.25 at 15 dB. With on-time samples from a
+cubic Lagrange interpolator it left 0.83/256 at 0.05 and 0.48/256 at 0.2
+without noise, and with the quadratic weights of ``pbd_estim_timing`` it was
+5 to 8/256 symbol off. The estimator therefore needs samples more accurate
+than those of the cubic Lagrange interpolator, a second pass over the known
+symbols and products per symbol, which the segment sums of
+``pbd_estim_seg`` do not provide. It is not built, and the Pawcatuck-BDM
+Known Issues, section 4, lists the limitation.
 
 3.7 pbd_track
 -------------
