@@ -115,7 +115,9 @@ module pbd_top
   logic                         store_flush_idle;
   logic                         ldpc_idle;
   logic                         flush_idle;
+  logic                         stages_idle;
   logic                         instance_idle;
+  logic [STAGES-1:0]            stage_flush_wait;
 
   pbd_cnt_t                     wr_cnt;
   logic                         wr_cnt_valid;
@@ -134,12 +136,23 @@ module pbd_top
 
   // Flush end: no stage from detect to ldpc processes a slot and no buffer
   // is held past rate recovery. Flushed items queued for the decoder only
-  // wait for pbd_out, so they keep STATUS.idle low but not the flush.
+  // wait for pbd_out, so they keep STATUS.idle low but not the flush. The
+  // same holds for a stage from estim to demap that raises flush_wait. The
+  // other stages are never busy while they only wait downstream.
+  assign stage_flush_wait[STG_DETECT] = 1'b0;
+  assign stage_flush_wait[STG_RREC]   = 1'b0;
+  assign stage_flush_wait[STG_LDPC]   = 1'b0;
+  assign stage_flush_wait[STG_OUT]    = 1'b0;
+
   always_comb begin
-    flush_idle = plan_idle & store_flush_idle;
+    flush_idle  = plan_idle & store_flush_idle;
+    stages_idle = 1'b1;
     for (int stage = int'(STG_DETECT); stage <= int'(STG_LDPC); stage++) begin
       if (stage_stat[stage].busy) begin
-        flush_idle = 1'b0;
+        stages_idle = 1'b0;
+        if (!stage_flush_wait[stage]) begin
+          flush_idle = 1'b0;
+        end
       end
     end
   end
@@ -356,7 +369,8 @@ module pbd_top
     .sym_ready_i    (est_sym_ready),
     .sym_o          (est_sym),
     .protect_o      (protect[2]),
-    .stat_o         (stage_stat[STG_ESTIM])
+    .stat_o         (stage_stat[STG_ESTIM]),
+    .flush_wait_o   (stage_flush_wait[STG_ESTIM])
   );
 
   // ==========================================================================
@@ -393,7 +407,8 @@ module pbd_top
     .sym_valid_o (trk_sym_valid),
     .sym_ready_i (trk_sym_ready),
     .sym_o       (trk_sym),
-    .stat_o      (stage_stat[STG_TRACK])
+    .stat_o      (stage_stat[STG_TRACK]),
+    .flush_wait_o(stage_flush_wait[STG_TRACK])
   );
 
   pbd_demap u_demap (
@@ -413,7 +428,8 @@ module pbd_top
     .llr_valid_o (dem_llr_valid),
     .llr_ready_i (dem_llr_ready),
     .llr_o       (dem_llr),
-    .stat_o      (stage_stat[STG_DEMAP])
+    .stat_o      (stage_stat[STG_DEMAP]),
+    .flush_wait_o(stage_flush_wait[STG_DEMAP])
   );
 
   // ==========================================================================
@@ -518,11 +534,11 @@ module pbd_top
     .idle_o       (ldpc_idle)
   );
 
-  // STATUS.idle also waits for slots that only wait at a stage output. A
-  // finished slot held by pbd_detect, queued for the decoder or passed
-  // through pbd_ldpc counts as idle for the flush, so that a flush can end
-  // while pbd_out is held.
-  assign instance_idle = flush_idle & store_idle & ldpc_idle & !det_ctx_valid;
+  // STATUS.idle also waits for slots that only wait at a stage output:
+  // those held by pbd_detect, queued for the decoder, passed through
+  // pbd_ldpc or held by a stage that raises flush_wait.
+  assign instance_idle = plan_idle & store_flush_idle & stages_idle & store_idle & ldpc_idle
+                         & !det_ctx_valid;
 
   // ==========================================================================
   // Output
@@ -601,5 +617,10 @@ module pbd_top
 
   `PBD_ASSERT(a_flush_held_bound, (flush.active && out_held) |-> (flush_age_q < 16'(FLUSH_BOUND)))
   `PBD_COVER(c_flush_end_held, flush.active && out_held && flush_idle)
+
+  // Flush wait
+  `PBD_ASSERT(a_flush_wait_in_flush, (stage_flush_wait != '0) |-> (flush.start || flush.active))
+  `PBD_ASSERT(a_instance_idle_stages, instance_idle |-> stages_idle)
+  `PBD_COVER(c_flush_end_waiting, flush.active && flush_idle && !stages_idle)
 
 endmodule

@@ -25,6 +25,7 @@ module fv_link
   logic            llr_valid;
   pbd_llr_beat_t   llr;
   pbd_stage_stat_t stat;
+  logic            flush_wait;
 
   pbd_demap u_dut (
       .clk_i      (clk_i),
@@ -43,7 +44,8 @@ module fv_link
       .llr_valid_o(llr_valid),
       .llr_ready_i(llr_ready_i),
       .llr_o      (llr),
-      .stat_o     (stat)
+      .stat_o     (stat),
+      .flush_wait_o(flush_wait)
   );
 
   // ==========================================================================
@@ -279,6 +281,28 @@ module fv_link
                              (!core_busy || core_youngest_last)));
       l_open : assert (out_open == fifo_lasts + core_lasts + OPEN_W'(run_open));
       l_tail : assert (fifo_count == '0 || !tail_closed || fifo_tail_last);
+    end
+  end
+
+  // ==========================================================================
+  // Flush wait
+  // ==========================================================================
+
+  // A stage that the flush end no longer waits for is busy, takes no symbol,
+  // offers a data context only in ST_ABORT, whose end beat is still to come,
+  // and owes no beat except that end beat: in ST_IDLE the last beat of every
+  // context handed over is already in the FIFO, and in ST_ABORT the context
+  // handed over lacks only the end beat.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      p_flush_wait_busy : assert (!flush_wait || (stat.busy && flush_i.active));
+      p_flush_wait_state : assert (!flush_wait || state == ST_IDLE || state == ST_ABORT);
+      p_flush_wait_no_take : assert (!flush_wait || !sym_ready);
+      p_flush_wait_marked :
+      assert (!(flush_wait && ctx_valid) || ctx.reason != RSN_NONE || state == ST_ABORT);
+      p_flush_wait_closed : assert (!(flush_wait && state == ST_IDLE) || out_open == fifo_lasts);
+      p_flush_wait_abort :
+      assert (!(flush_wait && state == ST_ABORT) || out_open == fifo_lasts + OPEN_W'(!held));
     end
   end
 

@@ -30,7 +30,9 @@ module pbd_demap
     input  logic          llr_ready_i,
     output pbd_llr_beat_t llr_o,
 
-    output pbd_stage_stat_t stat_o
+    output pbd_stage_stat_t stat_o,
+    // Busy only with flushed or finished items that wait for the next stage
+    output logic            flush_wait_o
 );
 
   localparam int unsigned LLR_FRAC = 2;
@@ -383,6 +385,12 @@ module pbd_demap
   assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || llr_valid_o;
   assign stat_o.progress = ctx_take || ctx_give || sym_take || (llr_valid_o && llr_ready_i);
 
+  // In ST_IDLE and ST_ABORT a flushed stage only waits for pbd_rrec to take
+  // marked contexts, the context of an abandoned slot ahead of its end beat,
+  // or beats of a slot that pbd_rrec abandons. Neither state reads flush_i,
+  // so the flush may end while they wait.
+  assign flush_wait_o = flushing && stat_o.busy && (state_q == ST_IDLE || state_q == ST_ABORT);
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -392,5 +400,15 @@ module pbd_demap
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(llr_valid_known, llr_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
+
+  // A stage that waits for the flush end holds no unmarked data context
+  // except one whose flushed end beat is still to come, and takes no symbol
+  `PBD_ASSERT(flush_wait_busy, flush_wait_o |-> (flushing && stat_o.busy))
+  `PBD_ASSERT(flush_wait_marked,
+              (flush_wait_o && ctx_valid_o) |-> ((ctx_o.reason != RSN_NONE) || (state_q == ST_ABORT)))
+  `PBD_ASSERT(flush_wait_no_take, flush_wait_o |-> !sym_ready_o)
+  `PBD_ASSERT(flush_wait_core_empty, (flush_wait_o && (state_q == ST_IDLE)) |-> (core_inflight == '0))
+  `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
+  `PBD_COVER(flush_wait_abort_held, flush_wait_o && (state_q == ST_ABORT) && ctx_valid_o)
 
 endmodule

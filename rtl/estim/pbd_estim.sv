@@ -40,7 +40,9 @@ module pbd_estim
     output pbd_sym_beat_t sym_o,
 
     output pbd_protect_t    protect_o,
-    output pbd_stage_stat_t stat_o
+    output pbd_stage_stat_t stat_o,
+    // Busy only with flushed or finished items that wait for the next stage
+    output logic            flush_wait_o
 );
 
   localparam int unsigned FREQ_W = 24;
@@ -748,6 +750,20 @@ module pbd_estim
   assign stat_o.busy = (state_q != ES_IDLE) || (stream_state_q != SS_IDLE) || sym_valid_o;
   assign stat_o.progress = pre_valid || burst_valid || write_progress || output_wait;
 
+  // Flush wait
+  // With no read open and no context left without a reason, a flushed stage
+  // only waits for pbd_track to take its contexts and the symbols of ended
+  // streams. None of these states reads flush_i, so the flush may end while
+  // they wait.
+  logic flush_front_wait;
+  logic flush_stream_wait;
+  logic flushing;
+
+  assign flushing          = flush_i.start || flush_i.active;
+  assign flush_front_wait  = (state_q == ES_IDLE) || (state_q == ES_CTX_OUT && !stream_q);
+  assign flush_stream_wait = (stream_state_q inside {SS_IDLE, SS_DRAIN, SS_END});
+  assign flush_wait_o      = flushing && stat_o.busy && flush_front_wait && flush_stream_wait;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -758,6 +774,14 @@ module pbd_estim
   `PBD_ASSERT(one_read_open,
               !(front_port && stream_port && !(state_q inside {ES_PRE_REQUEST, ES_UW_REQUEST})))
   `PBD_ASSERT(stream_handover_idle, handover |-> interp_idle)
+
+  // A stage that waits for the flush end holds only contexts with a reason,
+  // has no read open and protects no window
+  `PBD_ASSERT(flush_wait_busy, flush_wait_o |-> (flushing && stat_o.busy))
+  `PBD_ASSERT(flush_wait_marked, (flush_wait_o && ctx_valid_o) |-> (ctx_o.reason != RSN_NONE))
+  `PBD_ASSERT(flush_wait_no_read, flush_wait_o |-> (!rd_req_valid_o && !receiving && !protect_o.valid))
+  `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
+  `PBD_COVER(flush_wait_sym_held, flush_wait_o && sym_valid_o && !sym_ready_i)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
 

@@ -33,7 +33,9 @@ module pbd_track
     input  logic          sym_ready_i,
     output pbd_sym_beat_t sym_o,
 
-    output pbd_stage_stat_t stat_o
+    output pbd_stage_stat_t stat_o,
+    // Busy only with flushed or finished items that wait for the next stage
+    output logic            flush_wait_o
 );
 
   localparam int unsigned OUT_DEPTH = 4;
@@ -627,6 +629,12 @@ module pbd_track
   assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || sym_valid_o;
   assign stat_o.progress = ctx_take || ctx_give || sym_take || (sym_valid_o && sym_ready_i);
 
+  // In ST_IDLE and ST_ABORT a flushed stage only waits for pbd_demap to take
+  // marked contexts, the context of an abandoned slot ahead of its end beat,
+  // or symbols of a slot that pbd_demap abandons. Neither state reads
+  // flush_i, so the flush may end while they wait.
+  assign flush_wait_o = flushing && stat_o.busy && (state_q == ST_IDLE || state_q == ST_ABORT);
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -640,5 +648,14 @@ module pbd_track
   `PBD_ASSERT(scale_after_estimate, (ent_valid && ent_ready) |-> (pre_done || next_q))
   `PBD_ASSERT(next_after_input, early_take |-> (input_done_q && end_done && !next_q))
   `PBD_ASSERT(next_no_ctx_out, next_q |-> !ctx_out_valid_q)
+
+  // A stage that waits for the flush end holds no unmarked data context
+  // except one whose flushed end beat is still to come, and takes no symbol
+  `PBD_ASSERT(flush_wait_busy, flush_wait_o |-> (flushing && stat_o.busy))
+  `PBD_ASSERT(flush_wait_marked,
+              (flush_wait_o && ctx_valid_o) |-> ((ctx_o.reason != RSN_NONE) || (state_q == ST_ABORT)))
+  `PBD_ASSERT(flush_wait_no_take, flush_wait_o |-> !sym_ready_o)
+  `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
+  `PBD_COVER(flush_wait_abort_held, flush_wait_o && (state_q == ST_ABORT) && ctx_valid_o)
 
 endmodule

@@ -25,6 +25,7 @@ module tb_demap;
   pbd_sym_beat_t   sym_i;
   pbd_llr_beat_t   llr_o;
   pbd_stage_stat_t stat;
+  logic            flush_wait;
 
   pbd_demap dut (
       .clk_i      (clk),
@@ -43,7 +44,8 @@ module tb_demap;
       .llr_valid_o(llr_valid_o),
       .llr_ready_i(llr_ready_i),
       .llr_o      (llr_o),
-      .stat_o     (stat)
+      .stat_o     (stat),
+      .flush_wait_o(flush_wait)
   );
 
   // ==========================================================================
@@ -74,6 +76,12 @@ module tb_demap;
   real ex[$];
   int r1, r2, llr_scale;
   int  backpressure;
+  // +hold=1: pbd_rrec takes nothing from the flush start until after the
+  // flush has ended, as behind a held pbd_out
+  int  hold;
+  bit  hold_q = 1'b0;
+  int  held_flushes = 0;
+  int  held_busy_ends = 0;
   int  errors = 0;
   int  sign_errors = 0;
   int  compared = 0;
@@ -198,17 +206,7 @@ module tb_demap;
   // The upstream stage ends a stream cut by the flush with a drop beat, and
   // offers later contexts either still unmarked, followed by a short stream
   // and a drop beat, or already marked as flushed.
-  task automatic flush_slot(input int n);
-    int idle_run, waited;
-    repeat (slots[n].flush_delay) @(posedge clk);
-    #1;
-    slots[n].flush_touch = 1'b1;
-    slots[n].flush_full  = (slots[n].flush_at >= slots[n].data_syms - 1);
-    slots[n].flush_cycle = cycle;
-    flush                = '{start: 1'b1, active: 1'b1};
-    @(posedge clk);
-    #1;
-    flush.start = 1'b0;
+  task automatic flush_rest(input int n);
     if (!slots[n].flush_full) begin
       int m;
       m = slots[n].flush_at + 1;
@@ -220,7 +218,8 @@ module tb_demap;
     end
     for (int r = 1; r <= slots[n].flush_rx_count; r++) begin
       slots[n+r].flush_rx = 1'b1;
-      if (r % 2 == 1) begin
+      // Behind a held output the upstream stage holds only marked contexts
+      if (r % 2 == 1 && hold == 0) begin
         send_ctx(n + r, RSN_NONE);
         send_beat(data_beat(n + r, 0));
         send_beat(drop_beat(1));
@@ -228,19 +227,58 @@ module tb_demap;
         send_ctx(n + r, RSN_FLUSH);
       end
     end
+  endtask
+
+  // The flush ends once the stage has been idle for 16 cycles. With +hold=1
+  // the next stage takes nothing until after the flush end, and a stage busy
+  // only with flushed or finished items for it (flush_wait_o) counts as idle.
+  // The items are then checked as in every other run.
+  task automatic flush_slot(input int n);
+    int idle_run, waited;
+    bit sent;
+    repeat (slots[n].flush_delay) @(posedge clk);
+    #1;
+    slots[n].flush_touch = 1'b1;
+    slots[n].flush_full  = (slots[n].flush_at >= slots[n].data_syms - 1);
+    slots[n].flush_cycle = cycle;
+    flush                = '{start: 1'b1, active: 1'b1};
+    hold_q               = (hold != 0);
+    @(posedge clk);
+    #1;
+    flush.start = 1'b0;
+    sent        = 1'b0;
+    fork
+      begin
+        flush_rest(n);
+        sent = 1'b1;
+      end
+    join_none
     idle_run = 0;
     waited   = 0;
-    while (idle_run < 16) begin
+    while (idle_run < 16 || (hold == 0 && !sent)) begin
       @(posedge clk);
       #1;
-      idle_run = stat.busy ? 0 : idle_run + 1;
+      idle_run = (stat.busy && (hold == 0 || !flush_wait)) ? 0 : idle_run + 1;
       waited++;
       if (waited == IDLE_LIMIT) begin
         fail($sformatf("slot %0d: not idle %0d cycles into the flush", n, IDLE_LIMIT));
         break;
       end
     end
+    if (hold != 0) begin
+      held_flushes++;
+      if (stat.busy) held_busy_ends++;
+    end
     flush = '0;
+    if (hold != 0) begin
+      // The items wait on past the flush end, then go out in order, and a
+      // stream cut by the flush must end soon after the release
+      repeat (50) @(posedge clk);
+      #1;
+      slots[n].flush_cycle = cycle;
+      hold_q = 1'b0;
+    end
+    wait (sent);
   endtask
 
   task automatic drive();
@@ -262,8 +300,8 @@ module tb_demap;
 
   always @(posedge clk) begin
     #1;
-    ctx_ready_i <= (backpressure == 0) || ($urandom_range(3) != 0);
-    llr_ready_i <= (backpressure == 0) || ($urandom_range(2) != 0);
+    ctx_ready_i <= !hold_q && ((backpressure == 0) || ($urandom_range(3) != 0));
+    llr_ready_i <= !hold_q && ((backpressure == 0) || ($urandom_range(2) != 0));
   end
 
   // Contexts may leave ahead of the previous slot's last beat. Every beat is
@@ -367,6 +405,7 @@ module tb_demap;
     string path;
     if (!$value$plusargs("stim=%s", path)) path = "demap_stim.txt";
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
     load(path);
     bank = '0;
     for (int e = 0; e < 2; e++) begin
@@ -402,6 +441,11 @@ module tb_demap;
           CYCLES_PER_SYMBOL
       );
     if (sign_errors != 0) fail($sformatf("%0d sign errors", sign_errors));
+    if (hold != 0) begin
+      $display("held flushes: %0d, ended with the stage busy for the next stage: %0d",
+               held_flushes, held_busy_ends);
+      if (held_busy_ends == 0) fail("no held flush ended with the stage busy");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -24,3 +24,7 @@ $(eval $(call vl_run,demap_llr,demap_sim,+stim=$(BUILD)/gen_demap/llr.txt))
 $(eval $(call vl_run,demap_llr_bp,demap_sim,+stim=$(BUILD)/gen_demap/llr.txt +bp=1))
 $(eval $(call vl_run,demap_flush,demap_sim,+stim=$(BUILD)/gen_demap/flush.txt))
 $(eval $(call vl_run,demap_flush_bp,demap_sim,+stim=$(BUILD)/gen_demap/flush.txt +bp=1))
+
+# A flush with pbd_rrec held from the flush start until after the flush end
+run-demap_flush_held: $(BUILD)/gen_demap/flush.txt
+$(eval $(call vl_run,demap_flush_held,demap_sim,+stim=$(BUILD)/gen_demap/flush.txt +hold=1))

@@ -51,6 +51,12 @@ module tb_estim;
   pbd_sym_beat_t     sym;
   pbd_protect_t      protect;
   pbd_stage_stat_t   stat;
+  logic              flush_wait;
+  // +hold=1: the next stage takes nothing from the flush start until after
+  // the flush has ended, as behind a held pbd_out
+  int                hold;
+  bit                hold_q = 1'b0;
+  int                held_busy_ends = 0;
 
   pbd_estim u_dut (
     .clk_i          (clk),
@@ -77,7 +83,8 @@ module tb_estim;
     .sym_ready_i    (sym_ready),
     .sym_o          (sym),
     .protect_o      (protect),
-    .stat_o         (stat)
+    .stat_o         (stat),
+    .flush_wait_o   (flush_wait)
   );
 
   tb_fs_server u_server (
@@ -262,6 +269,7 @@ module tb_estim;
     ctx_in_valid = 1'b0;
     ctx_in       = '0;
     bank         = '0;
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
     if (!$value$plusargs("MF_SET=%d", mf_set)) begin
       mf_set = 2'd2;
     end
@@ -307,10 +315,33 @@ module tb_estim;
         do @(posedge clk); while (!(sym_valid && sym_ready && sym.index == 13'd100));
         @(negedge clk);
         flush = '{start: 1'b1, active: 1'b1};
+        hold_q = (hold != 0);
         @(negedge clk);
         flush.start = 1'b0;
-        repeat (50) @(negedge clk);
+        if (hold == 0) begin
+          repeat (50) @(negedge clk);
+        end else begin
+          // The flush ends once the stage has been idle, or busy only with
+          // flushed or finished items for the held next stage, for 16 cycles
+          int idle_run, waited;
+          idle_run = 0;
+          waited   = 0;
+          while (idle_run < 16) begin
+            @(negedge clk);
+            idle_run = (stat.busy && !flush_wait) ? 0 : idle_run + 1;
+            waited++;
+            if (waited == 5000) begin
+              fail($sformatf("slot %0d: not idle 5000 cycles into the held flush", s));
+              break;
+            end
+          end
+          if (stat.busy) held_busy_ends++;
+        end
         flush.active = 1'b0;
+        if (hold != 0) begin
+          repeat (50) @(negedge clk);
+          hold_q = 1'b0;
+        end
       end
     end
   end
@@ -439,8 +470,8 @@ module tb_estim;
   end
 
   always @(posedge clk) begin
-    ctx_out_ready <= ($urandom_range(0, 3) != 0);
-    sym_ready     <= ($urandom_range(0, 4) != 0);
+    ctx_out_ready <= !hold_q && ($urandom_range(0, 3) != 0);
+    sym_ready     <= !hold_q && ($urandom_range(0, 4) != 0);
   end
 
   always @(posedge clk) begin
@@ -775,6 +806,10 @@ module tb_estim;
       end
     end
 
+    if (hold != 0) begin
+      $display("held flushes ended with the stage busy for the next stage: %0d", held_busy_ends);
+      if (held_busy_ends == 0) fail("no held flush ended with the stage busy");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -20,3 +20,9 @@ $(BUILD)/gen_estim_set3/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_
 run-estim_set3: $(BUILD)/gen_estim_set3/slots.txt
 
 $(eval $(call vl_run,estim_set3,estim_unit,+GEN=$(BUILD)/gen_estim_set3 +MF_SET=3 +VERBOSE))
+
+# The flush case with the next stage held from the flush start until after
+# the flush end
+run-estim_flush_held: $(BUILD)/gen_estim/slots.txt
+
+$(eval $(call vl_run,estim_flush_held,estim_unit,+GEN=$(BUILD)/gen_estim +hold=1))

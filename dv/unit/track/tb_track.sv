@@ -26,6 +26,7 @@ module tb_track;
   logic sym_valid_i, sym_ready_o, sym_valid_o, sym_ready_i;
   pbd_sym_beat_t sym_i, sym_o;
   pbd_stage_stat_t stat;
+  logic flush_wait;
 
   pbd_track dut (
       .clk_i      (clk),
@@ -44,7 +45,8 @@ module tb_track;
       .sym_valid_o(sym_valid_o),
       .sym_ready_i(sym_ready_i),
       .sym_o      (sym_o),
-      .stat_o     (stat)
+      .stat_o     (stat),
+      .flush_wait_o(flush_wait)
   );
 
   // ==========================================================================
@@ -80,6 +82,12 @@ module tb_track;
   int in_i[$], in_q[$], ex_i[$], ex_q[$];
   int kp, ki, r1, r2, uw_thr;
   int backpressure;
+  // +hold=1: pbd_demap takes nothing from the flush start until after the
+  // flush has ended, as behind a held pbd_out
+  int hold;
+  bit hold_q = 1'b0;
+  int held_flushes = 0;
+  int held_busy_ends = 0;
   int errors = 0;
 
   task automatic fail(input string msg);
@@ -233,6 +241,8 @@ module tb_track;
   // and a drop beat, or already marked as flushed.
   task automatic flush_slot(input int n);
     int idle_run, waited;
+    longint flush_start;
+    bit sent;
     // A complete burst is flushed at an offset from its second to last data
     // symbol at the output, which sweeps the flush across the slot end.
     if (bursts[n].flush_at >= bursts[n].nsym - 1) begin
@@ -259,10 +269,58 @@ module tb_track;
     bursts[n].flush_touch = 1'b1;
     bursts[n].flush_full  = (bursts[n].flush_at >= bursts[n].nsym - 1);
     bursts[n].flush_cycle = cycle;
+    flush_start           = cycle;
     flush                 = '{start: 1'b1, active: 1'b1};
+    hold_q                = (hold != 0);
     @(posedge clk);
     #1;
     flush.start = 1'b0;
+    sent        = 1'b0;
+    fork
+      begin
+        flush_rest(n);
+        sent = 1'b1;
+      end
+    join_none
+    // The flush ends once the stage has been idle for 16 cycles. With
+    // +hold=1 the next stage takes nothing until after the flush end, and a
+    // stage busy only with flushed or finished items for it (flush_wait_o)
+    // counts as idle. The items are then checked as in every other run.
+    idle_run = 0;
+    waited   = 0;
+    while (idle_run < 16 || (hold == 0 && !sent)) begin
+      @(posedge clk);
+      #1;
+      idle_run = (stat.busy && (hold == 0 || !flush_wait)) ? 0 : idle_run + 1;
+      waited++;
+      if (waited == IDLE_LIMIT) begin
+        fail($sformatf("burst %0d: not idle %0d cycles into the flush", n, IDLE_LIMIT));
+        break;
+      end
+    end
+    if (hold != 0) begin
+      held_flushes++;
+      if (stat.busy) held_busy_ends++;
+    end
+    flush = '0;
+    if (hold != 0) begin
+      // The items wait on past the flush end, then go out in order, and the
+      // abandoned slots must end soon after the release
+      repeat (50) @(posedge clk);
+      #1;
+      for (int b = 0; b <= n; b++) begin
+        if (bursts[b].flush_touch && bursts[b].flush_cycle == flush_start) bursts[b].flush_cycle = cycle;
+      end
+      hold_q = 1'b0;
+    end
+    wait (sent);
+  endtask
+
+  // The upstream stage ends a stream cut by the flush with a drop beat, and
+  // offers later contexts either still unmarked, followed by a short stream
+  // and a drop beat, or already marked as flushed. Behind a held output it
+  // holds only marked contexts.
+  task automatic flush_rest(input int n);
     if (!bursts[n].flush_full) begin
       int k;
       k = bursts[n].flush_at + 1;
@@ -274,7 +332,7 @@ module tb_track;
     end
     for (int r = 1; r <= bursts[n].flush_rx_count; r++) begin
       bursts[n+r].flush_rx = 1'b1;
-      if (r % 2 == 1) begin
+      if (r % 2 == 1 && hold == 0) begin
         send_ctx(n + r, RSN_NONE);
         send_beat(data_beat(n + r, 0));
         send_beat(data_beat(n + r, 1));
@@ -283,19 +341,6 @@ module tb_track;
         send_ctx(n + r, RSN_FLUSH);
       end
     end
-    idle_run = 0;
-    waited   = 0;
-    while (idle_run < 16) begin
-      @(posedge clk);
-      #1;
-      idle_run = stat.busy ? 0 : idle_run + 1;
-      waited++;
-      if (waited == IDLE_LIMIT) begin
-        fail($sformatf("burst %0d: not idle %0d cycles into the flush", n, IDLE_LIMIT));
-        break;
-      end
-    end
-    flush = '0;
   endtask
 
   task automatic drive();
@@ -328,8 +373,8 @@ module tb_track;
 
   always @(posedge clk) begin
     #1;
-    ctx_ready_i <= (backpressure == 0) || ($urandom_range(3) != 0);
-    sym_ready_i <= (backpressure == 0) || ($urandom_range(2) != 0);
+    ctx_ready_i <= !hold_q && ((backpressure == 0) || ($urandom_range(3) != 0));
+    sym_ready_i <= !hold_q && ((backpressure == 0) || ($urandom_range(2) != 0));
   end
 
   // ==========================================================================
@@ -538,6 +583,7 @@ module tb_track;
     real per_symbol;
     if (!$value$plusargs("stim=%s", path)) path = "track_stim.txt";
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
     if (!$value$plusargs("bias=%d", bias_check)) bias_check = 0;
     if (!$value$plusargs("budget=%f", budget)) budget = 0.0;
     if ($value$plusargs("trace=%s", trace_path)) trace_fd = $fopen(trace_path, "w");
@@ -585,6 +631,11 @@ module tb_track;
     if (budget > 0.0 && per_symbol > budget)
       fail($sformatf("%0.3f cycles per symbol against a budget of %0.2f", per_symbol, budget));
     if (trace_fd != 0) $fclose(trace_fd);
+    if (hold != 0) begin
+      $display("held flushes: %0d, ended with the stage busy for the next stage: %0d",
+               held_flushes, held_busy_ends);
+      if (held_busy_ends == 0) fail("no held flush ended with the stage busy");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -50,7 +50,8 @@ module tb_track_ctx;
       .sym_valid_o(sym_valid_o),
       .sym_ready_i(sym_ready_i),
       .sym_o      (sym_o),
-      .stat_o     (stat)
+      .stat_o     (stat),
+      .flush_wait_o()
   );
 
   // ==========================================================================

@@ -44,7 +44,8 @@ module tb_track_demap;
       .sym_valid_o(link_sym_valid),
       .sym_ready_i(link_sym_ready),
       .sym_o      (link_sym),
-      .stat_o     (track_stat)
+      .stat_o     (track_stat),
+      .flush_wait_o()
   );
 
   pbd_demap u_demap (
@@ -64,7 +65,8 @@ module tb_track_demap;
       .llr_valid_o(llr_valid_o),
       .llr_ready_i(llr_ready_i),
       .llr_o      (llr_o),
-      .stat_o     (demap_stat)
+      .stat_o     (demap_stat),
+      .flush_wait_o()
   );
 
   // ==========================================================================

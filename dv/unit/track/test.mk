@@ -54,3 +54,9 @@ run-track_mute: $(BUILD)/gen_track/drop.txt
 $(eval $(call vl_build,track_ctx_sim,tb_track_ctx,$(TRACK_CTX_F)))
 $(eval $(call vl_run,track_ctx_hold,track_ctx_sim,+stim=$(BUILD)/gen_track/drop.txt +hold_ctx=1 +drop_at=80))
 $(eval $(call vl_run,track_mute,track_ctx_sim,+stim=$(BUILD)/gen_track/drop.txt +mute=4))
+
+# A flush with pbd_demap held from the flush start until after the flush end
+run-track_flush_held: $(BUILD)/gen_track/flush.txt
+run-track_held_bp: $(BUILD)/gen_track/flush.txt
+$(eval $(call vl_run,track_flush_held,track_sim,+stim=$(BUILD)/gen_track/flush.txt +hold=1))
+$(eval $(call vl_run,track_held_bp,track_sim,+stim=$(BUILD)/gen_track/flush.txt +hold=1 +bp=1))
