@@ -122,12 +122,15 @@ below.
 ================= ============================================ ===============
 Signal            1 when                                       Used by
 ================= ============================================ ===============
-``flush_idle``    pbd_plan has no fetch outstanding, no stage  flush sequencer
-                  from pbd_detect to pbd_ldpc is busy and both
-                  LLR buffers belong to pbd_rrec
-``instance_idle`` ``flush_idle`` is 1, the decoder queue is    ``STATUS.idle``
-                  empty, pbd_detect offers no context and
-                  pbd_ldpc reports ``idle_o``
+``flush_idle``    pbd_plan has no fetch outstanding, every     flush sequencer
+                  stage from pbd_detect to pbd_ldpc is either
+                  not busy or busy with ``flush_wait_o`` 1,
+                  and both LLR buffers belong to pbd_rrec
+``instance_idle`` pbd_plan has no fetch outstanding, no stage  ``STATUS.idle``
+                  from pbd_detect to pbd_ldpc is busy, both
+                  LLR buffers belong to pbd_rrec, the decoder
+                  queue is empty, pbd_detect offers no context
+                  and pbd_ldpc reports ``idle_o``
 ================= ============================================ ===============
 
 The busy flag of a stage is the one its watchdog uses. pbd_detect drops it for
@@ -140,8 +143,68 @@ it only waits for pbd_out behind the decoder. ``instance_idle`` counts those
 slots as held, as section 3.3 of the Pawcatuck-BDM Interface Specification
 requires, and ``flush_idle`` does not, as section 9.3 requires. A flush
 therefore ends while pbd_out is held behind a full report ring, with flushed
-items still in the decoder queue, in pbd_ldpc and in pbd_rrec. Every other
-stage stays busy until its last context and output beat have left.
+items still in the decoder queue, in pbd_ldpc and in pbd_rrec.
+
+Once the decoder queue is full, pbd_rrec waits to push its item, takes
+nothing more, and the items of later slots wait in the stages before it.
+pbd_estim, pbd_track and pbd_demap each drive ``flush_wait_o``, which is 1
+during a flush (``flush.start`` or ``flush.active``) while the stage is busy
+only with flushed or finished items that wait for the next stage. Such a
+stage counts as idle for ``flush_idle`` and stays busy for
+``instance_idle``, for ``stat_o.busy`` and so for its watchdog, so
+``STATUS.idle`` and the watchdogs are unchanged. Outside a flush every
+``flush_wait_o`` is 0, and ``flush_idle`` then equals the idle condition
+that ``instance_idle`` uses. The states in which each stage drives the flag
+are listed in the table below.
+
+=========== ============================== ================================
+Stage       States                         What the stage holds
+=========== ============================== ================================
+pbd_estim   slot sequencer idle, or        a context with a reason, and
+            offering a context without a   the symbols of a stream whose
+            stream, and stream sequencer   read has ended, up to its end
+            idle, draining or ending       marker
+pbd_track   ``ST_IDLE`` or ``ST_ABORT``    a context with a reason, in
+                                           ``ST_ABORT`` the context of an
+                                           abandoned slot, whose end beat
+                                           follows once it is taken, and
+                                           output symbols up to a last beat
+pbd_demap   ``ST_IDLE`` or ``ST_ABORT``    the same, with output LLR beats
+=========== ============================== ================================
+
+In these states no read is open, no window is protected, the front units,
+the loop and the demapper core are cleared or empty, no symbol is taken
+except by a later state, and no step reads ``flush_i``. A stage therefore
+finishes alike whether the flush is still active or has ended, and passes
+its items on in order once pbd_out moves. During a flush every output beat
+that pbd_track or pbd_demap holds belongs to a slot that the next stage has
+taken and abandons, or is the end beat of an abandoned slot. The context of
+an abandoned slot that pbd_track or pbd_demap offers in ``ST_ABORT`` still
+reads reason NONE, because a context on offer must not change. The next
+stages take it after the flush like any other context, and its end beat,
+marked as a drop with reason FLUSH (or the reason of a drop that came
+first), ends it there. pbd_rrec then ends the slot through its
+dropped-last-beat path: it releases the buffer that it took, if any, and
+pushes one slot-end item with that reason and no block job, so the slot
+gets one report, FLUSHED or DROPPED, and no buffer is released twice.
+
+pbd_detect needs no flag, because it is never busy with a context that has
+a reason, and a flush marks a context on its output in the cycle after the
+start. pbd_rrec and pbd_ldpc need none, because they are not busy while they
+wait for the next stage. pbd_rrec is busy during a flush only while it
+discards the beats of an abandoned slot, which needs no decoder: they are in
+the FIFO of pbd_demap or follow from it once that FIFO has room. The flags of those
+stages are tied to 0 in pbd_top. The assertions ``flush_wait_busy``,
+``flush_wait_marked`` and ``flush_wait_no_take`` (and ``flush_wait_no_read``
+in pbd_estim) check the flag in each stage, ``a_flush_wait_in_flush`` and
+``a_instance_idle_stages`` in pbd_top, and the properties
+``p_flush_wait_*`` of ``make formal-link`` prove for pbd_demap that in these
+states the stage owes no beat but the end beat of the context in
+``ST_ABORT``. The unit runs ``demap_flush_held``, ``track_flush_held``,
+``track_held_bp`` and ``estim_flush_held`` hold the next stage from
+the flush start until after the flush end, count the flag as idle, and check
+every item after the release. Every other stage stays busy until its last
+context and output beat have left.
 
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
@@ -1027,8 +1090,9 @@ and the flushed items ahead of it hold none, so no buffer is released twice.
 A drop passes over flushed items, and a second flush marks them again with
 no effect. The same holds for the item that pbd_rrec may still be waiting to
 push when the flush ends, because the flush has already marked its context
-and its abandon flag. A stage before pbd_rrec that offers a context while
-pbd_rrec waits to push stays busy, and it still holds the flush open.
+and its abandon flag. A stage before pbd_rrec that holds only flushed or
+finished items while pbd_rrec waits to push stays busy, but drives
+``flush_wait_o`` and so does not hold the flush open (section 3.1).
 
 3.10 pbd_ldpc
 -------------

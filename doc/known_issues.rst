@@ -342,16 +342,17 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
-* A flush still waits for a stage from pbd_detect to pbd_demap that offers a
-  flushed context to pbd_rrec. Behind a held pbd_out, pbd_ldpc and the four
-  entries of the decoder queue take the items of the slots in flight, and
-  pbd_rrec then waits to push its next item. pbd_rrec is not busy while it
-  waits, but the stage before it stays busy while its context waits, so a
-  flush with more items in flight than that room stays open until pbd_out
-  moves on, against section 9.3 of the Pawcatuck-BDM Interface
-  Specification. ``top_mcb_flush`` has one slot in flight at its held flush
-  and does not reach this case. It follows from reading the RTL and has no
-  test.
+* No top-level test yet flushes behind a held pbd_out with more
+  items in flight than pbd_ldpc and the four entries of the decoder queue
+  take. pbd_rrec then waits to push its next item, and the stages before it
+  hold flushed items. pbd_estim, pbd_track and pbd_demap raise
+  ``flush_wait_o`` in that state so that the flush ends, as section 9.3 of
+  the Pawcatuck-BDM Interface Specification requires (Pawcatuck-BDM Design
+  Description, section 3.1). The unit runs ``demap_flush_held``,
+  ``track_flush_held``, ``track_held_bp`` and ``estim_flush_held`` show each
+  stage alone, but the bound and the reports at the instance level are not
+  shown. ``top_mcb_flush`` has one slot in flight at its held flush and does
+  not reach this case.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.

@@ -118,6 +118,12 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  count, end flags and decisions, drop, flush,
                                  gap and skipped slots, and the busy flag on
                                  every cycle a slot is held
+estim_flush_held  pbd_estim      the same run with the next stage held from
+                                 the flush start until 50 cycles after the
+                                 flush end, which comes once the stage is
+                                 idle or busy with ``flush_wait_o`` 1 for 16
+                                 cycles, and at least one such end with the
+                                 stage still busy
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off
 track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
@@ -141,6 +147,14 @@ track_flush       pbd_track      flushes at every phase of a slot and at each
                                  slot that the stage still holds may end
                                  flushed
 track_flush_bp    pbd_track      the same with backpressure
+track_flush_held  pbd_track      the flushes of track_flush with the next
+                                 stage held from the flush start until 50
+                                 cycles after the flush end, which comes
+                                 once the stage is idle or busy with
+                                 ``flush_wait_o`` 1 for 16 cycles, every
+                                 item checked after the release, and at
+                                 least one such end with the stage busy
+track_held_bp     pbd_track      track_flush_held with backpressure
 track_rate        pbd_track      cycles per symbol on a 4,096-symbol burst
                                  against the budget of 4, pilots off
 track_rate_pilots pbd_track      the same with pilots on
@@ -155,6 +169,8 @@ demap_llr         pbd_demap      LLRs of all four constellations against
 demap_llr_bp      pbd_demap      the same with backpressure
 demap_flush       pbd_demap      flushes at every phase of a slot
 demap_flush_bp    pbd_demap      the same with backpressure
+demap_flush_held  pbd_demap      the flushes of demap_flush with the next
+                                 stage held as in track_flush_held
 rrec_offsets      pbd_rrec,      LLR buffer contents against a model for
                   pbd_llr_store  lengths of -1, 0 and +1 symbols around the
                                  non-filler span, Qm of 2 to 4 and small Zc
@@ -1240,7 +1256,10 @@ ran again through ``equiv.py`` with those ids and 4 eqy jobs on the RTL of
 commit ``4f76f8d``. The three mutants were proved equivalent again, in 221,
 213 and 1,670 processor seconds, and both controls were refuted, control 30
 at ``kb_class_q`` and control c3 at ``drop_return``. The table keeps the
-figures of the first runs.
+figures of the first runs. pbd_demap has since gained its flush wait
+output (``flush_wait_o``), which leaves the lead and reciprocal logic of
+mutant 22 unchanged. The setups of mutant 22 and control 24 read the whole
+module and have not been run again on it.
 
 =========== ================================ ================================
 Setup       Proof                            Result
@@ -1774,7 +1793,12 @@ link          pbd_demap as the          smtbmc         contexts leave in arrival
                                         depth 3,       after its data context was handed
                                         unbounded      over; a stage that is not busy has
                                                        sent exactly one last beat for every
-                                                       data context it handed over
+                                                       data context it handed over; a stage
+                                                       with ``flush_wait_o`` 1 is busy in a
+                                                       flush in ``ST_IDLE`` or ``ST_ABORT``,
+                                                       takes no symbol, offers a data
+                                                       context only in ``ST_ABORT`` and owes
+                                                       no beat but that context's end beat
 ============= ========================= ============== ======================================
 
 The harnesses assume the following of the neighbours:
@@ -1836,7 +1860,9 @@ out          pbd_out                      ``a_index_once``, ``a_report_once``,
                                           ``a_report_slot``, ``a_report_tag``
 link         pbd_link_check in pbd_demap  ``a_out_order``, ``a_out_beat_owned``,
                                           ``a_out_one_last``, and ``a_in_beat_owned`` on
-                                          the input link
+                                          the input link; ``flush_wait_busy``,
+                                          ``flush_wait_marked``, ``flush_wait_no_take``
+                                          and ``flush_wait_core_empty`` in pbd_demap
 ============ ============================ ================================================
 
 The flush bound in pbd_ctrl_wdog holds in simulation only if the data path goes

@@ -131,7 +131,9 @@ through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
 (all proved, both controls refuted), and the proofs of mutants 15, 19, 21
 and 22 by `make mutants-equiv` on the RTL of commit `db56a1a`. The modules
 those setups read have not changed since, apart from the LLR buffer size of
-the package, which the four older setups do not use.
+the package, which the four older setups do not use, and the flush wait
+output of pbd_demap, which the setup of mutant 22 and its control 24 read.
+Those two have not been run again since that output was added.
 
 ## Synthesis
 
