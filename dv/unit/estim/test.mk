@@ -30,3 +30,9 @@ $(BUILD)/gen_estim_accuracy/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(
 run-estim_accuracy: $(BUILD)/gen_estim_accuracy/slots.txt
 
 $(eval $(call vl_run,estim_accuracy,estim_unit,+GEN=$(BUILD)/gen_estim_accuracy +ACCURACY))
+
+# The flush case with the next stage held from the flush start until after
+# the flush end
+run-estim_flush_held: $(BUILD)/gen_estim/slots.txt
+
+$(eval $(call vl_run,estim_flush_held,estim_unit,+GEN=$(BUILD)/gen_estim +hold=1))
