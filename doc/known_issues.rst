@@ -12,8 +12,8 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test is
-listed at present.
+``make test`` reports it as a known failure and not as a pass. Three tests
+are listed at present.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
   of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
@@ -34,6 +34,26 @@ listed at present.
   every measurement within its bounds, and so did all 32 bursts of an
   earlier draw of the scenario with 16 bursts of each length, which was cut
   to 12 long bursts for run time.
+
+* ``top_flush_held`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0 to
+  9) pile up behind a report ring of two that software holds full, and
+  ``CTRL.flush`` is written while tag 9 is in its search window, with all
+  ten slots in flight. ``STATUS.flush_active`` still reads 1 after 32,000
+  cycles, against section 9.3 of the Pawcatuck-BDM Interface Specification,
+  and the design's own assertion ``a_flush_held_bound`` stops the run there.
+  Run with ``+verilator+noassert``, the flush ends 230 cycles after the ring
+  is released (32,245 cycles after its start). The reports are then right:
+  tag 0 GOOD and tags 1 to 9 FLUSHED in ring order, and the slots posted
+  after the drain GOOD. This is the held-flush weakness of section 4.
+* ``top_flush_held_wdog`` fails at seed 1 for the same reason and one more.
+  With a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the watchdog expires
+  while the stream still flows at 8 Msym/s, at stream position 4,421 (in
+  the search window of tag 7), before the stream is held at 5,276. The
+  stages then only wait on their outputs or for samples that keep arriving,
+  which section 9.4 of the interface specification does not count as a
+  stall. The flush that this expiry starts is still active 32,000 cycles
+  later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
+  is released, and the reports are as in ``top_flush_held``.
 
 2 Requirement targets
 =====================
@@ -350,8 +370,13 @@ The limitations below are known in the design as it stands.
   flush with more items in flight than that room stays open until pbd_out
   moves on, against section 9.3 of the Pawcatuck-BDM Interface
   Specification. ``top_mcb_flush`` has one slot in flight at its held flush
-  and does not reach this case. It follows from reading the RTL and has no
-  test.
+  and does not reach this case. ``top_flush_held`` and
+  ``top_flush_held_wdog`` reach it with ten slots in flight (section 1).
+* The pbd_detect watchdog expires behind a held pbd_out while the sample
+  stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
+  1). Section 9.4 of the interface specification counts neither a wait on
+  the next stage nor a wait for samples that keep arriving as a stall. Only
+  pbd_detect had a short limit in that run, so the expiry was its own.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.

@@ -334,154 +334,167 @@ pbd_llr_store check.
 The top-level tests are listed below. Every test in the table exists and runs
 in ``make test``.
 
-================== ===============================================================
-Test               Checks
-================== ===============================================================
-top_e2e_qpsk       QPSK bursts on base graph 2 at 8 and 1 Msym/s, every one good
-top_e2e_dual       the same plan on two instances sharing the memory model
-top_reset          reset at each AXI phase (read address, inside a read burst,
-                   write address, inside a write burst, waiting for a write
-                   response), a register read in the first cycle after reset
-                   and its ready within four cycles, then a clean decode
-top_regs           reset values, unmapped addresses, read-only and static
-                   registers, SLVERR on a pending commit, W1C, the LO/HI latch
-top_commit         sets committed before, during and after the prefetch of their
-                   superframe, a superframe without slots, a parity-bad first
-                   descriptor, the bank each slot used
-top_reject         parity, every unsupported rule, overlapping, touching and
-                   out-of-order entries, bursts across the counter wrap, a late
-                   entry, and an 8PSK burst on base graph 1 followed by a
-                   pi/2-BPSK entry on base graph 1 that starts inside it
-                   (REJECTED, OVERLAP)
-top_muted          muted carrier with P = 64 and 128, an empty slot, good bursts
-                   around them
-top_b2b_long       back-to-back 1,000- and 4,096-symbol bursts after an idle
-                   stretch, with decoys one buffer length earlier
-top_wrap           back-to-back bursts with the counter wrap inside a search
-                   window
-top_overflow       overflow behind a report ring held full, every drop reported,
-                   later slots good
-top_overflow_early the same, ring released after the first drop
-top_overflow_mid   the same, ring released after the third drop
-top_flush          flush while one slot decodes, one is in the front end and one
-                   waits, the idle bound, a payload burst held across the flush,
-                   restart
-top_gap            counter gaps inside a burst, where two read spans overlap,
-                   outside every span and in a search window, the gap and drop
-                   counters
-top_skip           a slot whose whole read span lies in counters skipped by a
-                   jump, over a decoy burst of the same code one buffer
-                   earlier, and a slot that loses the end of its burst to a
-                   jump whose gap lies past its span, both dropped with GAP
-top_idle_overlap   a counter jump and a long idle stretch, entries after them
-                   accepted
-top_drift          4,096-symbol 16APSK and 8PSK bursts at 20 dB with symbol-rate
-                   offsets of +50, -50 and 0 ppm, decoded, ``drift`` and the
-                   other measurements within their bounds
-top_window         bursts at timing offsets of 0, plus and minus 7.75, 8 and 8.25
-                   symbols between neighbours at 8-symbol guards, decoded, with
-                   ``timing`` within its bound
-top_corner_offset  carrier offsets of plus and minus 2% for QPSK and 16APSK with
-                   P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
-                   for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
-                   pilots off, decoded, ``freq`` within its bound
-top_phase          carrier offsets of plus and minus 2% with P = 32 and pilots
-                   off at 15 dB, 16 bursts of 1,000 and 12 of 4,096 symbols,
-                   every constellation at a code rate near 0.47 in the
-                   2,048-byte payload slot, every burst GOOD with the model's
-                   payload, ``uw_errors`` within the limit and ``esn0`` and
-                   the other measurements within their bounds
-top_regress_1      random plans on two instances sharing the memory model, built
-top_regress_2      to reach every MODCOD transition with every outcome, each
-top_regress_3      instance reset at random intervals, a run of slots flushed
-                   by repeated flushes, random backpressure, every report
-                   checked by the model of its instance (seeds 1, 2 and 3,
-                   section 3.3)
-top_ecc            single- and double-bit errors planted in the sample buffer
-                   (data region, before the second pass), in the LLR buffer
-                   and the check memory while the decoder runs, the
-                   double-bit LLR error just after a decoder write of its
-                   row, report flags and outcome of each slot, GOOD for the
-                   slot with the double-bit LLR error, and the ECC counters
-top_wdog           detection watchdog flush with the sample stream held and a
-                   payload burst held after two beats, the flush bound, the
-                   burst completed, every report in ring order, restart at the
-                   next slot, then pbd_out watchdogs on withheld B responses
-                   and withheld W ready without a flush
-top_wdog_slow      a 1,000-symbol burst at 0.25 Msym/s with the suggested
-                   watchdog limits decoded without an expiry, then the stream
-                   held inside the next burst until the pbd_estim watchdog
-                   expires, no earlier than its limit, and that burst flushed
-top_wdog_decode    a ``WDOG_LIMIT`` of 4,000 cycles on pbd_estim, the stream
-                   held in the data region of the next slot while a pi/2-BPSK
-                   slot decodes all 42 layers of base graph 2 at 32
-                   iterations, write addresses held until the flush is seen,
-                   the expiry no earlier than the limit, the flush ended
-                   within 32,000 cycles of the expiry, both slots FLUSHED,
-                   the next slot good and ``STATUS.idle`` 1 once every slot
-                   is reported
-top_wdog_detect    0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
-                   pbd_detect: a burst whose search window takes about 60,000
-                   cycles to arrive decoded without an expiry, then the
-                   stream held in the search window of the next burst, the
-                   expiry no earlier than the limit, that burst FLUSHED and
-                   the next one good
-top_cover          one decoded slot for every lifting size of each base graph
-                   that the code rules allow, every pilot layout, QPSK and
-                   16APSK codes whose data symbols lie 1 to 4 symbols on
-                   either side of the non-filler length of the circular
-                   buffer, and a descriptor fetched with an error response
-top_contention     two terminals 2 dB apart in one contention slot, 12 and
-                   3 symbols apart, the collision flag and a good payload only
-                   from the stronger, one terminal alone, an empty contention
-                   slot
-top_irq            report coalescing by count and by timeout, the pending count
-                   cleared by a write of one, masks, W1C, then service by the
-                   controller model
-top_mixed          all four constellations and preamble lengths, pilots on and
-                   off, a base-graph and lifting-size change on every slot,
-                   early stop on and off at 6 to 20 iterations committed per
-                   superframe, 8 and 0.25 Msym/s, the counter wrap inside a
-                   burst, random backpressure
-top_rolloff        the four roll-off sets switched by superframe commits,
-                   16APSK bursts at 20 dB
-top_flush_random   five register flushes at random points under traffic, each
-                   ended within 32,000 cycles
-top_scrub          scrub at 256 cycles corrects single-bit errors planted in
-                   words no slot reads in both LLR buffers and both check
-                   memories, then decodes with the scrub on
-top_ecc_ldpc       single- and double-bit errors planted in the shift table
-                   after its write at the setup of a decode and in the Q buffer
-                   after a write during the decode, 32 iterations, report flags
-                   and outcome of each slot, three clean slots after them, the
-                   ECC counters and ``IRQ_STATUS.error``, and no scrub access
-                   seen with the scrub off
-top_scrub_meet     scrub at 256 cycles under 14 back-to-back 400-symbol slots
-                   decoded at 32 iterations, a single-bit error planted before
-                   scrub reads of both LLR buffers and all four decoder
-                   memories, no write-back after a meeting, every write-back
-                   restoring the word, every slot GOOD, the ECC counters at
-                   least the number planted, and at least one meeting
-top_idle_poll      ``STATUS.idle`` polled every 24 cycles while the first payload
-                   write is held after two beats and bursts and empty slots
-                   pile up behind it, 0 whenever three or more slots are past
-                   their window and unreported, 1 once drained
-top_ecc_multi      single-bit, double-bit and mixed errors planted in one cycle
-                   in the same word of both LLR buffers and found by the scrub,
-                   each ECC counter moving by exactly the number of buffers in
-                   error, ``IRQ_STATUS.error``
-top_out_budget     per-slot time of pbd_out on a decoded slot that waits for it,
-                   report response to report response less the cycles held by
-                   the memory model, at most 300 cycles without and with
-                   backpressure (60% ready, latency up to 8)
-top_b2b_p128       120 back-to-back 192-symbol bursts with P = 128 of every
-                   constellation at 8 Msym/s and 8-symbol guards, none dropped,
-                   every one GOOD with the model's payload, reports in order
-top_pilots_off     one random pilots-off burst for each constellation and
-                   preamble length, up to 4,096 symbols, 3 dB above the
-                   floating-point receiver's 10% point of its code, every one
-                   GOOD
-================== ===============================================================
+=================== ===============================================================
+Test                Checks
+=================== ===============================================================
+top_e2e_qpsk        QPSK bursts on base graph 2 at 8 and 1 Msym/s, every one good
+top_e2e_dual        the same plan on two instances sharing the memory model
+top_reset           reset at each AXI phase (read address, inside a read burst,
+                    write address, inside a write burst, waiting for a write
+                    response), a register read in the first cycle after reset
+                    and its ready within four cycles, then a clean decode
+top_regs            reset values, unmapped addresses, read-only and static
+                    registers, SLVERR on a pending commit, W1C, the LO/HI latch
+top_commit          sets committed before, during and after the prefetch of their
+                    superframe, a superframe without slots, a parity-bad first
+                    descriptor, the bank each slot used
+top_reject          parity, every unsupported rule, overlapping, touching and
+                    out-of-order entries, bursts across the counter wrap, a late
+                    entry, and an 8PSK burst on base graph 1 followed by a
+                    pi/2-BPSK entry on base graph 1 that starts inside it
+                    (REJECTED, OVERLAP)
+top_muted           muted carrier with P = 64 and 128, an empty slot, good bursts
+                    around them
+top_b2b_long        back-to-back 1,000- and 4,096-symbol bursts after an idle
+                    stretch, with decoys one buffer length earlier
+top_wrap            back-to-back bursts with the counter wrap inside a search
+                    window
+top_overflow        overflow behind a report ring held full, every drop reported,
+                    later slots good
+top_overflow_early  the same, ring released after the first drop
+top_overflow_mid    the same, ring released after the third drop
+top_flush           flush while one slot decodes, one is in the front end and one
+                    waits, the idle bound, a payload burst held across the flush,
+                    restart
+top_gap             counter gaps inside a burst, where two read spans overlap,
+                    outside every span and in a search window, the gap and drop
+                    counters
+top_skip            a slot whose whole read span lies in counters skipped by a
+                    jump, over a decoy burst of the same code one buffer
+                    earlier, and a slot that loses the end of its burst to a
+                    jump whose gap lies past its span, both dropped with GAP
+top_idle_overlap    a counter jump and a long idle stretch, entries after them
+                    accepted
+top_drift           4,096-symbol 16APSK and 8PSK bursts at 20 dB with symbol-rate
+                    offsets of +50, -50 and 0 ppm, decoded, ``drift`` and the
+                    other measurements within their bounds
+top_window          bursts at timing offsets of 0, plus and minus 7.75, 8 and 8.25
+                    symbols between neighbours at 8-symbol guards, decoded, with
+                    ``timing`` within its bound
+top_corner_offset   carrier offsets of plus and minus 2% for QPSK and 16APSK with
+                    P = 64 and 128, pilots on and off, 1,000-symbol bursts, and
+                    for 300-symbol QPSK with P = 32 and 4,096-symbol 16APSK with
+                    pilots off, decoded, ``freq`` within its bound
+top_phase           carrier offsets of plus and minus 2% with P = 32 and pilots
+                    off at 15 dB, 16 bursts of 1,000 and 12 of 4,096 symbols,
+                    every constellation at a code rate near 0.47 in the
+                    2,048-byte payload slot, every burst GOOD with the model's
+                    payload, ``uw_errors`` within the limit and ``esn0`` and
+                    the other measurements within their bounds
+top_regress_1       random plans on two instances sharing the memory model, built
+top_regress_2       to reach every MODCOD transition with every outcome, each
+top_regress_3       instance reset at random intervals, a run of slots flushed
+                    by repeated flushes, random backpressure, every report
+                    checked by the model of its instance (seeds 1, 2 and 3,
+                    section 3.3)
+top_ecc             single- and double-bit errors planted in the sample buffer
+                    (data region, before the second pass), in the LLR buffer
+                    and the check memory while the decoder runs, the
+                    double-bit LLR error just after a decoder write of its
+                    row, report flags and outcome of each slot, GOOD for the
+                    slot with the double-bit LLR error, and the ECC counters
+top_wdog            detection watchdog flush with the sample stream held and a
+                    payload burst held after two beats, the flush bound, the
+                    burst completed, every report in ring order, restart at the
+                    next slot, then pbd_out watchdogs on withheld B responses
+                    and withheld W ready without a flush
+top_wdog_slow       a 1,000-symbol burst at 0.25 Msym/s with the suggested
+                    watchdog limits decoded without an expiry, then the stream
+                    held inside the next burst until the pbd_estim watchdog
+                    expires, no earlier than its limit, and that burst flushed
+top_wdog_decode     a ``WDOG_LIMIT`` of 4,000 cycles on pbd_estim, the stream
+                    held in the data region of the next slot while a pi/2-BPSK
+                    slot decodes all 42 layers of base graph 2 at 32
+                    iterations, write addresses held until the flush is seen,
+                    the expiry no earlier than the limit, the flush ended
+                    within 32,000 cycles of the expiry, both slots FLUSHED,
+                    the next slot good and ``STATUS.idle`` 1 once every slot
+                    is reported
+top_wdog_detect     0.25 Msym/s with a ``WDOG_LIMIT`` of 4,000 cycles on
+                    pbd_detect: a burst whose search window takes about 60,000
+                    cycles to arrive decoded without an expiry, then the
+                    stream held in the search window of the next burst, the
+                    expiry no earlier than the limit, that burst FLUSHED and
+                    the next one good
+top_cover           one decoded slot for every lifting size of each base graph
+                    that the code rules allow, every pilot layout, QPSK and
+                    16APSK codes whose data symbols lie 1 to 4 symbols on
+                    either side of the non-filler length of the circular
+                    buffer, and a descriptor fetched with an error response
+top_contention      two terminals 2 dB apart in one contention slot, 12 and
+                    3 symbols apart, the collision flag and a good payload only
+                    from the stronger, one terminal alone, an empty contention
+                    slot
+top_irq             report coalescing by count and by timeout, the pending count
+                    cleared by a write of one, masks, W1C, then service by the
+                    controller model
+top_mixed           all four constellations and preamble lengths, pilots on and
+                    off, a base-graph and lifting-size change on every slot,
+                    early stop on and off at 6 to 20 iterations committed per
+                    superframe, 8 and 0.25 Msym/s, the counter wrap inside a
+                    burst, random backpressure
+top_rolloff         the four roll-off sets switched by superframe commits,
+                    16APSK bursts at 20 dB
+top_flush_random    five register flushes at random points under traffic, each
+                    ended within 32,000 cycles
+top_scrub           scrub at 256 cycles corrects single-bit errors planted in
+                    words no slot reads in both LLR buffers and both check
+                    memories, then decodes with the scrub on
+top_ecc_ldpc        single- and double-bit errors planted in the shift table
+                    after its write at the setup of a decode and in the Q buffer
+                    after a write during the decode, 32 iterations, report flags
+                    and outcome of each slot, three clean slots after them, the
+                    ECC counters and ``IRQ_STATUS.error``, and no scrub access
+                    seen with the scrub off
+top_scrub_meet      scrub at 256 cycles under 14 back-to-back 400-symbol slots
+                    decoded at 32 iterations, a single-bit error planted before
+                    scrub reads of both LLR buffers and all four decoder
+                    memories, no write-back after a meeting, every write-back
+                    restoring the word, every slot GOOD, the ECC counters at
+                    least the number planted, and at least one meeting
+top_idle_poll       ``STATUS.idle`` polled every 24 cycles while the first payload
+                    write is held after two beats and bursts and empty slots
+                    pile up behind it, 0 whenever three or more slots are past
+                    their window and unreported, 1 once drained
+top_ecc_multi       single-bit, double-bit and mixed errors planted in one cycle
+                    in the same word of both LLR buffers and found by the scrub,
+                    each ECC counter moving by exactly the number of buffers in
+                    error, ``IRQ_STATUS.error``
+top_out_budget      per-slot time of pbd_out on a decoded slot that waits for it,
+                    report response to report response less the cycles held by
+                    the memory model, at most 300 cycles without and with
+                    backpressure (60% ready, latency up to 8)
+top_b2b_p128        120 back-to-back 192-symbol bursts with P = 128 of every
+                    constellation at 8 Msym/s and 8-symbol guards, none dropped,
+                    every one GOOD with the model's payload, reports in order
+top_pilots_off      one random pilots-off burst for each constellation and
+                    preamble length, up to 4,096 symbols, 3 dB above the
+                    floating-point receiver's 10% point of its code, every one
+                    GOOD
+top_flush_held      ten 200-symbol QPSK slots behind a report ring of two held
+                    full, a ``CTRL.flush`` write in the search window of the
+                    last, the flush ended within 32,000 cycles with the ring
+                    still held, one report per descriptor in ring order,
+                    finished slots before flushed ones and the last FLUSHED,
+                    two slots queued across the flush and two posted after
+                    the drain GOOD, ``STATUS.idle`` 1 at the end
+top_flush_held_wdog the same pile-up with a ``WDOG_LIMIT`` of 4,000 cycles on
+                    pbd_detect and the stream held for 60,000 cycles in the
+                    search window of the last slot, no expiry before the
+                    stream stops, one expiry no earlier than the limit after
+                    it, the flush ended within 32,000 cycles of the expiry
+                    while the stream and the ring are held
+=================== ===============================================================
 
 Every top-level test ends by reading every statistics and error counter and
 comparing it with the reference model, which counts the reports since the last
@@ -490,7 +503,8 @@ that causes watchdog expiries sets their number. The ECC counters must be
 zero unless a test plants errors, and then at least the number planted,
 because a word read twice counts twice.
 
-The last five tests of the table work as follows.
+The five tests of the table from top_idle_poll to top_pilots_off work as
+follows.
 
 * top_idle_poll takes the bench's count of slots whose window began at
   least 400 samples before a ``STATUS`` read and that have no report after
@@ -547,6 +561,18 @@ bursts is set by the run time, which was 138 processor seconds in
 (``float_rx.py --accuracy``) decodes all 28 bursts of seed 1 GOOD with
 every measurement within its bounds. The RTL decodes 27 of them, and the
 burst it reports BAD is listed in the Pawcatuck-BDM Known Issues, section 1.
+
+top_flush_held and top_flush_held_wdog fill a report ring of two with two
+rejected entries and take no report, so the slots pile up behind pbd_out.
+Every slot of group 0 has all its samples before the flush except the last,
+so the model accepts GOOD or FLUSHED for the first nine and requires FLUSHED
+for the last. Stages hand slots on in order, so a finished slot never follows
+a flushed one, and the test checks that. The ring is released only once the
+flush has ended. When the flush is still active at the bound, the test
+records the error, releases the ring and waits for the end of the flush, so
+that the rest of the run is still judged. The slots of group 1 are checked
+GOOD only when the flush ended within the bound, because their windows begin
+more than 5,334 samples (32,000 cycles) after the flush start.
 
 The top-level test below is planned and not yet written.
 

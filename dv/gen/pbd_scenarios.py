@@ -569,3 +569,7 @@ SCENARIOS.update(STATUS_SCENARIOS)
 from pbd_scenarios_mcb import MCB_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(MCB_SCENARIOS)
+
+from pbd_scenarios_flush import FLUSH_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(FLUSH_SCENARIOS)

@@ -10,6 +10,7 @@ package pbd_tb_pkg;
   typedef class pbd_err_tests;
   typedef class pbd_status_tests;
   typedef class pbd_mcb_tests;
+  typedef class pbd_flush_tests;
 
   `include "pbd_tb_util.svh"
   `include "pbd_tb_mem.svh"
@@ -23,4 +24,5 @@ package pbd_tb_pkg;
   `include "pbd_tb_tests_err.svh"
   `include "pbd_tb_tests_status.svh"
   `include "pbd_tb_tests_mcb.svh"
+  `include "pbd_tb_tests_flush.svh"
 endpackage

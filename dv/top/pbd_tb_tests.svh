@@ -1098,10 +1098,12 @@ class pbd_tests;
         pbd_err_tests    err = new(this);
         pbd_status_tests status = new(this);
         pbd_mcb_tests    mcb = new(this);
+        pbd_flush_tests  flush = new(this);
         bit              found;
         err.run(name, found);
         if (!found) status.run(name, found);
         if (!found) mcb.run(name, found);
+        if (!found) flush.run(name, found);
         if (!found) tb_fail({"unknown test ", name});
       end
     endcase

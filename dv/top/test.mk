@@ -70,6 +70,10 @@ $(eval $(call top_test,scrub,scrub,+max_cycles=200000))
 $(eval $(call top_test,ecc_ldpc,ecc,+max_cycles=450000))
 $(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
 
+# flushes behind a held report ring, by register write and by watchdog
+$(eval $(call top_test,flush_held,flush_held,+max_cycles=700000))
+$(eval $(call top_test,flush_held_wdog,flush_held_wdog,+max_cycles=700000))
+
 # lifting sizes, pilot layouts, rate-recovery cursor offsets and a fetch error
 $(eval $(call top_test,cover,cover,+max_cycles=900000))
 
