@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Three tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
@@ -54,6 +54,15 @@ are listed at present.
   stall. The flush that this expiry starts is still active 32,000 cycles
   later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
   is released, and the reports are as in ``top_flush_held``.
+
+* ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
+  an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
+  checks. The six entries one symbol short of the cap (tags 0, 3, 4, 7, 8
+  and 11) pass every other check and are accepted, and with no burst on
+  their air they are reported NOT_DETECTED where REJECTED with reason
+  UNSUPPORTED is expected. Their reports also carry the code fields (for
+  tag 0 base graph 2 and Zc = 5) that an unsupported entry leaves zero. The
+  six neighbours at the cap decode GOOD, and ``top_rate_cap_decode`` passes.
 
 2 Requirement targets
 =====================
@@ -491,6 +500,12 @@ the cover points are listed below.
   bursts 9, 14 and so on to 39, came with block 0 at pbd_out, block 1 in the
   decoder and block 2 in rate recovery, as its cover monitor logs, so that
   test never reaches the decoder queue.
+* The rate check of the acceptance checks refuses every base-graph-1 code of
+  five 8PSK blocks in a 4,096-symbol burst, which needs K' / E_r of 0.94 or
+  more, so ``top_mcb_basic`` no longer sends one and the Code blocks bin
+  ``C5_x_8PSK_x_bg1`` cannot be hit. The bin is not yet in the exclusions of
+  section 5.1 of the Pawcatuck-BDM Verification Plan, so ``make coverage``
+  will report it unhit until the exclusion list is reviewed.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.

@@ -494,6 +494,17 @@ top_flush_held_wdog the same pile-up with a ``WDOG_LIMIT`` of 4,000 cycles on
                     stream stops, one expiry no earlier than the limit after
                     it, the flush ended within 32,000 cycles of the expiry
                     while the stream and the ring are held
+top_rate_cap        six codes, each in the shortest burst that the rate cap of
+                    the acceptance checks allows and in a burst one symbol
+                    shorter that passes every other check, base graphs 1 and
+                    2 at Zc = 5, 11, 15, 30, 48 and 72 (two code blocks), the
+                    shorter entry REJECTED with reason UNSUPPORTED and zero
+                    code fields, its neighbour GOOD at 30 dB, every report in
+                    ring order
+top_rate_cap_decode codes with K' + 2 Zc = E_0 at 30 dB, QPSK on base graph 2
+                    at Zc = 5, 6, 7 and 8 (K' = 6 Zc), pi/2-BPSK at Zc = 5,
+                    and QPSK on base graph 1 at Zc = 15 and 16 (K' / E_0 of
+                    11/12), every one GOOD
 =================== ===============================================================
 
 Every top-level test ends by reading every statistics and error counter and
@@ -573,6 +584,14 @@ records the error, releases the ring and waits for the end of the flush, so
 that the rest of the run is still judged. The slots of group 1 are checked
 GOOD only when the flush ended within the bound, because their windows begin
 more than 5,334 samples (32,000 cycles) after the flush start.
+
+top_rate_cap places each refused entry on air of its own, so that a design
+that accepted it would report NOT_DETECTED there and still decode the
+neighbour. Its pairs are found by the generator, which lengthens the burst
+one symbol at a time until the cap passes, and which fails unless the
+shorter entry passes every rule but the cap. The generator and the
+reference model derive the cap independently, and the cross-check of the plan
+requires them to agree on every entry.
 
 The top-level test below is planned and not yet written.
 
@@ -759,9 +778,9 @@ top_mcb_throughput 4,096-symbol bursts of every constellation and 16APSK bursts
 
 The draw of ``top_mcb_basic`` keeps K' / E_r at or below 0.85 on base graph 1
 and 0.67 on base graph 2. The rules allow one block more on base graph 1 for
-8PSK (C = 5) and 16APSK (C = 6) only above that rate, so these two codes are
-taken at the lowest rate that N = 4,096 without pilots gives (0.94 and 0.87)
-and sent at 22 dB.
+16APSK (C = 6) only above that rate, so this code is taken at the lowest rate
+that N = 4,096 without pilots gives (0.87) and sent at 22 dB. Five 8PSK blocks
+on base graph 1 need K' / E_r of 0.94 or more, which the rate cap refuses.
 
 The split state is timed by the test, since the ports do not show where each
 block is. 2,500 samples are 15,000 cycles, against about 10,000 for

@@ -127,7 +127,7 @@ def block_lengths(g_bits, qm, blocks):
     return [qm * (syms // blocks) + (qm if r >= split else 0) for r in range(blocks)], split
 
 
-def code_params(slot, pay_slot=0):
+def code_params(slot, pay_slot=0, rate_cap=True):
     qm = QM[slot.modulation]
     region, syms = data_symbols(slot.nsym, slot.pre, slot.pilots)
     g = syms * qm
@@ -143,8 +143,6 @@ def code_params(slot, pay_slot=0):
     blocks, kprime, known = segment(a + 24, bg2)
     e_blocks, split = block_lengths(g, qm, blocks)
     result.update(e=e_blocks[0], kprime=kprime, cb=blocks, known=known, e_split=split, e_blocks=e_blocks)
-    if kprime > min(e_blocks):
-        return result
     if bg2:
         b = a + 24
         kb = 10 if b > 640 else 9 if b > 560 else 8 if b > 192 else 6
@@ -152,6 +150,10 @@ def code_params(slot, pay_slot=0):
         kb = 22
     z, ils = lifting_size(kb, kprime)
     if z > ZC_MAX:
+        return result
+
+    # rate cap: K' and the two punctured columns within the smallest block
+    if rate_cap and kprime + 2 * z > min(e_blocks):
         return result
     k = (10 if bg2 else 22) * z
     ncb = (50 if bg2 else 66) * z

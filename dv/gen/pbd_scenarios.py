@@ -287,6 +287,8 @@ def idle_overlap(rng):
 REGRESS_SLOT, REGRESS_REJECT, REGRESS_OVERLAP, REGRESS_LATE, REGRESS_FLUSH = 0, 1, 2, 3, 4
 
 
+# The draw ignores the rate cap, which keeps the plans as they were. Every
+# entry drawn here is parity-bad or breaks a rule checked before the cap.
 def random_code(rng, nsym):
     from pbd_gen import code_params
     for _ in range(50):
@@ -297,7 +299,7 @@ def random_code(rng, nsym):
             continue
         rate = rng.uniform(0.68, 0.76) if rng.random() < 0.4 else rng.uniform(0.1, 0.6)
         slot.a_bits = max(1, min(4000, int(rate * e)))
-        par = code_params(slot)
+        par = code_params(slot, rate_cap=False)
         # K' close to E leaves too few parity bits to decode at any Es/N0.
         # The generator's encoder fails its own parity check on base graph 1 at Zc 104.
         if (par["supported"] and par["cb"] == 1 and par["kprime"] <= 0.8 * e
@@ -573,3 +575,7 @@ SCENARIOS.update(MCB_SCENARIOS)
 from pbd_scenarios_flush import FLUSH_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(FLUSH_SCENARIOS)
+
+from pbd_scenarios_rate import RATE_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(RATE_SCENARIOS)

@@ -15,11 +15,11 @@ MCB_ESN0 = {MOD_PI2BPSK: 15.0, MOD_QPSK: 15.0, MOD_8PSK: 19.0, MOD_16APSK: 22.0}
 # Highest code rate K' / E_r drawn for each base graph
 RATE_MAX = {0: 0.85, 1: 0.67}
 
-# Es/N0 of the base-graph-1 codes above that rate (K' / E_r of 0.87 and 0.94)
+# Es/N0 of the base-graph-1 code above that rate (K' / E_r of 0.87)
 HIGH_RATE_ESN0 = 22.0
 
-# The same two codes far above the accuracy range, where the reported Es/N0
-# fell 3.2 dB short on the 16APSK code
+# The same code far above the accuracy range, where the reported Es/N0
+# fell 3.2 dB short
 HIGH_RATE_ESN0_TOP = 28.0
 
 
@@ -92,8 +92,10 @@ def high_rate_code(modulation, blocks):
 
 # Block counts that the rules allow for each constellation and base graph in
 # a 4,096-symbol burst. Base graph 1 stops one short of the rules' limit for
-# 8PSK and 16APSK (5 and 6 blocks), which need K' / E_r above 0.85 and are
-# drawn apart by high_rate_code.
+# 16APSK (6 blocks), which needs K' / E_r above 0.85 and is drawn apart by
+# high_rate_code. Five 8PSK blocks would need K' + 2 Zc above E_0, so the
+# rate cap refuses every such code.
+HIGH_RATE_CODES = ((MOD_16APSK, 6),)
 def allowed_blocks(modulation, bg2):
     highest = {(MOD_PI2BPSK, 1): 3, (MOD_QPSK, 1): 5, (MOD_8PSK, 1): 7, (MOD_16APSK, 1): 9,
                (MOD_PI2BPSK, 0): 2, (MOD_QPSK, 0): 3, (MOD_8PSK, 0): 4, (MOD_16APSK, 0): 5}
@@ -115,7 +117,7 @@ def mcb_basic(rng):
                 pilot_boundary = bg2 == 1 and blocks == 2
                 code = multi_block_code(rng, modulation, blocks, bg2, pilot_boundary)
                 slots.append(channel(rng, code, esn0_db=MCB_ESN0[modulation]))
-    for modulation, blocks in ((MOD_8PSK, 5), (MOD_16APSK, 6)):
+    for modulation, blocks in HIGH_RATE_CODES:
         slots.append(channel(rng, high_rate_code(modulation, blocks), esn0_db=HIGH_RATE_ESN0))
     back_to_back(slots, 0)
     return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
@@ -227,10 +229,10 @@ def throughput_stream(rng, repeats):
     return [slots[n] for n in rng.permutation(len(slots))]
 
 
-# The two high-rate codes of mcb_basic at 28 dB
+# The high-rate code of mcb_basic at 28 dB
 def mcb_high_esn0(rng):
     slots = [channel(rng, high_rate_code(modulation, blocks), esn0_db=HIGH_RATE_ESN0_TOP)
-             for modulation, blocks in ((MOD_8PSK, 5), (MOD_16APSK, 6))]
+             for modulation, blocks in HIGH_RATE_CODES]
     back_to_back(slots, 0)
     return dict(slots=slots, segments=[(0, 6)], pay_slot=PAY_SLOT_2048)
 

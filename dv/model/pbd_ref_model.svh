@@ -431,8 +431,10 @@ class pbd_ref_model;
       if (report.reason != exp.reason) mismatch(exp, "reason", exp.reason, report.reason);
       if (report.outcome != outcome_of(exp.reason)) mismatch(exp, "outcome", outcome_of(exp.reason), report.outcome);
       unreached(exp, report);
-      if (exp.reason inside {RSN_PARITY, RSN_FETCH, RSN_UNSUPPORTED} && (report.bg2 || report.zc != 0)) begin
-        mismatch(exp, "bg2 and zc of an entry without code parameters", 0, {report.bg2, report.zc});
+      if (exp.reason inside {RSN_PARITY, RSN_FETCH, RSN_UNSUPPORTED} &&
+          (report.bg2 || report.zc != 0 || report.cb_last != 0)) begin
+        mismatch(exp, "{bg2,zc,cb_last} of an entry without code parameters", 0,
+                 {report.bg2, report.zc, report.cb_last});
       end
     end else begin
       if (report.epoch != exp.epoch) mismatch(exp, "epoch", exp.epoch, report.epoch);

@@ -134,12 +134,17 @@ function automatic code_par_t derive_code(pbd_desc_t desc, int unsigned pay_slot
   par.e_split = par.cb - syms % par.cb;
   par.e       = int'(par.qm * (syms / par.cb));
   par.e_last  = par.e_split < par.cb ? par.e + int'(par.qm) : par.e;
-  if (int'(par.kprime) > par.e) return par;
 
   if (par.bg2) par.kb = b > 640 ? 10 : b > 560 ? 9 : b > 192 ? 8 : 6;
   else         par.kb = 22;
   par.zc = lift_size(par.kb, par.kprime);
   if (par.zc > ZC_MAX) return par;
+
+  // rate cap, K' and the two punctured columns within E_0
+  if (int'(par.kprime + 2 * par.zc) > par.e) begin
+    par.zc = 0;
+    return par;
+  end
 
   par.k      = (par.bg2 ? 10 : 22) * par.zc;
   par.ncb    = (par.bg2 ? 50 : 66) * par.zc;

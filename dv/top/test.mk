@@ -74,6 +74,10 @@ $(eval $(call top_test,scrub_meet,flush_random,+max_cycles=300000))
 $(eval $(call top_test,flush_held,flush_held,+max_cycles=700000))
 $(eval $(call top_test,flush_held_wdog,flush_held_wdog,+max_cycles=700000))
 
+# entries one symbol either side of the rate cap, and decodes at the cap
+$(eval $(call top_test,rate_cap,rate_cap,+max_cycles=300000))
+$(eval $(call top_test,rate_cap_decode,rate_cap_decode,+max_cycles=200000))
+
 # lifting sizes, pilot layouts, rate-recovery cursor offsets and a fetch error
 $(eval $(call top_test,cover,cover,+max_cycles=900000))
 
