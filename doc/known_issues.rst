@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Two tests
+``make test`` reports it as a known failure and not as a pass. Five tests
 are listed at present.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
@@ -42,6 +42,35 @@ are listed at present.
   symbols at 30 dB). The RTL follows the model of the estimator within 0.05
   of a deviation, and the cause is the self-noise of the timing estimator
   described in section 4.
+
+* ``top_flush_held`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0 to
+  9) pile up behind a report ring of two that software holds full, and
+  ``CTRL.flush`` is written while tag 9 is in its search window, with all
+  ten slots in flight. ``STATUS.flush_active`` still reads 1 after 32,000
+  cycles, against section 9.3 of the Pawcatuck-BDM Interface Specification,
+  and the design's own assertion ``a_flush_held_bound`` stops the run there.
+  Run with ``+verilator+noassert``, the flush ends 230 cycles after the ring
+  is released (32,245 cycles after its start). The reports are then right:
+  tag 0 GOOD and tags 1 to 9 FLUSHED in ring order, and the slots posted
+  after the drain GOOD. This is the held-flush weakness of section 4.
+* ``top_flush_held_wdog`` fails at seed 1 for the same reason and one more.
+  With a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the watchdog expires
+  while the stream still flows at 8 Msym/s, at stream position 4,421 (in
+  the search window of tag 7), before the stream is held at 5,276. The
+  stages then only wait on their outputs or for samples that keep arriving,
+  which section 9.4 of the interface specification does not count as a
+  stall. The flush that this expiry starts is still active 32,000 cycles
+  later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
+  is released, and the reports are as in ``top_flush_held``.
+
+* ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
+  an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
+  checks. The six entries one symbol short of the cap (tags 0, 3, 4, 7, 8
+  and 11) pass every other check and are accepted, and with no burst on
+  their air they are reported NOT_DETECTED where REJECTED with reason
+  UNSUPPORTED is expected. Their reports also carry the code fields (for
+  tag 0 base graph 2 and Zc = 5) that an unsupported entry leaves zero. The
+  six neighbours at the cap decode GOOD, and ``top_rate_cap_decode`` passes.
 
 2 Requirement targets
 =====================
@@ -360,17 +389,22 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
-* No top-level test yet flushes behind a held pbd_out with more
-  items in flight than pbd_ldpc and the four entries of the decoder queue
-  take. pbd_rrec then waits to push its next item, and the stages before it
-  hold flushed items. pbd_estim, pbd_track and pbd_demap raise
-  ``flush_wait_o`` in that state so that the flush ends, as section 9.3 of
-  the Pawcatuck-BDM Interface Specification requires (Pawcatuck-BDM Design
-  Description, section 3.1). The unit runs ``demap_flush_held``,
-  ``track_flush_held``, ``track_held_bp`` and ``estim_flush_held`` show each
-  stage alone, but the bound and the reports at the instance level are not
-  shown. ``top_mcb_flush`` has one slot in flight at its held flush and does
-  not reach this case.
+* A flush behind a held pbd_out can have more items in flight than
+  pbd_ldpc and the four entries of the decoder queue take. pbd_rrec then
+  waits to push its next item, and the stages before it hold flushed items.
+  pbd_estim, pbd_track and pbd_demap raise ``flush_wait_o`` in that state so
+  that the flush ends, as section 9.3 of the Pawcatuck-BDM Interface
+  Specification requires (Pawcatuck-BDM Design Description, section 3.1).
+  The unit runs ``demap_flush_held``, ``track_flush_held``, ``track_held_bp``
+  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` and
+  ``top_flush_held_wdog`` reach the case at the instance level with ten
+  slots in flight, and ``top_mcb_flush`` has one slot in flight at its held
+  flush and does not reach it.
+* The pbd_detect watchdog expires behind a held pbd_out while the sample
+  stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
+  1). Section 9.4 of the interface specification counts neither a wait on
+  the next stage nor a wait for samples that keep arriving as a stall. Only
+  pbd_detect had a short limit in that run, so the expiry was its own.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.
@@ -485,6 +519,12 @@ the cover points are listed below.
   bursts 9, 14 and so on to 39, came with block 0 at pbd_out, block 1 in the
   decoder and block 2 in rate recovery, as its cover monitor logs, so that
   test never reaches the decoder queue.
+* The rate check of the acceptance checks refuses every base-graph-1 code of
+  five 8PSK blocks in a 4,096-symbol burst, which needs K' / E_r of 0.94 or
+  more, so ``top_mcb_basic`` no longer sends one and the Code blocks bin
+  ``C5_x_8PSK_x_bg1`` cannot be hit. The bin is not yet in the exclusions of
+  section 5.1 of the Pawcatuck-BDM Verification Plan, so ``make coverage``
+  will report it unhit until the exclusion list is reviewed.
 * Top-level coverage has no GOOD decode at base graph 1 with Zc = 104,
   because the test generator's encoder does not produce that code, and
   ``top_cover`` hits the bin with a slot made BAD on purpose.
