@@ -165,7 +165,8 @@ include $(PBD_ROOT)/syn/blocks.mk
 PNR_BLOCKS = $(foreach unit,$(filter $(PBD_SPLIT_UNITS),$(PNR_UNITS)),$(PBD_BLOCKS_$(unit)))
 
 # Gate-level tests in Icarus of every laid-out unit. A unit without a gate
-# testbench or a routed netlist fails.
+# testbench or a routed netlist fails. A unit laid out at reduced size is
+# tested at that size, with the defines of its layout.
 GATE_UNITS ?= $(PNR_UNITS)
 
 .PHONY: synth pnr gate gate-top
@@ -177,9 +178,10 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(PBD_ROOT)/syn/pnr_check.sh $(BUILD)/pnr $(PNR_BLOCKS) $(PNR_UNITS)
 
 gate:
-	@status=0; for unit in $(GATE_UNITS); do \
-	  $(PBD_ROOT)/dv/gate/gate.sh $$unit $(BUILD)/pnr $(BUILD)/gate/$$unit || status=1; \
-	done; exit $$status
+	@status=0; \
+	$(foreach unit,$(GATE_UNITS),GATE_DEFINES="$(PBD_DEFINES_$(unit))" \
+	  $(PBD_ROOT)/dv/gate/gate.sh $(unit) $(BUILD)/pnr $(BUILD)/gate/$(unit) || status=1;) \
+	exit $$status
 
 # The whole instance from the netlist of make synth: the reset test in
 # Icarus with the kit's cell models, then one top-level test in Verilator.

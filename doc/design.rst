@@ -1555,7 +1555,8 @@ Normalization factor    0.75
 ========
 
 ``make pnr`` lays out the instance unit by unit with the OpenROAD flow on
-IHP SG13G2, each unit at full size in its own work folder, from one flow
+IHP SG13G2, each unit in its own work folder and at full size except
+pbd_ldpc (section 7.7), from one flow
 setting (``syn/config.mk``) and one constraint file (``syn/pbd.sdc``). The
 clock is 10.417 ns at a slow (1.08 V, 125 C) and a fast (1.32 V, -40 C)
 corner. ``syn/pnr_check.sh`` passes a unit only when every net is routed,
@@ -1911,13 +1912,60 @@ a bank. Section 7.8 gives the run of this floorplan.
 --------------------
 
 pbd_ldpc (198,547 cells in section 6) is past the size that the flow lays
-out in one run, so it will be laid out at a reduced size. The lane count and
-the largest lifting size (``LANES`` and ``ZC_MAX``, both 128) will be
-reduced to 16, which cuts the check-node array, the rotators and the width
-of the decoder memories to one eighth and leaves the layer schedule and the
-control logic as they are. The two constants are fixed in the package, so
-they must first be made settable from the synthesis command line. The
-reduced build has not been made.
+out in one run, so it is laid out with 16 lanes in place of 128. The define
+``PBD_LANES`` sets ``LANES`` in the package, and the largest lifting size
+``ZC_MAX`` follows it. Without the define both stay at 128.
+``syn/blocks.mk`` sets the define for pbd_ldpc alone, and ``syn/config.mk``
+passes it to the flow's synthesis (``VERILOG_DEFINES``). Below 64 lanes the
+message memories and the Q buffer of the decoder take SECDED words of one
+lane count (16 bits) in place of 64 bits, so that every memory splits into
+whole words. The layer schedule, the shift tables and the control logic are
+as at full size. The reduced decoder supports lifting sizes up to 16 only.
+
+The define must leave every unit at its full size unchanged, so that the
+layouts already made keep counting. The elaborated netlist of each unit was
+written before and after the change, with
+
+.. code-block:: text
+
+   yosys -p "read_liberty -lib <SRAM Liberty views>; read_slang -DSYNTHESIS
+     --keep-hierarchy --top <unit> -I rtl/common <files of rtl/pbd_top.f>;
+     hierarchy -top <unit>; proc; write_rtlil <unit>.il"
+
+and the two RTLIL files compared byte for byte. They are identical for
+pbd_ctrl, pbd_out, pbd_demap, pbd_plan, pbd_rrec_cursor, pbd_rrec,
+pbd_llr_store and pbd_ldpc at 128 lanes, and also for pbd_ingest,
+pbd_detect, pbd_mf, pbd_track and pbd_estim.
+
+``make elab ELAB_TOP=pbd_ldpc ELAB_DEFINES=-DPBD_LANES=16`` finds no latch,
+loop, undriven or multiply driven net in the reduced decoder, and slang
+elaborates it without a warning. The flow's synthesis and floorplan steps
+were run alone on it (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=pbd_ldpc floorplan`` with
+``NUM_CORES=2``), with the results below.
+
+================================== ==================
+Figure                             Reduced pbd_ldpc
+================================== ==================
+Cells after synthesis              101,802
+Flip-flops                         8,318
+Cells after buffer removal         54,771
+Tie cells among them               9,126
+SRAM macros                        22
+Synthesis wall time                1.9 minutes
+================================== ==================
+
+At 54,771 cells the reduced decoder is still above the 40,000 cells that
+one flow finishes within a session, because the payload staging, the shift
+tables, the ROMs and the control do not scale with the lanes. Its layout
+has not been run.
+
+The gate testbench of pbd_ldpc runs at the reduced size. ``make gate``
+passes the defines of ``syn/blocks.mk`` to ``dv/gate/gate.sh``, which
+compiles the testbench with them and hands them to the generator, so that
+the LLR rows are 16 lanes wide. Both code blocks of the test use Zc = 5. On
+the netlist of the flow's synthesis step above the test passed in 665
+cycles. The routed netlist does not exist yet.
 
 7.8 pbd_ingest with facing banks
 --------------------------------

@@ -122,8 +122,9 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_mf (43,494), pbd_track (46,956), pbd_llr_store (50,877 and 72 SRAM
   macros), pbd_rrec (62,124), pbd_detect (71,151) and pbd_estim (84,824).
   pbd_plan has 34,253 (Pawcatuck-BDM Design Description, section 7.4).
-  pbd_ldpc has no reduced build yet. Its reduction (16 lanes) is described
-  in section 7.7 of the same document.
+  pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
+  same document) and even so has 54,771 cells and 22 SRAM macros after
+  buffer removal. It has not been laid out.
 * pbd_track, pbd_rrec and pbd_estim are set up to be laid out in parts
   (``syn/blocks.mk``), but no sub-module has been laid out to its end. The
   way was run up to the floorplan of pbd_track with pbd_track_loop as its

@@ -1,6 +1,11 @@
 # ============================================================================
-# blocks.mk : sub-modules laid out ahead of their unit
+# blocks.mk : units laid out reduced or in parts
 # ============================================================================
+
+# pbd_ldpc is laid out with 16 lanes and lifting sizes up to 16, one eighth
+# of its array, because at 128 lanes it is several times the size that one
+# flow finishes. The define applies to its layout and gate test only.
+PBD_DEFINES_pbd_ldpc = PBD_LANES=16
 
 # Units past about 40,000 cells after buffer removal, with the sub-modules
 # that each one reads as macros. The four cursors of pbd_rrec share one

@@ -18,6 +18,13 @@ export VERILOG_FILES        := $(shell PBD_ROOT=$(PBD_ROOT) $(PBD_ROOT)/syn/flis
 export VERILOG_INCLUDE_DIRS := $(PBD_ROOT)/rtl/common
 export SDC_FILE             := $(PBD_ROOT)/syn/pbd.sdc
 
+# A unit laid out at reduced size reads its sources with the defines that
+# blocks.mk lists for it
+include $(PBD_ROOT)/syn/blocks.mk
+ifneq ($(PBD_DEFINES_$(DESIGN_NAME)),)
+export VERILOG_DEFINES = $(addprefix -D ,$(PBD_DEFINES_$(DESIGN_NAME)))
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -149,7 +156,6 @@ export PDN_TCL = $(PBD_ROOT)/syn/pdn.tcl
 # because its rule finds each block by the folder layout of the flow's
 # designs/ tree and waits for a typical-corner Liberty model, which
 # generate_abstract does not write when CORNERS is set.
-include $(PBD_ROOT)/syn/blocks.mk
 
 PBD_BLOCKS      = $(PBD_BLOCKS_$(DESIGN_NAME))
 PBD_BLOCK_HOME  = $(abspath $(WORK_HOME)/..)

@@ -5,8 +5,6 @@
 set -uo pipefail
 root=${PBD_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
 export PBD_ROOT=$root
-build=${BUILD:-$root/build}/elab
-mkdir -p "$build"
 export TMPDIR=/tmp
 
 command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
@@ -17,8 +15,13 @@ command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
 mapfile -t sram_libs < <(ls "$PDK_ROOT"/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
 ((${#sram_libs[@]} > 0)) || { echo "elab: FAILED (no SRAM Liberty files under PDK_ROOT)"; exit 1; }
 
-top=pbd_top
-mapfile -t files < <("$root/syn/flist.sh" "$root/rtl/$top.f")
+# ELAB_TOP and ELAB_DEFINES check one unit, for example the reduced decoder
+# of the layout (ELAB_TOP=pbd_ldpc ELAB_DEFINES=-DPBD_LANES=16)
+top=${ELAB_TOP:-pbd_top}
+defines=${ELAB_DEFINES:-}
+build=${BUILD:-$root/build}/elab/$top
+mkdir -p "$build"
+mapfile -t files < <("$root/syn/flist.sh" "$root/rtl/pbd_top.f")
 
 {
   for lib in "${sram_libs[@]}"; do
@@ -26,7 +29,7 @@ mapfile -t files < <("$root/syn/flist.sh" "$root/rtl/$top.f")
   done
 } > "$build/elab.ys"
 cat >> "$build/elab.ys" <<YOSYS
-read_slang -DSYNTHESIS -I $root/rtl/common --top $top ${files[*]}
+read_slang -DSYNTHESIS $defines -I $root/rtl/common --top $top ${files[*]}
 hierarchy -check -top $top
 proc
 opt_clean

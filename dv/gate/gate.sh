@@ -49,12 +49,21 @@ mapfile -t macros < <(printf '%s\n' "${macros[@]}" | awk 'NF && !seen[$0]++')
 
 mkdir -p "$out"
 
+# Defines of a unit laid out at reduced size (GATE_DEFINES, NAME=VALUE
+# pairs) reach the testbench and its generator alike
+defines=()
+generator_defines=()
+for define in ${GATE_DEFINES:-}; do
+  defines+=("-D$define")
+  generator_defines+=(--define "$define")
+done
+
 # Stimulus and expected values from the testbench's own generator
 generator=$root/dv/gate/gen_gate_$name.py
 plusargs=()
 if [[ -f $generator ]]; then
   command -v python3 > /dev/null || fail "python3 not found"
-  timeout "${GATE_STEP_TIMEOUT:-600}" python3 "$generator" --out "$out" > "$out/gen.log" 2>&1 \
+  timeout "${GATE_STEP_TIMEOUT:-600}" python3 "$generator" --out "$out" ${generator_defines[@]+"${generator_defines[@]}"} > "$out/gen.log" 2>&1 \
     || fail "$(basename "$generator"), see $out/gen.log"
   plusargs+=("+data=$out")
 fi
@@ -64,7 +73,7 @@ fi
 [[ -z ${GATE_MEM_KB:-} ]] || ulimit -v "$GATE_MEM_KB" || fail "memory limit"
 
 /usr/bin/time -f "build: %e s wall, %M kB peak" -o "$out/build.time" \
-  iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s "tb_gate_$name" \
+  iverilog -g2012 -gno-specify ${defines[@]+"${defines[@]}"} -o "$out/sim.vvp" -s "tb_gate_$name" \
   -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
   "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" ${macros[@]+"${macros[@]}"} > "$out/build.log" 2>&1 || {
   grep -v "sorry: ifnone" "$out/build.log" | tail -20

@@ -53,7 +53,6 @@ BLOCKS = [
     dict(seq=0x4D, epoch=1, buffer=1, max_iter=3, early_stop=0),
 ]
 
-LANES = 128
 ROWS = 52
 LLR_MAX = 31
 APP_MAX = 127
@@ -61,13 +60,13 @@ CODE_FIELDS = ("bg2", "ils", "zc", "kb", "kprime", "k", "filler", "ncb", "e", "d
                "layers", "cb_last", "known", "e_split")
 
 
-def block_lines(code, block, rng):
+def block_lines(code, block, rng, lanes):
     """Field line, rows and payload words of one block, and a summary."""
     zc, kprime, layers = code["zc"], code["kprime"], code["layers"]
     codeword = encode(1, zc, kprime, rng)
 
     # Buffer rows from the transmitted bits, lanes above Zc left random
-    rows = rng.integers(-128, 128, (ROWS, LANES))
+    rows = rng.integers(-128, 128, (ROWS, lanes))
     llrs = initial_rows(code)
     for position in selected_positions(code):
         row, lane = divmod(position, zc)
@@ -92,9 +91,9 @@ def block_lines(code, block, rng):
     lines = [" ".join(str(value) for value in fields)]
     for row in range(ROWS):
         value = 0
-        for lane in range(LANES):
+        for lane in range(lanes):
             value |= (int(rows[row, lane]) & 0xFF) << (8 * lane)
-        lines.append(f"{value:0256x}")
+        lines.append(f"{value:0{2 * lanes}x}")
     lines.extend(f"{word:016x}" for word in words)
     summary = (f"{iterations} of {block['max_iter']} iterations, early stop {block['early_stop']}, "
                f"syndrome {int(syndrome_ok)}, crc {int(block_crc_ok)}, payload "
@@ -105,7 +104,11 @@ def block_lines(code, block, rng):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
+    # Defines of a reduced layout, PBD_LANES=16 for the decoder
+    parser.add_argument("--define", action="append", default=[])
     args = parser.parse_args()
+    defines = dict(item.split("=", 1) for item in args.define)
+    lanes = int(defines.get("PBD_LANES", 128))
 
     code = derive(NSYM, PRE, MODULATION, PILOTS, A_BITS)
     if code == "unsupported":
@@ -115,9 +118,9 @@ def main():
     rng = np.random.default_rng(SEED)
     lines = [str(len(BLOCKS))]
     for block in BLOCKS:
-        block_text, summary = block_lines(code, block, rng)
+        block_text, summary = block_lines(code, block, rng, lanes)
         lines.extend(block_text)
-        print(f"gen_gate_ldpc.py: BG2 Zc {code['zc']}, K' {code['kprime']}, E {code['e']}, "
+        print(f"gen_gate_ldpc.py: {lanes} lanes, BG2 Zc {code['zc']}, K' {code['kprime']}, E {code['e']}, "
               f"{code['layers']} layers, {summary}")
     with open(os.path.join(args.out, "ldpc_case.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")

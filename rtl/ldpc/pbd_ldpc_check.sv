@@ -42,8 +42,8 @@ module pbd_ldpc_check
 );
 
   localparam int unsigned REC_W = LANES * REC_LANE_W;
-  localparam int unsigned REC_WORDS = REC_W / 64;
-  localparam int unsigned SIGN_WORDS = LANES / 64;
+  localparam int unsigned REC_WORDS = REC_W / ECC_WORD_W;
+  localparam int unsigned SIGN_WORDS = LANES / ECC_WORD_W;
   localparam int unsigned DIFF_W = APP_W + 2;
   localparam int unsigned NORM_W = APP_W + 1;
   localparam logic signed [DIFF_W-1:0] APP_HIGH = DIFF_W'(127);
@@ -74,7 +74,7 @@ module pbd_ldpc_check
   assign msg_rd = rd_valid_i;
 
   pbd_ecc_ram_1r1w #(
-      .WORD_W(64),
+      .WORD_W(ECC_WORD_W),
       .WORDS (SIGN_WORDS),
       .DEPTH (EDGE_MAX)
   ) u_sign_ram (
@@ -95,7 +95,7 @@ module pbd_ldpc_check
   );
 
   pbd_ecc_ram_1r1w #(
-      .WORD_W(64),
+      .WORD_W(ECC_WORD_W),
       .WORDS (REC_WORDS),
       .DEPTH (LAYER_RAM_MAX)
   ) u_rec_ram (

@@ -29,6 +29,10 @@ package pbd_ldpc_pkg;
   // convergence loses its APP values and can fail.
   localparam logic [MAG_W-1:0] MAG_MAX = MAG_W'(CHK_MAX);
 
+  // SECDED word of the message and Q memories. A reduced build below 64
+  // lanes takes one lane-count word, so that every memory splits evenly.
+  localparam int unsigned ECC_WORD_W = (LANES < 64) ? LANES : 64;
+
   // Q buffer and record queue depths
   localparam int unsigned QBUF_DEPTH = 32;
   localparam int unsigned QBUF_CNT_W = 6;

@@ -42,7 +42,7 @@ module pbd_ldpc_update
     output pbd_ecc_event_t ecc_o
 );
 
-  localparam int unsigned QWORD_W = 64;
+  localparam int unsigned QWORD_W = ECC_WORD_W;
   localparam int unsigned QDATA_W = LANES * APP_W + LANES;
   localparam int unsigned QWORDS = QDATA_W / QWORD_W;
   localparam int unsigned QPTR_W = $clog2(QBUF_DEPTH);

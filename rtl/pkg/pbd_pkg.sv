@@ -129,8 +129,14 @@ package pbd_pkg;
   // Code parameters
   // ==========================================================================
 
+  // PBD_LANES reduces the decoder for its layout only. The largest lifting
+  // size follows, because a lifting size never exceeds the lane count.
+`ifdef PBD_LANES
+  localparam int unsigned LANES         = `PBD_LANES;
+`else
   localparam int unsigned LANES         = 128;
-  localparam int unsigned ZC_MAX        = 128;
+`endif
+  localparam int unsigned ZC_MAX        = LANES;
   localparam int unsigned ZC_W          = 8;
   localparam int unsigned LLR_W         = 6;
   localparam int unsigned APP_W         = 8;
