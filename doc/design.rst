@@ -1652,7 +1652,8 @@ paths and stop at the flow's buffer limit, so output ports alone get an
 extra 0.3 ns. ``syn/grt_hold_pre.tcl`` reads ``syn/pbd.sdc`` again with
 that margin before the global-route step, and ``syn/grt_hold_post.tcl``
 reads it without the margin before the step writes its constraints, so
-every later step and the sign-off reports use the real port bounds.
+every later step and the sign-off reports use the real port bounds. The
+inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 
 7.4 Results
 -----------
@@ -2005,6 +2006,24 @@ bank. No port and no register-to-register path fails. The macros have a
 hold time of 0.66 ns at the slow corner, and the clock tree reaches them
 through six delay buffers, later than the launching registers. The hold
 repair after global routing (margin 0.2 ns, 36 buffers) left too little
-margin for the routed parasitics on these pins. Hold repair with a larger
-margin on the macro inputs has not been run. The gate test of ``make gate``
-(``dv/gate/gate.sh``) passed on the routed netlist in 8,699 cycles.
+margin for the routed parasitics on these pins. The gate test of ``make
+gate`` (``dv/gate/gate.sh``) passed on the routed netlist in 8,699 cycles.
+
+The repair after global routing now gives the SRAM inputs 0.3 ns of hold
+margin on top of the flow's 0.2 ns (``PBD_MACRO_HOLD_MARGIN`` in
+``syn/config.mk``). ``syn/grt_hold_pre.tcl`` sets it as hold uncertainty on
+the clock pins (``A_CLK``, ``B_CLK``) of every SRAM macro, which raises the
+required time of each hold check at the macro's inputs and of no other
+check. ``syn/grt_hold_post.tcl`` removes it before the step writes its
+constraints, so the later steps and the sign-off reports check the real
+hold times. The routed slack was 0.283 ns below the repaired one at the
+slow corner, so 0.5 ns in all is expected to leave about 0.2 ns. A larger
+margin on every path was ruled out by the CTS result of section 7.3. The
+clock to the macros was not balanced with the launching registers instead,
+because an earlier macro clock also launches the read data earlier, which
+moves hold slack from the macro inputs to the registers that capture the
+macro outputs. On the reduced pbd_ldpc floorplan of section 7.7 the
+hooks raised the required time at a macro data input from 0.34 ns to
+0.64 ns and brought it back, and the constraints written afterwards hold no
+uncertainty. pbd_ingest has not been laid out again with this setting, and
+no layout with SRAM macros has run through these hooks yet.

@@ -116,7 +116,9 @@ The sign-off targets below exist but are not met, or run with limits.
   corner and -0.011 ns at the fast corner, all at the address and data
   inputs of its SRAM macros (Pawcatuck-BDM Design Description, section
   7.8). This is the second run of the unit that reached its end, after the
-  global-route failure of commit ``56b2671``.
+  global-route failure of commit ``56b2671``. The flow now repairs hold at
+  the SRAM inputs with 0.3 ns more margin, and the unit has not been laid
+  out again since.
 * After the buffer removal of its floorplan step, the flow lays out more
   than 40,000 cells, the most that one flow finishes within a session, in
   pbd_mf (43,494), pbd_track (46,956), pbd_llr_store (50,877 and 72 SRAM

@@ -46,6 +46,12 @@ export HOLD_SLACK_MARGIN      = 0.2
 # 3,000 register paths and stop at the buffer limit. The hooks put the port
 # constraints back before the stage writes its SDC.
 export PBD_OUTPUT_HOLD_MARGIN = 0.0
+
+# SRAM address and data inputs get 0.3 ns more hold margin in the same
+# repair, because routing took up to 0.28 ns off their hold slack in
+# pbd_ingest. The hooks add it as hold uncertainty on the macro clock pins
+# and take it off again.
+export PBD_MACRO_HOLD_MARGIN  = 0.3
 export PRE_GLOBAL_ROUTE_TCL   = $(PBD_ROOT)/syn/grt_hold_pre.tcl
 export POST_GLOBAL_ROUTE_TCL  = $(PBD_ROOT)/syn/grt_hold_post.tcl
 export TNS_END_PERCENT        = 100
