@@ -1570,12 +1570,38 @@ maximum delay in the final constraints.
 A unit laid out alone has every bit of its interface as a pin on the die
 edge. The pins are placed by the flow on Metal2 (top and bottom edges,
 0.42 um track pitch) and Metal3 (left and right edges, 0.48 um), at least
-two tracks apart. The die is square with a 20 um margin for the power ring
-and is sized for 40% utilization, unless the pins need more edge. Then
-``syn/floorplan.tcl`` grows the die until the pins take at most one track in
-four along the edge, so that every pin keeps room to leave the edge on its
-own layer. pbd_ingest keeps its fixed 1,900 um die, which holds its two
-sample-buffer banks.
+two tracks apart. The die is square with a 20 um margin for the power ring.
+``syn/floorplan.tcl`` sizes it for 40% utilization of the cells that the
+floorplan step keeps, unless the pins need more edge. It then grows the die
+until the pins take at most one track in four along the edge, so that every
+pin keeps room to leave the edge on its own layer. pbd_ingest keeps its
+fixed 1,900 um die, which holds its two sample-buffer banks.
+
+The floorplan step removes the synthesis buffers and gives every tie load a
+tie cell of its own after the die is set. ``syn/floorplan.tcl`` therefore
+counts the synthesized area less every buffer, plus one tie cell per tie
+load. The die used to be sized from the synthesized area, which left the
+layouts of section 7.4 well below 40% once the buffers were gone. The
+flow's synthesis and floorplan steps alone (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=pbd_plan floorplan`` with
+``NUM_CORES=2``) give the figures below for pbd_plan. The earlier die is
+computed from the same synthesized netlist by the earlier rule, and its
+utilization from the area the floorplan step reports after buffer removal.
+
+================================== ============== ==============
+Figure                             Earlier rule   Kept cells
+================================== ============== ==============
+Synthesized area                   964,657 um2    964,657 um2
+Area counted for the die           964,657 um2    658,391 um2
+Area after buffer removal          658,333 um2    658,333 um2
+Die side                           1,593 um       1,323 um
+Utilization after buffer removal   27%            40%
+================================== ============== ==============
+
+The layouts of section 7.4 keep counting, because ``syn/pnr_check.sh``
+and ``syn/pbd.sdc`` are unchanged and the die size is not among the checks.
+No layout has been run on the smaller dies yet, so their routing and run
+time are not known.
 
 The port counts and the die side of each unit are listed below. Cell area is
 the synthesized area, macros included. The rows of pbd_ctrl, pbd_out and

@@ -187,9 +187,10 @@ The SRAM macros used are listed below, with their count and area.
 `syn/pbd.sdc` at 96 MHz, with a slow (1.08 V, 125 C) and a fast (1.32 V,
 -40 C) corner. The whole instance is far above the size the flow routes in one
 run, so it is laid out unit by unit, each unit in its own work folder under
-`build/pnr`. The die of a unit is sized for 40% utilization, or larger where
-its pins need more edge, the minimum port delays include the clock insertion
-delay of the neighbouring logic, placement is timing driven, and timing is
+`build/pnr`. The die of a unit is sized for 40% utilization of the cells
+left after buffer removal, or larger where its pins need more edge, the
+minimum port delays include the clock insertion delay of the neighbouring
+logic, placement is timing driven, and timing is
 repaired again after global routing. `syn/pnr_check.sh` prints one line per
 unit and fails on a missing report, an unrouted net, a router DRC violation,
 negative slack at either corner or a port without both delay bounds. The
