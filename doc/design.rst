@@ -939,8 +939,10 @@ been taken is pushed flushed, without its buffer, which pbd_rrec releases.
 The remaining beats are swallowed up to the last. A flush does the same,
 except that the flush itself returns both buffers.
 
-pbd_llr_store holds the two buffers (``pbd_ecc_ram_1r1w``) and one owner bit
-per buffer, which steers the buffer's ports to rate recovery or the decoder.
+pbd_llr_store holds the two buffers and one owner bit per buffer. Each buffer
+is a ``pbd_llr_buffer``, a ``pbd_ecc_ram_1r1w`` of fixed size, so that one
+layout serves both in the layout in parts (section 7.4). The owner bit
+steers the buffer's ports to rate recovery or the decoder.
 A blocked access gets no response and trips an assertion. Ownership passes to
 the decoder when a block job with a buffer is pushed into the decoder queue,
 and back to rate recovery on a release from pbd_ldpc. Until both RAM clears
@@ -1843,6 +1845,21 @@ the same command, and its floorplan has the sub-module power grid. With
 abstract views written from that floorplan and its synthesized netlist in
 place of its source, pbd_track has 32,590 cells and the one macro by the
 same command. pbd_ldpc was not run.
+
+pbd_llr_store is also set up to be laid out in parts, with one
+``pbd_llr_buffer`` (a SECDED buffer of 52 rows with its 36 SRAM macros) as
+its part, laid out once and read twice. Before the split both buffers were
+instances of the parameterized ``pbd_ecc_ram_1r1w``, which yosys-slang names
+by instance, so they could not share a layout. The wrapper adds a level of
+hierarchy and no logic. Its elaborated netlist therefore differs from the
+one before in its names, and the layout of pbd_llr_store whole that was
+started on the earlier RTL is compared with the new RTL by a Yosys
+equivalence check of the two elaborated and flattened netlists, with the
+names of the new one stripped of the wrapper level (``equiv_make``,
+``equiv_struct``, ``equiv_simple``, ``equiv_induct``). ``make run-rrec_mix``, ``make run-rrec_offsets`` and ``make
+run-rrec_owner`` give logs identical to those before the split, cycle
+counts included. The layout of the part and of the unit in parts has not
+been run, not even to the floorplan.
 
 7.5 Cause of the earlier failures
 ---------------------------------

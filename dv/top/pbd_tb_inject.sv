@@ -30,8 +30,8 @@ module pbd_tb_inject (
     case (ram)
       RAM_SAMPLE0: return $size(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[0].u_bank.u_ram.mem_q);
       RAM_SAMPLE1: return $size(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[1].u_bank.u_ram.mem_q);
-      RAM_LLR0:    return $size(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.u_ram.mem_q);
-      RAM_LLR1:    return $size(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.u_ram.mem_q);
+      RAM_LLR0:    return $size(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q);
+      RAM_LLR1:    return $size(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q);
       RAM_SIGN:    return $size(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_sign_ram.u_ram.mem_q);
       RAM_REC:     return $size(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_rec_ram.u_ram.mem_q);
       RAM_SHIFT:   return $size(`PBD_SHIFT_RAM.u_ram.mem_q);
@@ -44,8 +44,8 @@ module pbd_tb_inject (
     case (ram)
       RAM_SAMPLE0: return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[0].u_bank.u_ram.mem_q[addr]);
       RAM_SAMPLE1: return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[1].u_bank.u_ram.mem_q[addr]);
-      RAM_LLR0:    return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.u_ram.mem_q[addr]);
-      RAM_LLR1:    return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.u_ram.mem_q[addr]);
+      RAM_LLR0:    return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[addr]);
+      RAM_LLR1:    return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q[addr]);
       RAM_SIGN:    return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_sign_ram.u_ram.mem_q[addr]);
       RAM_REC:     return WIDE'(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_rec_ram.u_ram.mem_q[addr]);
       RAM_SHIFT:   return WIDE'(`PBD_SHIFT_RAM.u_ram.mem_q[addr]);
@@ -60,10 +60,10 @@ module pbd_tb_inject (
                    $bits(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[0].u_bank.u_ram.mem_q[0])'(word);
       RAM_SAMPLE1: pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[1].u_bank.u_ram.mem_q[addr] =
                    $bits(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[1].u_bank.u_ram.mem_q[0])'(word);
-      RAM_LLR0:    pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.u_ram.mem_q[addr] =
-                   $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.u_ram.mem_q[0])'(word);
-      RAM_LLR1:    pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.u_ram.mem_q[addr] =
-                   $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_ram.u_ram.mem_q[0])'(word);
+      RAM_LLR0:    pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[addr] =
+                   $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[0])'(word);
+      RAM_LLR1:    pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q[addr] =
+                   $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q[0])'(word);
       RAM_SIGN:    pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_sign_ram.u_ram.mem_q[addr] =
                    $bits(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_sign_ram.u_ram.mem_q[0])'(word);
       RAM_REC:     pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_rec_ram.u_ram.mem_q[addr] =
@@ -79,7 +79,7 @@ module pbd_tb_inject (
       RAM_SAMPLE0, RAM_SAMPLE1:
         return $bits(pbd_tb_top.g_inst[0].u_dut.u_ingest.g_bank[0].u_bank.u_ram.mem_q[0]);
       RAM_LLR0, RAM_LLR1:
-        return $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_ram.u_ram.mem_q[0]);
+        return $bits(pbd_tb_top.g_inst[0].u_dut.u_llr_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[0]);
       RAM_SIGN: return $bits(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_sign_ram.u_ram.mem_q[0]);
       RAM_REC:  return $bits(pbd_tb_top.g_inst[0].u_dut.u_ldpc.u_check.u_rec_ram.u_ram.mem_q[0]);
       RAM_SHIFT: return $bits(`PBD_SHIFT_RAM.u_ram.mem_q[0]);
@@ -191,8 +191,8 @@ module pbd_tb_inject (
     ram_requests_t req;
     req = '{default: '0};
     case (ram)
-      RAM_LLR0:  `PBD_REQUESTS(`PBD_INST.u_llr_store.g_buf[0].u_ram)
-      RAM_LLR1:  `PBD_REQUESTS(`PBD_INST.u_llr_store.g_buf[1].u_ram)
+      RAM_LLR0:  `PBD_REQUESTS(`PBD_INST.u_llr_store.g_buf[0].u_buffer.u_ram)
+      RAM_LLR1:  `PBD_REQUESTS(`PBD_INST.u_llr_store.g_buf[1].u_buffer.u_ram)
       RAM_SIGN:  `PBD_REQUESTS(`PBD_INST.u_ldpc.u_check.u_sign_ram)
       RAM_REC:   `PBD_REQUESTS(`PBD_INST.u_ldpc.u_check.u_rec_ram)
       RAM_SHIFT: `PBD_REQUESTS(`PBD_SHIFT_RAM)

@@ -43,7 +43,6 @@ module pbd_llr_store
 );
 
   localparam int unsigned BUFFERS = 2;
-  localparam int unsigned WORD_W = 64;
   localparam int unsigned ROW_WORDS = LLR_WORDS;
   // Room for the block jobs of both buffers with a slot-end item each
   localparam int unsigned QUEUE = 4;
@@ -116,22 +115,18 @@ module pbd_llr_store
   // ==========================================================================
 
   for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buf
-    pbd_ecc_ram_1r1w #(
-        .WORD_W(WORD_W),
-        .WORDS (ROW_WORDS),
-        .DEPTH (LLR_ROWS)
-    ) u_ram (
+    pbd_llr_buffer u_buffer (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .init_done_o       (ram_init_done[buffer]),
         .rd_en_i           (ram_rd_en[buffer]),
-        .rd_addr_i         (ram_rd_row[buffer]),
+        .rd_row_i          (ram_rd_row[buffer]),
         .rd_valid_o        (ram_rd_valid[buffer]),
         .rd_data_o         (ram_rd_data[buffer]),
         .rd_corrected_o    (ram_corrected[buffer]),
         .rd_uncorrectable_o(ram_uncorrectable[buffer]),
         .wr_en_i           (ram_wr_en[buffer]),
-        .wr_addr_i         (ram_wr_row[buffer]),
+        .wr_row_i          (ram_wr_row[buffer]),
         .wr_data_i         (ram_wr_data[buffer]),
         .scrub_tick_i      (scrub_tick_i),
         .ecc_o             (ecc_o[buffer])

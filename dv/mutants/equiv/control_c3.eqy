@@ -18,6 +18,7 @@ read_slang -DSYNTHESIS -I @GOLD@/rtl/common \
   @GOLD@/rtl/common/pbd_ecc_check.sv \
   @GOLD@/rtl/common/pbd_ecc_scrub.sv \
   @GOLD@/rtl/common/pbd_ecc_ram_1r1w.sv \
+  @GOLD@/rtl/rrec/pbd_llr_buffer.sv \
   @GOLD@/rtl/rrec/pbd_llr_store.sv \
   --blackboxed-module pbd_ecc_ram_1r1w \
   --top pbd_llr_store
@@ -36,6 +37,7 @@ read_slang -DSYNTHESIS -I @GATE@/rtl/common \
   @GATE@/rtl/common/pbd_ecc_check.sv \
   @GATE@/rtl/common/pbd_ecc_scrub.sv \
   @GATE@/rtl/common/pbd_ecc_ram_1r1w.sv \
+  @GATE@/rtl/rrec/pbd_llr_buffer.sv \
   @GATE@/rtl/rrec/pbd_llr_store.sv \
   --blackboxed-module pbd_ecc_ram_1r1w \
   --top pbd_llr_store

@@ -1001,7 +1001,7 @@ module tb_rrec;
     logic [ROW_HEX-1:0] word_before;
     logic [ROW_HEX-1:0] word_after;
     bit                 blocked;
-    word_before = u_store.g_buf[0].u_ram.u_ram.mem_q[5];
+    word_before = u_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[5];
     $display("%0t ownership probe: decoder writes buffer 0 and reads buffer 1", $time);
     ldpc_wr <= '{valid: 1'b1, buf_idx: 1'b0, row: ROW_W'(5), data: '1};
     ldpc_rd <= '{valid: 1'b1, buf_idx: 1'b1, row: ROW_W'(3)};
@@ -1013,7 +1013,7 @@ module tb_rrec;
       @(posedge clk);
       if (ldpc_rsp.valid) error("blocked read was answered");
     end
-    word_after = u_store.g_buf[0].u_ram.u_ram.mem_q[5];
+    word_after = u_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[5];
     if (!blocked) error("decoder access to a rate-recovery buffer was not flagged");
     if (word_after != word_before) error("blocked write reached the RAM");
     $display("%0t ownership probe: stray decoder release of buffer 1", $time);
@@ -1045,11 +1045,11 @@ module tb_rrec;
 
   task automatic flip(input logic buf_idx, input int row, input int bit_index);
     if (buf_idx) begin
-      u_store.g_buf[1].u_ram.u_ram.mem_q[row][bit_index] =
-        !u_store.g_buf[1].u_ram.u_ram.mem_q[row][bit_index];
+      u_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q[row][bit_index] =
+        !u_store.g_buf[1].u_buffer.u_ram.u_ram.mem_q[row][bit_index];
     end else begin
-      u_store.g_buf[0].u_ram.u_ram.mem_q[row][bit_index] =
-        !u_store.g_buf[0].u_ram.u_ram.mem_q[row][bit_index];
+      u_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[row][bit_index] =
+        !u_store.g_buf[0].u_buffer.u_ram.u_ram.mem_q[row][bit_index];
     end
   endtask
 
