@@ -356,7 +356,9 @@ search starts once the queue is empty and the correlator has taken its last
 sample.
 
 ``pbd_detect_corr`` accepts one sample every three cycles and keeps the 33
-hypotheses in eleven units of three lanes. The lanes of a unit sit in a
+hypotheses in eleven units of three lanes. Each unit is a ``pbd_detect_lane``,
+which gets the number of the lane at its ring head as an input, so that one
+layout serves all eleven. The lanes of a unit sit in a
 three-entry ring that moves one place every cycle, so every lane passes its
 unit's adders once in the three cycles after a sample, and the lane state
 needs plain flip-flops without enables. A visit adds the sample to the lane's
@@ -1860,6 +1862,14 @@ names of the new one stripped of the wrapper level (``equiv_make``,
 run-rrec_owner`` give logs identical to those before the split, cycle
 counts included. The layout of the part and of the unit in parts has not
 been run, not even to the floorplan.
+
+pbd_detect is set up in the same way with one lane unit of its correlator
+(``pbd_detect_lane``) as its part, laid out once and read eleven times. The
+lane units hold the ring state of all 33 hypotheses and most of the adders
+of the correlator. The shared complex multiplier, the squarer and the sample
+stage stay in ``pbd_detect_corr``. ``make run-detect_unit`` gives the same
+log before and after the split, every slot's decision, timing, peak and
+frequency and the search cycle counts included.
 
 7.5 Cause of the earlier failures
 ---------------------------------

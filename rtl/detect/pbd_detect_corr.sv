@@ -46,17 +46,6 @@ module pbd_detect_corr
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Hypothesis state, one entry per lane
-  typedef struct packed {
-    sum_t                     acc_re;
-    sum_t                     acc_im;
-    sum_t                     prev_re;
-    sum_t                     prev_im;
-    logic signed [DIFF_W-1:0] diff_re;
-    logic signed [DIFF_W-1:0] diff_im;
-    logic [ENERGY_W-1:0]      energy;
-  } lane_t;
-
   // ==========================================================================
   // Sample phase
   // ==========================================================================
@@ -171,96 +160,53 @@ module pbd_detect_corr
   // the segment sum, adds the power of the previous visit's sample to the
   // energy and adds a differential term that left the multiplier one ring
   // turn after its segment closed here.
-  logic        [UNITS_N-1:0] closes;
-  logic        [UNITS_N-1:0] first_product;
-  sum_t                      next_re       [UNITS_N];
-  sum_t                      next_im       [UNITS_N];
-  lane_t                     heads         [UNITS_N];
+  logic        [ UNITS_N-1:0] closes;
+  logic        [ UNITS_N-1:0] first_product;
+  sum_t                       next_re       [UNITS_N];
+  sum_t                       next_im       [UNITS_N];
+  sum_t                       prev_re       [UNITS_N];
+  sum_t                       prev_im       [UNITS_N];
+  logic signed [  DIFF_W-1:0] head_diff_re  [UNITS_N];
+  logic signed [  DIFF_W-1:0] head_diff_im  [UNITS_N];
+  logic        [ENERGY_W-1:0] head_energy   [UNITS_N];
 
-  logic                      term_valid_q;
-  logic        [ UNIT_W-1:0] term_unit_q;
-  logic                      term_first_q;
-  logic signed [   PROD_W:0] term_re_q;
-  logic signed [   PROD_W:0] term_im_q;
+  logic                       term_valid_q;
+  logic        [  UNIT_W-1:0] term_unit_q;
+  logic                       term_first_q;
+  logic signed [    PROD_W:0] term_re_q;
+  logic signed [    PROD_W:0] term_im_q;
 
   for (genvar unit = 0; unit < UNITS_N; unit++) begin : g_unit
-    lane_t              ring_q         [RING_N];
-    logic  [RING_N-1:0] energy_due_q;
-    logic  [RING_N-1:0] energy_first_q;
-    lane_t              head;
-    lane_t              next;
-    logic  [ POS_W-1:0] lane;
-    logic  [ POS_W-1:0] offset;
-    logic  [       6:0] symbol;
-    logic               hit;
-    logic               bit_i;
-    logic               bit_q;
-    logic               seg_end;
-    logic               diff_hit;
-    sum_t               term_re;
-    sum_t               term_im;
-    sum_t               base_re;
-    sum_t               base_im;
+    logic [POS_W-1:0] lane;
+    logic             term_hit;
 
-    assign head = ring_q[RING_N-1];
-    assign lane = POS_W'(RING_N * unit) + POS_W'(phase_q);
-    assign offset = seg_pos_q - lane;
-    assign symbol = offset[7:1];
-    assign hit = seg_live_q && (seg_pos_q >= lane) && !offset[0] && (offset <= last_pos);
-    assign bit_i = PREAMBLE_BITS[{symbol, 1'b0}];
-    assign bit_q = PREAMBLE_BITS[{symbol, 1'b1}];
+    assign lane     = POS_W'(RING_N * unit) + POS_W'(phase_q);
+    assign term_hit = term_valid_q && (term_unit_q == UNIT_W'(unit));
 
-    // r * conj(p) for p = (1 - 2 bit_i) + j (1 - 2 bit_q): each part adds or
-    // subtracts I + Q or I - Q, so one adder per part
-    assign term_re = (bit_i ^ bit_q) ? SUM_W'(diff_iq_q) : SUM_W'(sum_iq_q);
-    assign term_im = (bit_i ^ bit_q) ? SUM_W'(sum_iq_q) : SUM_W'(diff_iq_q);
-    assign base_re = (symbol[2:0] == 3'd0) ? '0 : head.acc_re;
-    assign base_im = (symbol[2:0] == 3'd0) ? '0 : head.acc_im;
-    assign next_re[unit] = bit_i ? base_re - term_re : base_re + term_re;
-    assign next_im[unit] = bit_q ? base_im + term_im : base_im - term_im;
-
-    // Closed segments
-    assign seg_end = (symbol[2:0] == 3'd7);
-    assign closes[unit] = hit && seg_end && (symbol[6:3] != 4'd0);
-    assign first_product[unit] = (symbol[6:3] == 4'd1);
-    assign heads[unit] = head;
-    assign diff_hit = term_valid_q && (term_unit_q == UNIT_W'(unit));
-
-    always_comb begin
-      next = head;
-      if (hit) begin
-        next.acc_re = next_re[unit];
-        next.acc_im = next_im[unit];
-        if (seg_end) begin
-          next.prev_re = next_re[unit];
-          next.prev_im = next_im[unit];
-        end
-      end
-      if (diff_hit) begin
-        next.diff_re = (term_first_q ? '0 : head.diff_re) + DIFF_W'(term_re_q);
-        next.diff_im = (term_first_q ? '0 : head.diff_im) + DIFF_W'(term_im_q);
-      end
-      if (energy_due_q[RING_N-1]) begin
-        next.energy = (energy_first_q[RING_N-1] ? '0 : head.energy) + ENERGY_W'(power_q);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      ring_q[0] <= next;
-      for (int entry = 1; entry < RING_N; entry++) begin
-        ring_q[entry] <= ring_q[entry-1];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        energy_due_q   <= '0;
-        energy_first_q <= '0;
-      end else begin
-        energy_due_q   <= {energy_due_q[RING_N-2:0], hit};
-        energy_first_q <= {energy_first_q[RING_N-2:0], symbol == '0};
-      end
-    end
+    pbd_detect_lane u_lane (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .lane_i         (lane),
+        .seg_live_i     (seg_live_q),
+        .seg_pos_i      (seg_pos_q),
+        .last_pos_i     (last_pos),
+        .sum_iq_i       (sum_iq_q),
+        .diff_iq_i      (diff_iq_q),
+        .power_i        (power_q),
+        .term_hit_i     (term_hit),
+        .term_first_i   (term_first_q),
+        .term_re_i      (term_re_q),
+        .term_im_i      (term_im_q),
+        .close_o        (closes[unit]),
+        .first_product_o(first_product[unit]),
+        .next_re_o      (next_re[unit]),
+        .next_im_o      (next_im[unit]),
+        .prev_re_o      (prev_re[unit]),
+        .prev_im_o      (prev_im[unit]),
+        .diff_re_o      (head_diff_re[unit]),
+        .diff_im_o      (head_diff_im[unit]),
+        .energy_o       (head_energy[unit])
+    );
   end
 
   // ==========================================================================
@@ -300,8 +246,8 @@ module pbd_detect_corr
         close_unit   = close_unit | UNIT_W'(unit);
         close_new_re = close_new_re | next_re[unit];
         close_new_im = close_new_im | next_im[unit];
-        close_old_re = close_old_re | heads[unit].prev_re;
-        close_old_im = close_old_im | heads[unit].prev_im;
+        close_old_re = close_old_re | prev_re[unit];
+        close_old_im = close_old_im | prev_im[unit];
       end
     end
   end
@@ -346,9 +292,9 @@ module pbd_detect_corr
   // ==========================================================================
 
   assign rd_phase_o = phase_q;
-  assign rd_diff_re_o = heads[rd_unit_i].diff_re;
-  assign rd_diff_im_o = heads[rd_unit_i].diff_im;
-  assign rd_energy_o = heads[rd_unit_i].energy;
+  assign rd_diff_re_o = head_diff_re[rd_unit_i];
+  assign rd_diff_im_o = head_diff_im[rd_unit_i];
+  assign rd_energy_o = head_energy[rd_unit_i];
 
   // ==========================================================================
   // Assertions

@@ -224,9 +224,9 @@ pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim are above the
 40,000 cells up to which the flow lays a unit out at full size within a
 session. pbd_ldpc is laid out with 16 lanes in place of 128 and lifting sizes
 up to 16 (`syn/blocks.mk`), and still has 54,771 cells after buffer removal.
-pbd_track, pbd_rrec and pbd_estim are set up to be laid out in parts
-(`syn/blocks.mk`), of which only the part pbd_rrec_cursor has reached its
-end. No unit has been laid out reduced or in parts yet.
+pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to be
+laid out in parts (`syn/blocks.mk`), of which only the part pbd_rrec_cursor has
+reached its end. No unit has been laid out reduced or in parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
