@@ -166,7 +166,8 @@ PNR_BLOCKS = $(foreach unit,$(filter $(PBD_SPLIT_UNITS),$(PNR_UNITS)),$(PBD_BLOC
 
 # Gate-level tests in Icarus of every laid-out unit. A unit without a gate
 # testbench or a routed netlist fails. A unit laid out at reduced size is
-# tested at that size, with the defines of its layout.
+# tested at that size, with the defines of its layout, and a unit laid out
+# in parts with the routed netlists of its parts.
 GATE_UNITS ?= $(PNR_UNITS)
 
 .PHONY: synth pnr gate gate-top
@@ -179,7 +180,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 gate:
 	@status=0; \
-	$(foreach unit,$(GATE_UNITS),GATE_DEFINES="$(PBD_DEFINES_$(unit))" \
+	$(foreach unit,$(GATE_UNITS),GATE_DEFINES="$(PBD_DEFINES_$(unit))" GATE_PARTS="$(PBD_BLOCKS_$(unit))" \
 	  $(PBD_ROOT)/dv/gate/gate.sh $(unit) $(BUILD)/pnr $(BUILD)/gate/$(unit) || status=1;) \
 	exit $$status
 

@@ -1871,6 +1871,14 @@ stage stay in ``pbd_detect_corr``. ``make run-detect_unit`` gives the same
 log before and after the split, every slot's decision, timing, peak and
 frequency and the search cycle counts included.
 
+``make gate`` passes the parts of a unit in parts (``GATE_PARTS``) to
+``dv/gate/gate.sh``, which compiles the routed netlist of every part that the
+unit's netlist instantiates with it, and fails naming the part whose routed
+netlist is missing. A netlist named on the command line, such as the
+flattened one of ``make synth``, instantiates no part and needs none. Only
+the failing case was run, on a stand-in netlist of pbd_rrec that
+instantiates pbd_rrec_cursor without a layout of it.
+
 7.5 Cause of the earlier failures
 ---------------------------------
 

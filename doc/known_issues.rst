@@ -127,16 +127,18 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
-* pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up
-  to be laid out in parts (``syn/blocks.mk``). Of their parts only pbd_rrec_cursor has
-  been laid out to its end, and no unit in parts has. The way was run up to
-  the floorplan of pbd_track with pbd_track_loop as its one macro, from
-  abstract views written from the floorplan of pbd_track_loop and with its
-  synthesized netlist in place of the routed one. The part of
-  pbd_llr_store, one SECDED buffer (``pbd_llr_buffer``), has not been
-  synthesized or floorplanned. The gate tests of a unit in parts would need
-  the netlists of its sub-modules and have not been set up. pbd_mf has no
-  split set up, because it is one module.
+* pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
+  be laid out in parts (``syn/blocks.mk``). Of their parts only
+  pbd_rrec_cursor has been laid out to its end, and no unit in parts has.
+  The way was run up to the floorplan of pbd_track with pbd_track_loop as
+  its one macro, from abstract views written from the floorplan of
+  pbd_track_loop and with its synthesized netlist in place of the routed
+  one. The part of pbd_llr_store, one SECDED buffer (``pbd_llr_buffer``),
+  has not been synthesized or floorplanned. ``make gate`` reads the routed
+  netlist of each part that the unit's netlist instantiates and fails where
+  one is missing. That way was run only on the missing case, so no unit in
+  parts has passed a gate test. pbd_mf has no split set up, because it is
+  one module.
 * ``make gate`` fails. It takes only routed netlists, and of the current
   RTL only pbd_ctrl, pbd_out, pbd_demap and pbd_ingest have one, on which
   the gate tests pass. The testbenches of pbd_mf, pbd_track, pbd_detect,

@@ -34,9 +34,20 @@ else
   [[ -f $netlist ]] || fail "no routed netlist $netlist, make pnr-$unit has not finished"
 fi
 
+# Parts of a unit laid out in parts (GATE_PARTS, from syn/blocks.mk) are
+# read from their own routed netlists. A part that the unit's netlist
+# instantiates and whose layout has not finished fails the test.
+netlists=("$netlist")
+for part in ${GATE_PARTS:-}; do
+  grep -qE "^\s*$part\s" "$netlist" || continue
+  part_netlist=$pnr/$part/results/ihp-sg13g2/$part/base/6_final.v
+  [[ -f $part_netlist ]] || fail "no routed netlist $part_netlist of part $part, make pnr-$part has not finished"
+  netlists+=("$part_netlist")
+done
+
 # SRAM macros use the kit's behavioural models
 macros=()
-for macro in $(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u); do
+for macro in $(cat "${netlists[@]}" | grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' | sort -u); do
   model=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/$macro.v
   [[ -f $model ]] || fail "no model for $macro"
   macros+=("$model")
@@ -74,7 +85,7 @@ fi
 
 /usr/bin/time -f "build: %e s wall, %M kB peak" -o "$out/build.time" \
   iverilog -g2012 -gno-specify ${defines[@]+"${defines[@]}"} -o "$out/sim.vvp" -s "tb_gate_$name" \
-  -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "$netlist" \
+  -I "$root/rtl/common" "$root/rtl/pkg/pbd_pkg.sv" "$bench" "${netlists[@]}" \
   "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" ${macros[@]+"${macros[@]}"} > "$out/build.log" 2>&1 || {
   grep -v "sorry: ifnone" "$out/build.log" | tail -20
   fail "iverilog, see $out/build.log"
@@ -88,4 +99,4 @@ grep -E "TEST (PASSED|FAILED)" "$out/run.log" | sed "s|^|gate $unit: |"
 if ((status != 0)) || ! grep -q "^TEST PASSED" "$out/run.log"; then
   fail "vvp exit $status on $(basename "$netlist"), see $out/run.log"
 fi
-echo "gate $unit: PASS on $netlist"
+echo "gate $unit: PASS on ${netlists[*]}"

@@ -230,7 +230,9 @@ reached its end. No unit has been laid out reduced or in parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
-for a unit without a routed netlist or a testbench. Its per-unit step
+for a unit without a routed netlist or a testbench. A unit laid out in parts
+also needs the routed netlists of its parts, and pbd_ldpc is tested at the
+reduced size of its layout. Its per-unit step
 (`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl and pbd_out of
 commit `6b6bcd9` and on those of pbd_demap and pbd_ingest of commit
 `896bd7e`. The testbenches of pbd_demap, pbd_ingest,
