@@ -1605,7 +1605,9 @@ Utilization after buffer removal   27%            40%
 The layouts of section 7.4 keep counting, because ``syn/pnr_check.sh``
 and ``syn/pbd.sdc`` are unchanged and the die size is not among the checks.
 No layout has been run on the smaller dies yet, so their routing and run
-time are not known.
+time are not known. On the part pbd_detect_lane the same steps counted
+63,145 um2 for the die, and the floorplan step reported exactly that area,
+40% utilization, after its buffer removal.
 
 The port counts and the die side of each unit are listed below. Cell area is
 the synthesized area, macros included. The rows of pbd_ctrl, pbd_out and
@@ -1858,16 +1860,24 @@ one before in its names, and the layout of pbd_llr_store whole that was
 started on the earlier RTL is compared with the new RTL by a Yosys
 equivalence check of the two elaborated and flattened netlists, with the
 names of the new one stripped of the wrapper level (``equiv_make``,
-``equiv_struct``, ``equiv_simple``, ``equiv_induct``). ``make run-rrec_mix``, ``make run-rrec_offsets`` and ``make
+``equiv_struct``, ``equiv_simple``, ``equiv_induct``). All 18,658
+equivalence points were proven, with the SRAM macros as black boxes matched
+by name, so the running layout of pbd_llr_store whole holds the same logic
+as the new RTL. ``make run-rrec_mix``, ``make run-rrec_offsets`` and ``make
 run-rrec_owner`` give logs identical to those before the split, cycle
-counts included. The layout of the part and of the unit in parts has not
-been run, not even to the floorplan.
+counts included, and ``make formal-llr_store`` passes. The layout of the
+part and of the unit in parts has not been run, not even to the floorplan.
 
 pbd_detect is set up in the same way with one lane unit of its correlator
 (``pbd_detect_lane``) as its part, laid out once and read eleven times. The
 lane units hold the ring state of all 33 hypotheses and most of the adders
 of the correlator. The shared complex multiplier, the squarer and the sample
-stage stay in ``pbd_detect_corr``. ``make run-detect_unit`` gives the same
+stage stay in ``pbd_detect_corr``. The flow's synthesis and floorplan steps
+alone give the part 4,299 cells after buffer removal (576 of them tie
+cells), so the eleven units hold about 47,300 of the 71,151 cells of
+pbd_detect given above, and the unit in parts is expected near
+24,000 cells besides its eleven macros. The unit in parts has not been
+synthesized. ``make run-detect_unit`` gives the same
 log before and after the split, every slot's decision, timing, peak and
 frequency and the search cycle counts included.
 
@@ -1997,7 +2007,9 @@ written before and after the change, with
 and the two RTLIL files compared byte for byte. They are identical for
 pbd_ctrl, pbd_out, pbd_demap, pbd_plan, pbd_rrec_cursor, pbd_rrec,
 pbd_llr_store and pbd_ldpc at 128 lanes, and also for pbd_ingest,
-pbd_detect, pbd_mf, pbd_track and pbd_estim.
+pbd_detect, pbd_mf, pbd_track and pbd_estim. The comparison was repeated
+after the splits of pbd_llr_store and pbd_detect (section 7.4), with the
+same result for every unit but those two, whose hierarchy changed.
 
 ``make elab ELAB_TOP=pbd_ldpc ELAB_DEFINES=-DPBD_LANES=16`` finds no latch,
 loop, undriven or multiply driven net in the reduced decoder, and slang
