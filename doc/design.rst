@@ -1865,7 +1865,9 @@ equivalence points were proven, with the SRAM macros as black boxes matched
 by name, so the running layout of pbd_llr_store whole holds the same logic
 as the new RTL. ``make run-rrec_mix``, ``make run-rrec_offsets`` and ``make
 run-rrec_owner`` give logs identical to those before the split, cycle
-counts included, and ``make formal-llr_store`` passes. The layout of the
+counts included. ``make formal-llr_store`` passes, and so do ``make
+run-top_scrub_meet`` and ``make run-top_ecc``, which plant errors in the LLR
+buffers through the new hierarchy. The layout of the
 part and of the unit in parts has not been run, not even to the floorplan.
 
 pbd_detect is set up in the same way with one lane unit of its correlator
