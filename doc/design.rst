@@ -419,7 +419,9 @@ search starts once the queue is empty and the correlator has taken its last
 sample.
 
 ``pbd_detect_corr`` accepts one sample every three cycles and keeps the 33
-hypotheses in eleven units of three lanes. The lanes of a unit sit in a
+hypotheses in eleven units of three lanes. Each unit is a ``pbd_detect_lane``,
+which gets the number of the lane at its ring head as an input, so that one
+layout serves all eleven. The lanes of a unit sit in a
 three-entry ring that moves one place every cycle, so every lane passes its
 unit's adders once in the three cycles after a sample, and the lane state
 needs plain flip-flops without enables. A visit adds the sample to the lane's
@@ -1070,8 +1072,10 @@ been taken is pushed flushed, without its buffer, which pbd_rrec releases.
 The remaining beats are swallowed up to the last. A flush does the same,
 except that the flush itself returns both buffers.
 
-pbd_llr_store holds the two buffers (``pbd_ecc_ram_1r1w``) and one owner bit
-per buffer, which steers the buffer's ports to rate recovery or the decoder.
+pbd_llr_store holds the two buffers and one owner bit per buffer. Each buffer
+is a ``pbd_llr_buffer``, a ``pbd_ecc_ram_1r1w`` of fixed size, so that one
+layout serves both in the layout in parts (section 7.4). The owner bit
+steers the buffer's ports to rate recovery or the decoder.
 A blocked access gets no response and trips an assertion. Ownership passes to
 the decoder when a block job with a buffer is pushed into the decoder queue,
 and back to rate recovery on a release from pbd_ldpc. Until both RAM clears
@@ -1687,7 +1691,8 @@ Normalization factor    0.75
 ========
 
 ``make pnr`` lays out the instance unit by unit with the OpenROAD flow on
-IHP SG13G2, each unit at full size in its own work folder, from one flow
+IHP SG13G2, each unit in its own work folder and at full size except
+pbd_ldpc (section 7.7), from one flow
 setting (``syn/config.mk``) and one constraint file (``syn/pbd.sdc``). The
 clock is 10.417 ns at a slow (1.08 V, 125 C) and a fast (1.32 V, -40 C)
 corner. ``syn/pnr_check.sh`` passes a unit only when every net is routed,
@@ -1701,12 +1706,40 @@ maximum delay in the final constraints.
 A unit laid out alone has every bit of its interface as a pin on the die
 edge. The pins are placed by the flow on Metal2 (top and bottom edges,
 0.42 um track pitch) and Metal3 (left and right edges, 0.48 um), at least
-two tracks apart. The die is square with a 20 um margin for the power ring
-and is sized for 40% utilization, unless the pins need more edge. Then
-``syn/floorplan.tcl`` grows the die until the pins take at most one track in
-four along the edge, so that every pin keeps room to leave the edge on its
-own layer. pbd_ingest keeps its fixed 1,900 um die, which holds its two
-sample-buffer banks.
+two tracks apart. The die is square with a 20 um margin for the power ring.
+``syn/floorplan.tcl`` sizes it for 40% utilization of the cells that the
+floorplan step keeps, unless the pins need more edge. It then grows the die
+until the pins take at most one track in four along the edge, so that every
+pin keeps room to leave the edge on its own layer. pbd_ingest keeps its
+fixed 1,900 um die, which holds its two sample-buffer banks.
+
+The floorplan step removes the synthesis buffers and gives every tie load a
+tie cell of its own after the die is set. ``syn/floorplan.tcl`` therefore
+counts the synthesized area less every buffer, plus one tie cell per tie
+load. The die used to be sized from the synthesized area, which left the
+layouts of section 7.4 well below 40% once the buffers were gone. The
+flow's synthesis and floorplan steps alone (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=pbd_plan floorplan`` with
+``NUM_CORES=2``) give the figures below for pbd_plan. The earlier die is
+computed from the same synthesized netlist by the earlier rule, and its
+utilization from the area the floorplan step reports after buffer removal.
+
+================================== ============== ==============
+Figure                             Earlier rule   Kept cells
+================================== ============== ==============
+Synthesized area                   964,657 um2    964,657 um2
+Area counted for the die           964,657 um2    658,391 um2
+Area after buffer removal          658,333 um2    658,333 um2
+Die side                           1,593 um       1,323 um
+Utilization after buffer removal   27%            40%
+================================== ============== ==============
+
+The layouts of section 7.4 keep counting, because ``syn/pnr_check.sh``
+and ``syn/pbd.sdc`` are unchanged and the die size is not among the checks.
+No layout has been run on the smaller dies yet, so their routing and run
+time are not known. On the part pbd_detect_lane the same steps counted
+63,145 um2 for the die, and the floorplan step reported exactly that area,
+40% utilization, after its buffer removal.
 
 The port counts and the die side of each unit are listed below. Cell area is
 the synthesized area, macros included. The rows of pbd_ctrl, pbd_out and
@@ -1783,7 +1816,8 @@ paths and stop at the flow's buffer limit, so output ports alone get an
 extra 0.3 ns. ``syn/grt_hold_pre.tcl`` reads ``syn/pbd.sdc`` again with
 that margin before the global-route step, and ``syn/grt_hold_post.tcl``
 reads it without the margin before the step writes its constraints, so
-every later step and the sign-off reports use the real port bounds.
+every later step and the sign-off reports use the real port bounds. The
+inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 
 7.4 Results
 -----------
@@ -1948,6 +1982,47 @@ abstract views written from that floorplan and its synthesized netlist in
 place of its source, pbd_track has 32,590 cells and the one macro by the
 same command. pbd_ldpc was not run.
 
+pbd_llr_store is also set up to be laid out in parts, with one
+``pbd_llr_buffer`` (a SECDED buffer of 52 rows with its 36 SRAM macros) as
+its part, laid out once and read twice. Before the split both buffers were
+instances of the parameterized ``pbd_ecc_ram_1r1w``, which yosys-slang names
+by instance, so they could not share a layout. The wrapper adds a level of
+hierarchy and no logic. Its elaborated netlist therefore differs from the
+one before in its names, and the layout of pbd_llr_store whole that was
+started on the earlier RTL is compared with the new RTL by a Yosys
+equivalence check of the two elaborated and flattened netlists, with the
+names of the new one stripped of the wrapper level (``equiv_make``,
+``equiv_struct``, ``equiv_simple``, ``equiv_induct``). All 18,658
+equivalence points were proven, with the SRAM macros as black boxes matched
+by name, so the running layout of pbd_llr_store whole holds the same logic
+as the new RTL. ``make run-rrec_mix``, ``make run-rrec_offsets`` and ``make
+run-rrec_owner`` give logs identical to those before the split, cycle
+counts included. ``make formal-llr_store`` passes, and so do ``make
+run-top_scrub_meet`` and ``make run-top_ecc``, which plant errors in the LLR
+buffers through the new hierarchy. The layout of the
+part and of the unit in parts has not been run, not even to the floorplan.
+
+pbd_detect is set up in the same way with one lane unit of its correlator
+(``pbd_detect_lane``) as its part, laid out once and read eleven times. The
+lane units hold the ring state of all 33 hypotheses and most of the adders
+of the correlator. The shared complex multiplier, the squarer and the sample
+stage stay in ``pbd_detect_corr``. The flow's synthesis and floorplan steps
+alone give the part 4,299 cells after buffer removal (576 of them tie
+cells), so the eleven units hold about 47,300 of the 71,151 cells of
+pbd_detect given above, and the unit in parts is expected near
+24,000 cells besides its eleven macros. The unit in parts has not been
+synthesized. ``make run-detect_unit`` gives the same
+log before and after the split, every slot's decision, timing, peak and
+frequency and the search cycle counts included.
+
+``make gate`` passes the parts of a unit in parts (``GATE_PARTS``) to
+``dv/gate/gate.sh``, which compiles the routed netlist of every part that the
+unit's netlist instantiates with it, and fails naming the part whose routed
+netlist is missing. A netlist named on the command line, such as the
+flattened one of ``make synth``, instantiates no part and needs none. Only
+the failing case was run, on a stand-in netlist of pbd_rrec that
+instantiates pbd_rrec_cursor without a layout of it.
+
 7.5 Cause of the earlier failures
 ---------------------------------
 
@@ -2043,13 +2118,62 @@ a bank. Section 7.8 gives the run of this floorplan.
 --------------------
 
 pbd_ldpc (198,547 cells in section 6) is past the size that the flow lays
-out in one run, so it will be laid out at a reduced size. The lane count and
-the largest lifting size (``LANES`` and ``ZC_MAX``, both 128) will be
-reduced to 16, which cuts the check-node array, the rotators and the width
-of the decoder memories to one eighth and leaves the layer schedule and the
-control logic as they are. The two constants are fixed in the package, so
-they must first be made settable from the synthesis command line. The
-reduced build has not been made.
+out in one run, so it is laid out with 16 lanes in place of 128. The define
+``PBD_LANES`` sets ``LANES`` in the package, and the largest lifting size
+``ZC_MAX`` follows it. Without the define both stay at 128.
+``syn/blocks.mk`` sets the define for pbd_ldpc alone, and ``syn/config.mk``
+passes it to the flow's synthesis (``VERILOG_DEFINES``). Below 64 lanes the
+message memories and the Q buffer of the decoder take SECDED words of one
+lane count (16 bits) in place of 64 bits, so that every memory splits into
+whole words. The layer schedule, the shift tables and the control logic are
+as at full size. The reduced decoder supports lifting sizes up to 16 only.
+
+The define must leave every unit at its full size unchanged, so that the
+layouts already made keep counting. The elaborated netlist of each unit was
+written before and after the change, with
+
+.. code-block:: text
+
+   yosys -p "read_liberty -lib <SRAM Liberty views>; read_slang -DSYNTHESIS
+     --keep-hierarchy --top <unit> -I rtl/common <files of rtl/pbd_top.f>;
+     hierarchy -top <unit>; proc; write_rtlil <unit>.il"
+
+and the two RTLIL files compared byte for byte. They are identical for
+pbd_ctrl, pbd_out, pbd_demap, pbd_plan, pbd_rrec_cursor, pbd_rrec,
+pbd_llr_store and pbd_ldpc at 128 lanes, and also for pbd_ingest,
+pbd_detect, pbd_mf, pbd_track and pbd_estim. The comparison was repeated
+after the splits of pbd_llr_store and pbd_detect (section 7.4), with the
+same result for every unit but those two, whose hierarchy changed.
+
+``make elab ELAB_TOP=pbd_ldpc ELAB_DEFINES=-DPBD_LANES=16`` finds no latch,
+loop, undriven or multiply driven net in the reduced decoder, and slang
+elaborates it without a warning. The flow's synthesis and floorplan steps
+were run alone on it (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=pbd_ldpc floorplan`` with
+``NUM_CORES=2``), with the results below.
+
+================================== ==================
+Figure                             Reduced pbd_ldpc
+================================== ==================
+Cells after synthesis              101,802
+Flip-flops                         8,318
+Cells after buffer removal         54,771
+Tie cells among them               9,126
+SRAM macros                        22
+Synthesis wall time                1.9 minutes
+================================== ==================
+
+At 54,771 cells the reduced decoder is still above the 40,000 cells that
+one flow finishes within a session, because the payload staging, the shift
+tables, the ROMs and the control do not scale with the lanes. Its layout
+has not been run.
+
+The gate testbench of pbd_ldpc runs at the reduced size. ``make gate``
+passes the defines of ``syn/blocks.mk`` to ``dv/gate/gate.sh``, which
+compiles the testbench with them and hands them to the generator, so that
+the LLR rows are 16 lanes wide. Both code blocks of the test use Zc = 5. On
+the netlist of the flow's synthesis step above the test passed in 665
+cycles. The routed netlist does not exist yet.
 
 7.8 pbd_ingest with facing banks
 --------------------------------
@@ -2089,6 +2213,24 @@ bank. No port and no register-to-register path fails. The macros have a
 hold time of 0.66 ns at the slow corner, and the clock tree reaches them
 through six delay buffers, later than the launching registers. The hold
 repair after global routing (margin 0.2 ns, 36 buffers) left too little
-margin for the routed parasitics on these pins. Hold repair with a larger
-margin on the macro inputs has not been run. The gate test of ``make gate``
-(``dv/gate/gate.sh``) passed on the routed netlist in 8,699 cycles.
+margin for the routed parasitics on these pins. The gate test of ``make
+gate`` (``dv/gate/gate.sh``) passed on the routed netlist in 8,699 cycles.
+
+The repair after global routing now gives the SRAM inputs 0.3 ns of hold
+margin on top of the flow's 0.2 ns (``PBD_MACRO_HOLD_MARGIN`` in
+``syn/config.mk``). ``syn/grt_hold_pre.tcl`` sets it as hold uncertainty on
+the clock pins (``A_CLK``, ``B_CLK``) of every SRAM macro, which raises the
+required time of each hold check at the macro's inputs and of no other
+check. ``syn/grt_hold_post.tcl`` removes it before the step writes its
+constraints, so the later steps and the sign-off reports check the real
+hold times. The routed slack was 0.283 ns below the repaired one at the
+slow corner, so 0.5 ns in all is expected to leave about 0.2 ns. A larger
+margin on every path was ruled out by the CTS result of section 7.3. The
+clock to the macros was not balanced with the launching registers instead,
+because an earlier macro clock also launches the read data earlier, which
+moves hold slack from the macro inputs to the registers that capture the
+macro outputs. On the reduced pbd_ldpc floorplan of section 7.7 the
+hooks raised the required time at a macro data input from 0.34 ns to
+0.64 ns and brought it back, and the constraints written afterwards hold no
+uncertainty. pbd_ingest has not been laid out again with this setting, and
+no layout with SRAM macros has run through these hooks yet.

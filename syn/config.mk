@@ -18,6 +18,13 @@ export VERILOG_FILES        := $(shell PBD_ROOT=$(PBD_ROOT) $(PBD_ROOT)/syn/flis
 export VERILOG_INCLUDE_DIRS := $(PBD_ROOT)/rtl/common
 export SDC_FILE             := $(PBD_ROOT)/syn/pbd.sdc
 
+# A unit laid out at reduced size reads its sources with the defines that
+# blocks.mk lists for it
+include $(PBD_ROOT)/syn/blocks.mk
+ifneq ($(PBD_DEFINES_$(DESIGN_NAME)),)
+export VERILOG_DEFINES = $(addprefix -D ,$(PBD_DEFINES_$(DESIGN_NAME)))
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -39,6 +46,12 @@ export HOLD_SLACK_MARGIN      = 0.2
 # 3,000 register paths and stop at the buffer limit. The hooks put the port
 # constraints back before the stage writes its SDC.
 export PBD_OUTPUT_HOLD_MARGIN = 0.0
+
+# SRAM address and data inputs get 0.3 ns more hold margin in the same
+# repair, because routing took up to 0.28 ns off their hold slack in
+# pbd_ingest. The hooks add it as hold uncertainty on the macro clock pins
+# and take it off again.
+export PBD_MACRO_HOLD_MARGIN  = 0.3
 export PRE_GLOBAL_ROUTE_TCL   = $(PBD_ROOT)/syn/grt_hold_pre.tcl
 export POST_GLOBAL_ROUTE_TCL  = $(PBD_ROOT)/syn/grt_hold_post.tcl
 export TNS_END_PERCENT        = 100
@@ -113,8 +126,8 @@ export POST_FINAL_REPORT_TCL = $(PBD_ROOT)/syn/pnr_report.tcl
 # ----------------------------------------------------------------------------
 
 # Every macro the RAM wrappers can pick, with its views at the three corners.
-# Only the units holding RAMs above the flop limit read them.
-SRAM_UNITS  = pbd_ingest pbd_llr_store pbd_ldpc
+# Only the units and parts holding RAMs above the flop limit read them.
+SRAM_UNITS  = pbd_ingest pbd_llr_store pbd_llr_buffer pbd_ldpc
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 \
               RM_IHPSG13_1P_4096x16_c3_bm_bist \
@@ -149,7 +162,6 @@ export PDN_TCL = $(PBD_ROOT)/syn/pdn.tcl
 # because its rule finds each block by the folder layout of the flow's
 # designs/ tree and waits for a typical-corner Liberty model, which
 # generate_abstract does not write when CORNERS is set.
-include $(PBD_ROOT)/syn/blocks.mk
 
 PBD_BLOCKS      = $(PBD_BLOCKS_$(DESIGN_NAME))
 PBD_BLOCK_HOME  = $(abspath $(WORK_HOME)/..)

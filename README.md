@@ -189,9 +189,10 @@ The SRAM macros used are listed below, with their count and area.
 `syn/pbd.sdc` at 96 MHz, with a slow (1.08 V, 125 C) and a fast (1.32 V,
 -40 C) corner. The whole instance is far above the size the flow routes in one
 run, so it is laid out unit by unit, each unit in its own work folder under
-`build/pnr`. The die of a unit is sized for 40% utilization, or larger where
-its pins need more edge, the minimum port delays include the clock insertion
-delay of the neighbouring logic, placement is timing driven, and timing is
+`build/pnr`. The die of a unit is sized for 40% utilization of the cells
+left after buffer removal, or larger where its pins need more edge, the
+minimum port delays include the clock insertion delay of the neighbouring
+logic, placement is timing driven, and timing is
 repaired again after global routing. `syn/pnr_check.sh` prints one line per
 unit and fails on a missing report, an unrouted net, a router DRC violation,
 negative slack at either corner or a port without both delay bounds. The
@@ -223,14 +224,17 @@ other units have no layout with this setup. `make pnr` as a whole therefore does
 not pass. After the buffer removal of the flow's floorplan step, pbd_mf,
 pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim are above the
 40,000 cells up to which the flow lays a unit out at full size within a
-session, and pbd_ldpc has no reduced build yet. pbd_track, pbd_rrec and
-pbd_estim are set up to be laid out in parts (`syn/blocks.mk`), of which
-only the part pbd_rrec_cursor has reached its end. No unit is reduced or in
-parts yet.
+session. pbd_ldpc is laid out with 16 lanes in place of 128 and lifting sizes
+up to 16 (`syn/blocks.mk`), and still has 54,771 cells after buffer removal.
+pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to be
+laid out in parts (`syn/blocks.mk`), of which only the part pbd_rrec_cursor has
+reached its end. No unit has been laid out reduced or in parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
-for a unit without a routed netlist or a testbench. Its per-unit step
+for a unit without a routed netlist or a testbench. A unit laid out in parts
+also needs the routed netlists of its parts, and pbd_ldpc is tested at the
+reduced size of its layout. Its per-unit step
 (`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl and pbd_out of
 commit `6b6bcd9` and on those of pbd_demap and pbd_ingest of commit
 `896bd7e`. The testbenches of pbd_demap, pbd_ingest,
