@@ -35,8 +35,8 @@ module pbd_estim_lag
     input  logic signed [   2*CW-1:0] mul_i,
 
     output logic                    busy_o,
-    output logic signed [LAG_W-1:0] lag_re_o[4],
-    output logic signed [LAG_W-1:0] lag_im_o[4]
+    output logic signed [LAG_W-1:0] lag_re_o[3],
+    output logic signed [LAG_W-1:0] lag_im_o[3]
 );
 
   typedef logic signed [CW-1:0] word_t;
@@ -50,9 +50,10 @@ module pbd_estim_lag
   // Lag walk
   // ==========================================================================
 
-  // Sets 0 to 2 take lags of 1, P/32 and P/16 over the on-time segments, set
-  // 3 a lag of P/16 over the interpolated ones
+  // Sets 0 to 2 take lags of 1, P/32 and P/16, over the on-time segments
+  // after start_i and over the interpolated ones after refine_start_i
   logic        lag_run_q;
+  logic        interp_q;
   logic  [1:0] lag_sel_q;
   logic  [3:0] lag_m_q;
   logic  [3:0] lag_len;
@@ -73,7 +74,7 @@ module pbd_estim_lag
   assign lag_m_back = lag_m_q - lag_len;
 
   always_comb begin
-    if (lag_sel_q == 2'd3) begin
+    if (interp_q) begin
       lead_re = si_re_i[lag_m_q];
       lead_im = si_im_i[lag_m_q];
       back_re = si_re_i[lag_m_back];
@@ -104,8 +105,8 @@ module pbd_estim_lag
   logic [    1:0] back_sel;
   logic [    1:0] back_k;
   lag_t           product;
-  lag_t           lag_re_q    [  4];
-  lag_t           lag_im_q    [  4];
+  lag_t           lag_re_q    [  3];
+  lag_t           lag_im_q    [  3];
 
   assign back_sel = tag_sel_q[LAT-1];
   assign back_k   = tag_k_q[LAT-1];
@@ -136,27 +137,25 @@ module pbd_estim_lag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_run_q   <= 1'b0;
+      interp_q    <= 1'b0;
       lag_sel_q   <= '0;
       lag_m_q     <= '0;
       lag_k_q     <= '0;
       tag_valid_q <= '0;
     end else if (clear_i) begin
       lag_run_q   <= 1'b0;
+      interp_q    <= 1'b0;
       lag_sel_q   <= '0;
       lag_m_q     <= '0;
       lag_k_q     <= '0;
       tag_valid_q <= '0;
     end else begin
       tag_valid_q <= LAT'({tag_valid_q, lag_run_q});
-      if (start_i) begin
+      if (start_i || refine_start_i) begin
         lag_run_q <= 1'b1;
+        interp_q  <= refine_start_i;
         lag_sel_q <= 2'd0;
         lag_m_q   <= 4'd1;
-        lag_k_q   <= '0;
-      end else if (refine_start_i) begin
-        lag_run_q <= 1'b1;
-        lag_sel_q <= 2'd3;
-        lag_m_q   <= lag_b_i;
         lag_k_q   <= '0;
       end else if (lag_run_q) begin
         lag_k_q <= lag_k_q + 2'd1;
@@ -184,8 +183,8 @@ module pbd_estim_lag
       tag_sel_q[stage] <= tag_sel_q[stage-1];
       tag_k_q[stage]   <= tag_k_q[stage-1];
     end
-    if (clear_i) begin
-      for (int l = 0; l < 4; l++) begin
+    if (clear_i || start_i || refine_start_i) begin
+      for (int l = 0; l < 3; l++) begin
         lag_re_q[l] <= '0;
         lag_im_q[l] <= '0;
       end

@@ -96,13 +96,14 @@ module pbd_estim_solve
   localparam step_t FREQ_SCALE_READ = FREQ_SCALE_REQUEST + MUL_STEPS;
   localparam step_t FREQ_END = FREQ_SCALE_READ + step_t'(1);
 
-  // Frequency from the interpolated segments
+  // Frequency from the interpolated segments, three lags in turn
   localparam step_t FREQ2_PRED_REQUEST = step_t'(0);
   localparam step_t FREQ2_PRED_READ = FREQ2_PRED_REQUEST + MUL_STEPS;
-  localparam step_t FREQ2_PHI = FREQ2_PRED_READ + step_t'(1);
-  localparam step_t FREQ2_SCALE_REQUEST = FREQ2_PHI + step_t'(1);
-  localparam step_t FREQ2_SCALE_READ = FREQ2_SCALE_REQUEST + MUL_STEPS;
-  localparam step_t FREQ2_END = FREQ2_SCALE_READ + step_t'(1);
+  localparam step_t FREQ2_PHI = FREQ2_PRED_READ + step_t'(3);
+  localparam step_t FREQ2_WEIGHT_REQUEST = FREQ2_PHI + step_t'(1);
+  localparam step_t FREQ2_WEIGHT_READ = FREQ2_WEIGHT_REQUEST + MUL_STEPS;
+  localparam step_t FREQ2_SCALE = FREQ2_WEIGHT_READ + step_t'(3);
+  localparam step_t FREQ2_END = FREQ2_SCALE + step_t'(1);
 
   // Timing and phase at symbol 0, frequency per symbol index
   localparam step_t PHASE_DRIFT_REQUEST = step_t'(0);
@@ -162,6 +163,7 @@ module pbd_estim_solve
   logic [ 3:0] lag_a;
   logic [ 3:0] lag_b;
   logic [21:0] recip;
+  logic [21:0] lag_weight[3];
   logic [ 6:0] pre_last;
 
   // The unique word is two segments long
@@ -180,6 +182,36 @@ module pbd_estim_solve
     endcase
   end
 
+  // Weights of the lag 1, P/32 and P/16 angles in 2^-21, scaled by 32 so the
+  // sum comes out in 2^-24 cycles per symbol. They are the least-variance
+  // unbiased combination for white segment phase noise, and each set sums
+  // w1 + w2 P/32 + w3 P/16 to exactly 2^21, so the estimate has no gain
+  // error. At P = 32 the first two lags are both 1 and share its weight.
+  always_comb begin
+    unique case (pre_i)
+      PRE_32: begin
+        lag_weight[0] = 22'd629146;
+        lag_weight[1] = 22'd629146;
+        lag_weight[2] = 22'd419430;
+      end
+      PRE_64: begin
+        lag_weight[0] = 22'd358052;
+        lag_weight[1] = 22'd460350;
+        lag_weight[2] = 22'd204600;
+      end
+      PRE_96: begin
+        lag_weight[0] = 22'd250745;
+        lag_weight[1] = 22'd341927;
+        lag_weight[2] = 22'd136771;
+      end
+      default: begin
+        lag_weight[0] = 22'd192988;
+        lag_weight[1] = 22'd270185;
+        lag_weight[2] = 22'd102928;
+      end
+    endcase
+  end
+
   // ==========================================================================
   // Lag products, segment rotation and timing
   // ==========================================================================
@@ -187,8 +219,8 @@ module pbd_estim_solve
   logic                     lag_busy;
   logic                     lag_start;
   logic                     lag2_start;
-  lag_t                     lag_re       [   4];
-  lag_t                     lag_im       [   4];
+  lag_t                     lag_re       [   3];
+  lag_t                     lag_im       [   3];
   logic                     rot_start;
   logic                     rot_done;
   logic signed [FREQ_W-1:0] rot_freq;
@@ -306,7 +338,7 @@ module pbd_estim_solve
   lag_t              vec_src_re;
   lag_t              vec_src_im;
   logic  [      5:0] vec_shift;
-  logic  [     15:0] lag_angle_q    [4];
+  logic  [     15:0] lag_angle_q    [3];
   logic  [   CW-1:0] corr_mag_q     [3];
   logic  [     15:0] sum_angle_q;
   logic  [     15:0] base_angle_q;
@@ -315,7 +347,7 @@ module pbd_estim_solve
 
   assign vec_state = (state_q inside {SV_LAG_VEC, SV_CORR_VEC, SV_LAG2_VEC, SV_PHASE_VEC,
                                       SV_UW_VEC});
-  assign vec_items = (state_q inside {SV_LAG_VEC, SV_CORR_VEC}) ? 2'd3 : 2'd1;
+  assign vec_items = (state_q inside {SV_LAG_VEC, SV_LAG2_VEC, SV_CORR_VEC}) ? 2'd3 : 2'd1;
   assign vec_valid = vec_state && vec_started_q && cordic_done;
   assign vec_last = vec_valid && (vec_collect_q == vec_items - 2'd1);
 
@@ -332,7 +364,7 @@ module pbd_estim_solve
     vec_src_im = LAG_W'(sum_im);
     vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
     unique case (state_q)
-      SV_LAG_VEC: begin
+      SV_LAG_VEC, SV_LAG2_VEC: begin
         vec_src_re = lag_re[vec_collect_q];
         vec_src_im = lag_im[vec_collect_q];
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
@@ -345,11 +377,6 @@ module pbd_estim_solve
       SV_UW_VEC: begin
         vec_src_re = LAG_W'(uw_sum_re);
         vec_src_im = LAG_W'(uw_sum_im);
-        vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
-      end
-      SV_LAG2_VEC: begin
-        vec_src_re = lag_re[3];
-        vec_src_im = lag_im[3];
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
       end
       default: begin
@@ -387,9 +414,8 @@ module pbd_estim_solve
     end
     if (vec_valid) begin
       unique case (state_q)
-        SV_LAG_VEC:   lag_angle_q[vec_collect_q] <= vec_angle;
+        SV_LAG_VEC, SV_LAG2_VEC: lag_angle_q[vec_collect_q] <= vec_angle;
         SV_CORR_VEC:  corr_mag_q[vec_collect_q] <= vec_mag;
-        SV_LAG2_VEC:  lag_angle_q[3] <= vec_angle;
         SV_PHASE_VEC: base_angle_q <= vec_angle;
         default:      sum_angle_q <= vec_angle;
       endcase
@@ -437,14 +463,32 @@ module pbd_estim_solve
   logic signed [      19:0] pred_a_q;
   logic signed [      15:0] wrap_a;
   logic signed [      15:0] wrap_b;
-  logic signed [FREQ_W+3:0] pred2_prod_q;
-  logic signed [      19:0] pred2;
-  logic signed [      15:0] wrap2;
+  logic signed [      19:0] pred2_q     [3];
+  logic signed [      15:0] wrap2       [3];
+  logic signed [      19:0] phi2_q      [3];
+  logic signed [      43:0] freq2_sum_q;
+  logic        [       1:0] pred2_set;
+  logic        [       1:0] weight2_set;
+  logic        [       3:0] lag2_len;
 
   assign wrap_a = 16'(20'(signed'(lag_angle_q[1])) - pred_a_q);
   assign wrap_b = 16'(20'(signed'(lag_angle_q[2])) - (phi_a_q <<< 1));
-  assign pred2  = 20'(pred2_prod_q >>> 4);
-  assign wrap2  = 16'(20'(signed'(lag_angle_q[3])) - pred2);
+
+  // Lag set of the prediction and weight steps
+  assign pred2_set   = 2'(step_q - FREQ2_PRED_REQUEST);
+  assign weight2_set = 2'(step_q - FREQ2_WEIGHT_REQUEST);
+
+  always_comb begin
+    unique case (pred2_set)
+      2'd0:    lag2_len = 4'd1;
+      2'd1:    lag2_len = lag_a;
+      default: lag2_len = lag_b;
+    endcase
+  end
+
+  for (genvar l = 0; l < 3; l++) begin : g_wrap2
+    assign wrap2[l] = 16'(20'(signed'(lag_angle_q[l])) - pred2_q[l]);
+  end
 
   // ==========================================================================
   // Sequencer
@@ -578,16 +622,29 @@ module pbd_estim_solve
       endcase
     end
 
-    // refined frequency from the interpolated segments, unwrapped by dfreq
+    // Refined frequency from the interpolated segments. Each lag angle is
+    // unwrapped about dfreq times its length, then the weighted angles are
+    // summed one product per step.
     if (state_q == SV_FREQ2) begin
-      unique case (step_q)
-        FREQ2_PRED_READ:  pred2_prod_q <= (FREQ_W + 4)'(mul_q);
-        FREQ2_PHI:        phi_b_q <= pred2 + 20'(wrap2);
-        FREQ2_SCALE_READ: dfreq2_q <= FREQ_W'(mul_q >>> 16);
-        FREQ2_END:        freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
-        default: begin
+      if (step_q >= FREQ2_PRED_READ && step_q < FREQ2_PHI) begin
+        pred2_q[2'(step_q-FREQ2_PRED_READ)] <= 20'(mul_q >>> 5);
+      end
+      if (step_q == FREQ2_PHI) begin
+        for (int l = 0; l < 3; l++) begin
+          phi2_q[l] <= pred2_q[l] + 20'(wrap2[l]);
         end
-      endcase
+      end
+      if (step_q == FREQ2_WEIGHT_READ) begin
+        freq2_sum_q <= 44'(mul_q);
+      end else if (step_q > FREQ2_WEIGHT_READ && step_q < FREQ2_SCALE) begin
+        freq2_sum_q <= freq2_sum_q + 44'(mul_q);
+      end
+      if (step_q == FREQ2_SCALE) begin
+        dfreq2_q <= FREQ_W'(freq2_sum_q >>> 16);
+      end
+      if (step_q == FREQ2_END) begin
+        freq_q <= (FREQ_W'(det_freq_i) <<< 8) + dfreq2_q;
+      end
     end
 
     // refined frequency, and the drift in every case
@@ -658,12 +715,12 @@ module pbd_estim_solve
         end
       end
       SV_FREQ2: begin
-        if (step_q == FREQ2_PRED_REQUEST) begin
+        if (step_q < FREQ2_PRED_REQUEST + step_t'(3)) begin
           own_a = MUL_A_W'(dfreq_q);
-          own_b = MUL_B_W'(signed'({1'b0, lag_a}));
-        end else begin
-          own_a = MUL_A_W'(phi_b_q);
-          own_b = MUL_B_W'(signed'({1'b0, recip}));
+          own_b = MUL_B_W'(signed'({1'b0, lag2_len}));
+        end else if (step_q >= FREQ2_WEIGHT_REQUEST && step_q < FREQ2_WEIGHT_REQUEST + step_t'(3)) begin
+          own_a = MUL_A_W'(phi2_q[weight2_set]);
+          own_b = MUL_B_W'(signed'({1'b0, lag_weight[weight2_set]}));
         end
       end
       SV_PHASE: begin

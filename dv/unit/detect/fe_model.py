@@ -165,6 +165,20 @@ def _wrap(x):
 
 
 GATE_K = 48.0
+
+
+def lag_weights(segs, lags):
+    """Weights of the lag angles for the segment phase step. At high Es/N0 the
+    angle of lag L moves with (sum of the last L segment phases less the sum
+    of the first L) / (segs - L). The weights have the least variance under
+    white segment phase noise and sum to one step (sum of w L = 1)."""
+    noise = np.zeros((len(lags), segs))
+    for row, lag in enumerate(lags):
+        noise[row, segs - lag:] += 1.0 / (segs - lag)
+        noise[row, :lag] -= 1.0 / (segs - lag)
+    target = np.array(lags, float)
+    inverse = np.linalg.pinv(noise @ noise.T)
+    return inverse @ target / (target @ inverse @ target)
 RATIO_MAX = 0.99  # signal fraction held at 20 dB
 
 
@@ -205,12 +219,16 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     q = float(np.clip((ap - am) / (2 * b), -1, 1)) if b > 0 else 0.0
     tau_s = float(np.clip(np.interp(q, *ratio_table(PREAMBLE[:pre_len])), -1, 1))
 
-    # refined frequency and phase from segments interpolated at tau
+    # refined frequency and phase from segments interpolated at tau: the
+    # angles of lags 1, P/32 and P/16, each unwrapped about the coarse
+    # estimate, in their least-variance unbiased combination
     weight = {-1: tau_s * (tau_s - 1) / 2, 0: 1 - tau_s ** 2, 1: tau_s * (tau_s + 1) / 2}
     si = sum(weight[d] * seg[d] for d in (-1, 0, 1))
-    pred = 2 * np.pi * SEGMENT_LEN * lag_b * dfreq1
-    phi = pred + _wrap(lag_angle(si, lag_b) - pred)
-    dfreq = phi / (2 * np.pi * SEGMENT_LEN * lag_b)
+    lags = (1, lag_a, lag_b)
+    step = 2 * np.pi * SEGMENT_LEN * dfreq1
+    phi = sum(w * (lag * step + _wrap(lag_angle(si, lag) - lag * step))
+              for w, lag in zip(lag_weights(segs, lags), lags))
+    dfreq = phi / (2 * np.pi * SEGMENT_LEN)
     freq = det_freq + dfreq
     total = np.sum(si * np.exp(-1j * 2 * np.pi * dfreq * centre))
     base = np.angle(total)

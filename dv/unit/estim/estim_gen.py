@@ -17,6 +17,9 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "detect"))
 import fe_model as fm  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import float_rx  # noqa: E402
+
 SPACING_MARGIN = 160
 THR = [0.25, 0.20, 0.17, 0.15]
 F_DROP, F_FLUSH, F_GAP, F_SKIP = 8, 16, 2, 32
@@ -52,6 +55,12 @@ GROUPS = [
     (16.0, 0, 120, 6, None, 0, None),
     (15.0, 2, 300, 4, None, 0, None),
 ]
+
+# P = 32 bursts that only the efficiency check reads, as Es/N0 dB, symbols and
+# slots. They come from a generator of their own and are placed behind the
+# slots above, so that the draw of every group above is unchanged.
+EFFICIENCY = (15.0, 400, 46)
+EFFICIENCY_SEED = 1000
 
 
 # ----------------------------------------------------------------------------
@@ -165,6 +174,25 @@ def end_error(fs, start, est, syms):
 
 
 # ----------------------------------------------------------------------------
+# Preamble frequency of the floating-point receiver
+# ----------------------------------------------------------------------------
+
+def receiver_freq(fs, start, pre_len):
+    """Frequency in cycles per symbol that float_rx.py takes from the preamble
+    alone, by its own detection, timing and tone search on the same filtered
+    samples."""
+    det = float_rx.detect(fs, start, pre_len, 0.0)
+    known = fm.PREAMBLE[:pre_len]
+    blocks = [(k, k + fm.SEGMENT_LEN) for k in range(0, pre_len, fm.SEGMENT_LEN)]
+    origin = start + det.hyp
+    offset = float_rx.fine_timing(fs, origin, known, blocks)
+    k = np.arange(pre_len)
+    z = float_rx.interpolate(fs, origin + offset + 2.0 * k) * np.conj(known)
+    freq = float_rx.tone_search(z, k, det.coarse_freq, 1.0 / (2 * fm.SEGMENT_LEN))
+    return float_rx.tone_search(z, k, freq, 2.0 / pre_len)
+
+
+# ----------------------------------------------------------------------------
 # Cases
 # ----------------------------------------------------------------------------
 
@@ -190,6 +218,26 @@ def set_rolloff(rolloff):
 
 def pick(value, index):
     return value[index % len(value)] if isinstance(value, list) else value
+
+
+def efficiency_bursts(seed, cases, starts, syms, offset):
+    """Raw samples of the efficiency bursts, which follow sample offset. Their
+    cases, starts and symbols are appended to the lists."""
+    esn0, nsym, count = EFFICIENCY
+    rng = np.random.default_rng(seed + EFFICIENCY_SEED)
+    total = count * (2 * nsym + 2 * SPACING_MARGIN) + 600
+    clean = np.zeros(total, complex)
+    pos = SPACING_MARGIN
+    for _ in range(count):
+        c = dict(group=len(GROUPS) + 1, esn0=esn0, pre=0, nsym=nsym, flags=0, drift=0.0,
+                 tau=rng.uniform(-8, 8), freq=rng.uniform(-0.02, 0.02),
+                 phase=rng.uniform(-np.pi, np.pi))
+        syms.append(add_burst(clean, rng, pos, nsym, 32, c["tau"], c["freq"], c["phase"], 0.0))
+        cases.append(c)
+        starts.append(offset + pos)
+        pos += 2 * nsym + 2 * SPACING_MARGIN
+    sigma = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (esn0 / 10) / 2)
+    return clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
 
 
 def main():
@@ -237,6 +285,7 @@ def main():
         hi = starts[n] + 2 * c["nsym"] + SPACING_MARGIN
         sigma[lo:hi] = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (c["esn0"] / 10) / 2)
     raw = clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    raw = np.concatenate([raw, efficiency_bursts(args.seed, cases, starts, syms, total)])
     raw = np.clip(np.round(raw.real), -2048, 2047) + 1j * np.clip(np.round(raw.imag), -2048, 2047)
     fs = fm.matched_filter(raw)
 
@@ -262,11 +311,12 @@ def main():
                     f"{round(est['timing'] * 256)} {round(est['freq'] * 65536)} "
                     f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
                     f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
-                    f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])}\n")
+                    f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])} "
+                    f"{round(receiver_freq(fs, starts[n], pre_len) * 65536)}\n")
             s = syms[n]
             codes = (s.real < 0).astype(int) + 2 * (s.imag < 0).astype(int)
             g.write("".join(str(x) for x in codes) + "\n")
-    print(f"estim_gen: {len(cases)} slots, {total} samples")
+    print(f"estim_gen: {len(cases)} slots, {fs.size} samples")
 
 
 if __name__ == "__main__":

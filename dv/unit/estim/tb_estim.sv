@@ -5,8 +5,9 @@
 module tb_estim;
   import pbd_pkg::*;
 
-  localparam int unsigned MAX_SLOTS = 128;
+  localparam int unsigned MAX_SLOTS = 192;
   localparam int unsigned GROUPS    = 20;
+  localparam int unsigned SEQ_BASE  = 64;
   localparam int unsigned WATCHDOG  = 2_000_000;
   localparam pbd_cnt_t    BASE      = 48'hFFFF_FFFF_8000;
 
@@ -17,6 +18,11 @@ module tb_estim;
 
   localparam int END_SYMBOLS  = 64;
   localparam int ESTIM_BUDGET = 1500;
+
+  // P = 32 bursts that only the efficiency check reads, and the RMS frequency
+  // error allowed against the floating-point receiver on the same bursts
+  localparam int  EFFICIENCY_GROUP = GROUPS + 1;
+  localparam real EFFICIENCY_RATIO = 1.1;
 
   // The generator shapes its bursts with roll-off 0.2 (coefficient set 2)
   // unless +MF_SET names another set
@@ -80,7 +86,9 @@ module tb_estim;
     .stat_o         (stat)
   );
 
-  tb_fs_server u_server (
+  tb_fs_server #(
+    .DEPTH(1 << 19)
+  ) u_server (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .req_valid_i (rd_req_valid),
@@ -162,7 +170,7 @@ module tb_estim;
   int     true_tim [MAX_SLOTS], true_freq [MAX_SLOTS], true_phase [MAX_SLOTS];
   int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
   int     true_drift [MAX_SLOTS], mod_drift [MAX_SLOTS], mod_end [MAX_SLOTS];
-  int     drift_bound [MAX_SLOTS];
+  int     drift_bound [MAX_SLOTS], recv_freq [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -195,13 +203,13 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
-                  mod_drift[slots], mod_end[slots], drift_bound[slots]);
-      if (n == 20) begin
+                  mod_drift[slots], mod_end[slots], drift_bound[slots], recv_freq[slots]);
+      if (n == 21) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -237,10 +245,10 @@ module tb_estim;
       $fatal(1);
     end
     if (fs_valid && fs_ready && fs.last && fs.tag == rd_req.tag && !fs.tag.pass) begin
-      pre_last_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+      pre_last_cycle[int'(u_dut.ctx_q.seq) - SEQ_BASE] <= cycle;
       first_last_cycle <= cycle;
       if (fs.tag.req != 2'd2) begin
-        pre_end_cycle[int'(u_dut.ctx_q.seq) - 100] <= cycle;
+        pre_end_cycle[int'(u_dut.ctx_q.seq) - SEQ_BASE] <= cycle;
       end
     end
     // Preamble estimate, from the last preamble sample to the unique-word read
@@ -277,7 +285,7 @@ module tb_estim;
         u_server.gap_cnt = BASE + pbd_cnt_t'(start[s] + 2 * nsym[s] - 100);
       end
       ctx                 = '0;
-      ctx.seq             = 8'(s + 100);
+      ctx.seq             = 8'(s + SEQ_BASE);
       ctx.epoch           = 1'(s % 2);
       ctx.desc.start      = BASE + pbd_cnt_t'(start[s]);
       ctx.desc.nsym       = NSYM_W'(nsym[s]);
@@ -334,6 +342,9 @@ module tb_estim;
   real    msq_tim [GROUPS + 1], msq_freq [GROUPS + 1], msq_phase [GROUPS + 1];
   int     group_n [GROUPS + 1];
   int     freq_diff_sum;
+  real    efficiency_sq;
+  real    efficiency_model_sq;
+  int     efficiency_n;
   longint estim_max;
   longint latency_max [4];
   int     latency_n [4];
@@ -411,6 +422,9 @@ module tb_estim;
     sym_count = 0;
     open_slot = -1;
     freq_diff_sum = 0;
+    efficiency_sq = 0;
+    efficiency_model_sq = 0;
+    efficiency_n = 0;
     estim_max = 0;
     stream_max = 0;
     for (int p = 0; p < 4; p++) begin
@@ -446,7 +460,7 @@ module tb_estim;
   always @(posedge clk) begin
     if (rst_n && ctx_out_valid && ctx_out_ready) begin
       int s;
-      s = int'(ctx_out.seq) - 100;
+      s = int'(ctx_out.seq) - SEQ_BASE;
       ctx_cycle[s] = cycle;
       if (s != ctx_seen) begin
         fail($sformatf("context order: got %0d expected %0d", s, ctx_seen));
@@ -462,7 +476,17 @@ module tb_estim;
         end
       end else if (ctx_out.reason != RSN_NONE) begin
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
-      end else if (group[s] < GROUPS) begin
+      end
+      if (ctx_out.reason == RSN_NONE && pre[s] == 0 && refined[s] == 0 && esn0[s] >= 0
+          && (group[s] < GROUPS || group[s] == EFFICIENCY_GROUP)) begin
+        int e_f;
+        e_f = int'(shortint'(ctx_out.est.freq)) - true_freq[s];
+        efficiency_sq += real'(e_f * e_f);
+        e_f = recv_freq[s] - true_freq[s];
+        efficiency_model_sq += real'(e_f * e_f);
+        efficiency_n++;
+      end
+      if (ctx_out.reason == RSN_NONE && group[s] < GROUPS) begin
         int g;
         int e_t, e_f, e_p, e_d;
         g = group[s];
@@ -550,8 +574,8 @@ module tb_estim;
 
   // The estimate is complete when its context first shows at the output
   always @(posedge clk) begin
-    if (rst_n && ctx_out_valid && est_cycle[int'(ctx_out.seq) - 100] == 0) begin
-      est_cycle[int'(ctx_out.seq) - 100] = cycle;
+    if (rst_n && ctx_out_valid && est_cycle[int'(ctx_out.seq) - SEQ_BASE] == 0) begin
+      est_cycle[int'(ctx_out.seq) - SEQ_BASE] = cycle;
     end
   end
 
@@ -756,6 +780,22 @@ module tb_estim;
     end
     if (bias_n[0] + bias_n[1] + bias_n[2] + bias_n[3] == 0) begin
       fail("no bursts for the mean error check");
+    end
+
+    // Preamble frequency at P = 32 against the floating-point receiver
+    if (efficiency_n == 0) begin
+      fail("no P = 32 bursts for the efficiency check");
+    end else begin
+      real rms;
+      real model_rms;
+      rms       = $sqrt(efficiency_sq / efficiency_n);
+      model_rms = $sqrt(efficiency_model_sq / efficiency_n);
+      $display("P=32 preamble frequency over %0d bursts: rms %6.2f, floating-point receiver %6.2f 2^-16 cyc/sym, ratio %5.3f, limit %4.2f",
+               efficiency_n, rms, model_rms, rms / model_rms, EFFICIENCY_RATIO);
+      if (rms > EFFICIENCY_RATIO * model_rms) begin
+        fail($sformatf("P=32 preamble frequency rms %.2f above %.2f times the receiver's %.2f",
+                       rms, EFFICIENCY_RATIO, model_rms));
+      end
     end
 
     // Both round to the report LSB, so the mean difference stays near zero
