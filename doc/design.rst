@@ -459,9 +459,12 @@ slot's read.
 
 ``pbd_estim_solve`` contains three submodules.
 
-* ``pbd_estim_lag`` forms the segment lag products, four products per term.
-  Frequency comes from the lags of 1, P/32 and P/16 segments, each lag
-  unwrapping the next.
+* ``pbd_estim_lag`` forms the segment lag products, four products per term,
+  for lags of 1, P/32 and P/16 segments. On the on-time segments each lag
+  unwraps the next, and the P/16 lag gives the frequency that turns the
+  segments for the timing. On the interpolated segments each lag is
+  unwrapped about that frequency, and the three angles are summed with
+  fixed weights per preamble length (below).
 * ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
   rotation and sums them into the three correlations, or the interpolated
   segments into one sum for the phase.
@@ -470,6 +473,31 @@ slot's read.
   offset by a 65-entry table over q from -2 to 2 with linear interpolation.
   It then forms the segments interpolated at that timing, six products per
   segment, from which frequency and phase are estimated again.
+
+The weights of the three lag angles are those of the least-variance
+unbiased combination for white noise on the segment phases. At high Es/N0
+the angle of a lag of L segments follows the sum of the last L segment
+phases less the sum of the first L, divided by P/8 - L, and the weights
+minimize the variance of the sum under the condition that the weights times
+the lags add up to one segment step. They are held in 2^-21 and scaled so
+that the weighted sum comes out in 2^-24 cycle per symbol, each set summing
+exactly to 2^21. Each product has its own step on the shared multiplier, and
+the sum adds one product per step. The weights are listed below.
+
+====== ================ ================ ================ ====================
+P      Lag 1            Lag P/32         Lag P/16         Standard deviation
+====== ================ ================ ================ ====================
+32     629,146 (0.300)  629,146 (0.300)  419,430 (0.200)  1.03
+64     358,052 (0.171)  460,350 (0.220)  204,600 (0.098)  1.02
+96     250,745 (0.120)  341,927 (0.163)  136,771 (0.065)  1.02
+128    192,988 (0.092)  270,185 (0.129)  102,928 (0.049)  1.02
+====== ================ ================ ================ ====================
+
+The last column is the standard deviation of the estimate from the segment
+phases over that of the Cramér-Rao bound of the preamble, at high Es/N0. The
+P/16 lag alone, which the second pass used before, gives 1.15 at every
+preamble length. At P = 32 the two first lags are both one segment and share
+its weight of 0.6.
 
 The ratio replaces the vertex of a parabola through the three magnitudes,
 which grows without bound as the peak reaches an outer offset and timed a
@@ -500,11 +528,11 @@ by the refinement rule of the Pawcatuck-BDM Interface Specification, section
 4.5. The preamble Es/N0 is r / (1 - r), where r is the signal fraction of the
 on-time energy, and the test r (1 + G) > G against G = 48 D^2 / P^3 needs no
 division. The 41-bit gate factor is multiplied in two halves on the shared
-multiplier. The threshold allows for this unit's preamble estimate, which is
-not efficient at P = 32. Its frequency error there has an RMS of 44.5 in
-2^-16 at 15 dB (``make run-estim_unit``), 1.8 times the Cramér-Rao bound of
-25.1, and the threshold leaves five of its standard deviations of the phase
-across D within half a cycle. The phase error at the unique word, sampled at
+multiplier. The threshold leaves five standard deviations of the phase across D
+within half a cycle for a preamble estimate up to 1.8 times the Cramér-Rao
+bound. At P = 32 and 15 dB the RMS frequency error of this unit is 28.07 in
+2^-16 over 60 bursts against 26.54 for the floating-point receiver on the
+same bursts (``make run-estim_unit``), and the Cramér-Rao bound is 25.1. The phase error at the unique word, sampled at
 its own timing, then gives a frequency correction by a second restoring
 division by D, run in step with the drift division. Otherwise the residual
 is left to pbd_track. The frequency passed on is per symbol index, that is
@@ -618,17 +646,17 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    21     1,068
-64    38     767
-96    4      843
-128   61     937
+32    67     1,068
+64    38     862
+96    4      967
+128   61     1,091
 ===== ====== ======================================
 
 These figures include the wait of the unique-word read behind the burst read
 of a short slot before it. From the last preamble sample to the unique-word
-read takes at most 802 cycles with that wait, where the preamble estimate
+read takes at most 813 cycles with that wait, where the preamble estimate
 alone took at most 659 when each slot read in turn, and the estimate is
-complete at most 219 cycles after the last unique-word sample. The rest is
+complete at most 220 cycles after the last unique-word sample. The rest is
 the unique-word read. With the segment rotations on the iterative CORDIC the
 same figures were 1,903 and 322 cycles, by the same test. The time left goes
 to the lag products, the vectorings (eight for the preamble and four for the
@@ -644,7 +672,7 @@ Quantity       RMS error
 ============== ==================================
 Timing         1.91 / 256 symbol
 Frequency      0.41 / 65,536 cycle per symbol
-Phase          96.9 (pi is 32,768)
+Phase          97.1 (pi is 32,768)
 ============== ==================================
 
 The testbench also checks that the estimates carry no bias. For every burst
@@ -667,10 +695,10 @@ listed below as mean, RMS and allowed mean, in steps of each field.
 ====== ====== ======================== ===================== ======================
 P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
 ====== ====== ======================== ===================== ======================
-32     20     -1.10, 32.44, 23.54      -1.05, 3.01, 4.51     24.5, 519.4, 432.1
-64     38     -0.63, 12.19, 9.73       0.39, 3.89, 3.65      20.5, 357.6, 331.3
-96     4      0.75, 2.06, 4.47         -1.75, 3.28, 6.64     -50.3, 129.6, 422.8
-128    51     -0.10, 3.89, 3.62        0.00, 3.07, 4.37      -6.1, 358.6, 272.8
+32     20     -0.40, 26.29, 23.54      -1.05, 3.01, 4.51     12.0, 399.8, 432.1
+64     38     1.53, 11.06, 9.73        0.39, 3.89, 3.65      -45.4, 354.6, 331.3
+96     4      0.75, 2.06, 4.47         -1.75, 3.28, 6.64     -49.3, 129.7, 422.8
+128    51     -0.10, 3.38, 3.62        0.00, 3.07, 4.37      -8.3, 344.8, 272.8
 ====== ====== ======================== ===================== ======================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
@@ -688,10 +716,10 @@ Bursts                                      Offset     RMS drift error
 4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    18.4
 4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    17.2
 4,096 symbols, P = 128, 20 dB, 3 bursts     0          23.8
-1,000 symbols, P = 128, 15 dB, 6 bursts     0          69.7
-1,000 symbols, P = 32, 15 dB, 8 bursts      0          92.2
-300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    394.2
-300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    181.2
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          69.8
+1,000 symbols, P = 32, 15 dB, 8 bursts      0          92.1
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    394.5
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    181.7
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
