@@ -144,9 +144,9 @@ The faults are listed below.
        1,000-symbol bursts with P = 64 and 128, 300-symbol bursts with
        P = 32 and a 4,096-symbol 16APSK burst), and top_phase (2% offset of
        either sign, pilots off, P = 32, 15 dB, 16 bursts of 1,000 and 12 of
-       4,096 symbols over all four constellations, payload and Es/N0), which
-       fails on one 16APSK burst of 1,000 symbols (Pawcatuck-BDM Known
-       Issues, section 1)
+       4,096 symbols over all four constellations, payload and Es/N0), and
+       track_pullin, which measures the pull-in range of the loop at P = 32
+       and fails for 16APSK at 15 dB (Pawcatuck-BDM Known Issues, section 1)
    * - 11
      - With pilots on, data regions whose length modulo 64 was 0 or 61 to 63
        had no pilot layout.

@@ -15,25 +15,16 @@ A test that fails on the current design is kept in the suite, named in
 ``make test`` reports it as a known failure and not as a pass. One test is
 listed at present.
 
-* ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
-  of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
-  base graph 2), a carrier offset of +2% (1311 in 2^-16) and 15 dB. The model
-  expects GOOD, and the report is BAD after the limit of 20 iterations, with
-  ``uw_errors`` 0, ``esn0`` 3857 (15.07 dB) and ``freq`` 1251. The
-  frequency error of 60 in 2^-16 lies within the bound of 126.6 of section
-  4.5 of the Pawcatuck-BDM Interface Specification, which sets no decode
-  requirement for such a burst, so no field of the report breaks the
-  specification. The floating-point receiver decodes the burst GOOD after
-  13 iterations from its own preamble estimate of 1275. Run outside
-  ``make test`` with that estimate replaced by the RTL's 1251, it also
-  decodes BAD after 20 iterations, and at 1191 it loses the unique word.
-  The failure therefore follows from the pull-in limit of the acquisition
-  gains and the preamble estimator at P = 32, both listed in section 4,
-  which leave the fix of finding 10 of the Pawcatuck-BDM Design Review
-  short for 16APSK at this offset. The other 27 bursts decoded GOOD with
-  every measurement within its bounds, and so did all 32 bursts of an
-  earlier draw of the scenario with 16 bursts of each length, which was cut
-  to 12 long bursts for run time.
+* ``track_pullin`` fails on 16APSK at 15 dB. The phase loop of a burst
+  without pilots, at P = 32 and with the reset gains, stays in lock up to a
+  residual frequency of 63 in 2^-16 and loses lock at 95, while the bound of
+  ``freq`` of section 4.5 of the Pawcatuck-BDM Interface Specification is
+  127 there. Both bursts at 95 and both at 127 slip to a neighbouring
+  point. The other constellations hold lock beyond their bounds at the 10%
+  point of their P = 32 pilots-off codes, and 16APSK at 19.9 dB holds it up
+  to its bound of 72 (section 4 gives the figures). A residual near the
+  bound is a five-sigma error of the preamble estimate, so the test sets a
+  requirement that the loop does not meet, rather than a common failure.
 
 2 Requirement targets
 =====================
@@ -251,28 +242,47 @@ The limitations below are known in the design as it stands.
   macros, in every test, and the scrub of the SECDED wrappers waits for a
   cycle without a functional access to its word. The assertion covers the
   tests that ran, not every reachable state.
-* The acquisition gains of the phase loop in bursts without pilots pull in
-  a limited frequency error, and the preamble estimate at P = 32 can leave
-  more. A symbol-level model of the loop with its four-symbol delay, run
-  outside ``make test`` on 1,000-symbol bursts with the reset gains, kept
-  16APSK at 15 dB in lock up to about 5e-4 cycle per symbol (33 in 2^-16) in
-  16 of 16 bursts and lost lock (more than 5% of the symbols beyond the
-  decision limit) in 4 of 16 at 1e-3, against a bound of 126 in 2^-16 at
-  P = 32. QPSK at 3 dB lost lock in 1 to 3 of 16 bursts at every error up to
-  1e-3. No test of ``make test`` measures the pull-in range of the RTL. A
-  probe run of the instance outside ``make test``, on 32 random bursts
-  without pilots (two per constellation and preamble length, 293 to 3,199
-  symbols, carrier offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK,
-  QPSK, 8PSK and 16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
+* The acquisition gains of the phase loop in bursts without pilots do not
+  pull in every residual within the bound of ``freq`` at P = 32 on 16APSK.
+  ``make run-track_pullin`` (1,000-symbol bursts, reset gains, two bursts of
+  either sign per step) measured the ranges below in 2^-16 cycle per
+  symbol, the largest residual with every burst in lock and the bound of
+  section 4.5 of the interface specification.
+
+  ================ ======== ============== ======
+  Constellation    Es/N0    In lock up to  Bound
+  ================ ======== ============== ======
+  pi/2-BPSK        9.9 dB   340 (all)      227
+  QPSK             12.4 dB  256 (all)      170
+  8PSK             19.4 dB  115 (all)      77
+  16APSK           19.9 dB  72             72
+  16APSK           15.0 dB  63             127
+  ================ ======== ============== ======
+
+  "All" means that every step of the sweep, up to 1.5 times the bound, held
+  lock. A symbol-level model of the loop with its four-symbol delay, run
+  outside ``make test``, showed the same limit for 16APSK at 15 dB, and none
+  of the six acquisition schedules tried in it held every burst in lock at
+  the bound. Starting 8PSK and 16APSK at a natural
+  frequency of 1/16 and halving it every 128 symbols kept 7 of 12 model
+  bursts in lock at the bound, but in the RTL it lost tag 1 of
+  ``top_phase`` (seed 1, residual 28) and a 16APSK burst of
+  ``top_pilots_off`` at 5.8 dB, so it was not kept. A probe run of the
+  instance outside ``make test``, on 32 random bursts without pilots (two
+  per constellation and preamble length, 293 to 3,199 symbols, carrier
+  offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK, QPSK, 8PSK and
+  16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
 * pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
   linear terms, where the specification and the floating-point receiver
   use 100 (20 dB), a difference of 0.04 dB at the cap.
-* The preamble frequency estimate of pbd_estim is not efficient at P = 32.
-  Its RMS error of 44.5 in 2^-16 at 15 dB (``make run-estim_unit``) is 1.8
-  times the Cramér-Rao bound, so the bound of section 4.5 of the
-  interface specification, five standard deviations of the Cramér-Rao bound,
-  is 2.8 of its standard deviations, and about 0.5% of bursts with P = 32
-  that the postamble does not refine can exceed it.
+* The preamble frequency estimate of pbd_estim combines segment phases,
+  not symbols, and its standard deviation at high Es/N0 is 1.02 to 1.03
+  times the Cramér-Rao bound. At P = 32 and 15 dB its RMS error is 28.07 in
+  2^-16, 1.06 times that of the floating-point receiver (26.54) over the
+  same 60 bursts and 1.12 times the bound of 25.1 (``make
+  run-estim_unit``). On the 14 P = 32 bursts of the unit test's main draw
+  alone the ratio to the receiver is 1.12, so a check on that draw alone
+  would fail by chance.
 * pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the
   Pawcatuck-BDM Interface Specification). An uncorrectable word in another
   row, found before the layer of the first comes round again, is replaced at

@@ -116,8 +116,14 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  more within its bound, P = 32 to 128 at
                                  coefficient set 2, symbol stream order,
                                  count, end flags and decisions, drop, flush,
-                                 gap and skipped slots, and the busy flag on
-                                 every cycle a slot is held
+                                 gap and skipped slots, the busy flag on
+                                 every cycle a slot is held, and the RMS
+                                 frequency error of the P = 32 bursts that
+                                 the postamble does not refine within 1.1
+                                 times that of the floating-point receiver
+                                 on the same bursts (60 bursts at 15 and
+                                 16 dB, 46 of them from a generator of
+                                 their own)
 track_esn0        pbd_track      Es/N0 bias at 0 to 15 dB, P = 64 and 128,
                                  pilots off
 track_esn0_pilots pbd_track      Es/N0 bias with pilots on, P = 32 measured
@@ -147,6 +153,15 @@ track_rate_pilots pbd_track      the same with pilots on
 track_apsk        pbd_track      16APSK tracking at the reset loop gains,
                                  pilots on, residual frequency of either sign
 track_apsk_dd     pbd_track      the same with pilots off
+track_pullin      pbd_track      pull-in range of the loop without pilots at
+                                 P = 32, residual frequency of 0.25 to 1.5
+                                 times the bound of ``freq`` in both signs,
+                                 every constellation at the 10% point of
+                                 its P = 32 pilots-off code and 16APSK at
+                                 15 dB, every burst within the bound in lock
+                                 (no 64-symbol mean phase error after the
+                                 first 256 data symbols at half the
+                                 decision limit or more)
 track_demap_chain pbd_track and  pbd_track into pbd_demap, LLR signs against
                   pbd_demap      model LLRs for every modulation
 demap_llr         pbd_demap      LLRs of all four constellations against
@@ -545,8 +560,11 @@ bursts of 1,000 symbols and 46% over the 12 of 4,096). The number of long
 bursts is set by the run time, which was 138 processor seconds in
 ``make run-top_phase`` on a loaded machine. The floating-point receiver
 (``float_rx.py --accuracy``) decodes all 28 bursts of seed 1 GOOD with
-every measurement within its bounds. The RTL decodes 27 of them, and the
-burst it reports BAD is listed in the Pawcatuck-BDM Known Issues, section 1.
+every measurement within its bounds. The RTL decodes all 28 GOOD at seeds 1,
+2 and 3. The 16APSK burst of tag 1 (seed 1, 1311 in 2^-16 sent) is
+reported at 1283 and decodes in 3 iterations. The estimate of 1251 that the
+P/16 lag alone gave it lost that burst, which the loop does not pull in
+(``make run-track_pullin``).
 
 The top-level test below is planned and not yet written.
 

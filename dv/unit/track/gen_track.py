@@ -10,6 +10,9 @@ Line formats (all integers):
   (drop_at -1 for none, -2 for a context with the drop reason and no stream)
   then nsym lines "yi yq" and data_syms lines "si sq" (data symbols at 4096),
   with four model LLRs appended to each data line in the chain scenario.
+  L residual bound
+  after a burst makes it a pull-in case: residual frequency and the bound of
+  freq for its Es/N0 and preamble, both in 2^-16 cycle per symbol.
   F at delay extra rx
   after a burst flushes it: the flush starts delay cycles after input symbol
   at, or after the second to last data symbol leaves when at is the last
@@ -27,7 +30,9 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "gen"))
 import burst_model as bm  # noqa: E402
+from pbd_pilots_off_points import FLOAT_10PCT  # noqa: E402
 
 KP = 1800
 KI = 24
@@ -37,6 +42,29 @@ RESET_KP = 0x0100
 RESET_KI = 0x0001
 R1 = 0.3969
 R2 = 2.85 * 0.3969
+
+
+# Pull-in sweep: residual frequency in fractions of the bound of freq, and
+# bursts per fraction, alternating in sign. Every constellation runs at the
+# 10% point of its P = 32 code of the pilots-off campaign, and 16APSK also at
+# 15 dB, where a P = 32 estimate leaves the largest residual that it decodes
+# with.
+PULLIN_FRACTIONS = (0.25, 0.5, 0.75, 1.0, 1.25, 1.5)
+PULLIN_BURSTS = 2
+PULLIN_EXTRA = ((3, 15.0),)
+
+
+def freq_bound(esn0, pre_len):
+    """Bound of freq in 2^-16 for a preamble-only estimate, five standard
+    deviations of the Cramer-Rao bound plus one step."""
+    k = np.arange(pre_len)
+    spread = np.sum((k - k.mean()) ** 2)
+    return 5 * np.sqrt(1 / (8 * np.pi ** 2 * 10 ** (esn0 / 10) * spread)) * 65536 + 1
+
+
+def pullin_points():
+    points = [(code[0], esn0) for code, esn0 in sorted(FLOAT_10PCT.items()) if code[1] == 0]
+    return points + list(PULLIN_EXTRA)
 
 
 def q14(value):
@@ -140,6 +168,14 @@ def scenario(name, rng):
             sign = 1 if n % 2 else -1
             yield dict(group=0, nsym=1000, pre=1, pilots=pilots, mod=3, esn0=20.0,
                        freq=sign * rng.uniform(1e-4, 3e-4 if pilots else 1e-4), check=1)
+    elif name == "pullin":
+        for mod, esn0 in pullin_points():
+            bound = freq_bound(esn0, 32)
+            for fraction in PULLIN_FRACTIONS:
+                for n in range(PULLIN_BURSTS):
+                    residual = (1 if n % 2 else -1) * fraction * bound
+                    yield dict(group=100 + mod, nsym=1000, pre=0, pilots=0, mod=mod, esn0=esn0,
+                               freq=residual / 65536, pullin=(int(round(residual)), int(round(bound))))
     elif name == "rate":
         yield dict(group=0, nsym=4096, pre=3, pilots=0, mod=1, esn0=20.0, freq=1e-4, check=1)
     elif name == "rate_pilots":
@@ -155,7 +191,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    kp, ki = (RESET_KP, RESET_KI) if args.scenario.startswith("apsk") else (KP, KI)
+    kp, ki = (RESET_KP, RESET_KI) if args.scenario.startswith(("apsk", "pullin")) else (KP, KI)
     lines = [f"C {kp} {ki} {q14(R1)} {q14(R2)} 3"]
     for sc in scenario(args.scenario, rng):
         r1 = q14(R1) / 16384
@@ -178,6 +214,8 @@ def main():
             if args.scenario == "chain":
                 line += " " + " ".join(f"{v:.3f}" for v in llr[m])
             lines.append(line)
+        if "pullin" in sc:
+            lines.append("L " + " ".join(str(v) for v in sc["pullin"]))
         if "flush" in sc:
             lines.append("F " + " ".join(str(v) for v in sc["flush"]))
     Path(args.out).write_text("\n".join(lines) + "\nE\n")

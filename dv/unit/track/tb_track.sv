@@ -74,6 +74,10 @@ module tb_track;
     bit flush_full;
     bit flush_rx;
     longint flush_cycle;
+    // Pull-in case: residual frequency and bound of freq in 2^-16
+    bit pull_case;
+    int pull_residual;
+    int pull_bound;
   } burst_t;
 
   burst_t bursts[$];
@@ -100,6 +104,12 @@ module tb_track;
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "E") break;
+      if (tag == "L") begin
+        code = $fscanf(fd, "%d %d\n", bt.pull_residual, bt.pull_bound);
+        bt.pull_case = 1'b1;
+        bursts[$] = bt;
+        continue;
+      end
       if (tag == "F") begin
         code = $fscanf(fd, "%d %d %d %d\n", bt.flush_at, bt.flush_delay, bt.flush_extra,
                        bt.flush_rx_count);
@@ -393,12 +403,68 @@ module tb_track;
     stream_start = last_out_cycle;
   endtask
 
+  // ==========================================================================
+  // Pull-in range
+  // ==========================================================================
+
+  // A pull-in burst is in lock when no 64-symbol block mean phase error after
+  // its first PULL_SETTLE data symbols reaches half the decision limit. A
+  // slip to a neighbouring point shows as a block mean of twice the limit.
+  localparam int PULL_SETTLE = 256;
+
+  int pull_fail_min[int];
+  int pull_lock_max[int];
+  int pull_bound_of[int];
+  real pull_esn0_of[int];
+
+  task automatic pull_result(input burst_t bt, input bit locked, input real settled);
+    int key;
+    int residual;
+    key = bt.modulation * 1000 + bt.esn0_q78 / 256;
+    residual = (bt.pull_residual < 0) ? -bt.pull_residual : bt.pull_residual;
+    if (!pull_fail_min.exists(key)) begin
+      pull_fail_min[key] = 1 << 30;
+      pull_lock_max[key] = 0;
+      pull_bound_of[key] = bt.pull_bound;
+      pull_esn0_of[key]  = real'(bt.esn0_q78) / 256.0;
+    end
+    if (!locked && residual < pull_fail_min[key]) pull_fail_min[key] = residual;
+    if (locked && residual > pull_lock_max[key]) pull_lock_max[key] = residual;
+    $display("pull-in: mod %0d esn0 %0.2f dB residual %0d bound %0d worst settled block %0.2f deg %s",
+             bt.modulation, real'(bt.esn0_q78) / 256.0, bt.pull_residual, bt.pull_bound,
+             settled * 180.0 / PI, locked ? "locked" : "NOT LOCKED");
+    if (!locked && residual <= bt.pull_bound)
+      fail($sformatf("pull-in: mod %0d esn0 %0.2f dB lost lock at residual %0d within the bound %0d",
+                     bt.modulation, real'(bt.esn0_q78) / 256.0, bt.pull_residual,
+                     bt.pull_bound));
+  endtask
+
+  task automatic pull_summary();
+    foreach (pull_fail_min[key]) begin
+      int range;
+      range = 0;
+      // Largest residual locked below the first one lost
+      for (int n = 0; n < bursts.size(); n++) begin
+        int residual;
+        residual = (bursts[n].pull_residual < 0) ? -bursts[n].pull_residual
+                                                 : bursts[n].pull_residual;
+        if (bursts[n].pull_case && bursts[n].modulation * 1000 + bursts[n].esn0_q78 / 256 == key
+            && residual < pull_fail_min[key] && residual > range)
+          range = residual;
+      end
+      $display("pull-in range: mod %0d at %0.1f dB, every burst locked up to %0d, first loss %s, bound %0d (2^-16 cycle per symbol)",
+               key / 1000, pull_esn0_of[key], range,
+               (pull_fail_min[key] == (1 << 30)) ? "none" : $sformatf("%0d", pull_fail_min[key]),
+               pull_bound_of[key]);
+    end
+  endtask
+
   task automatic monitor();
     for (int n = 0; n < bursts.size(); n++) begin
       burst_t   bt;
       pbd_ctx_t c;
       int count, big, block_n;
-      real amp_sum, block_sum, worst_block, limit, stream_cycles;
+      real amp_sum, block_sum, worst_block, settled_block, limit, stream_cycles;
       monitor_n = n;
       wait (ctx_seen.size() != 0);
       c  = ctx_seen.pop_front();
@@ -430,6 +496,7 @@ module tb_track;
       block_sum = 0.0;
       block_n = 0;
       worst_block = 0.0;
+      settled_block = 0.0;
       limit = (bt.modulation == 2) ? PI / 8 : (bt.modulation == 3) ? PI / 12 : PI / 4;
       forever begin
         pbd_sym_beat_t beat;
@@ -476,6 +543,10 @@ module tb_track;
           if (block_n == 64) begin
             if ((block_sum / 64.0) > worst_block) worst_block = block_sum / 64.0;
             if (-(block_sum / 64.0) > worst_block) worst_block = -block_sum / 64.0;
+            if (count >= PULL_SETTLE + 63) begin
+              if ((block_sum / 64.0) > settled_block) settled_block = block_sum / 64.0;
+              if (-(block_sum / 64.0) > settled_block) settled_block = -block_sum / 64.0;
+            end
             block_sum = 0.0;
             block_n   = 0;
           end
@@ -516,6 +587,7 @@ module tb_track;
             if (amp_sum / count < 0.9 || amp_sum / count > 1.1)
               fail($sformatf("burst %0d: amplitude %0.3f", n, amp_sum / count));
           end
+          if (bt.pull_case) pull_result(bt, settled_block < limit / 2.0, settled_block);
           stream_rate(n, bt.nsym, stream_cycles);
           $display(
               "burst %0d: mod %0d pilots %0d D %0d esn0 %0.2f dB (true %0.2f) uw %0d nvar %0d amp %0.3f worst %0.2f deg, %0.3f cycles per symbol",
@@ -576,6 +648,7 @@ module tb_track;
         fail($sformatf("group %0d: Es/N0 bias %0.3f dB", g, bias));
     end
     if (flush_drops != 0) $display("streams ended by a flush drop: %0d", flush_drops);
+    pull_summary();
     $display("cycles: first input %0d, first output %0d, last output %0d, symbols in %0d",
              first_in_cycle, first_out_cycle, last_out_cycle, in_i.size());
     per_symbol = real'(last_out_cycle - first_in_cycle) / real'(in_i.size());

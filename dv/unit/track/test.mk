@@ -2,7 +2,8 @@
 # test.mk : pbd_track unit tests
 # ============================================================================
 
-TRACK_GEN := $(PBD_ROOT)/dv/unit/track/gen_track.py $(PBD_ROOT)/dv/unit/track/burst_model.py
+TRACK_GEN := $(PBD_ROOT)/dv/unit/track/gen_track.py $(PBD_ROOT)/dv/unit/track/burst_model.py \
+             $(PBD_ROOT)/dv/gen/pbd_pilots_off_points.py
 TRACK_F   := $(PBD_ROOT)/dv/unit/track/track.f
 CHAIN_F   := $(PBD_ROOT)/dv/unit/track/track_demap.f
 
@@ -26,6 +27,7 @@ run-track_apsk_dd: $(BUILD)/gen_track/apsk_dd.txt
 run-track_demap_chain: $(BUILD)/gen_track/chain.txt
 run-track_flush: $(BUILD)/gen_track/flush.txt
 run-track_flush_bp: $(BUILD)/gen_track/flush.txt
+run-track_pullin: $(BUILD)/gen_track/pullin.txt
 
 $(eval $(call vl_build,track_sim,tb_track,$(TRACK_F)))
 $(eval $(call vl_run,track_esn0,track_sim,+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
@@ -43,6 +45,7 @@ $(eval $(call vl_run,track_apsk,track_sim,+stim=$(BUILD)/gen_track/apsk.txt))
 $(eval $(call vl_run,track_apsk_dd,track_sim,+stim=$(BUILD)/gen_track/apsk_dd.txt))
 $(eval $(call vl_run,track_flush,track_sim,+stim=$(BUILD)/gen_track/flush.txt))
 $(eval $(call vl_run,track_flush_bp,track_sim,+stim=$(BUILD)/gen_track/flush.txt +bp=1))
+$(eval $(call vl_run,track_pullin,track_sim,+stim=$(BUILD)/gen_track/pullin.txt))
 $(eval $(call vl_test,track_demap_chain,tb_track_demap,$(CHAIN_F),+stim=$(BUILD)/gen_track/chain.txt))
 
 # Context output held past a drop, and a slot with every symbol zero

@@ -125,7 +125,8 @@ The sign-off checks give the results below.
 These and the reduced target figures above were measured by `.ci/run` on a
 clean clone of commit `d6adfd3` with an empty `HOME` under `taskset -c 0,1`
 (two cores), which passed in 46 minutes (Pawcatuck-BDM Verification Plan,
-section 8.3). `top_phase` failed there as listed in the Known Issues. The
+section 8.3). `top_phase` failed there, on the preamble estimate of that
+commit. The
 proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
 through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
 (all proved, both controls refuted), and the proofs of mutants 15, 19, 21
