@@ -814,7 +814,9 @@ were chosen with a symbol-level model of the loop and its four-symbol delay.
 A natural frequency of 1/16 lost lock on QPSK at 2 to 4 dB, and the gains
 0x0400 and 0x0010 (natural frequency 1/64) did not pull in an error of 1e-3
 cycle per symbol on 16APSK at 14 and 17 dB. The floating-point receiver
-applies the same schedule. In ``make run-track_apsk_dd`` (16APSK without
+applies the same schedule. ``make run-track_pullin`` measures the range that
+the loop pulls in at P = 32 against the bound of ``freq``, and 16APSK at
+15 dB falls short of it (Pawcatuck-BDM Known Issues, sections 1 and 4). In ``make run-track_apsk_dd`` (16APSK without
 pilots, reset gains, residual frequency up to 1e-4 cycle per symbol) the
 worst 64-symbol mean phase error is 2.7 degrees against the limit of 8, and
 was 7.6 degrees with the register gains alone.
