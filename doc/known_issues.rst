@@ -46,11 +46,11 @@ figures carry more statistical noise. The full campaigns are run by
   (``make run-target_loss_apsk_full``). The 16APSK campaign ran under its
   make target, and the figures of the other three were computed from their
   runs by the campaign script with the target's arguments. The later
-  changes of pbd_estim and pbd_detect move work in time only, and every
-  result of ``make run-estim_unit`` and ``make run-detect_unit`` (124
-  stream hashes and every search result) is unchanged, so the figures hold
-  for the current RTL. The reduced campaigns of ``make test`` pass on the
-  current RTL.
+  changes of pbd_estim and pbd_detect up to the weighted preamble frequency
+  estimate moved work in time only, and left every result of
+  ``make run-estim_unit`` and ``make run-detect_unit`` unchanged. The
+  weighted estimate changes the frequency and phase estimates of every
+  preamble length, and the full campaigns have not been run on it.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
