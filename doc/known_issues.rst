@@ -54,9 +54,9 @@ figures carry more statistical noise. The full campaigns are run by
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
-* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.29 dB in
+* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.31 dB in
   the reduced campaign, ``make run-target_esn0``). At P = 32 the worst bias
-  is +0.79 dB, over the 0.5 dB of the requirement. It lies at 0 dB, where
+  is +0.81 dB, over the 0.5 dB of the requirement. It lies at 0 dB, where
   only 7 of 12 bursts are detected, and the floating-point receiver shows
   +0.74 dB on the same bursts (``make float-target_esn0``), so the bias comes
   from the bursts that detection keeps rather than from the estimators.

@@ -81,7 +81,7 @@ failing or not yet run.
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.31 dB at P = 64 and 128 (reduced); P = 32: +0.81 dB, not met | `make run-target_esn0` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, RTL of `c8a1b74`); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The four full campaigns ran at seed 1, each as seven simulations, on the
