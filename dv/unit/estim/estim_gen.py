@@ -6,7 +6,8 @@
 Each slot line holds the descriptor, the detection result of the float model,
 the true offsets and the float-model estimates in the report units, the
 model's error at the end of the burst, the drift bound of the specification,
-the coefficient set of the slot and the true timing and drift unrounded.
+the coefficient set of the slot, the true timing and drift unrounded and the
+preamble frequency of the floating-point receiver.
 With --campaign the accuracy bursts of every roll-off follow the cases."""
 
 import argparse
@@ -17,6 +18,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "detect"))
 import fe_model as fm  # noqa: E402
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import float_rx  # noqa: E402
 
 SPACING_MARGIN = 160
 THR = [0.25, 0.20, 0.17, 0.15]
@@ -63,6 +67,12 @@ CAMPAIGN = [
     (12.0, 3, 1000, 64, None),
 ]
 ROLLOFFS = (0.05, 0.1, 0.2, 0.35)
+
+# P = 32 bursts that only the efficiency check reads, as Es/N0 dB, symbols and
+# slots. They come from a generator of their own and are placed behind every
+# other slot, so that the draw of every other group is unchanged.
+EFFICIENCY = (15.0, 400, 46)
+EFFICIENCY_SEED = 1000
 
 
 # ----------------------------------------------------------------------------
@@ -205,6 +215,45 @@ def pick(value, index):
     return value[index % len(value)] if isinstance(value, list) else value
 
 
+# ----------------------------------------------------------------------------
+# Preamble frequency of the floating-point receiver
+# ----------------------------------------------------------------------------
+
+def receiver_freq(fs, start, pre_len):
+    """Frequency in cycles per symbol that float_rx.py takes from the preamble
+    alone, by its own detection, timing and tone search on the same filtered
+    samples."""
+    det = float_rx.detect(fs, start, pre_len, 0.0)
+    known = fm.PREAMBLE[:pre_len]
+    blocks = [(k, k + fm.SEGMENT_LEN) for k in range(0, pre_len, fm.SEGMENT_LEN)]
+    origin = start + det.hyp
+    offset = float_rx.fine_timing(fs, origin, known, blocks)
+    k = np.arange(pre_len)
+    z = float_rx.interpolate(fs, origin + offset + 2.0 * k) * np.conj(known)
+    freq = float_rx.tone_search(z, k, det.coarse_freq, 1.0 / (2 * fm.SEGMENT_LEN))
+    return float_rx.tone_search(z, k, freq, 2.0 / pre_len)
+
+
+def efficiency_bursts(seed, rolloff, cases, starts, syms, offset):
+    """Raw samples of the efficiency bursts, which follow sample offset. Their
+    cases, starts and symbols are appended to the lists."""
+    esn0, nsym, count = EFFICIENCY
+    rng = np.random.default_rng(seed + EFFICIENCY_SEED)
+    total = count * (2 * nsym + 2 * SPACING_MARGIN) + 600
+    clean = np.zeros(total, complex)
+    pos = SPACING_MARGIN
+    for _ in range(count):
+        c = dict(group=len(GROUPS) + 1, esn0=esn0, pre=0, nsym=nsym, flags=0, drift=0.0,
+                 rolloff=rolloff, tau=rng.uniform(-8, 8), freq=rng.uniform(-0.02, 0.02),
+                 phase=rng.uniform(-np.pi, np.pi))
+        syms.append(add_burst(clean, rng, pos, nsym, 32, c["tau"], c["freq"], c["phase"], 0.0))
+        cases.append(c)
+        starts.append(offset + pos)
+        pos += 2 * nsym + 2 * SPACING_MARGIN
+    sigma = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (esn0 / 10) / 2)
+    return clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--out", required=True)
@@ -233,7 +282,7 @@ def main():
             for row, (esn0, pre, nsym, count, ppm) in enumerate(CAMPAIGN):
                 for n in range(count):
                     drift = rng.uniform(-50, 50) if ppm is None else pick(ppm, n)
-                    cases.append(dict(group=len(GROUPS) + 1 + len(CAMPAIGN) * index + row, esn0=esn0,
+                    cases.append(dict(group=len(GROUPS) + 2 + len(CAMPAIGN) * index + row, esn0=esn0,
                                       pre=pre, nsym=nsym, flags=0, drift=drift * 1e-6, rolloff=rolloff))
 
     pos = 600
@@ -277,6 +326,12 @@ def main():
         else:
             fs[inside] = filtered[inside]
 
+    # Efficiency bursts behind every other slot, filtered on their own
+    set_rolloff(args.rolloff)
+    raw = efficiency_bursts(args.seed, args.rolloff, cases, starts, syms, total)
+    raw = np.clip(np.round(raw.real), -2048, 2047) + 1j * np.clip(np.round(raw.imag), -2048, 2047)
+    fs = np.concatenate([fs, fm.matched_filter(raw)])
+
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "samples.hex"), "w") as f:
         f.write("".join(f"{((int(v.imag) & 0x3FFF) << 14) | (int(v.real) & 0x3FFF):07x}\n" for v in fs))
@@ -305,13 +360,14 @@ def main():
                                  f"{round(est['phase'] / np.pi * 32768)} {int(est['refined'])} "
                                  f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
                                  f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])} "
-                                 f"{ROLLOFFS.index(c['rolloff'])} {c['tau'] * 256:.4f} {true_drift:.4f}\n"))
+                                 f"{ROLLOFFS.index(c['rolloff'])} {c['tau'] * 256:.4f} {true_drift:.4f} "
+                                 f"{round(receiver_freq(fs, starts[n], pre_len) * 65536)}\n"))
         for n, line in sorted(lines):
             f.write(line)
             s = syms[n]
             codes = (s.real < 0).astype(int) + 2 * (s.imag < 0).astype(int)
             g.write("".join(str(x) for x in codes) + "\n")
-    print(f"estim_gen: {len(cases)} slots, {total} samples")
+    print(f"estim_gen: {len(cases)} slots, {fs.size} samples")
 
 
 if __name__ == "__main__":

@@ -19,6 +19,11 @@ module tb_estim;
   localparam int END_SYMBOLS  = 64;
   localparam int ESTIM_BUDGET = 1500;
 
+  // P = 32 bursts that only the efficiency check reads, and the RMS frequency
+  // error allowed against the floating-point receiver on the same bursts
+  localparam int  EFFICIENCY_GROUP = GROUPS + 1;
+  localparam real EFFICIENCY_RATIO = 1.1;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -168,7 +173,7 @@ module tb_estim;
   int     true_tim [MAX_SLOTS], true_freq [MAX_SLOTS], true_phase [MAX_SLOTS];
   int     mod_tim [MAX_SLOTS], mod_freq [MAX_SLOTS], mod_phase [MAX_SLOTS];
   int     true_drift [MAX_SLOTS], mod_drift [MAX_SLOTS], mod_end [MAX_SLOTS];
-  int     drift_bound [MAX_SLOTS];
+  int     drift_bound [MAX_SLOTS], recv_freq [MAX_SLOTS];
   int     coef_set [MAX_SLOTS];
   real    exact_tim [MAX_SLOTS], exact_drift [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
@@ -211,14 +216,14 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
                   mod_drift[slots], mod_end[slots], drift_bound[slots], coef_set[slots],
-                  exact_tim[slots], exact_drift[slots]);
-      if (n == 23) begin
+                  exact_tim[slots], exact_drift[slots], recv_freq[slots]);
+      if (n == 24) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -370,6 +375,9 @@ module tb_estim;
   real    msq_tim [GROUPS + 1], msq_freq [GROUPS + 1], msq_phase [GROUPS + 1];
   int     group_n [GROUPS + 1];
   int     freq_diff_sum;
+  real    efficiency_sq;
+  real    efficiency_model_sq;
+  int     efficiency_n;
   longint estim_max;
   longint latency_max [4];
   int     latency_n [4];
@@ -453,7 +461,7 @@ module tb_estim;
     real eff_d;
     real e_t;
     real e_d;
-    g      = group[s] - GROUPS - 1;
+    g      = group[s] - GROUPS - 2;
     rho    = $pow(10.0, esn0[s] / 10.0);
     xi     = 1.0 / 12.0 + rolloff(coef_set[s]) * rolloff(coef_set[s]) * (0.25 - 2.0 / (PI * PI));
     known_spread(32 * (pre[s] + 1), nsym[s], 1'b1, count, mean, spread);
@@ -553,6 +561,9 @@ module tb_estim;
     sym_count = 0;
     open_slot = -1;
     freq_diff_sum = 0;
+    efficiency_sq = 0;
+    efficiency_model_sq = 0;
+    efficiency_n = 0;
     estim_max = 0;
     stream_max = 0;
     for (int p = 0; p < 4; p++) begin
@@ -605,6 +616,15 @@ module tb_estim;
         fail($sformatf("context order: got %0d expected %0d", s, ctx_seen));
       end
       expect_stream[s] = (ctx_out.reason == RSN_NONE);
+      if (ctx_out.reason == RSN_NONE && pre[s] == 0 && refined[s] == 0 && esn0[s] >= 0
+          && (group[s] < GROUPS || group[s] == EFFICIENCY_GROUP)) begin
+        int e_f;
+        e_f = int'(shortint'(ctx_out.est.freq)) - true_freq[s];
+        efficiency_sq += real'(e_f * e_f);
+        e_f = recv_freq[s] - true_freq[s];
+        efficiency_model_sq += real'(e_f * e_f);
+        efficiency_n++;
+      end
       if ((flags[s] & F_SKIP) != 0) begin
         if (ctx_out.reason != RSN_NOT_DETECTED) begin
           fail($sformatf("slot %0d: not passed through", s));
@@ -615,7 +635,7 @@ module tb_estim;
         end
       end else if (ctx_out.reason != RSN_NONE) begin
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
-      end else if (group[s] > GROUPS) begin
+      end else if (group[s] > EFFICIENCY_GROUP) begin
         campaign_add(s);
       end else if (group[s] < GROUPS) begin
         int g;
@@ -915,6 +935,22 @@ module tb_estim;
 
     if ($test$plusargs("ACCURACY")) begin
       campaign_report();
+    end
+
+    // Preamble frequency at P = 32 against the floating-point receiver
+    if (efficiency_n == 0) begin
+      fail("no P = 32 bursts for the efficiency check");
+    end else begin
+      real rms;
+      real model_rms;
+      rms       = $sqrt(efficiency_sq / efficiency_n);
+      model_rms = $sqrt(efficiency_model_sq / efficiency_n);
+      $display("P=32 preamble frequency over %0d bursts: rms %6.2f, floating-point receiver %6.2f 2^-16 cyc/sym, ratio %5.3f, limit %4.2f",
+               efficiency_n, rms, model_rms, rms / model_rms, EFFICIENCY_RATIO);
+      if (rms > EFFICIENCY_RATIO * model_rms) begin
+        fail($sformatf("P=32 preamble frequency rms %.2f above %.2f times the receiver's %.2f",
+                       rms, EFFICIENCY_RATIO, model_rms));
+      end
     end
 
     // Both round to the report LSB, so the mean difference stays near zero
