@@ -551,6 +551,32 @@ Set Roll-off Lowest report
 3   0.35     26.37 dB
 === ======== ================
 
+The floor splits into the parts below, each the worst ratio of signal to
+error over timing offsets of 0 to 1 sample in steps of 1/8, for random data
+(``make float-floor_parts``). Truncation is the transmit RRC through the 33
+stored taps sampled exactly at the symbol times. Interpolation is the cubic
+Lagrange interpolator on a matched filter of 193 taps. The bit-true column
+compares a noise-free burst of 12-bit samples through the integer filter and
+the bit-true interpolator with the same burst in floating point.
+
+=== ======== ========== ============= ======== ========
+Set Roll-off Truncation Interpolation Both     Bit-true
+=== ======== ========== ============= ======== ========
+0   0.05     29.6 dB    29.7 dB       25.7 dB  62.9 dB
+1   0.1      41.7 dB    29.5 dB       28.9 dB  62.7 dB
+2   0.2      48.9 dB    28.9 dB       28.9 dB  62.9 dB
+3   0.35     65.7 dB    28.0 dB       28.0 dB  62.9 dB
+=== ======== ========== ============= ======== ========
+
+The interpolation error is zero on the sample grid and largest half a sample
+off it at every roll-off, and truncation matters at roll-off 0.05 alone. The
+word widths are some 35 dB below both, and the 12-bit input sets most of
+that column. The lowest reports lie 1.5 to 3 dB below the pulse figures
+because an estimate from few known symbols scatters. It is not the timing
+estimate: on the bursts of ``make float-esn0_floor`` the float receiver's
+timing is within 0.023 sample, and the true timing moves the reports by at
+most 0.6 dB.
+
 In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
 1 to 3) the RTL reported 25.25 to 26.95 dB, within 0.35 dB of
 ``float_rx.py`` on the same stimulus for every burst. The 16APSK burst that

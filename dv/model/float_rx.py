@@ -192,17 +192,19 @@ def matched_filter(samples, unique_taps):
     return np.convolve(samples, taps, mode="same")
 
 
+def interpolator_weights(mu):
+    """Sample offsets and cubic Lagrange weights of each fractional position mu."""
+    weights = np.stack([-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
+                        -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6], axis=-1)
+    return np.arange(-1, 3), weights
+
+
 def interpolate(y, times):
-    """Cubic Lagrange interpolation of y at fractional sample positions."""
+    """Interpolation of y at fractional sample positions."""
     base = np.floor(times).astype(np.int64)
-    mu = times - base
-    base = np.clip(base, 1, len(y) - 3)
-    ym1, y0, y1, y2 = y[base - 1], y[base], y[base + 1], y[base + 2]
-    c_m1 = -mu * (mu - 1) * (mu - 2) / 6
-    c_0 = (mu + 1) * (mu - 1) * (mu - 2) / 2
-    c_1 = -(mu + 1) * mu * (mu - 2) / 2
-    c_2 = (mu + 1) * mu * (mu - 1) / 6
-    return c_m1 * ym1 + c_0 * y0 + c_1 * y1 + c_2 * y2
+    offsets, weights = interpolator_weights(times - base)
+    base = np.clip(base, -offsets[0], len(y) - 1 - offsets[-1])
+    return np.sum(weights * y[base[:, None] + offsets[None, :]], axis=1)
 
 
 def interpolate_sinc(y, times, half=8):

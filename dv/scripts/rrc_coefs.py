@@ -50,6 +50,11 @@ def rrc_set(rolloff):
     return coefs
 
 
+def mf_set(index):
+    """Stored taps of coefficient set index."""
+    return rrc_set(ROLLOFFS[index])
+
+
 def full_taps(coefs):
     """All 33 taps from the 17 stored ones."""
     return coefs + coefs[-2::-1]

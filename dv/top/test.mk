@@ -207,6 +207,12 @@ float-esn0_floor:
 	@$(PYTHON) $(TOP_GEN) esn0_floor --seed $(SEED) --out $(BUILD)/gen/esn0_floor
 	@$(PYTHON) $(TARGET_DIR)/esn0_floor.py --gen $(BUILD)/gen/esn0_floor
 
+# Parts of the interpolation floor per coefficient set, from the pulses and a
+# bit-true burst, outside make test
+.PHONY: float-floor_parts
+float-floor_parts:
+	@$(PYTHON) $(TARGET_DIR)/floor_parts.py --seed $(SEED)
+
 # About half an hour per Es/N0 point for the multi-block loss campaign
 $(eval $(call target_split,target_loss_mcb_full,esn0,7,19000000,target_loss.py))
 

@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+# ============================================================================
+# floor_parts.py : parts of the interpolation floor per coefficient set
+# ============================================================================
+"""Splits the Es/N0 floor of the symbol path into its parts.
+
+For every coefficient set and timing offset mu (in samples) across one sample,
+the error is given as a signal-to-error ratio in dB of the symbols leaving the
+interpolator, for random data:
+
+* truncation: the transmit RRC through the stored 33 taps, sampled exactly at
+  the symbol times
+* interpolation: the transmit RRC through a matched filter of 193 taps, taken
+  from the samples by the interpolator
+* both: the stored taps and the interpolator together
+* bit-true: a noise-free burst of 12-bit samples through the integer filter
+  and the bit-true interpolator, against the same burst in floating point.
+
+The pulse figures are exact for random data. The reported Es/N0 of a burst
+also carries the estimate's own scatter over its few known symbols, so the
+lowest report of ``make float-esn0_floor`` lies some way below the "both"
+column.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
+
+import float_rx  # noqa: E402
+import rrc_coefs  # noqa: E402
+from pbd_gen import FULL_SCALE, LEVEL, rrc, rrc_norm, shape  # noqa: E402
+
+REACH    = 40
+LONG_MF  = 96
+MU_STEPS = 8
+MU_W     = 14
+FSAMP_W  = 14
+SYMBOLS  = 3000
+
+
+def db(ratio):
+    return 10.0 * np.log10(ratio) if ratio > 0 else float("inf")
+
+
+def full_taps(half):
+    return np.concatenate([half, half[-2::-1]])
+
+
+def cascade(beta, taps, t):
+    """Transmit RRC through the filter taps at half-symbol spacing, t in symbols."""
+    span = (len(taps) - 1) // 2
+    delays = np.arange(-span, span + 1) / 2.0
+    return (rrc(np.ravel(t)[:, None] - delays[None, :], beta) * rrc_norm(beta)) @ taps
+
+
+def ser(response):
+    """Signal to intersymbol error of a symbol response centred at REACH."""
+    main = response[REACH]
+    return db(main ** 2 / (np.sum(response ** 2) - main ** 2))
+
+
+def exact_ser(beta, taps):
+    return ser(cascade(beta, taps, np.arange(-REACH, REACH + 1.0)))
+
+
+def interp_ser(beta, taps, mu, interpolator):
+    """Symbol j interpolated at sample 2 j + mu of samples timed mu / 2 symbol early."""
+    offsets, weights = interpolator(np.array([mu]))
+    j = np.arange(-REACH, REACH + 1)
+    t = (2 * j[:, None] + offsets[None, :] - mu) / 2.0
+    samples = cascade(beta, taps, t).reshape(t.shape)
+    return ser(samples @ weights[0])
+
+
+def wrap(value, bits):
+    return ((value + (1 << (bits - 1))) & ((1 << bits) - 1)) - (1 << (bits - 1))
+
+
+def farrow_bit_true(y, times):
+    """pbd_estim_farrow: four times the sample, Lagrange cubic times 6 in Horner form."""
+    base = np.floor(times).astype(np.int64)
+    mu = np.floor((times - base) * (1 << MU_W)).astype(np.int64)
+    xm, x0, x1, x2 = (y[base + k] for k in (-1, 0, 1, 2))
+    w3 = (x2 - xm) + 3 * (x0 - x1)
+    w2 = 3 * (xm + x1 - 2 * x0)
+    w1 = 3 * (2 * x1 - x0) - (2 * xm + x2)
+    t = wrap(((w3 * mu) >> MU_W) + w2, FSAMP_W + 5)
+    t = wrap(((t * mu) >> MU_W) + w1, FSAMP_W + 5)
+    t = wrap(((t * mu) >> MU_W) + 6 * x0, FSAMP_W + 7)
+    t = wrap((t * 43691) >> 16, FSAMP_W + 8)
+    return np.clip(t, -32767, 32767).astype(float)
+
+
+def bit_true_ser(beta, half_int, mu, rng):
+    """Integer filter and bit-true interpolator against the float chain."""
+    symbols = (rng.choice([-1.0, 1.0], SYMBOLS) + 1j * rng.choice([-1.0, 1.0], SYMBOLS)) / np.sqrt(2)
+    length = 2 * SYMBOLS + 200
+    clean = shape(symbols, 50.0 + mu / 2.0, beta, length) * LEVEL
+    raw = np.clip(np.round(clean.real), -FULL_SCALE, FULL_SCALE) \
+        + 1j * np.clip(np.round(clean.imag), -FULL_SCALE, FULL_SCALE)
+    taps_int = full_taps(np.array(half_int, dtype=np.int64))
+
+    # pbd_mf: shift by 15, round half up, saturate to 14 bits
+    limit = 2 ** 13 - 1
+    filtered = [np.clip((np.convolve(part.astype(np.int64), taps_int, mode="same") + (1 << 14)) >> 15,
+                        -limit - 1, limit) for part in (raw.real, raw.imag)]
+    float_filtered = np.convolve(clean, taps_int / 32768.0, mode="same")
+
+    times = 100.0 + mu + 2.0 * np.arange(20, SYMBOLS - 20)
+    fixed = farrow_bit_true(filtered[0], times) + 1j * farrow_bit_true(filtered[1], times)
+    exact = 4.0 * float_rx.interpolate(float_filtered, times)
+    error = fixed - exact
+    return db(np.mean(np.abs(exact) ** 2) / np.mean(np.abs(error) ** 2))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    mus = np.arange(MU_STEPS + 1) / MU_STEPS
+    long_taps = rrc(np.arange(-LONG_MF, LONG_MF + 1) / 2.0, 1.0)
+
+    print("{:>4} {:>9} {:>11} {:>14} {:>14} {:>14}".format(
+        "set", "roll-off", "truncation", "interpolation", "both", "bit-true"))
+    for index, beta in enumerate(rrc_coefs.ROLLOFFS):
+        half_int = rrc_coefs.mf_set(index)
+        taps = full_taps(np.array(half_int, float) / 32768.0)
+        long_taps = rrc(np.arange(-LONG_MF, LONG_MF + 1) / 2.0, beta)
+        long_taps = long_taps / np.sqrt(np.sum(long_taps ** 2))
+        parts = []
+        for label, figures in (
+                ("interpolation", [interp_ser(beta, long_taps, mu, float_rx.interpolator_weights) for mu in mus]),
+                ("both", [interp_ser(beta, taps, mu, float_rx.interpolator_weights) for mu in mus]),
+                ("bit-true", [bit_true_ser(beta, half_int, mu, rng) for mu in mus[:-1]])):
+            worst = int(np.argmin(figures))
+            parts.append("{:6.1f} ({:4.3f})".format(figures[worst], mus[worst]))
+        print("{:4d} {:9.2f} {:11.1f} {}".format(index, beta, exact_ser(beta, taps), " ".join(parts)))
+    print("worst case over mu from 0 to 1 in steps of 1/{}, mu of the worst in parentheses".format(MU_STEPS))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
