@@ -577,6 +577,33 @@ estimate: on the bursts of ``make float-esn0_floor`` the float receiver's
 timing is within 0.023 sample, and the true timing moves the reports by at
 most 0.6 dB.
 
+Two changes bring every part to 35 dB or more. Sets 0 and 1 hold the
+33-tap filter of least intersymbol interference after the transmit RRC, with
+the filter energy weighted by 0.01 against it (``dv/scripts/rrc_coefs.py``).
+This costs 0.012 dB (set 0) and 0.004 dB (set 1) of matched-filter gain and
+leaves the register map as it is. The cubic Lagrange interpolator gives way
+to a 4-point cubic Farrow interpolator whose eight constants minimize the
+squared error over the signal band, rounded to multiples of 1/32. It keeps
+the four-sample window, the 2N + 3 outputs of the burst read and one
+multiplier per branch. Longer interpolators were weighed against it, as
+listed below (``make float-floor_parts FLOOR_ARGS=--candidates``, worst over
+mu of the interpolator alone and then with the stored taps). Six points
+would need two more samples per burst read and three times the products for
+a gain that the truncation of sets 0 and 2 takes back.
+
+====== ===== ============= ============= ============= =============
+Points Order Set 0         Set 1         Set 2         Set 3
+====== ===== ============= ============= ============= =============
+4      3     29.7, 29.2 dB 29.5, 29.4 dB 28.9, 28.9 dB 28.0, 28.0 dB
+4      3     37.0, 35.4 dB 36.9, 36.7 dB 36.5, 36.4 dB 36.6, 36.6 dB
+6      3     52.0, 40.5 dB 52.1, 49.4 dB 52.8, 47.9 dB 53.7, 53.5 dB
+8      3     61.6, 40.8 dB 62.1, 52.5 dB 62.0, 48.4 dB 59.2, 58.2 dB
+====== ===== ============= ============= ============= =============
+
+The first row is the cubic Lagrange interpolator and the second the
+interpolator in use. The timing tables of ``pbd_estim_shape`` are generated
+from the stored taps, so sets 0 and 1 have new tables.
+
 In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
 1 to 3) the RTL reported 25.25 to 26.95 dB, within 0.35 dB of
 ``float_rx.py`` on the same stimulus for every burst. The 16APSK burst that

@@ -15,6 +15,9 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrLDPCEncode import nrLDPCEncode, _load_basegraph, _encode_thangaraj
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import rrc_coefs  # noqa: E402
+
 # ----------------------------------------------------------------------------
 # Constants
 # ----------------------------------------------------------------------------
@@ -410,12 +413,7 @@ def rrc_norm(beta):
 
 
 def mf_coefficients():
-    sets = []
-    for beta in ROLLOFFS:
-        taps = rrc(np.arange(-MF_HALF, MF_HALF + 1) / 2.0, beta)
-        taps = taps / np.sqrt(np.sum(taps ** 2))
-        sets.append([int(np.clip(np.round(v * 32768), -32768, 32767)) for v in taps[:MF_HALF + 1]])
-    return sets
+    return [rrc_coefs.mf_set(index) for index in range(len(ROLLOFFS))]
 
 
 def shape(symbols, tau, beta, length, drift=0.0):

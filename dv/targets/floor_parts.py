@@ -120,13 +120,83 @@ def bit_true_ser(beta, half_int, mu, rng):
     return db(np.mean(np.abs(exact) ** 2) / np.mean(np.abs(error) ** 2))
 
 
+# ----------------------------------------------------------------------------
+# Candidate interpolators
+# ----------------------------------------------------------------------------
+
+def raised_cosine_psd(f, beta):
+    """Spectrum of the filtered signal, f in cycles per sample at two samples per symbol."""
+    edge = np.abs(2.0 * f)
+    low, high = (1 - beta) / 2, (1 + beta) / 2
+    return np.where(edge <= low, 1.0, np.where(edge <= high, 0.5 * (1 + np.cos(np.pi / beta * (edge - low))), 0.0))
+
+
+def ls_farrow(points, order):
+    """Farrow weights of least squared error against an exact delay, mu from 0 to 1,
+    weighted by the sum of the spectra of the four roll-offs."""
+    offsets = np.arange(-(points // 2 - 1), points // 2 + 1)
+    f = np.linspace(0.0, 0.5, 401)
+    weight = np.sqrt(sum(raised_cosine_psd(f, beta) for beta in rrc_coefs.ROLLOFFS))
+    rows = []
+    for mu in np.linspace(0.0, 1.0, 33):
+        phasors = np.exp(2j * np.pi * f[:, None] * (offsets[None, :] - mu))
+        block = (phasors[:, :, None] * mu ** np.arange(order + 1)).reshape(len(f), -1) * weight[:, None]
+        rows.append((np.vstack([block.real, block.imag]), np.concatenate([weight, 0 * weight])))
+    basis = np.linalg.lstsq(np.vstack([r[0] for r in rows]), np.concatenate([r[1] for r in rows]),
+                            rcond=None)[0].reshape(points, order + 1)
+
+    def weights(mu):
+        return offsets, (mu[:, None, None] ** np.arange(order + 1) * basis[None, :, :]).sum(axis=-1)
+    return weights
+
+
+# Cubic in u = mu - 1/2 on the sums x0 + x1, xm + x2 (even powers) and the
+# differences x1 - x0, x2 - xm (odd powers), constants in units of 1/32
+OPTIMIZED = ((18, -3), (35, -2), (-11, 12), (-21, 8))
+
+
+def optimized_weights(mu):
+    u = mu[:, None] - 0.5
+    weights = np.zeros((len(mu), 4))
+    for power, (inner, outer) in enumerate(OPTIMIZED):
+        sign = 1 if power % 2 == 0 else -1
+        term = u[:, 0] ** power / 32.0
+        weights += term[:, None] * np.array([sign * outer, sign * inner, inner, outer])
+    return np.arange(-1, 3), weights
+
+
+def candidates():
+    mus = np.arange(MU_STEPS + 1) / MU_STEPS
+    print("{:>6} {:>6} {}".format("points", "order", " ".join("{:>13}".format("set {}".format(s)) for s in range(4))))
+    for label, order, interpolator in (("4L", "3", float_rx.interpolator_weights), ("4", "3", ls_farrow(4, 3)),
+                                ("4Q", "3", optimized_weights), ("6", "3", ls_farrow(6, 3)),
+                                ("6", "5", ls_farrow(6, 5)), ("8", "3", ls_farrow(8, 3))):
+        figures = []
+        for index, beta in enumerate(rrc_coefs.ROLLOFFS):
+            taps = full_taps(np.array(rrc_coefs.mf_set(index), float) / 32768.0)
+            long_taps = rrc(np.arange(-LONG_MF, LONG_MF + 1) / 2.0, beta)
+            long_taps = long_taps / np.sqrt(np.sum(long_taps ** 2))
+            alone = min(interp_ser(beta, long_taps, mu, interpolator) for mu in mus)
+            both = min(interp_ser(beta, taps, mu, interpolator) for mu in mus)
+            figures.append("{:5.1f} / {:5.1f}".format(alone, both))
+        print("{:>6} {:>6} {}".format(label, order, " ".join(figures)))
+    print("interpolation alone / with the stored taps, worst over mu; 4L Lagrange, 4Q least squares in 1/32")
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Parts per set
+# ----------------------------------------------------------------------------
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--candidates", action="store_true", help="compare interpolators instead")
     args = parser.parse_args()
+    if args.candidates:
+        return candidates()
     rng = np.random.default_rng(args.seed)
     mus = np.arange(MU_STEPS + 1) / MU_STEPS
-    long_taps = rrc(np.arange(-LONG_MF, LONG_MF + 1) / 2.0, 1.0)
 
     print("{:>4} {:>9} {:>11} {:>14} {:>14} {:>14}".format(
         "set", "roll-off", "truncation", "interpolation", "both", "bit-true"))

@@ -211,7 +211,7 @@ float-esn0_floor:
 # bit-true burst, outside make test
 .PHONY: float-floor_parts
 float-floor_parts:
-	@$(PYTHON) $(TARGET_DIR)/floor_parts.py --seed $(SEED)
+	@$(PYTHON) $(TARGET_DIR)/floor_parts.py --seed $(SEED) $(FLOOR_ARGS)
 
 # About half an hour per Es/N0 point for the multi-block loss campaign
 $(eval $(call target_split,target_loss_mcb_full,esn0,7,19000000,target_loss.py))

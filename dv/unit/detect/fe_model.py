@@ -60,7 +60,7 @@ def mf_coefs():
         sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                         "..", "..", "scripts"))
         import rrc_coefs
-        half = list(rrc_coefs.rrc_set(ROLL_OFF))
+        half = list(rrc_coefs.mf_set(rrc_coefs.ROLLOFFS.index(ROLL_OFF)))
         return np.array(half + half[-2::-1], dtype=np.int64)
     except (ImportError, AttributeError):
         h = rrc((np.arange(MF_TAPS) - MF_TAPS // 2) / 2.0)

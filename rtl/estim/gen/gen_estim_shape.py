@@ -8,7 +8,7 @@ The timing ratio is q = (c - a) / (2 b) for the correlation magnitudes a, b
 and c at offsets of -1, 0 and +1 sample. Entry i of a table holds the offset
 in Q14 samples whose ratio is -2 + i / 16. The pulse is the transmit RRC
 filtered by the 33 stored taps of the coefficient set (roll-off 0.05, 0.1,
-0.2 and 0.35). Each set has one table per preamble length and one for the
+0.2 and 0.35, sets 0 and 1 being the filters of least ISI of rrc_coefs.py). Each set has one table per preamble length and one for the
 unique word, each computed for that sequence alone, so that its sidelobes do
 not bias the timing. The first UW_SKIP unique-word symbols are left out of
 its correlation.
@@ -63,9 +63,9 @@ def rrc(t, rolloff):
     return np.where(centre, 1.0 - rolloff + 4.0 * rolloff / np.pi, value)
 
 
-def filtered_pulse(rolloff):
+def filtered_pulse(index, rolloff):
     """Transmit RRC through the stored matched filter, t in symbols."""
-    taps = np.array(rrc_coefs.full_taps(rrc_coefs.rrc_set(rolloff)), float)
+    taps = np.array(rrc_coefs.full_taps(rrc_coefs.mf_set(index)), float)
     delays = (np.arange(taps.size) - rrc_coefs.HALF) / 2.0
 
     def pulse(t):
@@ -116,7 +116,7 @@ def main():
     tables = []
     select = []
     for index, rolloff in enumerate(rrc_coefs.ROLLOFFS):
-        pulse = filtered_pulse(rolloff)
+        pulse = filtered_pulse(index, rolloff)
         for kind in range(5):
             if kind < 4:
                 word = preamble[:32 * (kind + 1)]
