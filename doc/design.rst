@@ -517,47 +517,90 @@ starts at the timing of symbol 0 and advances by 2 (1 + d) samples per symbol,
 so a wrap of the fraction moves the next symbol's window by one sample. A
 symbol that is due holds the four-sample window until the next 4-cycle frame
 starts, and a four-entry input queue lets the samples run ahead meanwhile.
-Each of the two Farrow branches (``pbd_estim_farrow``, I and Q) forms the
-coefficients in the symbol's first frame and the four Horner products, the
-last of them by 2/3, on one multiplier in the next two frames, so three
-symbols share that multiplier at different phases. ``pbd_estim_interp_rot``
-applies the CORDIC gain with one multiplier, x and y in turn, and runs the 14
-micro-rotations in four stages of one frame each. Each Horner product is
-shifted right by 14 with a floor, and the sums wrap at 19 bits (the two inner
-ones) and 21 bits (the last), as the bit-true model of
-``make run-estim_interp`` does. The output is four times the filtered sample,
+Each of the two Farrow branches (``pbd_estim_farrow``, I and Q) evaluates a
+cubic in u = mu - 1/2, where mu is the position fraction. The window is
+reduced to the sums and differences of its inner pair (x0, x1) and outer
+pair (xm, x2), and four sub-filters weight them by constants in 1/32, the sums
+for the even powers of u and the differences for the odd ones. The constants
+are listed below. The eight constant products and the four sub-filter sums
+take one stage each in the symbol's first frame. The three Horner products
+then share one multiplier in phases 2, 0 and 3 of the next two frames, each
+followed by its sum in the next cycle, so three symbols use the multiplier
+and the adder at different phases. Each Horner product is shifted right by
+14 with a floor, the sums are 23 bits wide and cannot overflow, and the last
+sum holds 32 times the interpolated sample, as the bit-true model of
+``make run-estim_interp`` computes it. ``pbd_estim_interp_rot`` applies the
+CORDIC gain with one multiplier, x and y in turn, and runs the 14
+micro-rotations in four stages of one frame each. The output is four times
+the filtered sample,
 saturated, one value per burst symbol from the preamble through the
 postamble. A symbol is issued only while the 12-entry output queue has room
 for it, for every symbol in flight and for an end marker, and symbol indices
 are counted where the queue is read.
 
-The cubic interpolator sets a floor under the reported Es/N0. At two samples
-per symbol its error grows towards the band edge, so it vanishes for symbols
-on the sample grid and peaks half a sample off it. At roll-off 0.05 the
-33-tap filter adds intersymbol interference of its own. pbd_track counts the
-error as noise of fixed power relative to the signal, so the report follows
+The sub-filter constants, in units of 1/32, are given below.
+
+===== ============= =============
+Power Inner pair    Outer pair
+===== ============= =============
+0     18 (x0 + x1)  -3 (xm + x2)
+1     35 (x1 - x0)  -2 (x2 - xm)
+2     -11 (x0 + x1) 12 (xm + x2)
+3     -21 (x1 - x0) 8 (x2 - xm)
+===== ============= =============
+
+The interpolator does not pass through the samples. Its gain for the signal
+is 0.949 to 0.957 and varies by at most 0.8% with mu, and pbd_track takes the
+amplitude from the known symbols anyway.
+
+The interpolator and the matched filter set a floor under the reported
+Es/N0. At two samples per symbol the interpolation error grows towards the
+band edge, so it is smallest for symbols on the sample grid and peaks half a
+sample off it, and a 33-tap filter adds intersymbol interference of its own
+at the low roll-offs. pbd_track counts the error as noise of fixed power
+relative to the signal, so the report follows
 ``10 log10(1 / (1/rho + 1/rho_f))``, where rho_f depends on the roll-off and
 on the timing offset of the burst. The floating-point receiver uses the same
-interpolator and shows the same floor. The lowest Es/N0 that it reports for
-bursts sent at 60 dB with timing offsets across one sample is listed below
-(``make float-esn0_floor``, 18 bursts per set).
+interpolator. The floor splits into the parts below, each the worst ratio of
+signal to error over timing offsets of 0 to 1 sample in steps of 1/8, for
+random data (``make float-floor_parts``). Truncation is the transmit RRC
+through the 33 stored taps sampled exactly at the symbol times.
+Interpolation is the interpolator on a matched filter of 193 taps. The
+bit-true column compares a noise-free burst of 12-bit samples through the
+integer filter and the bit-true interpolator with the same burst in floating
+point.
+
+=== ======== ========== ============= ======== ========
+Set Roll-off Truncation Interpolation Both     Bit-true
+=== ======== ========== ============= ======== ========
+0   0.05     40.8 dB    37.0 dB       35.4 dB  64.4 dB
+1   0.1      53.1 dB    36.9 dB       36.7 dB  64.5 dB
+2   0.2      48.9 dB    36.5 dB       36.4 dB  64.4 dB
+3   0.35     65.7 dB    36.6 dB       36.6 dB  64.4 dB
+=== ======== ========== ============= ======== ========
+
+The word widths lie some 28 dB below the rest, and the 12-bit input sets
+most of that column. The reports of single bursts scatter below the pulse
+figures, because the estimate uses few known symbols, while the timing
+estimate of the float receiver adds little (within 0.023 sample on these
+bursts). The lowest Es/N0 that the float receiver reports for bursts sent at
+60 dB, with timing offsets across one sample and the same noise level
+between the bursts, is listed below (``make float-esn0_floor``, 18 bursts per
+set).
 
 === ======== ================
 Set Roll-off Lowest report
 === ======== ================
-0   0.05     23.02 dB
-1   0.1      24.84 dB
-2   0.2      27.18 dB
-3   0.35     26.37 dB
+0   0.05     31.30 dB
+1   0.1      31.37 dB
+2   0.2      34.44 dB
+3   0.35     34.14 dB
 === ======== ================
 
-The floor splits into the parts below, each the worst ratio of signal to
-error over timing offsets of 0 to 1 sample in steps of 1/8, for random data
-(``make float-floor_parts``). Truncation is the transmit RRC through the 33
-stored taps sampled exactly at the symbol times. Interpolation is the cubic
-Lagrange interpolator on a matched filter of 193 taps. The bit-true column
-compares a noise-free burst of 12-bit samples through the integer filter and
-the bit-true interpolator with the same burst in floating point.
+The design was chosen from the parts that the cubic Lagrange interpolator
+and the 33-tap RRC of every roll-off gave, listed below with the same
+command and definitions. Its lowest reports were 23.42, 26.87, 27.50 and
+26.89 dB.
 
 === ======== ========== ============= ======== ========
 Set Roll-off Truncation Interpolation Both     Bit-true
@@ -568,28 +611,20 @@ Set Roll-off Truncation Interpolation Both     Bit-true
 3   0.35     65.7 dB    28.0 dB       28.0 dB  62.9 dB
 === ======== ========== ============= ======== ========
 
-The interpolation error is zero on the sample grid and largest half a sample
-off it at every roll-off, and truncation matters at roll-off 0.05 alone. The
-word widths are some 35 dB below both, and the 12-bit input sets most of
-that column. The lowest reports lie 1.5 to 3 dB below the pulse figures
-because an estimate from few known symbols scatters. It is not the timing
-estimate: on the bursts of ``make float-esn0_floor`` the float receiver's
-timing is within 0.023 sample, and the true timing moves the reports by at
-most 0.6 dB.
-
 Two changes bring every part to 35 dB or more. Sets 0 and 1 hold the
 33-tap filter of least intersymbol interference after the transmit RRC, with
 the filter energy weighted by 0.01 against it (``dv/scripts/rrc_coefs.py``).
 This costs 0.012 dB (set 0) and 0.004 dB (set 1) of matched-filter gain and
-leaves the register map as it is. The cubic Lagrange interpolator gives way
-to a 4-point cubic Farrow interpolator whose eight constants minimize the
-squared error over the signal band, rounded to multiples of 1/32. It keeps
-the four-sample window, the 2N + 3 outputs of the burst read and one
-multiplier per branch. Longer interpolators were weighed against it, as
-listed below (``make float-floor_parts FLOOR_ARGS=--candidates``, worst over
-mu of the interpolator alone and then with the stored taps). Six points
-would need two more samples per burst read and three times the products for
-a gain that the truncation of sets 0 and 2 takes back.
+leaves the register map as it is. The cubic Lagrange interpolator gave way
+to the cubic Farrow interpolator above, whose eight constants minimize the
+squared error over the signal band of the four roll-offs and were then
+rounded to 1/32 for the largest worst-case ratio. It keeps the four-sample
+window, the 2N + 3 outputs of the burst read and one multiplier per branch.
+Longer interpolators were weighed against it, as listed below
+(``make float-floor_parts FLOOR_ARGS=--candidates``, worst over mu of the
+interpolator alone and then with the stored taps). Six points would need two
+more samples per burst read and three times the products for a gain that
+the truncation of sets 0 and 2 takes back.
 
 ====== ===== ============= ============= ============= =============
 Points Order Set 0         Set 1         Set 2         Set 3
@@ -602,18 +637,8 @@ Points Order Set 0         Set 1         Set 2         Set 3
 
 The first row is the cubic Lagrange interpolator and the second the
 interpolator in use. The timing tables of ``pbd_estim_shape`` are generated
-from the stored taps, so sets 0 and 1 have new tables.
-
-In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
-1 to 3) the RTL reported 25.25 to 26.95 dB, within 0.35 dB of
-``float_rx.py`` on the same stimulus for every burst. The 16APSK burst that
-once reported 24.8 dB at 28 dB corresponds to a rho_f of 27.6 dB. The floor
-is a property of the cubic interpolator and not a fault of the arithmetic,
-and the implementation-loss reference uses the same interpolator, so the
-RTL is unchanged. On commit ``4f76f8d`` the test passed at seed 1 in
-``make test`` and at seeds 2 and 3 on the same binary. Section 4.5 of the Pawcatuck-BDM
-Interface Specification takes rho_i about 2 dB below these figures and limits
-the bound of ``esn0`` to 13 dB below rho_i.
+from the stored taps, so sets 0 and 1 have new tables. Section 4.5 of the
+Pawcatuck-BDM Interface Specification takes rho_i as 30 dB for every set.
 
 The context leaves for pbd_track once the unique word has been estimated and
 the stream of the slot before has ended. The stream sequencer then takes the

@@ -35,7 +35,7 @@ def drift(rng):
     cases = [(MOD_16APSK, 50), (MOD_8PSK, -50), (MOD_16APSK, 0), (MOD_8PSK, 50), (MOD_16APSK, -50), (MOD_8PSK, 0)]
     slots = [burst(rng, 4096, modulation, 3, 1, 1200, esn0_db=20.0, drift=ppm * PPM) for modulation, ppm in cases]
     place(slots, 1000)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
 
 
 # Timing offsets at the edges of the search window. Neighbours sit at
@@ -50,7 +50,7 @@ def window(rng):
         nsym, modulation, pre, pilots, a_bits = WINDOW_CODES[n % len(WINDOW_CODES)]
         slots.append(burst(rng, nsym, modulation, pre, pilots, a_bits, tau=offset))
     place(slots, 1000)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
 
 
 # Carrier offset at plus and minus 2% of the symbol rate
@@ -66,7 +66,7 @@ def corner_offset(rng):
         slots.append(burst(rng, 4096, MOD_16APSK, 3, 0, 1200, foff=0.02 * sign))
     slots = [slots[n] for n in rng.permutation(len(slots))]
     place(slots, 1000)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
 
 
 # Carrier offset of plus and minus 2% with a 32-symbol preamble and no
@@ -95,7 +95,9 @@ def phase(rng):
 
 # Nearly noise-free bursts of every coefficient set, timed across one sample
 # (tau from -0.23 to +0.19 symbol in steps of 1/12), so that the interpolation
-# error alone sets the reported Es/N0. The group is the coefficient set.
+# error alone sets the reported Es/N0. The group is the coefficient set. The
+# noise between bursts is as low as in them, because the matched filter lets
+# it into the symbols at the burst edges.
 FLOOR_ESN0  = 60.0
 FLOOR_STEPS = 6
 
@@ -111,7 +113,7 @@ def esn0_floor(rng):
                 slot.group = mf_sel
                 slots.append(slot)
     place(slots, 1000)
-    return dict(slots=slots, segments=[(0, 6)])
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
 
 
 ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset, phase=phase,

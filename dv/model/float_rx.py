@@ -192,10 +192,21 @@ def matched_filter(samples, unique_taps):
     return np.convolve(samples, taps, mode="same")
 
 
+# Cubic Farrow interpolator in u = mu - 1/2. Power m weighs the inner samples
+# (x0, x1) and the outer ones (xm, x2) of the window, summed for even m and
+# differenced for odd m, by the constants below in 1/32.
+FARROW_INNER = (18, 35, -11, -21)
+FARROW_OUTER = (-3, -2, 12, 8)
+
+
 def interpolator_weights(mu):
-    """Sample offsets and cubic Lagrange weights of each fractional position mu."""
-    weights = np.stack([-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
-                        -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6], axis=-1)
+    """Sample offsets and Farrow weights of each fractional position mu."""
+    u = np.asarray(mu, dtype=float) - 0.5
+    weights = np.zeros(u.shape + (4,))
+    for power, (inner, outer) in enumerate(zip(FARROW_INNER, FARROW_OUTER)):
+        sign = 1.0 if power % 2 == 0 else -1.0
+        row = np.array([sign * outer, sign * inner, inner, outer]) / 32.0
+        weights += (u ** power)[..., None] * row
     return np.arange(-1, 3), weights
 
 

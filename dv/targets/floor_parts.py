@@ -11,7 +11,7 @@ interpolator, for random data:
 * truncation: the transmit RRC through the stored 33 taps, sampled exactly at
   the symbol times
 * interpolation: the transmit RRC through a matched filter of 193 taps, taken
-  from the samples by the interpolator
+  from the samples by the interpolator of float_rx.py
 * both: the stored taps and the interpolator together
 * bit-true: a noise-free burst of 12-bit samples through the integer filter
   and the bit-true interpolator, against the same burst in floating point.
@@ -84,18 +84,17 @@ def wrap(value, bits):
 
 
 def farrow_bit_true(y, times):
-    """pbd_estim_farrow: four times the sample, Lagrange cubic times 6 in Horner form."""
+    """pbd_estim_farrow: four times the sample, the cubic times 32 in Horner form."""
     base = np.floor(times).astype(np.int64)
-    mu = np.floor((times - base) * (1 << MU_W)).astype(np.int64)
+    u = np.floor((times - base) * (1 << MU_W)).astype(np.int64) - (1 << (MU_W - 1))
     xm, x0, x1, x2 = (y[base + k] for k in (-1, 0, 1, 2))
-    w3 = (x2 - xm) + 3 * (x0 - x1)
-    w2 = 3 * (xm + x1 - 2 * x0)
-    w1 = 3 * (2 * x1 - x0) - (2 * xm + x2)
-    t = wrap(((w3 * mu) >> MU_W) + w2, FSAMP_W + 5)
-    t = wrap(((t * mu) >> MU_W) + w1, FSAMP_W + 5)
-    t = wrap(((t * mu) >> MU_W) + 6 * x0, FSAMP_W + 7)
-    t = wrap((t * 43691) >> 16, FSAMP_W + 8)
-    return np.clip(t, -32767, 32767).astype(float)
+    pairs = ((x0 + x1, xm + x2), (x1 - x0, x2 - xm))
+    branch = [inner * pairs[p % 2][0] + outer * pairs[p % 2][1]
+              for p, (inner, outer) in enumerate(zip(float_rx.FARROW_INNER, float_rx.FARROW_OUTER))]
+    h = ((branch[3] * u) >> MU_W) + branch[2]
+    h = ((h * u) >> MU_W) + branch[1]
+    h = ((h * u) >> MU_W) + branch[0]
+    return np.clip(h >> 3, -32767, 32767).astype(float)
 
 
 def bit_true_ser(beta, half_int, mu, rng):
@@ -150,26 +149,17 @@ def ls_farrow(points, order):
     return weights
 
 
-# Cubic in u = mu - 1/2 on the sums x0 + x1, xm + x2 (even powers) and the
-# differences x1 - x0, x2 - xm (odd powers), constants in units of 1/32
-OPTIMIZED = ((18, -3), (35, -2), (-11, 12), (-21, 8))
-
-
-def optimized_weights(mu):
-    u = mu[:, None] - 0.5
-    weights = np.zeros((len(mu), 4))
-    for power, (inner, outer) in enumerate(OPTIMIZED):
-        sign = 1 if power % 2 == 0 else -1
-        term = u[:, 0] ** power / 32.0
-        weights += term[:, None] * np.array([sign * outer, sign * inner, inner, outer])
+def lagrange_weights(mu):
+    weights = np.stack([-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
+                        -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6], axis=-1)
     return np.arange(-1, 3), weights
 
 
 def candidates():
     mus = np.arange(MU_STEPS + 1) / MU_STEPS
     print("{:>6} {:>6} {}".format("points", "order", " ".join("{:>13}".format("set {}".format(s)) for s in range(4))))
-    for label, order, interpolator in (("4L", "3", float_rx.interpolator_weights), ("4", "3", ls_farrow(4, 3)),
-                                ("4Q", "3", optimized_weights), ("6", "3", ls_farrow(6, 3)),
+    for label, order, interpolator in (("4L", "3", lagrange_weights), ("4", "3", ls_farrow(4, 3)),
+                                ("4Q", "3", float_rx.interpolator_weights), ("6", "3", ls_farrow(6, 3)),
                                 ("6", "5", ls_farrow(6, 5)), ("8", "3", ls_farrow(8, 3))):
         figures = []
         for index, beta in enumerate(rrc_coefs.ROLLOFFS):

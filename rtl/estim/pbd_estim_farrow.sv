@@ -1,5 +1,5 @@
 // ============================================================================
-// pbd_estim_farrow.sv : cubic Farrow branch on one shared multiplier
+// pbd_estim_farrow.sv : optimized cubic Farrow branch on one multiplier
 // ============================================================================
 
 `include "pbd_assert.svh"
@@ -19,121 +19,125 @@ module pbd_estim_farrow
     output logic signed [15:0] y_o
 );
 
-  localparam int unsigned WW = FSAMP_W + 5;
-  localparam int unsigned AW = WW + 2;
-  localparam int unsigned BW = 18;
-  localparam int unsigned PROD_W = AW + BW;
-  localparam int unsigned KEEP_W = PROD_W - MU_W;
-  localparam logic signed [BW-1:0] TWO_THIRDS = 18'sd43691;
+  localparam int unsigned PAIR_W = FSAMP_W + 1;
+  localparam int unsigned COEF_W = 7;
+  localparam int unsigned TERM_W = PAIR_W + COEF_W;
+  localparam int unsigned SUM_W = TERM_W + 1;
+  localparam int unsigned PROD_W = SUM_W + MU_W;
+  localparam int unsigned ORDERS = 4;
 
-  // Frame phases, each named after the multiply it starts
-  localparam logic [1:0] PH_SECOND = 2'd0;
-  localparam logic [1:0] PH_SCALE = 2'd1;
+  // Frame phases, each named after the step it ends
+  localparam logic [1:0] PH_TERMS = 2'd0;
+  localparam logic [1:0] PH_BRANCHES = 2'd1;
   localparam logic [1:0] PH_FIRST = 2'd2;
-  localparam logic [1:0] PH_THIRD = 2'd3;
+  localparam logic [1:0] PH_WINDOW = 2'd3;
 
-  typedef logic signed [WW-1:0] w_t;
-  typedef logic signed [AW-1:0] a_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Branch m weighs the inner pair (x0, x1) and the outer pair (xm, x2) of
+  // the window, as sums for even m and differences for odd m, in 1/32. The
+  // constants minimize the squared error over the signal band at every
+  // roll-off.
+  localparam coef_t INNER[ORDERS] = '{7'sd18, 7'sd35, -7'sd11, -7'sd21};
+  localparam coef_t OUTER[ORDERS] = '{-7'sd3, -7'sd2, 7'sd12, 7'sd8};
 
   // ==========================================================================
-  // Lagrange coefficients
+  // Window pairs
   // ==========================================================================
 
-  // The window is taken at every frame boundary and reduced in place to the
-  // cubic scaled by 6: a to w3, c to w2, d to w1 and x to 6 x0.
-  w_t a_q;
-  w_t b_q;
-  w_t c_q;
-  w_t d_q;
-  w_t e_q;
-  w_t x_q;
-  w_t xm;
-  w_t x0;
-  w_t x1;
-  w_t x2;
-
-  assign xm = w_t'(window_i[0]);
-  assign x0 = w_t'(window_i[1]);
-  assign x1 = w_t'(window_i[2]);
-  assign x2 = w_t'(window_i[3]);
+  pair_t inner_sum_q;
+  pair_t outer_sum_q;
+  pair_t inner_diff_q;
+  pair_t outer_diff_q;
+  logic signed [MU_W-1:0] u_q;
+  logic signed [MU_W-1:0] u_late_q;
 
   always_ff @(posedge clk_i) begin
-    unique case (phase_i)
-      PH_THIRD: begin
-        a_q <= x2 - xm;
-        b_q <= x0 - x1;
-        c_q <= xm + x1;
-        d_q <= (x1 <<< 1) - x0;
-        e_q <= (xm <<< 1) + x2;
-        x_q <= x0;
-      end
-      PH_SECOND: begin
-        b_q <= (b_q <<< 1) + b_q;
-        c_q <= c_q - (x_q <<< 1);
-        d_q <= (d_q <<< 1) + d_q;
-        x_q <= (x_q <<< 2) + (x_q <<< 1);
-      end
-      PH_SCALE: begin
-        a_q <= a_q + b_q;
-        c_q <= (c_q <<< 1) + c_q;
-        d_q <= d_q - e_q;
-      end
-      default: begin
-      end
-    endcase
+    if (phase_i == PH_WINDOW) begin
+      inner_sum_q  <= pair_t'(window_i[1]) + pair_t'(window_i[2]);
+      outer_sum_q  <= pair_t'(window_i[0]) + pair_t'(window_i[3]);
+      inner_diff_q <= pair_t'(window_i[2]) - pair_t'(window_i[1]);
+      outer_diff_q <= pair_t'(window_i[3]) - pair_t'(window_i[0]);
+      u_q          <= {~mu_i[MU_W-1], mu_i[MU_W-2:0]};
+      u_late_q     <= u_q;
+    end
   end
 
   // ==========================================================================
-  // Horner evaluation
+  // Sub-filter branches
   // ==========================================================================
 
-  // A symbol is in the coefficient frame, then the first and the last
-  // Horner frame. Per phase the multiplier and the adder serve:
-  //   PH_FIRST   w3 mu (coefficient frame)
-  //   PH_THIRD   t1 mu (first frame),  t2 = w3 mu + w2 (coefficient frame)
-  //   PH_SECOND  t2 mu (first frame),  y6 = t1 mu + 6 x0 (last frame)
-  //   PH_SCALE   y6 2/3 (last frame),  t1 = t2 mu + w1 (first frame)
-  // so the sum register holds t1 through PH_FIRST, when the adder is free.
-  w_t                       w1_q;
-  w_t                       x6_q;
-  w_t                       x6_late_q;
-  a_t                       sum_q;
-  logic signed [KEEP_W-1:0] prod_q;
-  a_t                       mul_a;
-  logic signed [    BW-1:0] mul_b;
-  logic signed [PROD_W-1:0] product;
-  a_t                       addend;
-  a_t                       sum;
+  term_t inner_term_q[ORDERS];
+  term_t outer_term_q[ORDERS];
+  sum_t  branch_q    [ORDERS];
+  sum_t  branch0_late_q;
 
-  assign mul_a   = (phase_i == PH_FIRST) ? a_t'(a_q) : sum_q;
-  assign mul_b   = (phase_i == PH_SCALE) ? TWO_THIRDS : BW'(signed'({1'b0, mu_i}));
+  always_ff @(posedge clk_i) begin
+    if (phase_i == PH_TERMS) begin
+      for (int m = 0; m < ORDERS; m++) begin
+        if (m % 2 == 0) begin
+          inner_term_q[m] <= term_t'(inner_sum_q) * term_t'(INNER[m]);
+          outer_term_q[m] <= term_t'(outer_sum_q) * term_t'(OUTER[m]);
+        end else begin
+          inner_term_q[m] <= term_t'(inner_diff_q) * term_t'(INNER[m]);
+          outer_term_q[m] <= term_t'(outer_diff_q) * term_t'(OUTER[m]);
+        end
+      end
+      branch0_late_q <= branch_q[0];
+    end
+    if (phase_i == PH_BRANCHES) begin
+      for (int m = 0; m < ORDERS; m++) begin
+        branch_q[m] <= sum_t'(inner_term_q[m]) + sum_t'(outer_term_q[m]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Horner evaluation in u = mu - 1/2
+  // ==========================================================================
+
+  // A symbol's three Horner products fall in phases 2, 0 and 3 of its next
+  // two frames, and each sum in the cycle after its product, so the symbols
+  // of three frames share the multiplier and the adder without a clash:
+  //   PH_FIRST   v3 u                    (frame 0)
+  //   PH_WINDOW  h2 = v3 u + v2          (frame 0),  h1 u (frame 1)
+  //   PH_TERMS   h2 u                    (frame 1),  y = h1 u + v0 (frame 2)
+  //   PH_BRANCHES h1 = h2 u + v1         (frame 1)
+  sum_t                     horner_q;
+  sum_t                     prod_q;
+  sum_t                     out_q;
+  sum_t                     mul_a;
+  logic signed [  MU_W-1:0] mul_b;
+  logic signed [PROD_W-1:0] product;
+  sum_t                     addend;
+  sum_t                     sum;
+
+  assign mul_a   = (phase_i == PH_FIRST) ? branch_q[3] : horner_q;
+  assign mul_b   = (phase_i == PH_FIRST) ? u_q : u_late_q;
   assign product = PROD_W'(mul_a) * PROD_W'(mul_b);
 
   always_comb begin
     unique case (phase_i)
-      PH_THIRD: addend = a_t'(c_q);
-      PH_SCALE: addend = a_t'(w1_q);
-      default:  addend = a_t'(x6_late_q);
+      PH_WINDOW:   addend = branch_q[2];
+      PH_BRANCHES: addend = branch_q[1];
+      default:     addend = branch0_late_q;
     endcase
   end
 
-  assign sum = a_t'(prod_q) + addend;
+  assign sum = prod_q + addend;
 
   always_ff @(posedge clk_i) begin
-    prod_q <= KEEP_W'(product >>> MU_W);
-
-    // t2 and t1 wrap at the coefficient width like the registers they replace
-    unique case (phase_i)
-      PH_THIRD, PH_SCALE: sum_q <= a_t'(w_t'(sum));
-      PH_SECOND:          sum_q <= sum;
-      default: begin
-      end
-    endcase
-
-    if (phase_i == PH_THIRD) begin
-      w1_q      <= d_q;
-      x6_q      <= x_q;
-      x6_late_q <= x6_q;
+    if (phase_i != PH_BRANCHES) begin
+      prod_q <= SUM_W'(product >>> MU_W);
+    end
+    if (phase_i == PH_WINDOW || phase_i == PH_BRANCHES) begin
+      horner_q <= sum;
+    end
+    if (phase_i == PH_TERMS) begin
+      out_q <= sum;
     end
   end
 
@@ -141,11 +145,11 @@ module pbd_estim_farrow
   // Output
   // ==========================================================================
 
-  // prod_q holds y6 2/3 >> 14 in PH_FIRST. The output is 4 times the
-  // filtered sample, saturated to 16 bits.
-  logic signed [WW+2:0] y_scaled;
+  // out_q holds 32 times the filtered sample from PH_BRANCHES to PH_TERMS.
+  // The output is 4 times the filtered sample, saturated to 16 bits.
+  logic signed [SUM_W-4:0] y_scaled;
 
-  assign y_scaled = (WW + 3)'(prod_q >>> 2);
+  assign y_scaled = (SUM_W - 3)'(out_q >>> 3);
 
   always_comb begin
     if (y_scaled > 32767) begin

@@ -196,29 +196,15 @@ module pbd_estim_interp
   // Farrow branches
   // ==========================================================================
 
-  // The first Horner product of a symbol is taken in its issue frame, the
-  // other two in the next frame
-  logic        [MU_W-1:0] mu_issue_q;
-  logic        [MU_W-1:0] mu_horner_q;
-  logic        [MU_W-1:0] mu;
-  logic signed [    15:0] farrow_re;
-  logic signed [    15:0] farrow_im;
-
-  always_ff @(posedge clk_i) begin
-    if (phase_q == PH_ISSUE) begin
-      mu_issue_q  <= due_mu_q;
-      mu_horner_q <= mu_issue_q;
-    end
-  end
-
-  assign mu = (phase_q == PH_FARROW) ? mu_issue_q : mu_horner_q;
+  logic signed [15:0] farrow_re;
+  logic signed [15:0] farrow_im;
 
   pbd_estim_farrow u_farrow_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .phase_i (phase_q),
       .window_i(win_i_q),
-      .mu_i    (mu),
+      .mu_i    (due_mu_q),
       .y_o     (farrow_re)
   );
 
@@ -227,7 +213,7 @@ module pbd_estim_interp
       .rst_ni  (rst_ni),
       .phase_i (phase_q),
       .window_i(win_q_q),
-      .mu_i    (mu),
+      .mu_i    (due_mu_q),
       .y_o     (farrow_im)
   );
 

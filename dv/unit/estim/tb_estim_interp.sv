@@ -66,9 +66,9 @@ module tb_estim_interp;
   // ==========================================================================
 
   // Bit-true model of the interpolator arithmetic: sample positions with
-  // 21 fraction bits, the Lagrange cubic scaled by 6 in Horner form with a
-  // floor after every product, and a 14-step CORDIC with its gain applied
-  // first. Every register width wraps as stated.
+  // 21 fraction bits, the cubic in u = mu - 1/2 scaled by 32 in Horner form
+  // with a floor after every product, and a 14-step CORDIC with its gain
+  // applied first. The CORDIC register widths wrap as stated.
   function automatic longint wrap(longint value, int bits);
     longint m;
     m = value & ((64'sd1 <<< bits) - 1);
@@ -87,16 +87,23 @@ module tb_estim_interp;
     return (value > high) ? high : ((value < low) ? low : value);
   endfunction
 
+  // Sub-filter constants in 1/32 of the inner and outer window pairs, for
+  // the powers 0 to 3 of u = mu - 1/2
+  localparam int INNER[4] = '{18, 35, -11, -21};
+  localparam int OUTER[4] = '{-3, -2, 12, 8};
+
   function automatic longint farrow(longint xm, longint x0, longint x1, longint x2, longint m);
-    longint w3, w2, w1, t;
-    w3 = (x2 - xm) + 3 * (x0 - x1);
-    w2 = 3 * (xm + x1 - 2 * x0);
-    w1 = 3 * (2 * x1 - x0) - (2 * xm + x2);
-    t  = wrap(((w3 * m) >>> MU_W) + w2, FSAMP_W + 5);
-    t  = wrap(((t * m) >>> MU_W) + w1, FSAMP_W + 5);
-    t  = wrap(((t * m) >>> MU_W) + 6 * x0, FSAMP_W + 7);
-    t  = wrap((t * 43691) >>> 16, FSAMP_W + 8);
-    return clip(t, -32767, 32767);
+    longint v[4];
+    longint u, h;
+    u = m - (64'sd1 <<< (MU_W - 1));
+    for (int p = 0; p < 4; p++) begin
+      v[p] = (p % 2 == 0) ? INNER[p] * (x0 + x1) + OUTER[p] * (xm + x2)
+                          : INNER[p] * (x1 - x0) + OUTER[p] * (x2 - xm);
+    end
+    h = ((v[3] * u) >>> MU_W) + v[2];
+    h = ((h * u) >>> MU_W) + v[1];
+    h = ((h * u) >>> MU_W) + v[0];
+    return clip(h >>> 3, -32767, 32767);
   endfunction
 
   longint gain;
