@@ -510,7 +510,7 @@ division by D, run in step with the drift division. Otherwise the residual
 is left to pbd_track. The frequency passed on is per symbol index, that is
 f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
 
-``pbd_estim_interp`` is a cubic Lagrange Farrow interpolator followed by a
+``pbd_estim_interp`` is a cubic Farrow interpolator followed by a
 CORDIC rotation by the running phase, and it takes one symbol every 4 cycles.
 The position of each symbol is kept in samples with 21 fraction bits. It
 starts at the timing of symbol 0 and advances by 2 (1 + d) samples per symbol,

@@ -454,6 +454,35 @@ The matched filter has 33 symmetric taps, of which 17 are stored per set. Tap
 samples 16 - ``t`` places either side of the centre, so tap 16 is the centre
 tap. The four sets are meant for roll-off factors of 0.05, 0.1, 0.2 and 0.35.
 
+The taps below are the sets for which the timing estimate is calibrated
+(section 4.5), in decimal. Sets 2 and 3 are the root-raised-cosine filters of
+their roll-off cut to 33 taps. The root-raised-cosine filters of roll-off
+0.05 and 0.1 are too long for 33 taps, so sets 0 and 1 hold the 33-tap
+filters of least intersymbol interference after a root-raised-cosine
+transmit filter of their roll-off. Every set has unit energy.
+
+===== ======= ======= ======= =======
+Tap   Set 0   Set 1   Set 2   Set 3
+===== ======= ======= ======= =======
+0         379     172     -68      71
+1         -92     -19     169     -91
+2        -751    -452     -27       6
+3         632     350    -158      87
+4         700     526     184    -136
+5       -1005    -676      30      64
+6        -645    -580    -393     174
+7        1399    1084     283    -269
+8         605     626     634      47
+9       -1933   -1666    -879     222
+10       -579    -664    -874    -590
+11       2828    2628    1967     594
+12        562     692    1079    1323
+13      -4837   -4720   -4281   -3132
+14       -552    -710   -1218   -1962
+15      14687   14679   14531   14083
+16      23653   23876   24438   25387
+===== ======= ======= ======= =======
+
 The report interrupt follows ``IRQ_COALESCE``. Each report written adds one to
 a pending count. ``IRQ_STATUS.report`` is set when the pending count reaches
 the threshold, or when the timeout expires with at least one report pending.
@@ -708,10 +737,10 @@ The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
 is 0 dB or more (for ``esn0`` up to the limit given below), in white
 Gaussian noise, with a carrier offset of up to 2% of the symbol rate, a
 symbol-rate offset of up to 50 ppm and a timing offset inside the search
-window. They also assume that coefficient set ``s`` holds the 33-tap
-root-raised-cosine filter of its roll-off (0.05, 0.1, 0.2 or 0.35
-for ``s`` of 0 to 3), unit energy in Q1.15, because the timing estimate is
-calibrated to the pulse of the set that ``SH_MF_SEL`` selects. A second burst
+window. They also assume that coefficient set ``s`` holds the taps listed
+for it in section 3.3 (roll-off 0.05, 0.1, 0.2 or 0.35 for ``s`` of 0 to 3),
+because the timing estimate is calibrated to the pulse of the set that
+``SH_MF_SEL`` selects. A second burst
 in a contention slot is not white Gaussian noise, so the bounds do not apply
 to a slot that carries two bursts.
 The known symbols used by each measurement are listed below. D = N - P/2 - 8
@@ -773,29 +802,29 @@ also follows a random walk of variance q rad^2 per symbol, the variance of
 ``(sum over k in K with k >= j of (k - m) / S)^2``.
 
 The bound of ``esn0`` holds up to the Es/N0 limit of the coefficient set in
-use. The symbols are taken from the filtered samples by a cubic Lagrange
-interpolator at two samples per symbol, whose error grows as the symbol times
-move away from the sample grid and as the roll-off falls. The estimate sees
-that error as added noise of a fixed power relative to the signal, at an Es/N0
-of rho_i or more. Above the limit a burst passes when the report is at most
-the bound above the value sent and at most the bound below
-``10 log10(rho rho_i / (rho + rho_i))``. As the Es/N0 grows, the report
-therefore levels off at about ``10 log10 rho_i`` or more, at a level set by
-the timing offset of the burst, and never exceeds the value sent by more than
-the bound. The limits, and rho_i as a ratio in dB, of the coefficient sets
-are listed below.
+use. The symbols are taken from the filtered samples by a cubic interpolator
+at two samples per symbol, whose error grows as the symbol times move away
+from the sample grid, and the 33-tap filter adds intersymbol interference of
+its own. The estimate sees that error as added noise of a fixed power
+relative to the signal, at an Es/N0 of rho_i or more. Above the limit a
+burst passes when the report is at most the bound above the value sent and
+at most the bound below ``10 log10(rho rho_i / (rho + rho_i))``. As the
+Es/N0 grows, the report therefore levels off at about ``10 log10 rho_i`` or
+more, at a level set by the timing offset of the burst, and never exceeds
+the value sent by more than the bound. The limits, and rho_i as a ratio in
+dB, of the coefficient sets are listed below.
 
 === ======== ======= ======
 Set Roll-off Limit   rho_i
 === ======== ======= ======
-0   0.05     7 dB    20 dB
-1   0.1      10 dB   23 dB
-2   0.2      10 dB   23 dB
-3   0.35     10 dB   23 dB
+0   0.05     15 dB   30 dB
+1   0.1      15 dB   30 dB
+2   0.2      15 dB   30 dB
+3   0.35     15 dB   30 dB
 === ======== ======= ======
 
-Each limit lies 13 dB below rho_i. There the interpolation error lowers the
-report by at most 0.21 dB, less than one standard deviation of the estimate
+Each limit lies 15 dB below rho_i. There the interpolation error lowers the
+report by at most 0.14 dB, less than one standard deviation of the estimate
 from the largest number of known symbols that a burst can carry (L = 388, for
 N = 4,096 and P = 128 with pilots).
 

@@ -495,11 +495,12 @@ def shuffled(rng, slots, guard=TARGET_GUARD):
     return slots
 
 
-def target_loss(rng, code, centre, per_point, nsym=1000, pay_slot=0):
+def target_loss(rng, code, centre, per_point, nsym=1000, pay_slot=0, mf_sel=3):
     points = [round(centre + 0.2 * n, 2) for n in range(-2, 5)]
     slots = [target_burst(rng, code, esn0, 0.01 * rng.choice((-1, 1)), group=p, nsym=nsym)
              for p, esn0 in enumerate(points) for _ in range(per_point)]
-    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0], pay_slot=pay_slot)
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], floor_esn0_db=points[0], pay_slot=pay_slot,
+                mf_sel=mf_sel)
 
 
 # Burst starts are drawn over the whole timing window of plus or minus 8 symbols
@@ -533,14 +534,14 @@ def target_throughput(rng, count=50):
 # Noise outside every burst stays at the 15 dB floor, and the matched filter
 # lets it into the first and last symbols, so the known symbols at the burst
 # edges see slightly less noise than the stated Es/N0 at the low points.
-def target_esn0(rng, per_point, points=ESN0_POINTS):
+def target_esn0(rng, per_point, points=ESN0_POINTS, mf_sel=3):
     slots = []
     for pre in (1, 3, 0):
         code = (CODE_QPSK_12[0], pre, CODE_QPSK_12[2], CODE_QPSK_12[3])
         for p, esn0 in enumerate(points):
             slots += [target_burst(rng, code, esn0, rng.uniform(-0.01, 0.01), group=16 * pre + p)
                       for _ in range(per_point)]
-    return dict(slots=shuffled(rng, slots), segments=[(0, 6)])
+    return dict(slots=shuffled(rng, slots), segments=[(0, 6)], mf_sel=mf_sel)
 
 
 SCENARIOS.update(
@@ -557,6 +558,16 @@ SCENARIOS.update(
     target_throughput=target_throughput,
     target_esn0=lambda rng: target_esn0(rng, 12, ESN0_POINTS[::2]),
     target_esn0_full=lambda rng: target_esn0(rng, 40))
+
+# The same campaigns at the other roll-offs. The suffix names the roll-off
+# (r005 is 0.05), and the loss grid keeps the 10% point of roll-off 0.35.
+SCENARIOS.update(
+    target_loss_apsk_r005=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 20, mf_sel=0),
+    target_loss_apsk_full_r005=lambda rng: target_loss(rng, CODE_APSK_34, FLOAT_10PCT_APSK_34, 300, mf_sel=0),
+    target_esn0_r005=lambda rng: target_esn0(rng, 12, ESN0_POINTS[::2], mf_sel=0),
+    target_esn0_full_r005=lambda rng: target_esn0(rng, 40, mf_sel=0),
+    target_esn0_full_r010=lambda rng: target_esn0(rng, 40, mf_sel=1),
+    target_esn0_full_r020=lambda rng: target_esn0(rng, 40, mf_sel=2))
 
 from pbd_scenarios_acc import ACCURACY_SCENARIOS  # noqa: E402
 

@@ -554,8 +554,8 @@ ACCURACY_SIGMAS = 5.0
 ROLL_OFFS       = (0.05, 0.1, 0.2, 0.35)
 
 # Limit of the esn0 bound and Es/N0 of the interpolation error per set, in dB
-ESN0_LIMIT_DB   = (7.0, 10.0, 10.0, 10.0)
-ESN0_FLOOR_DB   = (20.0, 23.0, 23.0, 23.0)
+ESN0_LIMIT_DB   = (15.0, 15.0, 15.0, 15.0)
+ESN0_FLOOR_DB   = (30.0, 30.0, 30.0, 30.0)
 
 
 def known_indices(nsym, preamble, postamble):

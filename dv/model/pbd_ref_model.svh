@@ -788,8 +788,8 @@ class pbd_ref_model;
 
   // Es/N0 limit of the esn0 bound, and Es/N0 of the interpolation error, in
   // dB for each coefficient set
-  real               esn0_limit_db[4] = '{7.0, 10.0, 10.0, 10.0};
-  real               esn0_floor_db[4] = '{20.0, 23.0, 23.0, 23.0};
+  real               esn0_limit_db[4] = '{15.0, 15.0, 15.0, 15.0};
+  real               esn0_floor_db[4] = '{30.0, 30.0, 30.0, 30.0};
 
   // Count, mean index and spread sum (k - mean)^2 of preamble and postamble
   function void known_spread(int nsym, int preamble, bit postamble, output real count, output real mean,

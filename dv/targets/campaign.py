@@ -36,9 +36,9 @@ class CampaignError(Exception):
     pass
 
 
-def settings(early_stop=True):
-    return float_rx.Settings(det_thr=list(TARGET_THR), loop_kp=TARGET_LOOP_KP, loop_ki=TARGET_LOOP_KI,
-                             early_stop=early_stop, max_iter=20)
+def settings(early_stop=True, mf_sel=3):
+    return float_rx.Settings(mf_sel=mf_sel, det_thr=list(TARGET_THR), loop_kp=TARGET_LOOP_KP,
+                             loop_ki=TARGET_LOOP_KI, early_stop=early_stop, max_iter=20)
 
 
 def load_slots(folder):

@@ -43,11 +43,13 @@ def main():
     parser.add_argument("--run", nargs="+", help="simulation folders holding run.log, one per part")
     parser.add_argument("--result")
     parser.add_argument("--float-only", action="store_true")
+    parser.add_argument("--mf-sel", type=int, default=3, help="coefficient set of the campaign")
     args = parser.parse_args()
 
     try:
         slots = [s for s in campaign.load_slots(args.gen) if s["kind"] == 0]
-        outcomes = {r.slot.user_tag: r for r in campaign.float_rx.run_scenario(args.gen, campaign.settings())}
+        settings = campaign.settings(mf_sel=args.mf_sel)
+        outcomes = {r.slot.user_tag: r for r in campaign.float_rx.run_scenario(args.gen, settings)}
         float_cells = table("float receiver", slots, lambda tag: outcomes[tag].esn0_db
                             if tag in outcomes and outcomes[tag].outcome != "NOT_DETECTED" else None)
         per_point = min(c[2] for c in float_cells.values())

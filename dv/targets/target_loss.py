@@ -39,6 +39,7 @@ def main():
     parser.add_argument("--run", nargs="+", help="simulation folders holding run.log, one per part")
     parser.add_argument("--result", help="file that receives PASS or FAIL")
     parser.add_argument("--float-only", action="store_true", help="measure the float receiver alone")
+    parser.add_argument("--mf-sel", type=int, default=3, help="coefficient set of the campaign")
     args = parser.parse_args()
 
     try:
@@ -50,7 +51,8 @@ def main():
             if missing:
                 raise campaign.CampaignError("{} bursts without a report, first tag {}".format(len(missing), missing[0]))
 
-        results = {r.slot.user_tag: r for r in campaign.float_rx.run_scenario(args.gen, campaign.settings())}
+        settings = campaign.settings(mf_sel=args.mf_sel)
+        results = {r.slot.user_tag: r for r in campaign.float_rx.run_scenario(args.gen, settings)}
         float_points = error_points(slots, lambda tag: results[tag].outcome if tag in results else "NOT_DETECTED")
         float_ber = bit_error_rate(slots, results)
         per_point = min(p[2] for p in float_points)

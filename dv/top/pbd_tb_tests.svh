@@ -970,8 +970,11 @@ class pbd_tests;
 
   // Detection thresholds for P = 32, 64, 96 and 128 and loop gains of the
   // campaigns. dv/targets/campaign.py holds the same values for the float run.
+  // A campaign at another roll-off names its coefficient set with +mf_sel.
   function pbd_settings_t target_settings(bit early_stop);
     pbd_settings_t set = default_settings();
+    int unsigned   mf_sel;
+    if ($value$plusargs("mf_sel=%d", mf_sel)) set.mf_sel = mf_sel;
     set.det_thr    = '{16'h5C29, 16'h3D71, 16'h30A4, 16'h28F6};
     set.loop_kp    = 16'h0100;
     set.loop_ki    = 16'h0001;
@@ -1089,11 +1092,13 @@ class pbd_tests;
       "phase":          phase_test();
       "regress":        regress_test();
       "target_loss_qpsk", "target_loss_apsk", "target_loss_qpsk_full", "target_loss_apsk_full",
-      "target_loss_mcb", "target_loss_mcb_full":
+      "target_loss_mcb", "target_loss_mcb_full", "target_loss_apsk_r005", "target_loss_apsk_full_r005":
         target_loss();
       "target_detect", "target_detect_full": target_detect();
       "target_throughput":                   target_throughput();
-      "target_esn0", "target_esn0_full":     target_esn0();
+      "target_esn0", "target_esn0_full", "target_esn0_r005", "target_esn0_full_r005", "target_esn0_full_r010",
+          "target_esn0_full_r020":
+        target_esn0();
       default: begin
         pbd_err_tests    err = new(this);
         pbd_status_tests status = new(this);

@@ -136,16 +136,18 @@ run-top_$(1): gen-top_$(1) build-top_sim
 	@$(PBD_ROOT)/dv/scripts/result.sh $(BUILD)/top_$(1) top_$(1)
 endef
 
-# $(call target_part,test,part,max cycles): one part of a split campaign
+# $(call target_part,test,part,max cycles,coefficient set): one part of a
+# split campaign
 define target_part
 .PHONY: run-top_$(1)_part$(2)
 run-top_$(1)_part$(2): gen-top_$(1) build-top_sim
 	@mkdir -p $(BUILD)/top_$(1)/part$(2)
 	@cd $(BUILD)/top_$(1)/part$(2) && rm -f coverage.dat run.log rc && $(call timed,run.time) $(BUILD)/top_sim/sim $(SIM_ARGS) \
-	  +test=$(1) +gen=$(BUILD)/gen/$(1)/part$(2) +max_cycles=$(3) > run.log 2>&1; echo $$$$? > rc
+	  +test=$(1) +gen=$(BUILD)/gen/$(1)/part$(2) +max_cycles=$(3) $(if $(4),+mf_sel=$(4)) > run.log 2>&1; echo $$$$? > rc
 endef
 
-# $(call target_split,test,split,parts,max cycles per part,script): a campaign
+# $(call target_split,test,split,parts,max cycles per part,script[,coefficient
+# set]): a campaign
 # cut into parts after generation, one per Es/N0 point (split esn0) or runs of
 # consecutive slots (split chunk). Each part is its own simulation, so make -j
 # runs them side by side. Every slot keeps its own read span of samples, so the
@@ -161,14 +163,14 @@ gen-top_$(1):
 	@echo FAIL > $(BUILD)/results/$(1)
 	@$(call timed,$(BUILD)/gen/$(1)/gen.time) $(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
 	@$(PYTHON) $(TARGET_DIR)/split.py $(BUILD)/gen/$(1) --by $(2) --parts $(3)
-$(foreach part,$(call target_seq,$(3)),$(eval $(call target_part,$(1),$(part),$(4))))
+$(foreach part,$(call target_seq,$(3)),$(eval $(call target_part,$(1),$(part),$(4),$(6))))
 run-top_$(1): $(foreach part,$(call target_seq,$(3)),run-top_$(1)_part$(part))
 	@$(TARGET_DIR)/merge_runs.sh $(BUILD)/top_$(1) top_$(1) $(3)
 run-$(1): run-top_$(1)
-	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) \
+	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) $(if $(6),--mf-sel $(6)) \
 	  --run $(foreach part,$(call target_seq,$(3)),$(BUILD)/top_$(1)/part$(part)) --result $(BUILD)/results/$(1) || true
 float-$(1): gen-top_$(1)
-	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) --float-only
+	@$(PYTHON) $(TARGET_DIR)/$(5) --name $(1) --gen $(BUILD)/gen/$(1) $(if $(6),--mf-sel $(6)) --float-only
 endef
 
 # Reduced forms run in make test. About 12,400 cycles per 1,000-symbol slot,
@@ -181,6 +183,11 @@ $(eval $(call target_split,target_loss_apsk,esn0,7,400000,target_loss.py))
 $(eval $(call target_split,target_detect,chunk,4,500000,target_detect.py))
 $(eval $(call target_split,target_esn0,esn0,4,650000,target_esn0.py))
 $(eval $(call target_sim,target_throughput,1900000))
+
+# The Es/N0 and 16APSK loss campaigns again at roll-off 0.05, coefficient set 0
+TESTS += top_target_esn0_r005 target_esn0_r005 top_target_loss_apsk_r005 target_loss_apsk_r005
+$(eval $(call target_split,target_esn0_r005,esn0,4,650000,target_esn0.py,0))
+$(eval $(call target_split,target_loss_apsk_r005,esn0,7,400000,target_loss.py,0))
 
 .PHONY: run-target_throughput
 run-target_throughput: run-top_target_throughput
@@ -198,6 +205,10 @@ $(eval $(call target_split,target_loss_qpsk_full,esn0,7,4600000,target_loss.py))
 $(eval $(call target_split,target_loss_apsk_full,esn0,7,4600000,target_loss.py))
 $(eval $(call target_split,target_detect_full,chunk,7,2300000,target_detect.py))
 $(eval $(call target_split,target_esn0_full,esn0,7,1900000,target_esn0.py))
+$(eval $(call target_split,target_esn0_full_r005,esn0,7,1900000,target_esn0.py,0))
+$(eval $(call target_split,target_esn0_full_r010,esn0,7,1900000,target_esn0.py,1))
+$(eval $(call target_split,target_esn0_full_r020,esn0,7,1900000,target_esn0.py,2))
+$(eval $(call target_split,target_loss_apsk_full_r005,esn0,7,4600000,target_loss.py,0))
 
 # Es/N0 reported through the interpolation error of each coefficient set, on
 # the float receiver alone, outside make test
@@ -218,4 +229,5 @@ $(eval $(call target_split,target_loss_mcb_full,esn0,7,19000000,target_loss.py))
 
 .PHONY: targets-full
 targets-full: run-target_loss_qpsk_full run-target_loss_apsk_full run-target_detect_full run-target_esn0_full \
-              run-target_loss_mcb_full run-target_throughput
+              run-target_loss_mcb_full run-target_throughput run-target_esn0_full_r005 run-target_esn0_full_r010 \
+              run-target_esn0_full_r020 run-target_loss_apsk_full_r005
