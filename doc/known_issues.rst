@@ -182,24 +182,30 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
-* The reported Es/N0 levels off at the floor of the cubic interpolator,
-  which lies at 23 dB or more and is set by the roll-off and the timing
-  offset of the burst. Section 4.5 of the interface specification limits the
-  bound of ``esn0`` to 10 dB (7 dB at roll-off 0.05) and bounds the report
-  above that by the floor rho_i of the coefficient set. A burst sent at
-  28 dB can be reported 3 dB or more low, so a report above about 20 dB
-  tells the adaptive coding controller only that the Es/N0 is at least
-  that high, less the bound.
-* At roll-off 0.05 the floor (23.02 dB at its lowest in
-  ``make float-esn0_floor``) lowers the report of a burst half a sample off
-  the sample grid by up to about 0.6 dB at 15 dB, the edge of the accuracy
-  target. ``make run-target_esn0`` measures the bias at roll-off 0.35 only,
-  so the target has not been measured at the other roll-offs.
+* The reported Es/N0 levels off at the floor of the interpolator and the
+  33-tap filter, which lies at 31.3 dB or more in ``make float-esn0_floor``
+  and is set by the roll-off and the timing offset of the burst. Section 4.5
+  of the interface specification bounds ``esn0`` up to 15 dB and the report
+  above that by the floor rho_i of 30 dB. A report above about 25 dB
+  therefore tells the adaptive coding controller only that the Es/N0 is at
+  least that high, less the bound.
+* The Es/N0 campaigns at roll-offs 0.05, 0.1 and 0.2
+  (``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``) and the full
+  16APSK loss campaign at roll-off 0.05 (``make
+  run-target_loss_apsk_full_r005``) are defined in ``make targets-full`` but
+  have not been run. ``make test`` measures the Es/N0 bias and the 16APSK
+  loss at roll-offs 0.05 and 0.35 in reduced form only.
+* The RTL floor of the current interpolator has been measured only in ``make
+  run-top_mcb_high_esn0`` (roll-off 0.35). The float receiver's floor of
+  ``make float-esn0_floor`` is not repeated on the RTL at the other
+  roll-offs.
 * At roll-off 0.05 the timing estimate can exceed its bound at high Es/N0.
   A 16APSK burst of N = 500 with P = 64 and pilots at 30 dB, sent 0.02
   symbol late, was reported 4/256 symbol off where 3.1 is allowed (a
   probe run of the ``rolloff`` test on its own stimulus, not part of
-  ``make test``). The cause has not been looked into.
+  ``make test``). The cause has not been looked into. The probe was made
+  with the earlier coefficient set 0 and the Lagrange interpolator and has
+  not been repeated.
 * The drift estimate of pbd_estim rests on the timing of 14 of the 16
   unique-word symbols, and it is less accurate than the bound of section 4.5
   of the interface specification assumes. In ``make run-estim_unit`` the RMS

@@ -794,9 +794,9 @@ with the number of noise-only slots. The targets are listed below.
 ================== ======================================== ================================== =================
 Target             Requirement                              Make target (full form)            Status
 ================== ======================================== ================================== =================
-Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` both met on the
-loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` current RTL
-                   QPSK rate 1/3 and 16APSK rate 3/4,
+Implementation     Es/N0 at 10% burst error rate within     ``make run-target_loss_qpsk_full`` both met before
+loss               0.4 dB of the floating-point receiver,   ``make run-target_loss_apsk_full`` the interpolator
+                   QPSK rate 1/3 and 16APSK rate 3/4,                                          change
                    1,000-symbol bursts, 1% carrier offset,
                    300 bursts per point, 0.2 dB steps
 Detection          at most 1% missed bursts over 500 QPSK   ``make run-target_detect_full``    met on the
@@ -807,10 +807,17 @@ Throughput         back-to-back bursts of 1,000 symbols or  ``make run-target_th
                    more at 8 Msym/s with 8-symbol guards                                       current RTL
                    and 20 iterations, none dropped for lack
                    of decoder time
-Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_esn0_full``      met on the
-                   15 dB on 1,000-symbol bursts, judged at                                     current RTL
-                   P = 64 and 128, P = 32 listed only
+Es/N0 accuracy     reported bias within 0.5 dB from 0 to    ``make run-target_esn0_full``      met before the
+                   15 dB on 1,000-symbol bursts, judged at                                     interpolator
+                   P = 64 and 128, P = 32 listed only                                          change
 ================== ======================================== ================================== =================
+
+The Es/N0 campaign also runs at roll-offs 0.05, 0.1 and 0.2
+(``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``), and the 16APSK
+loss campaign at roll-off 0.05 (``make run-target_loss_apsk_full_r005``), all
+in ``make targets-full``. Their reduced forms at roll-off 0.05,
+``make run-target_esn0_r005`` and ``make run-target_loss_apsk_r005``, run in
+``make test``. The full forms have not been run on the current interpolator.
 
 The implementation loss is also measured on a multi-block code, held to the
 same 0.4 dB rule although no requirement names it. Its bursts are 4,096

@@ -73,26 +73,33 @@ failing or not yet run.
 | Target              | Requirement                                  | Result                                                        | Make target                    |
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.20 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.05 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_qpsk_full` |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_apsk_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.02 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4 at roll-off 0.05: -0.04 dB (reduced, 20 bursts per point) | `make run-target_loss_apsk_r005` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_qpsk_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_apsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: 0.37 dB (reduced, 12 bursts per point) | `make run-target_loss_mcb` |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: -0.05 dB (full, 300 bursts per point, current RTL) | `make run-target_loss_mcb_full` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: -0.05 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_mcb_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
-| Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, current RTL) | `make run-target_detect_full` |
+| Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, earlier interpolator) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.29 dB at P = 64 and 128 (reduced); P = 32: +0.79 dB, not met | `make run-target_esn0` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, current RTL); P = 32: +0.43 dB | `make run-target_esn0_full` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.23 dB at P = 64 and 128 (reduced); P = 32: +0.72 dB, not met | `make run-target_esn0` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.44 dB at P = 64 and 128 at roll-off 0.05 (reduced); P = 32: +0.36 dB | `make run-target_esn0_r005` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, earlier interpolator); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The four full campaigns ran at seed 1, each as seven simulations, on the
 RTL of commit `c8a1b74`. The 16APSK loss campaign ran under its make target,
 and the figures of the other three were computed from their runs by the
 campaign script with the arguments of the make target. The later changes of
 pbd_estim and pbd_detect move work in time only and leave every result of
-their unit tests unchanged, so the figures hold for the current RTL. The
+their unit tests unchanged. The
 multi-block loss campaign ran under its make target at seed 1 on the RTL of
-commit `da5bec2`, which the current RTL equals, its seven simulations side by
-side on two cores, each of 1,216 to 1,352 processor seconds.
+commit `da5bec2`, its seven simulations side by side on two cores, each of
+1,216 to 1,352 processor seconds. The interpolator of pbd_estim and
+coefficient sets 0 and 1 changed after all the full campaigns had run, and
+none of them has been run again, so their figures hold for the earlier
+interpolator only. The full campaigns at roll-offs 0.05, 0.1 and 0.2 have
+not been run. The reduced figures were measured at seed 1 on the current
+RTL.
 A negative loss means that the RTL reached 10% burst error rate at a lower
 Es/N0 than the floating-point receiver in the reduced campaign. The Es/N0
 figure covers the preamble lengths of 64 and 128 symbols, which bursts that
