@@ -70,9 +70,9 @@ module pbd_estim_farrow
   // Sub-filter branches
   // ==========================================================================
 
-  term_t inner_term_q[ORDERS];
-  term_t outer_term_q[ORDERS];
-  sum_t  branch_q    [ORDERS];
+  term_t inner_term_q   [ORDERS];
+  term_t outer_term_q   [ORDERS];
+  sum_t  branch_q       [ORDERS];
   sum_t  branch0_late_q;
 
   always_ff @(posedge clk_i) begin
@@ -102,10 +102,10 @@ module pbd_estim_farrow
   // A symbol's three Horner products fall in phases 2, 0 and 3 of its next
   // two frames, and each sum in the cycle after its product, so the symbols
   // of three frames share the multiplier and the adder without a clash:
-  //   PH_FIRST   v3 u                    (frame 0)
-  //   PH_WINDOW  h2 = v3 u + v2          (frame 0),  h1 u (frame 1)
-  //   PH_TERMS   h2 u                    (frame 1),  y = h1 u + v0 (frame 2)
-  //   PH_BRANCHES h1 = h2 u + v1         (frame 1)
+  //   PH_FIRST     v3 u                (frame 0)
+  //   PH_WINDOW    h2 = v3 u + v2      (frame 0),  h1 u (frame 1)
+  //   PH_TERMS     h2 u                (frame 1),  y = h1 u + v0 (frame 2)
+  //   PH_BRANCHES  h1 = h2 u + v1      (frame 1)
   sum_t                     horner_q;
   sum_t                     prod_q;
   sum_t                     out_q;
