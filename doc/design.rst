@@ -640,10 +640,10 @@ interpolator in use. The timing tables of ``pbd_estim_shape`` are generated
 from the stored taps, so sets 0 and 1 have new tables. Section 4.5 of the
 Pawcatuck-BDM Interface Specification takes rho_i as 30 dB for every set.
 
-In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seed
-1) the RTL reported 27.18 and 27.79 dB, where ``float_rx.py`` reported 26.99
-and 27.98 dB on the same stimulus. The cubic Lagrange interpolator had
-given 25.25 to 26.95 dB on seeds 1 to 3.
+In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
+1 to 3) the RTL reported 27.18 to 28.33 dB, and ``float_rx.py`` 26.99 to
+27.98 dB on the same stimulus, within 0.97 dB of the RTL for every burst.
+The cubic Lagrange interpolator had given 25.25 to 26.95 dB on the RTL.
 
 The context leaves for pbd_track once the unique word has been estimated and
 the stream of the slot before has ended. The stream sequencer then takes the

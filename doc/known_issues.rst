@@ -57,25 +57,36 @@ figures carry more statistical noise. The full campaigns are run by
   runs by the campaign script with the target's arguments. The later
   changes of pbd_estim and pbd_detect move work in time only, and every
   result of ``make run-estim_unit`` and ``make run-detect_unit`` (124
-  stream hashes and every search result) is unchanged, so the figures hold
-  for the current RTL. The reduced campaigns of ``make test`` pass on the
-  current RTL.
+  stream hashes and every search result) is unchanged. The interpolator of
+  pbd_estim and coefficient sets 0 and 1 changed after that, and no full
+  campaign has been run again, so these figures hold for the earlier
+  interpolator only.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
-* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.29 dB in
-  the reduced campaign, ``make run-target_esn0``). At P = 32 the worst bias
-  is +0.79 dB, over the 0.5 dB of the requirement. It lies at 0 dB, where
-  only 7 of 12 bursts are detected, and the floating-point receiver shows
-  +0.74 dB on the same bursts (``make float-target_esn0``), so the bias comes
-  from the bursts that detection keeps rather than from the estimators.
+* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.23 dB in
+  the reduced campaign, ``make run-target_esn0``, and -0.44 dB at roll-off
+  0.05, ``make run-target_esn0_r005``). The -0.44 dB lies at 0 dB, where the
+  floating-point receiver shows -0.46 dB on the same bursts, and with 12
+  bursts per point the mean there has a standard deviation of about 0.2 dB,
+  so the reduced form at roll-off 0.05 can fail at another seed. At P = 32
+  the worst bias at roll-off 0.35 is +0.72 dB, over the 0.5 dB of the
+  requirement. It lies at 0 dB, where only 7 of 12 bursts are detected, and
+  the floating-point receiver shows +0.65 dB on the same bursts, so the bias
+  comes from the bursts that detection keeps rather than from the
+  estimators.
   Bursts that must report Es/N0 down to 0 dB use the longer preambles.
 * The implementation loss on a multi-block code (4,096-symbol 16APSK bursts
-  with five code blocks each, same 0.4 dB rule) is 0.37 dB in its reduced
-  form of 12 bursts per point (``make run-target_loss_mcb``), close to the
-  limit, and -0.05 dB in its full form of 300 bursts per point
-  (``make run-target_loss_mcb_full``, RTL of commit ``da5bec2``). The
-  reduced figure, which ``make test`` checks, lies 0.03 dB under the limit.
+  with five code blocks each, same 0.4 dB rule) is 0.43 dB in its reduced
+  form of 12 bursts per point at seed 1 (``make run-target_loss_mcb``), over
+  the limit, so ``target_loss_mcb`` is listed as a known failure. The RTL
+  reaches 10% burst error rate at 11.95 dB as it did with the earlier
+  interpolator, while the floating-point receiver, which shares the
+  interpolator, moved from 11.58 to 11.52 dB. The RTL loses 2 of 12 bursts
+  at 11.6 and 11.8 dB where the floating-point receiver loses none. The
+  cause has not been looked into. The full form gave -0.05 dB with the
+  earlier interpolator (``make run-target_loss_mcb_full``, RTL of commit
+  ``da5bec2``) and has not been run again.
 
 3 Sign-off targets
 ==================

@@ -830,8 +830,8 @@ results are listed below.
 ================================== ================================================ =============
 Make target                        Result                                           Status
 ================================== ================================================ =============
-``make run-target_loss_mcb``       loss 0.37 dB (RTL at 11.95 dB, floating-point    met at seed 1
-                                   receiver at 11.58 dB)
+``make run-target_loss_mcb``       loss 0.43 dB (RTL at 11.95 dB, floating-point    not met at seed 1
+                                   receiver at 11.52 dB)
 ``make run-target_loss_mcb_full``  loss -0.05 dB (RTL at 11.78 dB, floating-point   met at seed 1
                                    receiver at 11.83 dB)
 ================================== ================================================ =============

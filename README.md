@@ -72,12 +72,12 @@ failing or not yet run.
 
 | Target              | Requirement                                  | Result                                                        | Make target                    |
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
-| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.20 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.02 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4 at roll-off 0.05: -0.04 dB (reduced, 20 bursts per point) | `make run-target_loss_apsk_r005` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_apsk_full` |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: 0.37 dB (reduced, 12 bursts per point) | `make run-target_loss_mcb` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: 0.43 dB, not met (reduced, 12 bursts per point) | `make run-target_loss_mcb` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: -0.05 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_mcb_full` |
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, earlier interpolator) | `make run-target_detect_full` |
