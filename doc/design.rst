@@ -553,6 +553,20 @@ The interpolator does not pass through the samples. Its gain for the signal
 is 0.949 to 0.957 and varies by at most 0.8% with mu, and pbd_track takes the
 amplitude from the known symbols anyway.
 
+``make synth TOP=pbd_estim_interp`` gives the figures below for this
+interpolator and for the cubic Lagrange interpolator it replaced. Yosys maps
+most of the constant products to small Booth multipliers, which a shift-and-add
+form could save.
+
+================= ============ ============
+Quantity          Optimized    Lagrange
+================= ============ ============
+Cells             17,919       15,281
+Area              272,793 um2  231,804 um2
+Booth multipliers 11           3
+Worst setup slack +2.48 ns     +2.46 ns
+================= ============ ============
+
 The interpolator and the matched filter set a floor under the reported
 Es/N0. At two samples per symbol the interpolation error grows towards the
 band edge, so it is smallest for symbols on the sample grid and peaks half a
