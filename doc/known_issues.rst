@@ -86,24 +86,35 @@ figures carry more statistical noise. The full campaigns are run by
   changes of pbd_estim and pbd_detect up to the weighted preamble frequency
   estimate moved work in time only, and left every result of
   ``make run-estim_unit`` and ``make run-detect_unit`` unchanged. The
-  weighted estimate changes the frequency and phase estimates of every
-  preamble length, and the full campaigns have not been run on it.
+  weighted estimate, the interpolator of pbd_estim and coefficient sets 0
+  and 1 changed after that, and no full campaign has been run again, so
+  these figures hold for the earlier estimator and interpolator only.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
-* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.31 dB in
-  the reduced campaign, ``make run-target_esn0``). At P = 32 the worst bias
-  is +0.81 dB, over the 0.5 dB of the requirement. It lies at 0 dB, where
-  only 7 of 12 bursts are detected, and the floating-point receiver shows
-  +0.74 dB on the same bursts (``make float-target_esn0``), so the bias comes
-  from the bursts that detection keeps rather than from the estimators.
+* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.23 dB in
+  the reduced campaign, ``make run-target_esn0``, and -0.44 dB at roll-off
+  0.05, ``make run-target_esn0_r005``). The -0.44 dB lies at 0 dB, where the
+  floating-point receiver shows -0.46 dB on the same bursts, and with 12
+  bursts per point the mean there has a standard deviation of about 0.2 dB,
+  so the reduced form at roll-off 0.05 can fail at another seed. At P = 32
+  the worst bias at roll-off 0.35 is +0.72 dB, over the 0.5 dB of the
+  requirement. It lies at 0 dB, where only 7 of 12 bursts are detected, and
+  the floating-point receiver shows +0.65 dB on the same bursts, so the bias
+  comes from the bursts that detection keeps rather than from the
+  estimators.
   Bursts that must report Es/N0 down to 0 dB use the longer preambles.
 * The implementation loss on a multi-block code (4,096-symbol 16APSK bursts
-  with five code blocks each, same 0.4 dB rule) is 0.37 dB in its reduced
-  form of 12 bursts per point (``make run-target_loss_mcb``), close to the
-  limit, and -0.05 dB in its full form of 300 bursts per point
-  (``make run-target_loss_mcb_full``, RTL of commit ``da5bec2``). The
-  reduced figure, which ``make test`` checks, lies 0.03 dB under the limit.
+  with five code blocks each, same 0.4 dB rule) is 0.43 dB in its reduced
+  form of 12 bursts per point at seed 1 (``make run-target_loss_mcb``), over
+  the limit, so ``target_loss_mcb`` is listed as a known failure. The RTL
+  reaches 10% burst error rate at 11.95 dB as it did with the earlier
+  interpolator, while the floating-point receiver, which shares the
+  interpolator, moved from 11.58 to 11.52 dB. The RTL loses 2 of 12 bursts
+  at 11.6 and 11.8 dB where the floating-point receiver loses none. The
+  cause has not been looked into. The full form gave -0.05 dB with the
+  earlier interpolator (``make run-target_loss_mcb_full``, RTL of commit
+  ``da5bec2``) and has not been run again.
 
 3 Sign-off targets
 ==================
@@ -214,19 +225,23 @@ The sign-off targets below exist but are not met, or run with limits.
 
 The limitations below are known in the design as it stands.
 
-* The reported Es/N0 levels off at the floor of the cubic interpolator,
-  which lies at 23 dB or more and is set by the roll-off and the timing
-  offset of the burst. Section 4.5 of the interface specification limits the
-  bound of ``esn0`` to 10 dB (7 dB at roll-off 0.05) and bounds the report
-  above that by the floor rho_i of the coefficient set. A burst sent at
-  28 dB can be reported 3 dB or more low, so a report above about 20 dB
-  tells the adaptive coding controller only that the Es/N0 is at least
-  that high, less the bound.
-* At roll-off 0.05 the floor (23.02 dB at its lowest in
-  ``make float-esn0_floor``) lowers the report of a burst half a sample off
-  the sample grid by up to about 0.6 dB at 15 dB, the edge of the accuracy
-  target. ``make run-target_esn0`` measures the bias at roll-off 0.35 only,
-  so the target has not been measured at the other roll-offs.
+* The reported Es/N0 levels off at the floor of the interpolator and the
+  33-tap filter, which lies at 31.3 dB or more in ``make float-esn0_floor``
+  and is set by the roll-off and the timing offset of the burst. Section 4.5
+  of the interface specification bounds ``esn0`` up to 15 dB and the report
+  above that by the floor rho_i of 30 dB. A report above about 25 dB
+  therefore tells the adaptive coding controller only that the Es/N0 is at
+  least that high, less the bound.
+* The Es/N0 campaigns at roll-offs 0.05, 0.1 and 0.2
+  (``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``) and the full
+  16APSK loss campaign at roll-off 0.05 (``make
+  run-target_loss_apsk_full_r005``) are defined in ``make targets-full`` but
+  have not been run. ``make test`` measures the Es/N0 bias and the 16APSK
+  loss at roll-offs 0.05 and 0.35 in reduced form only.
+* The RTL floor of the current interpolator has been measured only in ``make
+  run-top_mcb_high_esn0`` (roll-off 0.35). The float receiver's floor of
+  ``make float-esn0_floor`` is not repeated on the RTL at the other
+  roll-offs.
 * The timing and drift estimates of pbd_estim exceed the bounds of section
   4.5 of the interface specification at high Es/N0, most at small roll-off.
   The three-point ratio takes its outer correlations half a symbol off the
@@ -250,7 +265,8 @@ The limitations below are known in the design as it stands.
   to 385 in 2^-22 off (RMS), against 210 for 50 ppm. That is close to the
   deviation behind the bound there (309 at N = 300, P = 64 and 15 dB), so
   such bursts do not resolve 50 ppm, and the interpolator follows a line
-  through two noisy timings.
+  through two noisy timings. These figures were measured with the earlier
+  coefficient sets 0 and 1 and the Lagrange interpolator.
 * The estimation budget of pbd_estim is met from the end of its preamble
   read (at most 937 cycles with P = 128 and 1,068 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before

@@ -192,17 +192,30 @@ def matched_filter(samples, unique_taps):
     return np.convolve(samples, taps, mode="same")
 
 
+# Cubic Farrow interpolator in u = mu - 1/2. Power m weighs the inner samples
+# (x0, x1) and the outer ones (xm, x2) of the window, summed for even m and
+# differenced for odd m, by the constants below in 1/32.
+FARROW_INNER = (18, 35, -11, -21)
+FARROW_OUTER = (-3, -2, 12, 8)
+
+
+def interpolator_weights(mu):
+    """Sample offsets and Farrow weights of each fractional position mu."""
+    u = np.asarray(mu, dtype=float) - 0.5
+    weights = np.zeros(u.shape + (4,))
+    for power, (inner, outer) in enumerate(zip(FARROW_INNER, FARROW_OUTER)):
+        sign = 1.0 if power % 2 == 0 else -1.0
+        row = np.array([sign * outer, sign * inner, inner, outer]) / 32.0
+        weights += (u ** power)[..., None] * row
+    return np.arange(-1, 3), weights
+
+
 def interpolate(y, times):
-    """Cubic Lagrange interpolation of y at fractional sample positions."""
+    """Interpolation of y at fractional sample positions."""
     base = np.floor(times).astype(np.int64)
-    mu = times - base
-    base = np.clip(base, 1, len(y) - 3)
-    ym1, y0, y1, y2 = y[base - 1], y[base], y[base + 1], y[base + 2]
-    c_m1 = -mu * (mu - 1) * (mu - 2) / 6
-    c_0 = (mu + 1) * (mu - 1) * (mu - 2) / 2
-    c_1 = -(mu + 1) * mu * (mu - 2) / 2
-    c_2 = (mu + 1) * mu * (mu - 1) / 6
-    return c_m1 * ym1 + c_0 * y0 + c_1 * y1 + c_2 * y2
+    offsets, weights = interpolator_weights(times - base)
+    base = np.clip(base, -offsets[0], len(y) - 1 - offsets[-1])
+    return np.sum(weights * y[base[:, None] + offsets[None, :]], axis=1)
 
 
 def interpolate_sinc(y, times, half=8):
@@ -541,8 +554,8 @@ ACCURACY_SIGMAS = 5.0
 ROLL_OFFS       = (0.05, 0.1, 0.2, 0.35)
 
 # Limit of the esn0 bound and Es/N0 of the interpolation error per set, in dB
-ESN0_LIMIT_DB   = (7.0, 10.0, 10.0, 10.0)
-ESN0_FLOOR_DB   = (20.0, 23.0, 23.0, 23.0)
+ESN0_LIMIT_DB   = (15.0, 15.0, 15.0, 15.0)
+ESN0_FLOOR_DB   = (30.0, 30.0, 30.0, 30.0)
 
 
 def known_indices(nsym, preamble, postamble):
