@@ -1099,9 +1099,19 @@ gives the reject reason:
    * A = 0
    * ceil(A / 8) is larger than the payload slot size in bytes (section 3.3)
    * the data region holds no data symbol
-   * K' > E_0, the smallest E_r
+   * K' + 2 Zc > E_0, E_0 being the smallest E_r (rate check below)
    * the code has more than 52 transmitted columns (``cols`` of section 6.3),
      which an LLR buffer of 52 rows cannot hold.
+
+   The rate check caps the effective code rate (K' + 2 Zc) / E_0 at 1. This
+   rate counts the 2 Zc punctured bits of columns 0 and 1 with the K'
+   information bits, and it is evaluated as the integer comparison
+   K' + 2 Zc <= E_0, which an entry must meet to pass. At the cap, block 0
+   carries every bit of the four core parity columns, which the core layers
+   need to recover the punctured columns. A block with fewer bits leaves part
+   of that parity unsent, and most such blocks cannot be decoded even from
+   noiseless LLRs. The highest accepted K' / E_0
+   is 11/12, for a base-graph-1 block with K' = 22 Zc and E_0 = 24 Zc.
 
    The segmentation of section 6.1 keeps K' within Kcb, so no entry is
    refused for its lifting size. Base graph 2 has 52 columns in all, and a
