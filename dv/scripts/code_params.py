@@ -73,11 +73,12 @@ def block_bits(symbols, qm, blocks):
 
 
 def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0, graph_2=None,
-           row_limit=LLR_ROWS):
+           row_limit=LLR_ROWS, rate_check=True):
     """Return a dict of code parameters, or "unsupported".
 
-    graph_2 overrides the base graph choice when it is not None, and
-    row_limit None lifts the rule on LLR rows.
+    graph_2 overrides the base graph choice when it is not None, row_limit
+    None lifts the rule on LLR rows, and rate_check False lifts the cap on the
+    effective code rate.
     """
     if nsym < 64 or nsym > 4096 or rv != 0 or reserved != 0 or a_bits == 0:
         return "unsupported"
@@ -100,8 +101,6 @@ def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0, 
     blocks, kprime, known = segment(b_bits, bg2)
     assert blocks <= MAX_BLOCKS
     e_list = block_bits(data_syms, qm, blocks)
-    if kprime > min(e_list):
-        return "unsupported"
     if not bg2:
         kb = 22
     elif blocks > 1 or b_bits > 640:
@@ -116,6 +115,8 @@ def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0, 
     if not candidates:
         return "unsupported"
     zc, ils = candidates[0]
+    if rate_check and kprime + 2 * zc > min(e_list):
+        return "unsupported"
     k = (10 if bg2 else 22) * zc
     filler = k - kprime
     ncb = (50 if bg2 else 66) * zc
@@ -128,7 +129,7 @@ def derive(nsym, pre, modulation, pilots, a_bits, pay_slot=0, rv=0, reserved=0, 
     return dict(bg2=int(bg2), ils=ils, zc=zc, kb=kb, kprime=kprime, k=k, filler=filler,
                 ncb=ncb, e=e_list[0], data_syms=data_syms, qm=qm, layers=layers,
                 cb_last=blocks - 1, known=known, e_split=split, e_list=e_list,
-                cols_tx=cols_tx)
+                cols_tx=cols_tx, rate_margin=e_list[0] - kprime - 2 * zc)
 
 
 def vector_line(case, graph_2=None):
@@ -169,6 +170,14 @@ def self_check():
     assert derive(776, 0, 0, 0, 293)["bg2"] == 1
     assert derive(776, 0, 0, 0, 293, graph_2=False)["cols_tx"] == 52
     assert derive(789, 0, 0, 0, 293, graph_2=False) == "unsupported"
+    # QPSK, P = 32, A = 6: K' = 30 and Zc = 5 need E_0 >= 40, which N = 68
+    # gives and N = 64 (E_0 = 32) does not
+    assert derive(64, 0, 1, 0, 6) == "unsupported"
+    assert derive(68, 0, 1, 0, 6)["e"] == 40
+    # pi/2-BPSK, A = 2,792 under base graph 1: K' = 2,816 and Zc = 128 need
+    # E_0 >= 3,072, so 3,072 data symbols (N = 3,120) pass and 3,071 do not
+    assert derive(3120, 0, 0, 0, 2792)["rate_margin"] == 0
+    assert derive(3119, 0, 0, 0, 2792) == "unsupported"
 
 
 # ----------------------------------------------------------------------------
@@ -209,6 +218,30 @@ def long_case(rng, graph_2, blocks):
     high = kcb if blocks == 1 else blocks * (kcb - CRC_LEN)
     a_bits = min(A_MAX, max(1, rng.randint(low, high) - CRC_LEN))
     return (nsym, rng.randint(0, 3), modulation, rng.randint(0, 1), a_bits, 2)
+
+
+def rate_edge_cases():
+    """The entries just below and just above the rate cap for several codes:
+    the shortest burst whose block 0 meets K' + 2 Zc <= E_0 and the longest
+    that misses it, with every other check passed."""
+    codes = [(1, 6, 0, 0), (0, 100, 0, 0), (1, 150, 1, 0), (2, 292, 0, 0), (0, 293, 0, 0),
+             (3, 1000, 1, 0), (1, 2792, 0, 0), (3, 3000, 0, 1), (3, 6000, 1, 1), (2, 9000, 0, 2)]
+    cases = []
+    for modulation, a_bits, pilots, pay_slot in codes:
+        below = above = None
+        for nsym in range(64, 4097):
+            case = (nsym, 0, modulation, pilots, a_bits, pay_slot)
+            free = derive(*case, rate_check=False)
+            if free == "unsupported":
+                continue
+            if free["rate_margin"] < 0:
+                below = case
+            elif above is None:
+                above = case
+        if below is None or above is None:
+            sys.exit(f"code_params: no rate edge for A = {a_bits}")
+        cases += [below, above]
+    return cases
 
 
 def guard_cases():
@@ -282,6 +315,8 @@ def main():
                 cases.append((4096, 0, 3, 0, a_bits, pay_slot))
     cases += [(4096, 0, 3, 0, 4096, 1), (4096, 0, 3, 0, 4096, 2), (4096, 0, 3, 0, A_MAX, 2),
               (4096, 0, 3, 0, 10848, 2), (4096, 0, 3, 0, 10849, 2)]
+    # Both sides of the rate cap
+    cases += rate_edge_cases()
 
     seen = set()
     for case in cases:

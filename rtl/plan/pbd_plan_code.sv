@@ -249,6 +249,7 @@ module pbd_plan_code
   logic      [       K_W-1:0] k_q;
   logic      [     NCB_W-1:0] ncb_q;
   logic      [       K_W-1:0] filler_q;
+  logic      [         E_W:0] rate_need_q;
   logic      [         E_W:0] span_q;
   logic      [         E_W:0] covered_q;
   logic      [     LAYER_W:0] columns_q;
@@ -405,6 +406,7 @@ module pbd_plan_code
       k_q           <= '0;
       ncb_q         <= '0;
       filler_q      <= '0;
+      rate_need_q   <= '0;
       span_q        <= '0;
       covered_q     <= '0;
       columns_q     <= '0;
@@ -534,13 +536,15 @@ module pbd_plan_code
             ncb_q <= NCB_W'(zc_q) * NCB_W'(BG1_COLS - 2);
           end
           e_largest_q <= e_extra_q ? e_q + E_W'(qm_q) : e_q;
-          if ((E_W + 1)'(kprime_q) > (E_W + 1)'(e_q)) begin
-            unsupported_q <= 1'b1;
-          end
+          rate_need_q <= (E_W + 1)'(kprime_q) + (E_W + 1)'({zc_q, 1'b0});
         end
 
+        // Rate check on block 0
         ST_FILLER: begin
           filler_q <= k_q - K_W'(kprime_q);
+          if (rate_need_q > (E_W + 1)'(e_q)) begin
+            unsupported_q <= 1'b1;
+          end
         end
 
         ST_SPAN: begin
@@ -614,6 +618,7 @@ module pbd_plan_code
   `PBD_ASSERT(
       a_known_below_count,
       done_o |-> known_q < 4'(cb_count) && e_split_q != '0 && (CB_W + 1)'(e_split_q) <= cb_count)
+  `PBD_ASSERT(a_rate_met, done_o && !unsupported_q |-> rate_need_q <= (E_W + 1)'(e_q))
   `PBD_ASSERT(a_rows_fit, done_o && !unsupported_q |-> columns_tx <= (LAYER_W + 1)'(LLR_ROWS))
   `PBD_ASSERT(a_single_block_plain,
               done_o && cb_last_q == '0 |-> known_q == '0 && e_split_q == CB_W'(1))
