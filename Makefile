@@ -240,6 +240,15 @@ formal-%:
 	@$(PBD_ROOT)/dv/formal/prove.sh $* $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
+# Noiseless decodes around the rate cap, outside CI
+# ----------------------------------------------------------------------------
+
+.PHONY: rate-sweep
+
+rate-sweep:
+	@$(PYTHON) $(PBD_ROOT)/dv/scripts/rate_sweep.py $(PBD_ROOT)/rtl/ldpc/pbd_ldpc_rom.sv --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
 # Equivalence proofs of surviving mutants
 # ----------------------------------------------------------------------------
 

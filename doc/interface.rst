@@ -1109,8 +1109,9 @@ gives the reject reason:
    K' + 2 Zc <= E_0, which an entry must meet to pass. At the cap, block 0
    carries every bit of the four core parity columns, which the core layers
    need to recover the punctured columns. A block with fewer bits leaves part
-   of that parity unsent, and most such blocks cannot be decoded even from
-   noiseless LLRs. The highest accepted K' / E_0
+   of that parity unsent. How much of it a block can lack and still decode
+   from noiseless LLRs depends on the lifting size, and the smallest codes
+   fail well above K' = E_0. The highest accepted K' / E_0
    is 11/12, for a base-graph-1 block with K' = 22 Zc and E_0 = 24 Zc.
 
    The segmentation of section 6.1 keeps K' within Kcb, so no entry is

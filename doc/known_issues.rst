@@ -331,14 +331,18 @@ The limitations below are known in the design as it stands.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
-* The acceptance checks refuse a code only when K' exceeds E_0, so codes of
-  rate close to 1 are accepted that cannot be decoded even without noise.
-  The smallest code of base graph 2 (A = 6, K' = 30, Zc = 5) in a QPSK burst
-  of N = 64 and P = 32 has E = 32 and four layers, and the bit-true decoder
-  model of the unit test leaves three or four of its 30 information bits
-  wrong from noiseless LLRs at limits of 1, 2, 8 and 20 iterations. With
-  N = 68 (E = 40) it decodes in one iteration. This was found with the model while choosing
-  the case of the pbd_ldpc gate test and has not been run on the RTL.
+* The rate check of section 6.5 of the Pawcatuck-BDM Interface Specification
+  refuses some codes that would decode. In ``rate_sweep.py --step 200
+  --width 1`` every lifting size still decoded noiselessly with E_0 at least
+  1.3 Zc below the cap (K' + 2 Zc), so a tighter rule would need a cap per
+  lifting size or a new exhaustive sweep below the present one.
+* ``top_mcb_basic`` and ``top_mcb_high_esn0`` send an 8PSK burst of
+  N = 4,096 with A = 11,297 (base graph 1, C = 5, K' = 2,289, Zc = 112,
+  E_0 = 2,427), which is above the rate cap, so pbd_plan refuses it as
+  UNSUPPORTED while the reference model and the test generator still expect
+  a decode. This was found by reading the generator's plans and has not been
+  run. The same cap leaves the Code blocks bin C5_x_8PSK_x_bg1 out of reach,
+  and no exclusion has been added for it.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.

@@ -63,7 +63,10 @@ plan_unit         pbd_plan       code parameters of 600 descriptors against
                                  an independent derivation, with one to nine
                                  code blocks, both base graphs, known bits
                                  and even and uneven E_r splits, the rate
-                                 0.67 boundary above A = 3,824, A at the
+                                 0.67 boundary above A = 3,824, the longest
+                                 refused and shortest accepted burst at the
+                                 rate cap for ten codes from K' = 30 to
+                                 2,816 and C = 1 to 4, A at the
                                  limit of the 512- and 1,024-byte payload
                                  slots (settings 0, 1 and 3) and one bit
                                  over, the largest A in the 2,048-byte

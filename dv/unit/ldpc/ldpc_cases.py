@@ -184,12 +184,14 @@ def erased_lanes(zc, word):
     return lanes
 
 
-def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, erase=None):
+def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, erase=None,
+           with_app=False):
     """Layered normalized min-sum, bit-true to the decoder specification.
 
     inject clears the check record words of one layer in one iteration.
     erase makes one LLR word of a row read as zero at the given decoder read
-    of that row (row, read count from 1, word).
+    of that row (row, read count from 1, word). with_app adds the final LLRs
+    of all rows to the result.
     """
     matrix = base_graph(bg2, zc)
     app = [np.array(rows[row, :zc], dtype=int) for row in range(ROWS)]
@@ -272,6 +274,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             parity ^= np.roll(hard[col * zc:(col + 1) * zc], -(int(matrix[layer, col]) % zc))
         if np.any(parity):
             syndrome_ok = False
+    if with_app:
+        return hard, iterations, syndrome_ok, np.concatenate(app)
     return hard, iterations, syndrome_ok
 
 
