@@ -12,8 +12,17 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. One test is
-listed at present.
+``make test`` reports it as a known failure and not as a pass. Three tests
+are listed at present.
+
+* ``top_mcb_basic`` (tag 30) and ``top_mcb_high_esn0`` (tag 0) fail at
+  seed 1 on one 8PSK burst each of N = 4,096 with A = 11,297 (base graph 1,
+  C = 5, K' = 2,289, Zc = 112, E_0 = 2,427). The burst is above the rate cap
+  of section 6.5 of the Pawcatuck-BDM Interface Specification, so pbd_plan
+  reports it REJECTED with reason UNSUPPORTED, while the reference model and
+  the test generator do not yet apply the cap and expect GOOD. Every other
+  report of the two tests matched. The cap also leaves the Code blocks bin
+  C5_x_8PSK_x_bg1 out of reach, and no exclusion has been added for it.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
   of 1,000 symbols with P = 32, pilots off, A = 1,800 (two code blocks of
@@ -335,14 +344,9 @@ The limitations below are known in the design as it stands.
   refuses some codes that would decode. In ``rate_sweep.py --step 200
   --width 1`` every lifting size still decoded noiselessly with E_0 at least
   1.3 Zc below the cap (K' + 2 Zc), so a tighter rule would need a cap per
-  lifting size or a new exhaustive sweep below the present one.
-* ``top_mcb_basic`` and ``top_mcb_high_esn0`` send an 8PSK burst of
-  N = 4,096 with A = 11,297 (base graph 1, C = 5, K' = 2,289, Zc = 112,
-  E_0 = 2,427), which is above the rate cap, so pbd_plan refuses it as
-  UNSUPPORTED while the reference model and the test generator still expect
-  a decode. This was found by reading the generator's plans and has not been
-  run. The same cap leaves the Code blocks bin C5_x_8PSK_x_bg1 out of reach,
-  and no exclusion has been added for it.
+  lifting size or a new exhaustive sweep below the present one. The 8PSK
+  burst of the two failing tests of section 1 is such a code, and both tests
+  passed with it before the cap was added.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
