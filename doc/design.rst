@@ -194,8 +194,9 @@ DIVIDE      15          bits and symbols per block, with their remainders
 SHARE       1           K', known bits, first block of the larger E_r
 BLOCK       1           E_r of block 0 (one product), Kb
 LIFT        1 to 39     Zc and iLS, one table entry per cycle
-SIZES       1           K, Ncb, largest E_r, K' against the smallest E_r
-FILLER      1           F
+SIZES       1           K, Ncb, largest E_r, K' + 2 Zc
+FILLER      1           F, rate check of K' + 2 Zc against the smallest
+                        E_r
 SPAN        1           min(largest E_r + F, Ncb)
 COLUMNS     1 to 67     transmitted columns, one Zc per cycle
 LAYERS      1           layer count, check of the transmitted columns
@@ -212,7 +213,7 @@ gives K' one above the quotient and C - r known bits, and a remainder of the
 symbol division gives the number of blocks that take one symbol more. Kb is
 taken from K', which gives the same value as B does, because K' = B for one
 block and K' is above 640 for more. The segmentation adds C + 17 cycles to a
-descriptor. ``make run-plan_unit`` measures 45 to 119 cycles from start to
+descriptor. ``make run-plan_unit`` measures 45 to 118 cycles from start to
 done over one to nine blocks.
 
 LAYERS refuses a code with more than 52 transmitted columns, because its bits
@@ -228,6 +229,42 @@ accepted code within the 52 rows.
 ``make run-plan_unit`` reaches it by forcing the graph choice to base graph 1
 on entries that the rate rule gives to base graph 2, and expects the reject
 from the reference model under the same force, on both sides of 52 columns.
+
+FILLER refuses an entry whose block 0 falls short of K' + 2 Zc bits, the
+rate check of section 6.5 of the Pawcatuck-BDM Interface Specification. The
+sum is registered in SIZES and compared in FILLER, so the check adds no cycle.
+The cap was chosen with ``make rate-sweep``, which decodes the single-block
+codes of base graph 2 up to A = 292 (K' of 25 to 316) and of base graph 1
+(317 to 2,816) with the bit-true decoder model of the pbd_ldpc unit test.
+The LLRs are noiseless at +31 and every block runs 20 iterations. The
+decoder treats every code word alike, so the all-zero block stands for every
+payload, with early stop off and a bit left at zero counted as wrong. The
+results of ``rate_sweep.py --step 200 --width 1`` are listed below. This run
+takes every 200th K' and the first and last K' of every lifting size, and
+decodes E_0 from K' + 2 Zc to K' + 3 Zc.
+
+=================================================== ==========================
+Quantity                                            Result
+=================================================== ==========================
+Values of K'                                        118
+Codes at or above the cap                           5,104
+Failures among them                                 0
+Highest accepted K' / E_0                           11/12 (K' = 22 Zc)
+Decodable shortfall below the cap, smallest         1.30 Zc (base graph 1,
+                                                    Zc = 40)
+Decodable shortfall below the cap, largest          1.58 Zc (base graph 2,
+                                                    Zc = 24)
+=================================================== ==========================
+
+The smallest decodable E_0 depends on the lifting size, so the cap is set at
+the core parity, which keeps the check to one add and one compare. At every
+lifting size, codes 1.3 Zc short of the cap still decode and are refused
+(section 4 of the Pawcatuck-BDM Known Issues). By default
+``make rate-sweep`` takes every K' and decodes E_0 up to K' + 4 Zc, where
+two extension columns are sent in full. It decodes single blocks only. A
+block of a burst with C > 1 has the code of a single block of the same K',
+with known bits that start at +127 like fillers and an E_r of at least E_0,
+so it is not swept on its own.
 
 3.3 pbd_ingest
 --------------
