@@ -63,7 +63,10 @@ plan_unit         pbd_plan       code parameters of 600 descriptors against
                                  an independent derivation, with one to nine
                                  code blocks, both base graphs, known bits
                                  and even and uneven E_r splits, the rate
-                                 0.67 boundary above A = 3,824, A at the
+                                 0.67 boundary above A = 3,824, the longest
+                                 refused and shortest accepted burst at the
+                                 rate cap for ten codes from K' = 30 to
+                                 2,816 and C = 1 to 4, A at the
                                  limit of the 512- and 1,024-byte payload
                                  slots (settings 0, 1 and 3) and one bit
                                  over, the largest A in the 2,048-byte
@@ -1125,18 +1128,19 @@ Code blocks  C3_x_BPSK_x_bg1 C4_x_BPSK_x_bg1          More blocks than a 4,096-s
              C5_x_BPSK_x_bg1 C6_x_BPSK_x_bg1          of the constellation can hold. Base
              C7_x_BPSK_x_bg1 C8_x_BPSK_x_bg1          graph 2 is kept only while
              C9_x_BPSK_x_bg1 C4_x_BPSK_x_bg2          100 A <= 67 G, and base graph 1 needs
-             C5_x_BPSK_x_bg2 C6_x_BPSK_x_bg2          K' no larger than the smallest E_r, so
+             C5_x_BPSK_x_bg2 C6_x_BPSK_x_bg2          K' + 2 Zc no larger than E_0, so
              C7_x_BPSK_x_bg2 C8_x_BPSK_x_bg2          C is bounded by the G of the longest
              C9_x_BPSK_x_bg2 C4_x_QPSK_x_bg1          burst without pilots. These are the
              C5_x_QPSK_x_bg1 C6_x_QPSK_x_bg1          counts above that bound, worked with
              C7_x_QPSK_x_bg1 C8_x_QPSK_x_bg1          the generator's code parameters over
              C9_x_QPSK_x_bg1 C6_x_QPSK_x_bg2          every A
              C7_x_QPSK_x_bg2 C8_x_QPSK_x_bg2
-             C9_x_QPSK_x_bg2 C6_x_8PSK_x_bg1
-             C7_x_8PSK_x_bg1 C8_x_8PSK_x_bg1
-             C9_x_8PSK_x_bg1 C8_x_8PSK_x_bg2
-             C9_x_8PSK_x_bg2 C7_x_APSK_x_bg1
-             C8_x_APSK_x_bg1 C9_x_APSK_x_bg1
+             C9_x_QPSK_x_bg2 C5_x_8PSK_x_bg1
+             C6_x_8PSK_x_bg1 C7_x_8PSK_x_bg1
+             C8_x_8PSK_x_bg1 C9_x_8PSK_x_bg1
+             C8_x_8PSK_x_bg2 C9_x_8PSK_x_bg2
+             C7_x_APSK_x_bg1 C8_x_APSK_x_bg1
+             C9_x_APSK_x_bg1
 ============ ======================================== =========================================
 
 6 Sign-off targets
