@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Four tests
+``make test`` reports it as a known failure and not as a pass. Three tests
 are listed at present.
 
 * ``top_phase`` fails at seed 1 on one burst of 28. Tag 1 is a 16APSK burst
@@ -35,26 +35,19 @@ are listed at present.
   earlier draw of the scenario with 16 bursts of each length, which was cut
   to 12 long bursts for run time.
 
-* ``top_flush_held`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0 to
-  9) pile up behind a report ring of two that software holds full, and
-  ``CTRL.flush`` is written while tag 9 is in its search window, with all
-  ten slots in flight. ``STATUS.flush_active`` still reads 1 after 32,000
-  cycles, against section 9.3 of the Pawcatuck-BDM Interface Specification,
-  and the design's own assertion ``a_flush_held_bound`` stops the run there.
-  Run with ``+verilator+noassert``, the flush ends 230 cycles after the ring
-  is released (32,245 cycles after its start). The reports are then right:
-  tag 0 GOOD and tags 1 to 9 FLUSHED in ring order, and the slots posted
-  after the drain GOOD. This is the held-flush weakness of section 4.
-* ``top_flush_held_wdog`` fails at seed 1 for the same reason and one more.
-  With a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the watchdog expires
-  while the stream still flows at 8 Msym/s, at stream position 4,421 (in
-  the search window of tag 7), before the stream is held at 5,276. The
-  stages then only wait on their outputs or for samples that keep arriving,
-  which section 9.4 of the interface specification does not count as a
-  stall. The flush that this expiry starts is still active 32,000 cycles
-  later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
-  is released, and the reports are as in ``top_flush_held``.
-
+* ``top_flush_held_wdog`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0
+  to 9) pile up behind a report ring of two that software holds full, with a
+  ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect. The watchdog expires while the
+  stream still flows at 8 Msym/s, at stream position 4,421 (in the search
+  window of tag 7), before the stream is held at 5,276. The stages then only
+  wait on their outputs or for samples that keep arriving, which section 9.4
+  of the Pawcatuck-BDM Interface Specification does not count as a stall. The
+  flush that this expiry starts has ended 71 cycles after the poll that saw
+  it, tags 1 to 7 are FLUSHED and tag 8 decodes GOOD after it. No expiry
+  follows while the stream is held in the search window of tag 9, so the
+  intended flush is not timed. Once the ring is released, a second expiry
+  flushes tag 9, the slots after it decode GOOD, and every report is in ring
+  order.
 * ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
   an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
   checks. The six entries one symbol short of the cap (tags 0, 3, 4, 7, 8
@@ -367,7 +360,10 @@ The limitations below are known in the design as it stands.
   model of the unit test leaves three or four of its 30 information bits
   wrong from noiseless LLRs at limits of 1, 2, 8 and 20 iterations. With
   N = 68 (E = 40) it decodes in one iteration. This was found with the model while choosing
-  the case of the pbd_ldpc gate test and has not been run on the RTL.
+  the case of the pbd_ldpc gate test. The rate check of the acceptance
+  checks (K' + 2 Zc at most E_0) refuses the case of N = 64, which
+  ``top_rate_cap`` shows the design does not yet do (section 1), and the
+  RTL decodes the case of N = 68 GOOD in ``top_rate_cap_decode``.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
@@ -378,10 +374,10 @@ The limitations below are known in the design as it stands.
   that the flush ends, as section 9.3 of the Pawcatuck-BDM Interface
   Specification requires (Pawcatuck-BDM Design Description, section 3.1).
   The unit runs ``demap_flush_held``, ``track_flush_held``, ``track_held_bp``
-  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` and
-  ``top_flush_held_wdog`` reach the case at the instance level with ten
-  slots in flight, and ``top_mcb_flush`` has one slot in flight at its held
-  flush and does not reach it.
+  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` reaches
+  the case at the instance level with ten slots in flight, and its flush
+  ends 76 cycles after the ``CTRL.flush`` write
+  (``make run-top_flush_held``, seed 1).
 * The pbd_detect watchdog expires behind a held pbd_out while the sample
   stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
   1). Section 9.4 of the interface specification counts neither a wait on

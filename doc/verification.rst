@@ -599,7 +599,9 @@ flush has ended. When the flush is still active at the bound, the test
 records the error, releases the ring and waits for the end of the flush, so
 that the rest of the run is still judged. The slots of group 1 are checked
 GOOD only when the flush ended within the bound, because their windows begin
-more than 5,334 samples (32,000 cycles) after the flush start.
+more than 5,334 samples (32,000 cycles) after the flush start. In ``make run-top_flush_held`` (seed 1) the flush ended 76 cycles after the
+``CTRL.flush`` write, as seen by the testbench, which reads ``STATUS`` every
+16 cycles.
 
 top_rate_cap places each refused entry on air of its own, so that a design
 that accepted it would report NOT_DETECTED there and still decode the

@@ -94,7 +94,8 @@ class pbd_flush_tests;
     longint unsigned watchdog_seen = 0;
     int unsigned     in_flight;
     int unsigned     flushed = 0;
-    int unsigned     early_events = 0;
+    int unsigned     early_expiries = 0;
+    bit              early_open = 0;
     bit              in_time;
     logic [31:0]     status;
     logic [31:0]     value;
@@ -119,19 +120,34 @@ class pbd_flush_tests;
     e.drv.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
     // Behind the held ring every stage waits on its output or for samples
-    // that keep arriving, so nothing may expire before the flush point
+    // that keep arriving, so nothing may expire before the flush point. An
+    // early expiry is an error, and the flush it starts is followed so that
+    // the model still places every slot.
     while (e.chan.sent < flush_at) begin
       repeat (64) @(posedge e.axil.clk);
       e.drv.read_ok(REG_IRQ_STATUS, value);
-      if (value[IRQ_WATCHDOG] || value[IRQ_FLUSH]) begin
-        tb_error($sformatf("%s: IRQ_STATUS %h at stream position %0d, before the flush point %0d", what, value,
+      if (value[IRQ_WATCHDOG]) begin
+        tb_error($sformatf("%s: watchdog expiry at stream position %0d, before the flush point %0d", what,
                            e.chan.sent, flush_at));
-        e.drv.write_ok(REG_IRQ_STATUS, value);
-        if (early_events++ == 0 && watchdog && value[IRQ_WATCHDOG]) begin
-          begun = cycle_count;
+        early_expiries++;
+        if (!early_open) begin
           e.ref_model.note_flush_start(e.chan.next_cnt());
+          early_open = 1;
+          begun      = cycle_count;
         end
       end
+      if (value[IRQ_FLUSH]) begin
+        if (early_open) begin
+          e.ref_model.note_flush_end(e.chan.next_cnt());
+          tb_info($sformatf("%s: early flush ended at stream position %0d", what, e.chan.sent));
+          early_open = 0;
+          begun      = 0;
+        end else begin
+          tb_error($sformatf("%s: IRQ_STATUS.flush_done at stream position %0d with no flush started", what,
+                             e.chan.sent));
+        end
+      end
+      if (value[IRQ_WATCHDOG] || value[IRQ_FLUSH]) e.drv.write_ok(REG_IRQ_STATUS, value);
     end
     stopped   = cycle_count;
     in_flight = begun_in_flight();
@@ -167,7 +183,10 @@ class pbd_flush_tests;
           tb_error($sformatf("%s: watchdog expired %0d cycles after the stream stopped, limit %0d", what,
                              watchdog_seen - stopped, DETECT_WDOG));
         end
-      end else if (early_events == 0) begin
+      end else if (early_expiries != 0) begin
+        tb_info($sformatf("%s: no expiry while the stream was held, the slots of the early flush can fill the stages",
+                          what));
+      end else begin
         tb_error($sformatf("%s: no watchdog expiry while the stream was held in the search window of tag %0d",
                            what, last.user_tag));
       end
@@ -176,7 +195,10 @@ class pbd_flush_tests;
     end
 
     in_time = ended != 0 && ended - begun <= FLUSH_BOUND;
-    if (in_time) begin
+    if (watchdog && watchdog_seen == 0 && !early_open) begin
+      tb_info($sformatf("%s: no flush to time, the ring is released", what));
+      release_late(cycle_count, what);
+    end else if (in_time) begin
       tb_info($sformatf("%s: flush ended %0d cycles after its start", what, ended - begun));
     end else begin
       tb_error($sformatf("%s: flush still active %0d cycles after its start with the report ring held (bound %0d)",
@@ -211,14 +233,18 @@ class pbd_flush_tests;
       tb_info($sformatf("%s: tag %0d outcome %0d reason %0d ring index %0d", what, report.user_tag, report.outcome,
                         report.reason, report.ring_index));
       if (report.outcome == OUT_FLUSHED) flushed++;
-      else if (flushed != 0) begin
+      else if (flushed != 0 && early_expiries == 0) begin
         tb_error($sformatf("%s: tag %0d outcome %0d after a flushed slot, finished slots must come first", what,
                            report.user_tag, report.outcome));
       end
     end
     tb_info($sformatf("%s: %0d of %0d held slots flushed", what, flushed, held));
+    if (early_expiries != 0) begin
+      tb_info($sformatf("%s: order of finished and flushed slots not judged, an early flush split the group", what));
+    end
     t.expect_outcome(e, last, OUT_FLUSHED, "slot in its search window at the flush");
     if (in_time) t.expect_group_good(e, GROUP_QUEUED, "slot queued across the flush");
+    else tb_info($sformatf("%s: slots queued across the flush not judged, the flush was not timed within the bound", what));
 
     // processing restarts with new slots
     t.post_group(e, GROUP_FRESH);
@@ -231,7 +257,7 @@ class pbd_flush_tests;
     if (e.port.aw_q.size() != 0 || e.port.b_q.size() != 0 || e.port.w_data_q.size() != 0) begin
       tb_error($sformatf("%s: write bursts left unfinished", what));
     end
-    e.ref_model.tally[CNT_WATCHDOG] = watchdog ? 1 : 0;
+    e.ref_model.tally[CNT_WATCHDOG] = (watchdog ? 1 : 0) + early_expiries;
     t.pass_or_fail();
   endtask
 
