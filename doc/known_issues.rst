@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Five tests
+``make test`` reports it as a known failure and not as a pass. Three tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
@@ -24,26 +24,19 @@ are listed at present.
   of a deviation, and the cause is the self-noise of the timing estimator
   described in section 4.
 
-* ``top_flush_held`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0 to
-  9) pile up behind a report ring of two that software holds full, and
-  ``CTRL.flush`` is written while tag 9 is in its search window, with all
-  ten slots in flight. ``STATUS.flush_active`` still reads 1 after 32,000
-  cycles, against section 9.3 of the Pawcatuck-BDM Interface Specification,
-  and the design's own assertion ``a_flush_held_bound`` stops the run there.
-  Run with ``+verilator+noassert``, the flush ends 230 cycles after the ring
-  is released (32,245 cycles after its start). The reports are then right:
-  tag 0 GOOD and tags 1 to 9 FLUSHED in ring order, and the slots posted
-  after the drain GOOD. This is the held-flush weakness of section 4.
-* ``top_flush_held_wdog`` fails at seed 1 for the same reason and one more.
-  With a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the watchdog expires
-  while the stream still flows at 8 Msym/s, at stream position 4,421 (in
-  the search window of tag 7), before the stream is held at 5,276. The
-  stages then only wait on their outputs or for samples that keep arriving,
-  which section 9.4 of the interface specification does not count as a
-  stall. The flush that this expiry starts is still active 32,000 cycles
-  later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
-  is released, and the reports are as in ``top_flush_held``.
-
+* ``top_flush_held_wdog`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0
+  to 9) pile up behind a report ring of two that software holds full, with a
+  ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect. The watchdog expires while the
+  stream still flows at 8 Msym/s, at stream position 4,421 (in the search
+  window of tag 7), before the stream is held at 5,276. The stages then only
+  wait on their outputs or for samples that keep arriving, which section 9.4
+  of the Pawcatuck-BDM Interface Specification does not count as a stall. The
+  flush that this expiry starts has ended 71 cycles after the poll that saw
+  it, tags 1 to 7 are FLUSHED and tag 8 decodes GOOD after it. No expiry
+  follows while the stream is held in the search window of tag 9, so the
+  intended flush is not timed. Once the ring is released, a second expiry
+  flushes tag 9, the slots after it decode GOOD, and every report is in ring
+  order.
 * ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
   an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
   checks. The six entries one symbol short of the cap (tags 0, 3, 4, 7, 8
@@ -413,8 +406,12 @@ The limitations below are known in the design as it stands.
   --width 1`` every lifting size still decoded noiselessly with E_0 at least
   1.3 Zc below the cap (K' + 2 Zc), so a tighter rule would need a cap per
   lifting size or a new exhaustive sweep below the present one. The 8PSK
-  burst of the two failing tests of section 1 is such a code, and both tests
-  passed with it before the cap was added.
+  burst of five base-graph-1 blocks that ``top_mcb_basic`` and
+  ``top_mcb_high_esn0`` carried before the cap is such a code. It is now
+  refused, so both tests carry other codes and that case is no longer
+  decoded. The RTL decodes every code at the cap that
+  ``top_rate_cap_decode`` sends, down to A = 6 at Zc = 5 in a QPSK burst
+  of N = 68.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
@@ -425,10 +422,10 @@ The limitations below are known in the design as it stands.
   that the flush ends, as section 9.3 of the Pawcatuck-BDM Interface
   Specification requires (Pawcatuck-BDM Design Description, section 3.1).
   The unit runs ``demap_flush_held``, ``track_flush_held``, ``track_held_bp``
-  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` and
-  ``top_flush_held_wdog`` reach the case at the instance level with ten
-  slots in flight, and ``top_mcb_flush`` has one slot in flight at its held
-  flush and does not reach it.
+  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` reaches
+  the case at the instance level with ten slots in flight, and its flush
+  ends 76 cycles after the ``CTRL.flush`` write
+  (``make run-top_flush_held``, seed 1).
 * The pbd_detect watchdog expires behind a held pbd_out while the sample
   stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
   1). Section 9.4 of the interface specification counts neither a wait on
