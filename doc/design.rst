@@ -239,15 +239,14 @@ codes of base graph 2 up to A = 292 (K' of 25 to 316) and of base graph 1
 The LLRs are noiseless at +31 and every block runs 20 iterations. The
 decoder treats every code word alike, so the all-zero block stands for every
 payload, with early stop off and a bit left at zero counted as wrong. The
-results of ``rate_sweep.py --step 200 --width 1`` are listed below. This run
-takes every 200th K' and the first and last K' of every lifting size, and
-decodes E_0 from K' + 2 Zc to K' + 3 Zc.
+results of ``rate_sweep.py --width 1`` are listed below. This run takes
+every K' and decodes E_0 from K' + 2 Zc to K' + 3 Zc.
 
 =================================================== ==========================
 Quantity                                            Result
 =================================================== ==========================
-Values of K'                                        118
-Codes at or above the cap                           5,104
+Values of K'                                        2,792
+Codes at or above the cap                           195,438
 Failures among them                                 0
 Highest accepted K' / E_0                           11/12 (K' = 22 Zc)
 Decodable shortfall below the cap, smallest         1.30 Zc (base graph 1,
@@ -260,8 +259,9 @@ The smallest decodable E_0 depends on the lifting size, so the cap is set at
 the core parity, which keeps the check to one add and one compare. At every
 lifting size, codes 1.3 Zc short of the cap still decode and are refused
 (section 4 of the Pawcatuck-BDM Known Issues). By default
-``make rate-sweep`` takes every K' and decodes E_0 up to K' + 4 Zc, where
-two extension columns are sent in full. It decodes single blocks only. A
+``make rate-sweep`` decodes E_0 up to K' + 4 Zc, where two extension
+columns are sent in full, and this longer run has not been made with the
+final script. It decodes single blocks only. A
 block of a burst with C > 1 has the code of a single block of the same K',
 with known bits that start at +127 like fillers and an E_r of at least E_0,
 so it is not swept on its own.

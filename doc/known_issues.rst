@@ -341,8 +341,8 @@ The limitations below are known in the design as it stands.
   passed and no hard decision changed, which can take one iteration more than
   stopping on a zero syndrome alone.
 * The rate check of section 6.5 of the Pawcatuck-BDM Interface Specification
-  refuses some codes that would decode. In ``rate_sweep.py --step 200
-  --width 1`` every lifting size still decoded noiselessly with E_0 at least
+  refuses some codes that would decode. In ``rate_sweep.py --width 1``
+  every lifting size still decoded noiselessly with E_0 at least
   1.3 Zc below the cap (K' + 2 Zc), so a tighter rule would need a cap per
   lifting size or a new exhaustive sweep below the present one. The 8PSK
   burst of the two failing tests of section 1 is such a code, and both tests
