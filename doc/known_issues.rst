@@ -37,14 +37,6 @@ are listed at present.
   intended flush is not timed. Once the ring is released, a second expiry
   flushes tag 9, the slots after it decode GOOD, and every report is in ring
   order.
-* ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
-  an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
-  checks. The six entries one symbol short of the cap (tags 0, 3, 4, 7, 8
-  and 11) pass every other check and are accepted, and with no burst on
-  their air they are reported NOT_DETECTED where REJECTED with reason
-  UNSUPPORTED is expected. Their reports also carry the code fields (for
-  tag 0 base graph 2 and Zc = 5) that an unsupported entry leaves zero. The
-  six neighbours at the cap decode GOOD, and ``top_rate_cap_decode`` passes.
 * ``track_pullin`` fails on 16APSK at 15 dB. The phase loop of a burst
   without pilots, at P = 32 and with the reset gains, stays in lock up to a
   residual frequency of 63 in 2^-16 and loses lock at 95, while the bound of
