@@ -206,6 +206,51 @@ the flush start until after the flush end, count the flag as idle, and check
 every item after the release. Every other stage stays busy until its last
 context and output beat have left.
 
+Each stage gives its watchdog a busy flag and a progress flag
+(``stat_o``). The watchdog counts every cycle in which the flag is busy
+without progress, and the count restarts when the stage is not busy or makes
+progress. A wait for the next stage is kept out of the count in one of two
+ways: the stage counts an offered output as progress, or it drops its busy
+flag for the wait. A wait for an AXI handshake or response, or for a memory
+of the stage, counts neither way. The sources of each stage are given in the
+table below.
+
+=========== ==================================== ============================
+Stage       Progress                             Busy flag dropped while
+=========== ==================================== ============================
+pbd_detect  a sample into the correlator, a      a slot with a reason waits
+            search step, a write-counter move    at the output
+            while the read waits for unwritten
+            samples, a context at the output,
+            and a read open while pbd_estim
+            holds the head of the filter queue
+pbd_estim   a preamble or burst sample taken, a  never
+            write-counter move while a read
+            waits for unwritten samples, and a
+            context or symbol on offer
+pbd_track   a context or symbol taken, and a     never
+            context or symbol on offer
+pbd_demap   a context or symbol taken, and a     never
+            context or LLR beat on offer
+pbd_rrec    a context or LLR beat taken, and a   it waits for a free buffer
+            job pushed                           or for decoder queue room
+pbd_ldpc    a layer updated, a check row         pass state, and a decoded
+            passed, and a row collected          job waits for the packer
+pbd_out     a context or payload beat taken,     it waits for ring room
+            an AXI handshake, and a report
+            finished
+=========== ==================================== ============================
+
+pbd_mf hands its filtered samples to pbd_detect and pbd_estim from one queue
+in read order. A burst beat that pbd_estim holds at the head of the queue,
+because its own symbol output is held, also holds the samples of the read
+of pbd_detect, which then sees neither its own beats nor a write-counter
+move. pbd_top gives pbd_detect ``fs_held_i`` for this case, and pbd_detect
+counts it as progress while its read is open. A stall of pbd_estim itself
+still trips the watchdog of pbd_estim, which then flushes both stages. The
+assertion ``output_wait_progress`` in pbd_estim, pbd_track and pbd_demap
+checks that a held output always counts as progress.
+
 Two read values go beyond the Pawcatuck-BDM Interface Specification.
 ``STATUS`` bit 5 is set when the last superframe change copied the bank in use
 unchanged, and a read of ``COMMIT`` returns the pending flag in bit 16 and the
@@ -469,7 +514,8 @@ hypothesis the search finishes. While its open read waits for samples that
 are not yet written, every move of the write counter of pbd_ingest counts
 too, as section 9.4 of the Pawcatuck-BDM Interface Specification requires. A
 slot that waits at the output for pbd_estim counts as progress, and it still
-counts as held for ``STATUS.idle``.
+counts as held for ``STATUS.idle``. So does an open read while pbd_estim
+holds the head of the filter queue (``fs_held_i``, section 3.1).
 
 The metric is computed by division, where section 7.2 of the Pawcatuck-BDM
 Interface Specification calls for comparisons by multiplication, and the
@@ -656,9 +702,10 @@ pending or open, because that slot is the older, and otherwise that of the
 slot being estimated, from its arrival until its context leaves. It is busy
 for ``STATUS.idle`` while either sequencer holds a slot and while the output
 queue holds symbols, which can still hold the tail of a stream after the
-stream sequencer went idle. A context without a stream that waits at the
-output, and such a tail, count as watchdog progress, because the stage that
-stopped is further down.
+stream sequencer went idle. A context or symbol on offer at the output
+counts as watchdog progress, taken or not, because the stage that stopped
+is further down. This includes a symbol held during the burst read, which
+also stops the read.
 
 While a read waits for samples that have not yet been written, every move of
 the write counter counts as progress for the watchdog of pbd_estim. The end
@@ -1162,7 +1209,8 @@ decisions are collected.
 
 The watchdog sees pbd_ldpc busy from setup to the end of collection, except
 while a decoded job waits for ``pbd_ldpc_pack`` to hand the previous item to
-pbd_out, because only pbd_out can hold it there. During a flush every job
+pbd_out, because only pbd_out can hold it there. Every layer update, every
+check row and every collected row counts as progress. During a flush every job
 goes to the pass state, so pbd_ldpc is not busy from the cycle after the
 flush start on (``flush_leaves_idle``). The
 output ``idle_o`` is 1 only when the controller is idle and

@@ -292,6 +292,11 @@ module pbd_top
     .ecc_o           (ecc_events[INGEST_ECC_RAMS-1:0])
   );
 
+  // Filter queue head held by pbd_estim
+  logic estim_beat_held;
+
+  assign estim_beat_held = fs_valid[REQ_ESTIM] && !fs_ready[REQ_ESTIM];
+
   pbd_mf u_mf (
     .clk_i       (clk_i),
     .rst_ni      (rst_sync_n),
@@ -337,6 +342,7 @@ module pbd_top
     .fs_valid_i     (fs_valid[REQ_DETECT]),
     .fs_ready_o     (fs_ready[REQ_DETECT]),
     .fs_i           (fs),
+    .fs_held_i      (estim_beat_held),
     .ctx_valid_o    (det_ctx_valid),
     .ctx_ready_i    (det_ctx_ready),
     .ctx_o          (det_ctx),

@@ -382,8 +382,9 @@ module pbd_demap
     end
   end
 
+  // An offered output counts as progress whether pbd_rrec takes it or not
   assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || llr_valid_o;
-  assign stat_o.progress = ctx_take || ctx_give || sym_take || (llr_valid_o && llr_ready_i);
+  assign stat_o.progress = ctx_take || sym_take || ctx_valid_o || llr_valid_o;
 
   // In ST_IDLE and ST_ABORT a flushed stage only waits for pbd_rrec to take
   // marked contexts, the context of an abandoned slot ahead of its end beat,
@@ -397,6 +398,8 @@ module pbd_demap
 
   `PBD_ASSERT_HANDSHAKE(ctx_out_hold, ctx_valid_o, ctx_ready_i, ctx_o)
   `PBD_ASSERT_HANDSHAKE(llr_out_hold, llr_valid_o, llr_ready_i, llr_o)
+  `PBD_ASSERT(output_wait_progress, ((ctx_valid_o && !ctx_ready_i) || (llr_valid_o && !llr_ready_i))
+                                    |-> stat_o.progress)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(llr_valid_known, llr_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)

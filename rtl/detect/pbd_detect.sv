@@ -29,6 +29,7 @@ module pbd_detect
     input  logic         fs_valid_i,
     output logic         fs_ready_o,
     input  pbd_fs_beat_t fs_i,
+    input  logic         fs_held_i,
 
     output logic     ctx_valid_o,
     input  logic     ctx_ready_i,
@@ -344,6 +345,11 @@ module pbd_detect
   // and a held stream still does. A slot waiting at the output stays busy,
   // because STATUS.idle must see it, but counts as progress, because the
   // stage that stopped is further down.
+  //
+  // The filter output is one queue in read order. A beat of pbd_estim held
+  // at its head also holds the samples of this read, and pbd_estim only
+  // holds a beat while its own output waits or while its own watchdog runs.
+  // The wait is therefore counted as progress here, as pbd_estim would.
   pbd_cnt_t unwritten;
   pbd_cnt_t last_wr_cnt_q;
   logic     waiting_q;
@@ -364,10 +370,15 @@ module pbd_detect
     end
   end
 
+  logic read_open;
+  logic filter_held;
+
+  assign read_open = (state_q inside {DT_REQUEST, DT_RECEIVE, DT_CANCEL});
+  assign filter_held = read_open && fs_held_i;
   assign write_progress = (state_q == DT_RECEIVE) && waiting_q && written_q;
   assign stat_o.busy = protect_o.valid;
   assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step
-                           || (state_q == DT_OUTPUT);
+                           || filter_held || (state_q == DT_OUTPUT);
 
   // ==========================================================================
   // Assertions
@@ -379,5 +390,6 @@ module pbd_detect
   `PBD_ASSERT(no_cancel_idle, rd_cancel_o |-> state_q inside {DT_REQUEST, DT_RECEIVE})
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
+  `PBD_ASSERT(held_filter_not_own, fs_held_i |-> !fs_valid_i)
 
 endmodule

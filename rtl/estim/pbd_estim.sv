@@ -739,16 +739,15 @@ module pbd_estim
   assign protect_o.seq = stream_protect ? stream_seq_q : ctx_q.seq;
   assign protect_o.start = stream_protect ? stream_guard_q : guard_q;
 
-  // A context without a stream that waits at the output, and the tail of a
-  // stream still queued after the sequencer went idle, hold the slot for
-  // STATUS.idle. Both count as progress, because the stage that stopped is
-  // further down.
-  logic output_wait;
+  // A context or symbol offered at the output keeps the slot busy for
+  // STATUS.idle but counts as progress, taken or not. When pbd_track holds
+  // it, the stage that stopped is further down, and a held symbol also stops
+  // the burst read, so its samples would otherwise count as a stall.
+  logic output_offered;
 
-  assign output_wait = (state_q == ES_CTX_OUT && !stream_q)
-                       || (stream_state_q == SS_IDLE && sym_valid_o);
+  assign output_offered = ctx_valid_o || sym_valid_o;
   assign stat_o.busy = (state_q != ES_IDLE) || (stream_state_q != SS_IDLE) || sym_valid_o;
-  assign stat_o.progress = pre_valid || burst_valid || write_progress || output_wait;
+  assign stat_o.progress = pre_valid || burst_valid || write_progress || output_offered;
 
   // Flush wait
   // With no read open and no context left without a reason, a flushed stage
@@ -782,6 +781,8 @@ module pbd_estim
   `PBD_ASSERT(flush_wait_no_read, flush_wait_o |-> (!rd_req_valid_o && !receiving && !protect_o.valid))
   `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
   `PBD_COVER(flush_wait_sym_held, flush_wait_o && sym_valid_o && !sym_ready_i)
+  `PBD_ASSERT(output_wait_progress, ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i))
+                                    |-> stat_o.progress)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
 

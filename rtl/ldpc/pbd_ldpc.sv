@@ -746,7 +746,7 @@ module pbd_ldpc
   // A decoded job that waits for the packer to finish the item before it is
   // held by pbd_out, so it is not a stall here
   assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS) && (state_q != ST_COLLECT_WAIT);
-  assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last);
+  assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last) || row_pop;
 
   // A slot passed towards pbd_out is not busy for the watchdog, because only
   // pbd_out can hold it there, but it keeps the decoder from being idle.

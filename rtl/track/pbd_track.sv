@@ -626,8 +626,9 @@ module pbd_track
       .count_o    (out_count)
   );
 
+  // An offered output counts as progress whether pbd_demap takes it or not
   assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || sym_valid_o;
-  assign stat_o.progress = ctx_take || ctx_give || sym_take || (sym_valid_o && sym_ready_i);
+  assign stat_o.progress = ctx_take || sym_take || ctx_valid_o || sym_valid_o;
 
   // In ST_IDLE and ST_ABORT a flushed stage only waits for pbd_demap to take
   // marked contexts, the context of an abandoned slot ahead of its end beat,
@@ -641,6 +642,8 @@ module pbd_track
 
   `PBD_ASSERT_HANDSHAKE(ctx_out_hold, ctx_valid_o, ctx_ready_i, ctx_o)
   `PBD_ASSERT_HANDSHAKE(sym_out_hold, sym_valid_o, sym_ready_i, sym_o)
+  `PBD_ASSERT(output_wait_progress, ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i))
+                                    |-> stat_o.progress)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)

@@ -73,6 +73,7 @@ module tb_detect;
     .fs_valid_i     (fs_valid),
     .fs_ready_o     (fs_ready),
     .fs_i           (fs),
+    .fs_held_i      (1'b0),
     .ctx_valid_o    (ctx_out_valid),
     .ctx_ready_i    (ctx_out_ready),
     .ctx_o          (ctx_out),
