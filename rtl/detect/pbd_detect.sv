@@ -346,10 +346,11 @@ module pbd_detect
   // because STATUS.idle must see it, but counts as progress, because the
   // stage that stopped is further down.
   //
-  // The filter output is one queue in read order. A beat of pbd_estim held
-  // at its head also holds the samples of this read, and pbd_estim only
-  // holds a beat while its own output waits or while its own watchdog runs.
-  // The wait is therefore counted as progress here, as pbd_estim would.
+  // The filter output is one queue in read order, so a beat that pbd_estim
+  // holds at its head also holds this read. Once every sample of the read is
+  // written, that wait counts as progress, because pbd_estim only holds a
+  // beat while its output waits or while its own watchdog runs. Before that,
+  // only written samples count, so a held stream still trips here.
   pbd_cnt_t unwritten;
   pbd_cnt_t last_wr_cnt_q;
   logic     waiting_q;
@@ -374,8 +375,8 @@ module pbd_detect
   logic filter_held;
 
   assign read_open = (state_q inside {DT_REQUEST, DT_RECEIVE, DT_CANCEL});
-  assign filter_held = read_open && fs_held_i;
-  assign write_progress = (state_q == DT_RECEIVE) && waiting_q && written_q;
+  assign filter_held = read_open && !waiting_q && fs_held_i;
+  assign write_progress = (state_q inside {DT_REQUEST, DT_RECEIVE}) && waiting_q && written_q;
   assign stat_o.busy = protect_o.valid;
   assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step
                            || filter_held || (state_q == DT_OUTPUT);
