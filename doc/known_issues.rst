@@ -35,25 +35,19 @@ are listed at present.
   earlier draw of the scenario with 16 bursts of each length, which was cut
   to 12 long bursts for run time.
 
-* ``top_flush_held`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0 to
-  9) pile up behind a report ring of two that software holds full, and
-  ``CTRL.flush`` is written while tag 9 is in its search window, with all
-  ten slots in flight. ``STATUS.flush_active`` still reads 1 after 32,000
-  cycles, against section 9.3 of the Pawcatuck-BDM Interface Specification,
-  and the design's own assertion ``a_flush_held_bound`` stops the run there.
-  Run with ``+verilator+noassert``, the flush ends 230 cycles after the ring
-  is released (32,245 cycles after its start). The reports are then right:
-  tag 0 GOOD and tags 1 to 9 FLUSHED in ring order, and the slots posted
-  after the drain GOOD. This is the held-flush weakness of section 4.
-* ``top_flush_held_wdog`` fails at seed 1 for the same reason and one more.
-  With a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect, the watchdog expires
-  while the stream still flows at 8 Msym/s, at stream position 4,421 (in
-  the search window of tag 7), before the stream is held at 5,276. The
-  stages then only wait on their outputs or for samples that keep arriving,
-  which section 9.4 of the interface specification does not count as a
-  stall. The flush that this expiry starts is still active 32,000 cycles
-  later. Run with ``+verilator+noassert``, it ends 269 cycles after the ring
-  is released, and the reports are as in ``top_flush_held``.
+* ``top_flush_held_wdog`` fails at seed 1. Ten 200-symbol QPSK slots (tags
+  0 to 9) pile up behind a report ring of two that software holds full, with
+  a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect. No watchdog expires while
+  the stream flows, as the test requires. The stream is held from cycle
+  40,359 in the search window of tag 9, but no watchdog expires in the
+  38,016 cycles that the test waits, so no flush starts. Once the ring is
+  released, tags 0 to 8 are reported GOOD, and the pbd_detect watchdog
+  expires at cycle 89,609 with the stream still held and flushes tag 9. The
+  likely cause is that every stage up to pbd_detect holds a slot that waits
+  on its output, which section 9.4 of the Pawcatuck-BDM Interface
+  Specification does not count as a stall, while tag 9 has not yet reached
+  the read of pbd_detect. This was inferred from the reports and has not
+  been probed in the run.
 
 * ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
   an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance
@@ -371,22 +365,6 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
-* A flush behind a held pbd_out can have more items in flight than
-  pbd_ldpc and the four entries of the decoder queue take. pbd_rrec then
-  waits to push its next item, and the stages before it hold flushed items.
-  pbd_estim, pbd_track and pbd_demap raise ``flush_wait_o`` in that state so
-  that the flush ends, as section 9.3 of the Pawcatuck-BDM Interface
-  Specification requires (Pawcatuck-BDM Design Description, section 3.1).
-  The unit runs ``demap_flush_held``, ``track_flush_held``, ``track_held_bp``
-  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` and
-  ``top_flush_held_wdog`` reach the case at the instance level with ten
-  slots in flight, and ``top_mcb_flush`` has one slot in flight at its held
-  flush and does not reach it.
-* The pbd_detect watchdog expires behind a held pbd_out while the sample
-  stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
-  1). Section 9.4 of the interface specification counts neither a wait on
-  the next stage nor a wait for samples that keep arriving as a stall. Only
-  pbd_detect had a short limit in that run, so the expiry was its own.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.
