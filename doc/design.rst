@@ -221,9 +221,9 @@ Stage       Progress                             Busy flag dropped while
 pbd_detect  a sample into the correlator, a      a slot with a reason waits
             search step, a write-counter move    at the output
             while the read waits for unwritten
-            samples, a context at the output,
-            and a written read held behind
-            pbd_estim in the filter queue
+            samples or behind pbd_estim in the
+            filter queue, and a context at the
+            output
 pbd_estim   a preamble or burst sample taken, a  never
             write-counter move while a read
             waits for unwritten samples, and a
@@ -245,12 +245,12 @@ pbd_mf hands its filtered samples to pbd_detect and pbd_estim from one queue
 in read order. A burst beat that pbd_estim holds at the head of the queue,
 because its own symbol output is held, also holds the samples of the read
 of pbd_detect, which then sees neither its own beats nor a write-counter
-move. pbd_top gives pbd_detect ``fs_held_i`` for this case, and pbd_detect
-counts it as progress while its read is requested or open and every sample
-of the read has been written. While samples of the read are still to be
-written, only a write-counter move counts, so a held stream still trips
-pbd_detect whether or not pbd_estim holds the queue. A stall of pbd_estim
-itself trips the watchdog of pbd_estim, which then flushes both stages. The
+move. pbd_top gives pbd_detect ``fs_held_i`` for this case. pbd_detect
+treats it as a wait for samples, so every write-counter move counts as
+progress while its read is requested or open. A pile-up behind a held
+pbd_out then never trips pbd_detect while the stream flows, and a held
+stream still does. A stall of pbd_estim itself trips the watchdog of
+pbd_estim, which then flushes both stages. The
 assertion ``output_wait_progress`` in pbd_estim, pbd_track and pbd_demap
 checks that a held output always counts as progress.
 
@@ -517,10 +517,10 @@ hypothesis the search finishes. While its open read waits for samples that
 are not yet written, every move of the write counter of pbd_ingest counts
 too, as section 9.4 of the Pawcatuck-BDM Interface Specification requires. A
 slot that waits at the output for pbd_estim counts as progress, and it still
-counts as held for ``STATUS.idle``. So does a read whose samples are all
-written while pbd_estim holds the head of the filter queue (``fs_held_i``,
-section 3.1). A write-counter move counts from the read request on, because
-the request itself can wait behind the queue.
+counts as held for ``STATUS.idle``. A write-counter move also counts while
+pbd_estim holds the head of the filter queue (``fs_held_i``, section 3.1),
+and it counts from the read request on, because the request itself can wait
+behind the queue.
 
 The metric is computed by division, where section 7.2 of the Pawcatuck-BDM
 Interface Specification calls for comparisons by multiplication, and the

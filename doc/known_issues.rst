@@ -35,19 +35,18 @@ are listed at present.
   earlier draw of the scenario with 16 bursts of each length, which was cut
   to 12 long bursts for run time.
 
-* ``top_flush_held_wdog`` fails at seed 1. Ten 200-symbol QPSK slots (tags
-  0 to 9) pile up behind a report ring of two that software holds full, with
-  a ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect. No watchdog expires while
-  the stream flows, as the test requires. The stream is held from cycle
-  40,359 in the search window of tag 9, but no watchdog expires in the
-  38,016 cycles that the test waits, so no flush starts. Once the ring is
-  released, tags 0 to 8 are reported GOOD, and the pbd_detect watchdog
-  expires at cycle 89,609 with the stream still held and flushes tag 9. The
-  likely cause is that every stage up to pbd_detect holds a slot that waits
-  on its output, which section 9.4 of the Pawcatuck-BDM Interface
-  Specification does not count as a stall, while tag 9 has not yet reached
-  the read of pbd_detect. This was inferred from the reports and has not
-  been probed in the run.
+* ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
+  200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
+  that software holds full, with a ``WDOG_LIMIT`` of 4,000 cycles on
+  pbd_detect. No watchdog expires while the stream flows. The pbd_detect
+  watchdog expires once the stream is held, the flush ends 69 cycles after
+  its start, and the reports are right (tag 0 GOOD, tags 1 to 9 FLUSHED).
+  The test sees the expiry 3,979 cycles after the cycle at which it saw the
+  stream stop, where it requires at least 4,000. The watchdog counts from
+  the last sample written, and the test takes the stop from a poll of the
+  stream position that can come some tens of cycles after that sample, so
+  the margin the test requires is not the one the design counts. The test is
+  left unchanged.
 
 * ``top_rate_cap`` fails at seed 1 because the design does not yet refuse
   an entry whose K' + 2 Zc exceeds E_0, the rate check of the acceptance

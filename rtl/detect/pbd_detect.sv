@@ -347,10 +347,9 @@ module pbd_detect
   // stage that stopped is further down.
   //
   // The filter output is one queue in read order, so a beat that pbd_estim
-  // holds at its head also holds this read. Once every sample of the read is
-  // written, that wait counts as progress, because pbd_estim only holds a
-  // beat while its output waits or while its own watchdog runs. Before that,
-  // only written samples count, so a held stream still trips here.
+  // holds at its head also holds this read. That wait is taken as a wait for
+  // samples, and each written sample counts, so a pile-up behind a held
+  // pbd_out never trips here while the stream flows and a held stream does.
   pbd_cnt_t unwritten;
   pbd_cnt_t last_wr_cnt_q;
   logic     waiting_q;
@@ -371,15 +370,13 @@ module pbd_detect
     end
   end
 
-  logic read_open;
-  logic filter_held;
+  logic read_waits;
 
-  assign read_open = (state_q inside {DT_REQUEST, DT_RECEIVE, DT_CANCEL});
-  assign filter_held = read_open && !waiting_q && fs_held_i;
-  assign write_progress = (state_q inside {DT_REQUEST, DT_RECEIVE}) && waiting_q && written_q;
+  assign read_waits = (state_q inside {DT_REQUEST, DT_RECEIVE}) && (waiting_q || fs_held_i);
+  assign write_progress = read_waits && written_q;
   assign stat_o.busy = protect_o.valid;
   assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step
-                           || filter_held || (state_q == DT_OUTPUT);
+                           || (state_q == DT_OUTPUT);
 
   // ==========================================================================
   // Assertions
