@@ -16,7 +16,7 @@ errors and resets in mid-operation. Its cycle budgets were recomputed and found
 sound. Every fault that could be shown with a failing case was fixed in the
 architecture, and each one names the test or run that covers it, as defined in
 the Pawcatuck-BDM Verification Plan. Rows 13 to 17 come from a second reading
-of the architecture, and rows 18 to 28 from cases found after the RTL was
+of the architecture, and rows 18 to 34 from cases found after the RTL was
 written.
 
 A fault is rated high when it corrupts data, loses or duplicates a report, or
@@ -306,6 +306,69 @@ The faults are listed below.
        context offered by pbd_detect and for the new ``idle_o`` of
        pbd_ldpc, which covers the pass state and the packer.
      - top_idle_poll, top_wdog_decode, ctrl_unit
+   * - 29
+     - Ten short slots in flight behind a report ring that software holds
+       full. pbd_ldpc and the four entries of the decoder queue fill up,
+       pbd_rrec waits to push, and pbd_estim, pbd_track and pbd_demap each
+       hold a flushed context, so a flush stays open until the ring is freed.
+     - high
+     - A stage that holds only flushed or finished items for the next stage
+       raises ``flush_wait_o``, and the flush end of pbd_top does not wait
+       for it. ``STATUS.idle`` still waits for every stage.
+     - top_flush_held, demap_flush_held, track_flush_held, track_held_bp,
+       estim_flush_held, and ``a_flush_held_bound`` in every top-level test
+   * - 30
+     - The smallest code of base graph 2 (A = 6, K' = 30, Zc = 5) in a QPSK
+       burst of N = 64 and P = 32 has E = 32. It passed the check K' <= E_0
+       but cannot be decoded even from noiseless LLRs.
+     - medium
+     - The acceptance checks refuse a code whose K' + 2 Zc exceeds E_0, so
+       block 0 carries the four core parity columns. The highest rate
+       accepted is 11/12.
+     - plan_unit, top_rate_cap, top_rate_cap_decode, and ``make rate-sweep``
+       outside CI
+   * - 31
+     - The cubic Lagrange interpolator and the truncated 33-tap filter at
+       roll-off 0.05 set an Es/N0 floor of 23 dB, which lowers the report by
+       0.6 to 1.2 dB at 15 dB, the edge of the accuracy target.
+     - medium
+     - The interpolator uses a cubic Farrow basis optimized over the signal
+       band, and coefficient sets 0 and 1 hold the 33-tap filters with the
+       least intersymbol interference after the transmit filter. The floor
+       is 31.3 dB or more at every set.
+     - ``make float-esn0_floor``, estim_interp, target_esn0_r005,
+       target_loss_apsk_r005. The full campaigns at every roll-off have not
+       run.
+   * - 32
+     - At P = 32 the preamble frequency estimate used the lag of P/16 alone
+       and was about 1.15 times the Cramer-Rao deviation, so a 16APSK burst
+       at 15 dB and 2% offset decoded BAD (top_phase).
+     - medium
+     - The estimate sums the angles of lags 1, P/32 and P/16 with fixed
+       least-variance weights per preamble length.
+     - estim_unit (RMS within 1.1 times the floating-point receiver's),
+       top_phase. The pull-in range of the loop at P = 32 is measured by
+       track_pullin, which fails for 16APSK at 15 dB.
+   * - 33
+     - The timing and drift estimates take their outer correlations half a
+       symbol off the symbol times, where data symbols leak in as noise that
+       does not fall with the Es/N0, so reports exceed the bounds of
+       ``timing`` and ``drift`` at high Es/N0 and small roll-off.
+     - medium
+     - None yet. An estimator on on-time samples of the known symbols is
+       needed (Pawcatuck-BDM Known Issues, section 4).
+     - estim_accuracy, which fails
+   * - 34
+     - Ten slots behind a held report ring, with a ``WDOG_LIMIT`` of 4,000
+       cycles on pbd_detect. A beat of pbd_estim held at the head of the
+       shared filter queue blocks the samples of pbd_detect's read, and the
+       watchdogs of pbd_estim, pbd_track and pbd_demap counted a waiting
+       output as no progress, so watchdogs expired while the stream flowed.
+     - medium
+     - An item on offer counts as progress in every stage, and pbd_detect
+       counts every sample written while its read waits behind pbd_estim.
+     - top_flush_held_wdog, which still fails on its own timing margin, and
+       top_wdog, top_wdog_slow, top_wdog_decode, top_wdog_detect
 
 2 Multi-code-block bursts
 =========================

@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Three tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
@@ -24,19 +24,18 @@ are listed at present.
   of a deviation, and the cause is the self-noise of the timing estimator
   described in section 4.
 
-* ``top_flush_held_wdog`` fails at seed 1. Ten 200-symbol QPSK slots (tags 0
-  to 9) pile up behind a report ring of two that software holds full, with a
-  ``WDOG_LIMIT`` of 4,000 cycles on pbd_detect. The watchdog expires while the
-  stream still flows at 8 Msym/s, at stream position 4,421 (in the search
-  window of tag 7), before the stream is held at 5,276. The stages then only
-  wait on their outputs or for samples that keep arriving, which section 9.4
-  of the Pawcatuck-BDM Interface Specification does not count as a stall. The
-  flush that this expiry starts has ended 71 cycles after the poll that saw
-  it, tags 1 to 7 are FLUSHED and tag 8 decodes GOOD after it. No expiry
-  follows while the stream is held in the search window of tag 9, so the
-  intended flush is not timed. Once the ring is released, a second expiry
-  flushes tag 9, the slots after it decode GOOD, and every report is in ring
-  order.
+* ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
+  200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
+  that software holds full, with a ``WDOG_LIMIT`` of 4,000 cycles on
+  pbd_detect. No watchdog expires while the stream flows. The pbd_detect
+  watchdog expires once the stream is held, the flush ends 69 cycles after
+  its start, and the reports are right (tag 0 GOOD, tags 1 to 9 FLUSHED).
+  The test sees the expiry 3,979 cycles after the cycle at which it saw the
+  stream stop, where it requires at least 4,000. The watchdog counts from
+  the last sample written, and the test takes the stop from a poll of the
+  stream position that can come some tens of cycles after that sample, so
+  the margin the test requires is not the one the design counts. The test is
+  left unchanged.
 * ``track_pullin`` fails on 16APSK at 15 dB. The phase loop of a burst
   without pilots, at P = 32 and with the reset gains, stays in lock up to a
   residual frequency of 63 in 2^-16 and loses lock at 95, while the bound of
@@ -47,6 +46,9 @@ are listed at present.
   to its bound of 72 (section 4 gives the figures). A residual near the
   bound is a five-sigma error of the preamble estimate, so the test sets a
   requirement that the loop does not meet, rather than a common failure.
+* ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
+  bursts per point, over the 0.4 dB limit, after the interpolator change
+  (section 2 gives the figures). It passed at 0.37 dB before that change.
 
 2 Requirement targets
 =====================
@@ -407,22 +409,12 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
-* A flush behind a held pbd_out can have more items in flight than
-  pbd_ldpc and the four entries of the decoder queue take. pbd_rrec then
-  waits to push its next item, and the stages before it hold flushed items.
-  pbd_estim, pbd_track and pbd_demap raise ``flush_wait_o`` in that state so
-  that the flush ends, as section 9.3 of the Pawcatuck-BDM Interface
-  Specification requires (Pawcatuck-BDM Design Description, section 3.1).
-  The unit runs ``demap_flush_held``, ``track_flush_held``, ``track_held_bp``
-  and ``estim_flush_held`` show each stage alone. ``top_flush_held`` reaches
-  the case at the instance level with ten slots in flight, and its flush
-  ends 76 cycles after the ``CTRL.flush`` write
-  (``make run-top_flush_held``, seed 1).
-* The pbd_detect watchdog expires behind a held pbd_out while the sample
-  stream flows, at a limit of 4,000 cycles (``top_flush_held_wdog``, section
-  1). Section 9.4 of the interface specification counts neither a wait on
-  the next stage nor a wait for samples that keep arriving as a stall. Only
-  pbd_detect had a short limit in that run, so the expiry was its own.
+* Section 9.4 of the Pawcatuck-BDM Interface Specification does not say
+  whether a stage whose samples are written but wait in the shared filter
+  queue behind a beat of another stage makes progress. pbd_detect counts
+  every sample written as progress while it waits so (Pawcatuck-BDM Design
+  Description, section 3.1), and the specification has not been changed to
+  state it.
 * The SRAM timing views of the fast corner are characterized at -55 C,
   while the standard cells and the documents use -40 C. This concerns only
   the units with macros, such as pbd_ingest.

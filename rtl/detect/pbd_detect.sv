@@ -29,6 +29,7 @@ module pbd_detect
     input  logic         fs_valid_i,
     output logic         fs_ready_o,
     input  pbd_fs_beat_t fs_i,
+    input  logic         fs_held_i,
 
     output logic     ctx_valid_o,
     input  logic     ctx_ready_i,
@@ -344,6 +345,11 @@ module pbd_detect
   // and a held stream still does. A slot waiting at the output stays busy,
   // because STATUS.idle must see it, but counts as progress, because the
   // stage that stopped is further down.
+  //
+  // The filter output is one queue in read order, so a beat that pbd_estim
+  // holds at its head also holds this read. That wait is taken as a wait for
+  // samples, and each written sample counts, so a pile-up behind a held
+  // pbd_out never trips here while the stream flows and a held stream does.
   pbd_cnt_t unwritten;
   pbd_cnt_t last_wr_cnt_q;
   logic     waiting_q;
@@ -364,7 +370,10 @@ module pbd_detect
     end
   end
 
-  assign write_progress = (state_q == DT_RECEIVE) && waiting_q && written_q;
+  logic read_waits;
+
+  assign read_waits = (state_q inside {DT_REQUEST, DT_RECEIVE}) && (waiting_q || fs_held_i);
+  assign write_progress = read_waits && written_q;
   assign stat_o.busy = protect_o.valid;
   assign stat_o.progress = (sample_valid && sample_ready) || write_progress || search_step
                            || (state_q == DT_OUTPUT);
@@ -379,5 +388,6 @@ module pbd_detect
   `PBD_ASSERT(no_cancel_idle, rd_cancel_o |-> state_q inside {DT_REQUEST, DT_RECEIVE})
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
+  `PBD_ASSERT(held_filter_not_own, fs_held_i |-> !fs_valid_i)
 
 endmodule
