@@ -120,8 +120,9 @@ The sign-off targets below exist but are not met, or run with limits.
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
 * ``make pnr`` passes on the current RTL for pbd_ctrl and pbd_out (commit
-  ``6b6bcd9``), pbd_demap (commit ``896bd7e``) and pbd_plan (commit
-  ``be52ee0``). pbd_ingest failed its hold check (below). pbd_mf and
+  ``6b6bcd9``). pbd_demap (commit ``896bd7e``) and pbd_plan (commit
+  ``be52ee0``) passed on RTL that has changed since, with the flush wait of
+  pbd_demap and the rate check of pbd_plan, and must be laid out again. pbd_ingest failed its hold check (below). pbd_mf and
   pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed but
   pbd_rrec itself had not finished when these results were taken, and
   pbd_detect, pbd_estim, pbd_llr_store and pbd_ldpc have not been laid out
@@ -409,6 +410,11 @@ The limitations below are known in the design as it stands.
 * pbd_ingest ignores a cancel that comes in the same cycle as the handshake
   of its read request, so that read runs to its end and its samples are
   thrown away. No data is wrong, but the matched filter spends the time.
+* No test of ``make test`` reaches pbd_demap holding a context in its abort
+  state while it waits for the flush end, so the cover property of that
+  case was taken out of pbd_demap and the case is checked only by the
+  assertion ``flush_wait_marked`` should it occur. pbd_track keeps the same
+  cover.
 * Section 9.4 of the Pawcatuck-BDM Interface Specification does not say
   whether a stage whose samples are written but wait in the shared filter
   queue behind a beat of another stage makes progress. pbd_detect counts

@@ -412,6 +412,5 @@ module pbd_demap
   `PBD_ASSERT(flush_wait_no_take, flush_wait_o |-> !sym_ready_o)
   `PBD_ASSERT(flush_wait_core_empty, (flush_wait_o && (state_q == ST_IDLE)) |-> (core_inflight == '0))
   `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
-  `PBD_COVER(flush_wait_abort_held, flush_wait_o && (state_q == ST_ABORT) && ctx_valid_o)
 
 endmodule

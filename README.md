@@ -9,9 +9,9 @@ and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. `make gate-top`
-passed on the netlist of commit `c8a1b74`, and of the current RTL pbd_ctrl,
-pbd_out, pbd_demap and pbd_plan pass their layout and gate-level test (see Layout
-below). The
+passed on the netlist of commit `c8a1b74`, and of the current RTL pbd_ctrl
+and pbd_out pass their layout and gate-level test (see Layout below).
+pbd_demap and pbd_plan passed on earlier RTL and have changed since. The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
 
@@ -221,9 +221,12 @@ time with two threads each on a shared machine, and pbd_plan with three.
 | pbd_plan   | `be52ee0` | 44,044 | +1.288 ns / +3.128 ns | +0.420 ns / +0.076 ns   | 0        | 0          | 69 minutes  | passed |
 | pbd_ingest | `896bd7e` | 18,707 | +0.505 ns / +4.622 ns | -0.083 ns / -0.011 ns   | 0        | 0          | 108 minutes | failed |
 
-The layouts of pbd_ctrl, pbd_out, pbd_demap and pbd_plan count for the current RTL,
-because their RTL, the package and the common blocks have not changed since
-the commits given. pbd_ingest now routes with its SRAM banks facing each other, but
+The layouts of pbd_ctrl and pbd_out count for the current RTL, because their
+RTL and the common blocks have not changed since the commits given and
+their elaborated netlists are identical before and after the lane define of
+the package (Pawcatuck-BDM Design Description, section 7.7). pbd_demap has
+since gained the flush wait and pbd_plan the rate check, so both must be laid
+out again. pbd_ingest now routes with its SRAM banks facing each other, but
 13 address and data inputs of its macros miss hold at the slow corner and 4
 at the fast corner (Pawcatuck-BDM Design Description, section 7.8). pbd_mf
 and pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed
