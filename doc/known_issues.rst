@@ -437,6 +437,11 @@ with its reason. The rows that changed after the first draw
 and the state of each survivor are given in section 6 of the Pawcatuck-BDM
 Verification Plan. The limits of these figures are listed below.
 
+* The equivalence proofs of mutants 22, 41, 42 and 43 read pbd_demap,
+  pbd_plan_code and pbd_llr_store, which have changed since the proofs ran
+  (the flush wait, the rate check and the buffer wrapper). ``make
+  mutants-equiv`` has not been run on the current RTL, so these four rows
+  stand on the earlier proofs.
 * The proof of mutant 43 holds for the way Yosys reads the select one past
   the queue. Its reader gives the extra pass of the drop-return loop an
   unknown condition, and Yosys then drops the write of that pass, which is

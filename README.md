@@ -73,7 +73,7 @@ failing or not yet run.
 | Target              | Requirement                                  | Result                                                        | Make target                    |
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.02 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.09 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4 at roll-off 0.05: -0.04 dB (reduced, 20 bursts per point) | `make run-target_loss_apsk_r005` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_apsk_full` |
@@ -83,7 +83,7 @@ failing or not yet run.
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, earlier interpolator) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.23 dB at P = 64 and 128 (reduced); P = 32: +0.72 dB, not met | `make run-target_esn0` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.44 dB at P = 64 and 128 at roll-off 0.05 (reduced); P = 32: +0.36 dB | `make run-target_esn0_r005` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.44 dB at P = 64 and 128 at roll-off 0.05 (reduced); P = 32: +0.39 dB | `make run-target_esn0_r005` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, earlier interpolator); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The four full campaigns ran at seed 1, each as seven simulations, on the
@@ -125,23 +125,24 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.4% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
+| Line and branch coverage   | 95.6% of lines, 96.5% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
 | Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
 | Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
-clean clone of commit `d6adfd3` with an empty `HOME` under `taskset -c 0,1`
-(two cores), which passed in 46 minutes (Pawcatuck-BDM Verification Plan,
-section 8.3). `top_phase` failed there, on the preamble estimate of that
-commit. The
+clean clone of commit `2bc8823` with an empty `HOME` under `taskset -c 0-3`
+(four cores, beside two layout flows on the other four), which passed in 18
+minutes with 142 tests passed and the four known failures of the Known
+Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
+(Pawcatuck-BDM Verification Plan, section 8.3). The
 proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
 through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
 (all proved, both controls refuted), and the proofs of mutants 15, 19, 21
-and 22 by `make mutants-equiv` on the RTL of commit `db56a1a`. The modules
-those setups read have not changed since, apart from the LLR buffer size of
-the package, which the four older setups do not use, and the flush wait
-output of pbd_demap, which the setup of mutant 22 and its control 24 read.
-Those two have not been run again since that output was added.
+and 22 by `make mutants-equiv` on the RTL of commit `db56a1a`. Several
+modules those setups read have changed since: the flush wait output of
+pbd_demap (mutant 22 and control 24), the rate check of pbd_plan_code and
+the buffer wrapper of pbd_llr_store. None of these proofs has been run
+again on the current RTL.
 
 ## Synthesis
 
