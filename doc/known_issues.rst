@@ -127,6 +127,17 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_rrec itself had not finished when these results were taken, and
   pbd_detect, pbd_estim, pbd_llr_store and pbd_ldpc have not been laid out
   with this setup.
+* ``make pnr PNR_UNITS="pbd_rrec pbd_llr_store"`` was started on a clone of
+  commit ``a07858a``, two flows of two threads each. The part
+  pbd_rrec_cursor ended its flow without error in about 45 minutes.
+  pbd_rrec, with the four cursors as macros (35,874 instances at its
+  floorplan), and pbd_llr_store, laid out whole (99,518 instances at its
+  floorplan), were both still in global routing after about two and a half
+  hours, running the router's extra iterations against overflow, with more
+  than 80,000 congested cells in their congestion reports. Neither had ended
+  when these results were written, so no figure of either counts. Both
+  are to be run again with the die sizing from the cells that the
+  floorplan keeps, and pbd_llr_store in parts.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
