@@ -33,10 +33,17 @@ if {[info exists ::env(PBD_OUTPUT_HOLD_MARGIN)]} {
 # by the full insertion. One SDC serves both corners, so both minimum bounds
 # take the fast corner, where the far flop launches earliest. At the slow
 # corner the input bound is then early, which only adds hold margin.
-set in_delay_max   [expr {0.30 * $clk_period}]
-set in_delay_min   [expr {$insertion_fast + $clock_to_q_fast}]
-set out_delay_max  [expr {0.30 * $clk_period}]
-set out_delay_min  [expr {-$insertion_fast - $out_hold_margin}]
+#
+# Every port of a unit meets a port of another unit or of the instance, so
+# the two minimum bounds are one time: an input is timed as changing no
+# earlier than port_change_min after the ideal edge, and an output must not
+# change before it. pnr_check.sh confirms that the earliest fast-corner clock
+# arrival at a register of each routed unit is at least insertion_fast.
+set port_change_min [expr {$insertion_fast + $clock_to_q_fast}]
+set in_delay_max    [expr {0.30 * $clk_period}]
+set in_delay_min    $port_change_min
+set out_delay_max   [expr {0.30 * $clk_period}]
+set out_delay_min   [expr {-$port_change_min - $out_hold_margin}]
 
 set clock_port     [get_ports clk_i]
 set input_ports    [lsearch -inline -all -not -exact [all_inputs] $clock_port]
