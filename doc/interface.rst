@@ -72,12 +72,12 @@ the instance is enabled. Sample writes never stall. The sample counter of
 consecutive transfers normally increases by one, modulo 2^48. A transfer whose
 counter is not the previous counter plus one is a gap, forward or backward,
 and the gap lies at the counter of that transfer. A gap increments the gap
-counter, and every slot whose read span contains it is dropped (section 9.1).
+counter, and every slot that reads it is dropped (section 9.1).
 The first transfer after reset is not a gap. Counters skipped by a forward
 jump are never written, and the write counter moves past them at once, so the
 overflow rule of section 9.2 applies to the jump like any other advance. The
-buffer still holds older samples at the skipped counters, so every slot whose
-read span contains a skipped counter is dropped with GAP as well.
+buffer still holds older samples at the skipped counters, so every slot that
+reads a skipped counter is dropped with GAP as well.
 
 The skipped counters of the last four forward jumps are held as ranges, each
 until the write counter is 16,384 or more past its end. A fifth jump while
@@ -90,6 +90,10 @@ reads counters written again inside one is dropped too.
 The write counter is the counter of the last accepted sample plus one. It is
 readable through ``SAMPLE_CNT_LO`` and ``SAMPLE_CNT_HI`` and drives the
 lateness, queue release and overflow rules.
+
+The accuracy bounds of section 4.5 and the detection metric of section 7.2
+hold for bursts whose signal, without the noise, has a complex sample RMS of
+100 to 900 LSB at this port.
 
 2.3 AXI4 manager
 ----------------
@@ -164,7 +168,7 @@ s_axil_awaddr_i   in    12    Write byte address
 s_axil_wvalid_i   in    1     Write data valid
 s_axil_wready_o   out   1     Write data ready
 s_axil_wdata_i    in    32    Write data
-s_axil_wstrb_i    in    4     Byte strobes (ignored)
+s_axil_wstrb_i    in    4     Byte strobes
 s_axil_bvalid_o   out   1     Write response valid
 s_axil_bready_i   in    1     Write response ready
 s_axil_bresp_o    out   2     Write response
@@ -177,11 +181,12 @@ s_axil_rdata_o    out   32    Read data
 s_axil_rresp_o    out   2     Read response
 ================= ===== ===== ==============================================
 
-Every write is a full 32-bit write regardless of ``s_axil_wstrb_i``. Address
-bits [1:0] are ignored. An access to an unmapped address returns SLVERR, and a
-read there returns zero. A write to a read-only register is ignored and returns
-OKAY. The cases in which a write to a mapped register is refused with SLVERR
-are given in section 3.1.
+A write changes only the bytes whose strobe is set, except that a write to
+``COMMIT`` takes bits [15:0] whatever the strobes. An address whose bits [1:0]
+are not zero is unmapped. An access to an unmapped address returns SLVERR, and
+a read there returns zero. A write to a read-only register is ignored and
+returns OKAY. The cases in which a write to a mapped register is refused with
+SLVERR are given in section 3.1.
 
 2.5 Interrupt
 -------------
@@ -286,7 +291,8 @@ Address      Name               Access Reset       Description
 ============ ================== ====== =========== ==========================
 
 Register ``n`` of an indexed group is at the first address plus ``4 n``. The
-matched-filter coefficient ``t`` of set ``s`` is at ``0x400 + 0x80 s + 4 t``.
+matched-filter coefficient ``t`` of set ``s`` is at ``0x400 + 0x80 s + 4 t``,
+and addresses of the range 0x400-0x5C0 with ``t`` above 16 are unmapped.
 The shadow set and both active banks reset to the values in the table, which
 give roll-off set 0, 20 iterations with early stop and a 16APSK ring ratio of
 2.85. Every coefficient register resets to zero, so after reset software must
@@ -322,7 +328,8 @@ STATUS            [5]     RO      ``kept``. The last superframe change
                                   copied the bank in use unchanged, so a
                                   set may still be pending.
 SUPERFRAME        [15:0]  RO      Current superframe number
-SUPERFRAME        [31:16] RO      Pending superframe number
+SUPERFRAME        [31:16] RO      Pending superframe number, or the last
+                                  number committed when none is pending
 DESC_BASE_LO      [31:0]  ST      Address bits [31:0], 128-byte aligned
 DESC_BASE_HI      [7:0]   ST      Address bits [39:32]
 DESC_SIZE         [15:0]  ST      Entries, a power of two from 8 to 32,768
@@ -347,15 +354,17 @@ IRQ_STATUS        [1]     W1C     ``error``. AXI write error response
                                   or uncorrectable ECC error.
 IRQ_STATUS        [2]     W1C     ``watchdog``. A watchdog expired.
 IRQ_STATUS        [3]     W1C     ``flush_done``. A flush ended.
-IRQ_STATUS        [4]     W1C     ``drop``. A slot was dropped for a gap or
-                                  overflow.
+IRQ_STATUS        [4]     W1C     ``drop``. A sample counter gap, or a
+                                  slot dropped for overflow.
 IRQ_COALESCE      [15:0]  RW      Report count threshold, 0 and 1 mean every
                                   report
 IRQ_COALESCE      [31:16] RW      Timeout in units of 256 cycles, 0 is none
 SCRUB_INTERVAL    [31:0]  ST      Cycles between scrub steps, 0 is off
 WDOG_LIMIT[n]     [31:0]  ST      Limit in cycles for stage ``n``, 0 is off
 COMMIT            [15:0]  RW      Superframe from which the shadow set
-                                  applies. Reads the pending number.
+                                  applies. Reads the pending number, or
+                                  the last number committed when none is
+                                  pending.
 COMMIT            [16]    RO      Reads 1 while a set is pending.
 ================= ======= ======= ===========================================
 
@@ -583,7 +592,8 @@ For each slot, pbd_out writes the payload if there is one and waits for every
 write response, then writes the report and waits for its response, then
 advances ``RPT_PROD`` and counts the report towards the interrupt. When
 software sees ``RPT_PROD`` pass an index, the report and payload of that index
-are in memory.
+are in memory. pbd_out handles one slot at a time, so no write of a slot
+starts before ``RPT_PROD`` has passed the slot before it.
 
 4.4 Report
 ----------
@@ -685,7 +695,7 @@ Value Reason        Outcome       Cause
 4     LATE          REJECTED      Search window no longer held whole
 5     OVERLAP       REJECTED      Starts before the previous accepted entry
                                   ends
-6     GAP           DROPPED       Gap or skipped counter in the read span
+6     GAP           DROPPED       Gap or skipped counter read by the slot
 7     OVERFLOW      DROPPED       Samples overwritten before the second pass
 8     FLUSH         FLUSHED       Abandoned by a flush
 9     NOT_DETECTED  NOT_DETECTED  Below threshold, or zero metric or energy
@@ -710,39 +720,41 @@ The outcome of a decoded slot is GOOD exactly when ``payload_good`` is 1, and
 The ECC flags and ``axi_error`` never change the outcome. Fields belonging to a
 stage that the slot did not reach read as zero. The descriptor copies
 (``start``, ``user_tag``, ``superframe``, ``modulation``) hold the fetched
-values for every outcome, and are undefined for reason FETCH. The report
-holds no copy of A, which software keeps with the descriptor it posted. The
+values for every outcome, and are undefined for reason FETCH. The report holds
+no copy of A, which software keeps with the descriptor it posted. The
 measurement fields of a DROPPED or FLUSHED slot are not defined, and neither
-are its ``crc_ok``, ``syndrome_ok``, ``iterations`` and ``cb_failed``, because
-they depend on how many of its blocks were decoded before it ended. Its
-``payload_good`` is 0. ``epoch`` is meaningful only for slots that were
-accepted. ``bg2``, ``zc`` and ``cb_last`` are zero for reasons PARITY, FETCH
-and UNSUPPORTED. ``peak`` and ``second`` are valid for every slot that
-detection searched, including NOT_DETECTED.
+are its ``esn0_valid``, ``uw_ok``, ``uw_errors``, ``collision``, ``crc_ok``,
+``syndrome_ok``, ``iterations`` and ``cb_failed``, because they depend on how
+far the slot had come before it ended. Its ``payload_good`` is 0. ``epoch`` is
+meaningful only for slots that were accepted. ``bg2``, ``zc`` and ``cb_last``
+are zero for reasons PARITY, FETCH and UNSUPPORTED. ``peak`` and ``second`` are
+valid for every slot that detection searched, including NOT_DETECTED.
 
 4.5 Measurement accuracy
 ------------------------
 
 The measurement fields of a report are data-aided estimates from the known
-symbols of the burst. Each is within a bound set by the known symbols it uses,
-the Es/N0 of the burst and the roll-off of the matched filter. The bound is
-five times the standard deviation that the Cramér-Rao bound gives for a
-data-aided estimate from those symbols, plus one step of the field. With five
-standard deviations an efficient estimator exceeds its bound on fewer than one
-burst in a million, so that campaigns of thousands of bursts do not fail by
-chance, and an estimator somewhat worse than the bound still meets it. The
-step covers the rounding of the report and of the value sent.
+symbols of the burst. ``phase`` has no accuracy bound. Each of the other
+fields is within a bound set by the known symbols it uses, the Es/N0 of the
+burst and the roll-off of the matched filter. The bound is five times the
+standard deviation that the Cramér-Rao bound gives for a data-aided estimate
+from those symbols, plus one step of the field. With five standard deviations
+an efficient estimator exceeds its bound on fewer than one burst in a
+million, so that campaigns of thousands of bursts do not fail by chance, and
+an estimator somewhat worse than the bound still meets it. The step covers
+the rounding of the report and of the value sent.
 
-The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0
-is 0 dB or more (for ``esn0`` up to the limit given below), in white
-Gaussian noise, with a carrier offset of up to 2% of the symbol rate, a
-symbol-rate offset of up to 50 ppm and a timing offset inside the search
-window. They also assume that coefficient set ``s`` holds the taps listed
-for it in section 3.3 (roll-off 0.05, 0.1, 0.2 or 0.35 for ``s`` of 0 to 3),
-because the timing estimate is calibrated to the pulse of the set that
-``SH_MF_SEL`` selects. A second burst
-in a contention slot is not white Gaussian noise, so the bounds do not apply
-to a slot that carries two bursts.
+The bounds hold for every burst reported with ``esn0_valid`` set whose Es/N0 is
+0 dB or more (for ``esn0`` up to the limit given below), at an input level
+within the range of section 2.2, in white Gaussian noise, with a carrier offset
+of up to 2% of the symbol rate, a symbol-rate offset of up to 50 ppm and a
+timing offset inside the search window. They also assume that coefficient set
+``s`` holds the taps listed for it in section 3.3 (roll-off 0.05, 0.1, 0.2 or
+0.35 for ``s`` of 0 to 3), because the timing estimate is calibrated to the
+pulse of the set that ``SH_MF_SEL`` selects. A second burst in a contention
+slot is not white Gaussian noise, so the bounds do not apply to a slot that
+carries two bursts.
+
 The known symbols used by each measurement are listed below. D = N - P/2 - 8
 is the distance in symbols between the centres of the preamble and the
 postamble.
@@ -840,7 +852,7 @@ N      P    Pilots Es/N0  freq  timing drift  esn0
 1,000  64   off    15 dB  45.4  12.1   409.9  2.51 dB
 1,000  64   on     0 dB   250.5 63.4   2300.5 3.23 dB
 1,000  128  on     0 dB   89.2  47.2   2243.8 2.69 dB
-1,000  128  on     15 dB  2.9   9.2    399.8  1.60 dB
+1,000  128  on     15 dB  16.7  9.2    399.8  1.60 dB
 4,096  128  on     20 dB  9.8   5.3    53.1   1.12 dB
 ====== ==== ====== ====== ===== ====== ====== ========
 
@@ -896,6 +908,10 @@ the rules of sections 6.5, 7 and 9:
   the matched-filter half-length.
 * The slot end is ``start + 2 N``, exclusive.
 * The read span runs from the window start to ``slot end + 32``, exclusive.
+
+A slot reads from its window start to the end of its search window, and a
+detected slot reads on to at least 16 samples past the centre of its last
+symbol at its detected timing.
 
 5.2 Known symbols
 -----------------
@@ -1155,8 +1171,9 @@ gives the reject reason:
 
 4. LATE, when ``(W - window start) mod 2^48`` is greater than 14,336 and less
    than 2^47, W being the write counter. 14,336 is the buffer size of 16,384
-   samples less a margin of 2,048. Before the first sample after reset no
-   entry is late.
+   samples less a margin of 2,048. W is taken when pbd_plan checks the entry,
+   which is after its fetch, the checks of the entries before it and any hold
+   of section 3.4. Before the first sample after reset no entry is late.
 5. OVERLAP, when ``(start - previous end) mod 2^48 >= 2^47``. The previous end
    is the slot end of the last accepted entry. It is forgotten once the write
    counter is more than 16,384 samples past it, and after a reset. A flush
@@ -1253,8 +1270,9 @@ report, with ``ring_index`` equal to its position among all reports.
 
 Detection starts once the whole search window has been written. Let ``y(n)``
 be the matched-filter output centred on counter ``n`` and ``p_k`` preamble
-symbol ``k``. For hypothesis ``h`` the preamble is correlated in M = P / 8
-segments of 8 symbols:
+symbol ``k``. ``y(n)`` is the filter output at the input scale, with I and Q
+each rounded half up to an integer and saturated to 14 bits. For hypothesis
+``h`` the preamble is correlated in M = P / 8 segments of 8 symbols:
 
 * ``S_m(h) = sum over k = 8m .. 8m+7 of y(start + 2k + h) conj(p_k)``
 * ``C(h) = sum over m = 1 .. M-1 of S_m(h) conj(S_(m-1)(h))``
@@ -1341,8 +1359,11 @@ bank copy                       shadow set, which is locked while pending, or
                                 Static registers change only while disabled.
 Register read and write in one  The order is free.
 cycle on one address
-Interrupt event against a W1C   The event wins and the bit stays set.
-clear of the same bit
+Interrupt event against a W1C   The event wins and the bit stays set. At
+clear of the same bit           the ports, the report bit stays set when the
+                                write response of the report that sets it
+                                comes less than two cycles before the last
+                                handshake of the clear, or after it.
 Flush against an AXI burst in   Every burst that has started completes. The
 progress                        remaining beats of an interrupted payload
                                 burst carry no strobes. Descriptor reads
@@ -1400,7 +1421,7 @@ Previous accepted entry ended     No overlap check, entry accepted if
 more than 16,384 samples before   otherwise good
 the write counter
 Sample counter gap or skipped     DROPPED, GAP
-counter in the read span (2.2)
+counter read by the slot (2.2)
 Overflow (9.2)                    DROPPED, OVERFLOW
 Peak below threshold              NOT_DETECTED, no payload, ``esn0_valid`` 0
 Zero metric or zero window energy NOT_DETECTED, no payload, ``esn0_valid`` 0
@@ -1454,8 +1475,9 @@ cancelled, and pbd_ingest keeps writing samples.
 
 A slot stays in the slot queue until its search window begins, so a flush
 never discards a slot whose window has not begun. Queued slots whose window
-has begun before the flush ends are reported as FLUSHED. Processing restarts
-with the next queued slot whose window has not begun.
+began at least 24 cycles before the flush ends are reported as FLUSHED, and a
+slot whose window begins later is either FLUSHED or processed normally.
+Processing restarts with the next queued slot whose window has not begun.
 
 pbd_out is not flushed. It completes every AXI burst it has started and writes
 a report for every flushed slot as ring space allows, because the report of an
@@ -1476,6 +1498,13 @@ Each stage has a watchdog whose limit is ``WDOG_LIMIT`` of that stage. The
 watchdog expires when the stage has held a slot for that many cycles without
 progress. A watchdog on pbd_out can only be reported, because AXI gives no way
 to abandon a transaction.
+
+A stage makes progress in every cycle in which it takes a sample, symbol,
+beat or slot, completes an AXI handshake or offers an output. pbd_detect also
+makes progress with every step of its search. Within a decode, pbd_ldpc makes
+progress only at the end of every layer and syndrome pass and with every row
+of hard decisions that it passes on. Computation between these events, such
+as the estimation in pbd_estim, is not progress.
 
 A stage makes no progress while it waits for an AXI handshake or response, or
 for its own memories. A stage that waits for samples of its open read that
@@ -1591,7 +1620,8 @@ The instance has one reset domain. The peers on ``m_axi`` and ``s_axil`` must
 be reset together with the instance, as AXI requires. To restart one instance
 while the interconnect keeps running, software uses a flush.
 
-While ``rst_ni`` is low, every output is low. After ``rst_ni`` rises:
+While ``rst_ni`` is low, ``irq_o`` and every valid and ready output are low,
+and the other outputs are not defined. After ``rst_ni`` rises:
 
 * a register access may be presented from the first cycle after the release
   and is accepted, with ``s_axil_awready_o``, ``s_axil_wready_o`` and
