@@ -1585,7 +1585,11 @@ pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
-                           latency of the iteration count plus two.
+                           latency of the iteration count plus two. Angles
+                           have pi as 2^15, and the CORDIC gain is removed
+                           from the rotated vector and the magnitude. For an
+                           input ``v`` the angle is within 8 LSB plus
+                           ``2/|v|`` radians and the magnitude within 2 LSB.
 pbd_cordic_iter            Rotation or vectoring with the results of
                            pbd_cordic_rot and _vec, one iteration per cycle
                            and one multiplier for the gain. An item takes 19
