@@ -375,9 +375,17 @@ The limitations below are known in the design as it stands.
   decoder tests mark the waiting job flushed, as the store does.
 * pbd_ingest holds four forward jumps. After a fifth within one buffer length,
   a slot that starts below the end of the oldest jump is dropped with GAP even
-  where its read span meets no skipped counter (section 2.2 of the interface
+  where its reads meet no skipped counter (section 2.2 of the interface
   specification). The reference model accepts such a GAP drop, but whether
   the slot's later reads started below the floor is not visible at the ports.
+* The reference model expects a GAP drop for every gap or skipped counter in
+  the read span of a slot (section 5.1 of the interface specification),
+  while a slot is dropped only where it reads one. A slot that is not
+  detected reads only its search window, and a detected slot need not read
+  the last samples of its span. At a detected timing near +16 its burst read
+  can also pass the end of the read span by up to three samples. The gap
+  placements of top_gap and top_skip were read and lie inside the reads of
+  the slots they drop. No run has looked for either difference.
 * pbd_rrec handles one code block at a time, so the clear of the next block
   cannot overlap a push that waits on a full decoder queue, and every block
   boundary holds the beats for about 80 cycles of clear and cursor set-up.
