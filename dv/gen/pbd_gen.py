@@ -548,7 +548,7 @@ def build(name, seed, out_dir, check_py3gpp):
                                        to_hex(int(round(slot.phase_noise * 1e6)), 8)]))
 
     noise = (rng.normal(size=stream_len) + 1j * rng.normal(size=stream_len)) * np.sqrt(noise_var / 2.0)
-    samples = (signal + noise) * LEVEL
+    samples = (signal + noise) * plan.get("level", LEVEL)
     samples[zero_mask] = 0
     i_part = np.clip(np.round(samples.real), -FULL_SCALE, FULL_SCALE).astype(np.int64)
     q_part = np.clip(np.round(samples.imag), -FULL_SCALE, FULL_SCALE).astype(np.int64)

@@ -590,3 +590,7 @@ SCENARIOS.update(FLUSH_SCENARIOS)
 from pbd_scenarios_rate import RATE_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(RATE_SCENARIOS)
+
+from pbd_scenarios_bounds import BOUNDS_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(BOUNDS_SCENARIOS)

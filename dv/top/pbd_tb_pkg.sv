@@ -12,6 +12,7 @@ package pbd_tb_pkg;
   typedef class pbd_mcb_tests;
   typedef class pbd_flush_tests;
   typedef class pbd_rate_tests;
+  typedef class pbd_bounds_tests;
 
   `include "pbd_tb_util.svh"
   `include "pbd_tb_mem.svh"
@@ -27,4 +28,5 @@ package pbd_tb_pkg;
   `include "pbd_tb_tests_mcb.svh"
   `include "pbd_tb_tests_flush.svh"
   `include "pbd_tb_tests_rate.svh"
+  `include "pbd_tb_tests_bounds.svh"
 endpackage

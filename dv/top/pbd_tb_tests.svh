@@ -1105,12 +1105,14 @@ class pbd_tests;
         pbd_mcb_tests    mcb = new(this);
         pbd_flush_tests  flush = new(this);
         pbd_rate_tests   rate = new(this);
+        pbd_bounds_tests bounds = new(this);
         bit              found;
         err.run(name, found);
         if (!found) status.run(name, found);
         if (!found) mcb.run(name, found);
         if (!found) flush.run(name, found);
         if (!found) rate.run(name, found);
+        if (!found) bounds.run(name, found);
         if (!found) tb_fail({"unknown test ", name});
       end
     endcase

@@ -1,0 +1,196 @@
+# ============================================================================
+# pbd_scenarios_bounds.py : measurement bounds and early stop at high Es/N0
+# ============================================================================
+
+import os
+import sys
+from types import SimpleNamespace
+
+import numpy as np
+
+from pbd_gen import (MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, QM, Slot, code_params, interleave,
+                     ldpc_encode, nrCRCEncode, rate_match)
+
+GUARD        = 64
+PPM          = 1.0e-6
+QUIET_ESN0   = 60.0
+BURST_LEVEL  = 512.0       # 256 LSB RMS per component
+ESN0_RANGE   = (25.0, 33.0)
+TAU_MAX      = 7.9
+FOFF_MAX     = 0.02
+DRIFT_MAX    = 50.0
+RATE_RANGE   = (0.3, 0.6)
+A_MAX        = 4000
+SET_GAP      = 3000
+
+# Refinement rule of the postamble: gate on the preamble estimate, held at
+# GATE_CAP, at GATE D^2 / P^3, and the bound counts the postamble from
+# BOUND D^2 / P^3
+GATE         = 48.0
+BOUND        = 192.0
+GATE_CAP     = 100.0
+
+# The gate estimate of a burst at roll-off 0.05 or 0.1 can sit near 15 dB
+# whatever its Es/N0, so the random freq bursts put the gate above that
+GATE_LOW_DB  = 15.5
+
+
+def place(slots, first):
+    position = first
+    for slot in slots:
+        slot.rel_start = position
+        position += 2 * (slot.nsym + GUARD)
+    return position
+
+
+def burst(nsym, modulation, pre, pilots, a_bits, esn0_db, tau, foff, ppm, mf_sel):
+    slot = Slot(0, nsym, modulation, pre, pilots, a_bits, superframe=mf_sel + 1, group=mf_sel + 1,
+                esn0_db=esn0_db, tau=tau, foff=foff, drift=ppm * PPM, mf_sel=mf_sel)
+    if not code_params(slot)["supported"]:
+        raise RuntimeError("N {} A {}: code not supported".format(nsym, a_bits))
+    return slot
+
+
+def random_code(rng, nsym, modulation, pre, pilots):
+    for _ in range(50):
+        probe = Slot(0, nsym, modulation, pre, pilots, 0)
+        bits = code_params(probe)["g"]
+        a_bits = min(A_MAX, int(rng.uniform(*RATE_RANGE) * bits) - 24)
+        if a_bits > 0 and code_params(Slot(0, nsym, modulation, pre, pilots, a_bits))["supported"]:
+            return a_bits
+    raise RuntimeError("no supported code for N {} P {}".format(nsym, 32 * (pre + 1)))
+
+
+def random_burst(rng, nsym, pre, esn0_db, mf_sel):
+    modulation = int(rng.integers(0, 4))
+    pilots = int(rng.integers(0, 2))
+    a_bits = random_code(rng, nsym, modulation, pre, pilots)
+    return burst(nsym, modulation, pre, pilots, a_bits, esn0_db, float(rng.uniform(-TAU_MAX, TAU_MAX)),
+                 float(rng.uniform(-FOFF_MAX, FOFF_MAX)), float(rng.uniform(-DRIFT_MAX, DRIFT_MAX)), mf_sel)
+
+
+# Set 0 (roll-off 0.05) in superframe 1, then set 1 (roll-off 0.1) in 2
+def two_sets(directed, drawn):
+    slots = []
+    position = 1000
+    for mf_sel in (0, 1):
+        group = [slot for slot in directed + drawn if slot.mf_sel == mf_sel]
+        position = place(group, position) + SET_GAP
+        slots += group
+    for tag, slot in enumerate(slots):
+        slot.user_tag = tag
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=QUIET_ESN0, level=BURST_LEVEL)
+
+
+# ----------------------------------------------------------------------------
+# Postamble refinement of freq
+# ----------------------------------------------------------------------------
+
+FREQ_CASES = ((572, MOD_8PSK, 1, 1, 624, 26.6, 7.182, 0.01716, -16.0, 0),
+              (257, MOD_16APSK, 3, 1, 122, 32.5, -1.773, 0.01351, 0.0, 1))
+FREQ_DRAWS = 12
+
+
+# Random bursts where the bound of freq counts the postamble and the gate
+# threshold lies between GATE_LOW_DB and both 20 dB and 6 dB below the burst
+def gate_burst(rng, mf_sel):
+    esn0_db = float(rng.uniform(*ESN0_RANGE))
+    rho = 10 ** (esn0_db / 10.0)
+    pre = int(rng.integers(0, 4))
+    cube = (32.0 * (pre + 1)) ** 3
+    low = np.sqrt(cube * 10 ** (GATE_LOW_DB / 10.0) / GATE)
+    high = np.sqrt(cube * min(rho / BOUND, GATE_CAP / GATE))
+    distance = float(rng.uniform(low, high))
+    nsym = int(np.floor(distance + 16.0 * (pre + 1) + 8.0))
+    return random_burst(rng, nsym, pre, esn0_db, mf_sel)
+
+
+def freq_gate(rng):
+    directed = [burst(*case) for case in FREQ_CASES]
+    drawn = [gate_burst(rng, n % 2) for n in range(FREQ_DRAWS)]
+    return two_sets(directed, drawn)
+
+
+# ----------------------------------------------------------------------------
+# Timing and drift
+# ----------------------------------------------------------------------------
+
+TIMING_CASES = ((989, MOD_QPSK, 3, 1, 170, 30.9, 7.734, 0.01750, -1.8, 1),
+                (269, MOD_8PSK, 1, 0, 108, 32.0, 5.144, -0.00103, -22.4, 1),
+                (644, MOD_8PSK, 1, 1, 624, 31.3, -1332.0 / 256.0, 0.0105, -16.0, 0))
+TIMING_DRAWS = 12
+TIMING_NSYM  = (200, 1200)
+
+
+def timing_bounds(rng):
+    directed = [burst(*case) for case in TIMING_CASES]
+    drawn = []
+    for n in range(TIMING_DRAWS):
+        pre = int(rng.integers(0, 4))
+        nsym = int(rng.integers(max(TIMING_NSYM[0], 32 * (pre + 1) + 80), TIMING_NSYM[1]))
+        drawn.append(random_burst(rng, nsym, pre, float(rng.uniform(*ESN0_RANGE)), n % 2))
+    return two_sets(directed, drawn)
+
+
+# ----------------------------------------------------------------------------
+# Early stop after one iteration
+# ----------------------------------------------------------------------------
+
+# Modulation, N, preamble code, pilots and A. The first is the pi/2-BPSK
+# code of base graph 2 at Zc = 28, and the last QPSK code is on base graph 1.
+# No burst has its refinement threshold 48 D^2 / P^3 between 15 and 20 dB,
+# where the bound of freq hangs on the preamble Es/N0 estimate, and all but
+# the first are sent at 20 dB, where the timing self-noise of roll-off 0.05
+# is still small against the thermal noise. The run then depends on the
+# decoder alone. A wrong channel LLR sign at 20 dB has a probability of
+# about 1e-23 per QPSK bit.
+EARLY_CODES  = ((MOD_PI2BPSK, 393, 1, 1, 189),
+                (MOD_PI2BPSK, 300, 0, 0, 100),
+                (MOD_PI2BPSK, 800, 3, 1, 300),
+                (MOD_QPSK, 600, 2, 0, 400),
+                (MOD_QPSK, 1000, 3, 1, 576),
+                (MOD_QPSK, 1200, 1, 0, 1600))
+EARLY_ESN0   = (30.0, 20.0)
+EARLY_FOFF   = 0.01
+EARLY_TAU    = 0.4
+LLR_MAGNITUDE = (0.5, 8.0)
+
+
+# One iteration of the float receiver's layered decoder on channel LLRs of
+# the right sign and random magnitude must satisfy every check, or the code
+# is no case of one iteration
+def one_iteration(rng, slot):
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+    import float_rx
+
+    par = code_params(slot)
+    if par["cb"] != 1:
+        raise RuntimeError("N {} A {}: one code block expected".format(slot.nsym, slot.a_bits))
+    payload = rng.integers(0, 2, slot.a_bits)
+    cbits = nrCRCEncode(payload.reshape(-1, 1), "24A").ravel()
+    d, _ = ldpc_encode(cbits, par)
+    f = interleave(rate_match(d, par["e"], par["ncb"]), QM[slot.modulation])
+    llr = (1 - 2 * f) * rng.uniform(*LLR_MAGNITUDE, len(f))
+    view = SimpleNamespace(zc=par["zc"], modulation=slot.modulation, bg2=par["bg2"], kprime=par["kprime"])
+    app = float_rx.recover(llr, view, par["e"])
+    settings = float_rx.Settings(max_iter=20, early_stop=True)
+    hard, syndrome, iterations = float_rx.decode(app[None, :], par["bg2"], par["zc"], par["layers"], settings)
+    if not syndrome[0] or iterations[0] != 1 or np.any(hard[0, :slot.a_bits] != payload):
+        raise RuntimeError("N {} A {}: float decoder took {} iterations".format(slot.nsym, slot.a_bits,
+                                                                                 iterations[0]))
+
+
+def early_stop(rng):
+    slots = []
+    for n, (modulation, nsym, pre, pilots, a_bits) in enumerate(EARLY_CODES):
+        slot = Slot(0, nsym, modulation, pre, pilots, a_bits, superframe=1, esn0_db=EARLY_ESN0[n > 0],
+                    tau=float(rng.uniform(-EARLY_TAU, EARLY_TAU)), foff=float(rng.uniform(-EARLY_FOFF, EARLY_FOFF)))
+        one_iteration(rng, slot)
+        slots.append(slot)
+    place(slots, 1000)
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=QUIET_ESN0, mf_sel=0)
+
+
+BOUNDS_SCENARIOS = dict(freq_gate=freq_gate, timing_bounds=timing_bounds, early_stop=early_stop)
+
+__all__ = ["BOUNDS_SCENARIOS"]
