@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Four tests
+``make test`` reports it as a known failure and not as a pass. Seven tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
@@ -49,6 +49,28 @@ are listed at present.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
+* ``top_freq_gate`` fails at seed 1 on ``freq`` in 4 of its 14 bursts. The
+  8PSK burst of tag 0 (N = 572, P = 64, pilots on, A = 624, coefficient set
+  0, 26.6 dB, 7.182 symbols late, 0.01716 cycle per symbol, -16 ppm) is
+  reported at 1133 where 1125 was sent and 1.9 is allowed. Tags 3, 10 and 11
+  miss by 3 to 6 steps where 1.8 to 2.8 are allowed. Each of the four has its
+  refinement threshold 48 D^2 / P^3 between 17.1 and 19.6 dB, 6 dB or more
+  below the Es/N0 sent, and each error lies within a few standard
+  deviations of the preamble estimate alone, so pbd_estim did not add the
+  postamble (section 4.5 of the Pawcatuck-BDM Interface Specification).
+  Tag 11 was sent with a carrier offset of -3 in 2^-16, so the offset does
+  not explain the skip. Tag 0 also reports ``drift`` at -310 where -67 was
+  sent and 201.1 is allowed, the excess of ``top_timing_bounds``.
+* ``top_timing_bounds`` fails at seed 1 on ``drift`` at tag 17 (16APSK,
+  N = 535, P = 32, 32.8 dB, roll-off 0.1), reported at -37 where 104 was
+  sent and 113.3 is allowed, which matches the self-noise of the timing
+  estimator described in section 4. Tag 0 (8PSK, N = 644, P = 64, pilots on, set 0,
+  31.3 dB) reports ``freq`` at 684 where 688 was sent and 1.5 is allowed,
+  with a refinement threshold of 18.2 dB, as in ``top_freq_gate``.
+* ``top_early_stop`` fails at seed 1 on every one of its six bursts, each
+  GOOD with ``syndrome_ok`` set after 2 iterations where section 7.3 of the
+  Pawcatuck-BDM Interface Specification requires a stop after the first.
+  The cause is the stop rule of pbd_ldpc given in section 4.
 
 2 Requirement targets
 =====================
@@ -406,7 +428,24 @@ The limitations below are known in the design as it stands.
   cycles.
 * Early stop in pbd_ldpc ends after an iteration in which every layer check
   passed and no hard decision changed, which can take one iteration more than
-  stopping on a zero syndrome alone.
+  stopping on a zero syndrome alone. The punctured bits change in the first
+  iteration of every block, so a block whose first iteration already
+  satisfies every check still runs two (``make run-top_early_stop``).
+* The postamble gate of the floating-point receiver estimates the Es/N0 from
+  8-symbol blocks of the preamble before the carrier offset is removed, so
+  its estimate falls as the offset grows. A probe of the gate outside
+  ``make test`` found 10 to 11 dB at 0.017 to 0.020 cycle per symbol on
+  bursts of 26.6 to 30.5 dB with P = 64, where the same estimate after
+  derotation gave 24 to 28 dB. The receiver then skips the refinement, and
+  ``float_rx.py --accuracy`` finds ``freq`` beyond its bound on 6 of the 14
+  bursts of ``top_freq_gate`` (seed 1, each set taken with its own
+  bursts). The receiver's ``freq`` is therefore no reference at high Es/N0
+  and large carrier offsets.
+* The reference model starts its shadow set and both banks from the
+  testbench's default settings, not from the reset values of section 3.2 of
+  the Pawcatuck-BDM Interface Specification. Every test writes the whole
+  shadow set and commits it before the first slot, so no check depends on
+  this, and a test that runs on the reset values writes them.
 * The rate check of section 6.5 of the Pawcatuck-BDM Interface Specification
   refuses some codes that would decode. In ``rate_sweep.py --width 1``
   every lifting size still decoded noiselessly with E_0 at least

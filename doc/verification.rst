@@ -582,6 +582,25 @@ top_rate_cap_decode codes with K' + 2 Zc = E_0 at 30 dB, QPSK on base graph 2
                     at Zc = 5, 6, 7 and 8 (K' = 6 Zc), pi/2-BPSK at Zc = 5,
                     and QPSK on base graph 1 at Zc = 15 and 16 (K' / E_0 of
                     11/12), every one GOOD
+top_freq_gate       an 8PSK burst of N = 572, P = 64, pilots on and A = 624 at
+                    26.6 dB, 7.182 symbols late, 0.01716 cycle per symbol and
+                    -16 ppm on coefficient set 0, a 16APSK burst of N = 257
+                    and P = 128 at 32.5 dB on set 1, and 12 random bursts with
+                    P = 32 and 64 at 25 to 33 dB on sets 0 and 1 whose
+                    ``freq`` bound counts the postamble, every one GOOD with
+                    every measurement within its bound
+top_timing_bounds   three bursts at 30.9 to 32.0 dB on sets 0 and 1 with
+                    timing offsets of -5.2 to +7.7 symbols and symbol-rate
+                    offsets of -1.8 to -22.4 ppm, and 24 random bursts of 200
+                    to 1,200 symbols at 25 to 33 dB on sets 0 and 1 with
+                    timing offsets up to 7.9 symbols, carrier offsets up to
+                    2% and symbol-rate offsets up to 50 ppm, every one GOOD
+                    with every measurement within its bound
+top_early_stop      the shadow set at its reset values, a pi/2-BPSK burst of
+                    N = 393, P = 64, pilots on and A = 189 at 30 dB and five
+                    pi/2-BPSK and QPSK bursts at 20 dB on both base graphs,
+                    each GOOD after exactly one iteration with
+                    ``syndrome_ok`` set
 =================== ===============================================================
 
 Every top-level test ends by reading every statistics and error counter and
@@ -674,6 +693,32 @@ one symbol at a time until the cap passes, and which fails unless the
 shorter entry passes every rule but the cap. The generator and the
 reference model derive the cap independently, and the cross-check of the plan
 requires them to agree on every entry.
+
+top_freq_gate and top_timing_bounds send their bursts at 256 LSB RMS per
+component, one sample every six cycles and 64 symbols apart, with noise
+60 dB down between bursts, and the model judges every measurement of every
+report. Superframe 1 runs coefficient set 0 and superframe 2 set 1. The
+random bursts of top_freq_gate have 48 D^2 / P^3 above 15.5 dB, at most
+20 dB and at least 6 dB below the Es/N0 sent, where a refinement skipped on
+a low estimate of the preamble Es/N0 shows as an excess of ``freq``. With
+P = 32 and 64 the preamble estimate alone has a standard deviation of one
+to several steps there, against a bound of about two steps.
+
+top_early_stop rests on a property of the layered decoder. When every
+channel LLR has the right sign, the first iteration gives each punctured bit
+its sign from the core layers, and no min-sum message can turn a right sign,
+so the hard decisions after that iteration satisfy every check. The
+generator confirms it for every code of the plan on the floating-point
+receiver's decoder, with random LLR magnitudes, and stops otherwise. The
+reference model accepts any count from 1 to the limit with early stop on,
+so the test checks the count itself. The bursts after the first are sent at
+20 dB and none has its refinement threshold between 15 and 20 dB, so that
+the measurement checks do not depend on the Es/N0 estimate or the timing
+self-noise of pbd_estim.
+
+In ``make run-top_freq_gate``, ``make run-top_timing_bounds`` and ``make
+run-top_early_stop`` (seed 1) the simulations took 8, 20 and 5 seconds, for
+137,000, 314,000 and 81,000 cycles.
 
 The top-level test below is planned and not yet written.
 

@@ -92,11 +92,13 @@ FREQ_DRAWS = 12
 
 
 # Random bursts where the bound of freq counts the postamble and the gate
-# threshold lies between GATE_LOW_DB and both 20 dB and 6 dB below the burst
+# threshold lies between GATE_LOW_DB and both 20 dB and 6 dB below the burst.
+# The preamble is 32 or 64 symbols long, where the preamble estimate alone
+# has a deviation of one to several steps and misses the bound most often.
 def gate_burst(rng, mf_sel):
     esn0_db = float(rng.uniform(*ESN0_RANGE))
     rho = 10 ** (esn0_db / 10.0)
-    pre = int(rng.integers(0, 4))
+    pre = int(rng.integers(0, 2))
     cube = (32.0 * (pre + 1)) ** 3
     low = np.sqrt(cube * 10 ** (GATE_LOW_DB / 10.0) / GATE)
     high = np.sqrt(cube * min(rho / BOUND, GATE_CAP / GATE))
@@ -118,7 +120,7 @@ def freq_gate(rng):
 TIMING_CASES = ((989, MOD_QPSK, 3, 1, 170, 30.9, 7.734, 0.01750, -1.8, 1),
                 (269, MOD_8PSK, 1, 0, 108, 32.0, 5.144, -0.00103, -22.4, 1),
                 (644, MOD_8PSK, 1, 1, 624, 31.3, -1332.0 / 256.0, 0.0105, -16.0, 0))
-TIMING_DRAWS = 12
+TIMING_DRAWS = 24
 TIMING_NSYM  = (200, 1200)
 
 
