@@ -439,8 +439,11 @@ The limitations below are known in the design as it stands.
   derotation gave 24 to 28 dB. The receiver then skips the refinement, and
   ``float_rx.py --accuracy`` finds ``freq`` beyond its bound on 6 of the 14
   bursts of ``top_freq_gate`` (seed 1, each set taken with its own
-  bursts). The receiver's ``freq`` is therefore no reference at high Es/N0
-  and large carrier offsets.
+  bursts). A probe copy of the receiver that takes the estimate after
+  derotation by the preamble frequency met every ``freq`` bound on the
+  stimuli of ``top_freq_gate`` and ``top_timing_bounds``. Its ``timing``
+  still missed the bound on 1 of 14 and 5 of 27 bursts there, so the
+  receiver's timing estimate is no reference at high Es/N0 either.
 * The reference model starts its shadow set and both banks from the
   testbench's default settings, not from the reset values of section 3.2 of
   the Pawcatuck-BDM Interface Specification. Every test writes the whole

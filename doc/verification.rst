@@ -713,8 +713,8 @@ receiver's decoder, with random LLR magnitudes, and stops otherwise. The
 reference model accepts any count from 1 to the limit with early stop on,
 so the test checks the count itself. The bursts after the first are sent at
 20 dB and none has its refinement threshold between 15 and 20 dB, so that
-the measurement checks do not depend on the Es/N0 estimate or the timing
-self-noise of pbd_estim.
+the run judges the decoder rather than the estimates of pbd_estim at high
+Es/N0.
 
 In ``make run-top_freq_gate``, ``make run-top_timing_bounds`` and ``make
 run-top_early_stop`` (seed 1) the simulations took 8, 20 and 5 seconds, for

@@ -7,9 +7,10 @@ import sys
 from types import SimpleNamespace
 
 import numpy as np
+from py3gpp.nrCRCEncode import nrCRCEncode
 
 from pbd_gen import (MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, QM, Slot, code_params, interleave,
-                     ldpc_encode, nrCRCEncode, rate_match)
+                     ldpc_encode, rate_match)
 
 GUARD        = 64
 PPM          = 1.0e-6
@@ -30,8 +31,7 @@ GATE         = 48.0
 BOUND        = 192.0
 GATE_CAP     = 100.0
 
-# The gate estimate of a burst at roll-off 0.05 or 0.1 can sit near 15 dB
-# whatever its Es/N0, so the random freq bursts put the gate above that
+# lowest gate threshold of the random freq bursts
 GATE_LOW_DB  = 15.5
 
 
@@ -140,12 +140,10 @@ def timing_bounds(rng):
 
 # Modulation, N, preamble code, pilots and A. The first is the pi/2-BPSK
 # code of base graph 2 at Zc = 28, and the last QPSK code is on base graph 1.
-# No burst has its refinement threshold 48 D^2 / P^3 between 15 and 20 dB,
-# where the bound of freq hangs on the preamble Es/N0 estimate, and all but
-# the first are sent at 20 dB, where the timing self-noise of roll-off 0.05
-# is still small against the thermal noise. The run then depends on the
-# decoder alone. A wrong channel LLR sign at 20 dB has a probability of
-# about 1e-23 per QPSK bit.
+# All but the first are sent at 20 dB, and none has its refinement threshold
+# 48 D^2 / P^3 between 15 and 20 dB, so that the run judges the decoder
+# rather than the estimates at high Es/N0. A wrong channel LLR sign at 20 dB
+# has a probability of about 1e-23 per QPSK bit.
 EARLY_CODES  = ((MOD_PI2BPSK, 393, 1, 1, 189),
                 (MOD_PI2BPSK, 300, 0, 0, 100),
                 (MOD_PI2BPSK, 800, 3, 1, 300),
@@ -155,7 +153,7 @@ EARLY_CODES  = ((MOD_PI2BPSK, 393, 1, 1, 189),
 EARLY_ESN0   = (30.0, 20.0)
 EARLY_FOFF   = 0.01
 EARLY_TAU    = 0.4
-LLR_MAGNITUDE = (0.5, 8.0)
+LLR_RANGE    = (0.5, 8.0)
 
 
 # One iteration of the float receiver's layered decoder on channel LLRs of
@@ -172,7 +170,7 @@ def one_iteration(rng, slot):
     cbits = nrCRCEncode(payload.reshape(-1, 1), "24A").ravel()
     d, _ = ldpc_encode(cbits, par)
     f = interleave(rate_match(d, par["e"], par["ncb"]), QM[slot.modulation])
-    llr = (1 - 2 * f) * rng.uniform(*LLR_MAGNITUDE, len(f))
+    llr = (1 - 2 * f) * rng.uniform(*LLR_RANGE, len(f))
     view = SimpleNamespace(zc=par["zc"], modulation=slot.modulation, bg2=par["bg2"], kprime=par["kprime"])
     app = float_rx.recover(llr, view, par["e"])
     settings = float_rx.Settings(max_iter=20, early_stop=True)
