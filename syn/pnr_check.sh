@@ -6,6 +6,7 @@
 set -uo pipefail
 pnr=$1
 shift
+root=$(cd "$(dirname "$0")/.." && pwd)
 clock_port=clk_i
 status=0
 
@@ -39,7 +40,8 @@ check_block() {
     }
     END { printf "%d", total }')
 
-  for file in "$signoff" "$drc_report" "$results/6_final.sdc" "$results/6_final.v"; do
+  for file in "$signoff" "$drc_report" "$results/6_final.sdc" "$results/6_final.v" \
+    "$results/6_final.odb" "$results/6_final.spef"; do
     if [[ ! -f $file ]]; then
       echo "pnr $block: FAILED (missing $file, flow exit $flow_rc after $wall s)"
       return 1
@@ -132,12 +134,41 @@ check_block() {
   fi
   ((ports_missing == 0)) || problems+=("$ports_missing ports without both a minimum and a maximum delay")
 
+  # Fast-corner clock arrival
+  # Computed here from the final database and its extracted parasitics rather
+  # than in the flow's report hook, so the figure does not depend on the hook
+  # that the flow ran with.
+  local clock_report=$reports/pbd_clock.rpt
+  local clock_log=$home/logs/ihp-sg13g2/$block/base/pbd_clock.log
+  rm -f "$clock_report"
+  if [[ -z ${FLOW_HOME:-} ]]; then
+    echo "pnr $block: FAILED (FLOW_HOME not set, no clock arrival)"
+    return 1
+  fi
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PBD_ROOT="$root" \
+    DESIGN_NAME="$block" WORK_HOME="$home" RUN_SCRIPT="$root/syn/pnr_clock.tcl" \
+    RUN_LOG_NAME_STEM=pbd_clock run > /dev/null 2>&1
+  local clock_rc=$?
+  local clock_line=""
+  [[ -f $clock_report ]] && clock_line=$(< "$clock_report")
+  local number='(-?[0-9]+\.[0-9]+)'
+  if ((clock_rc != 0)) ||
+    [[ ! $clock_line =~ ^clock\ fast\ earliest\ $number\ latest\ $number\ insertion_fast\ $number\ pin\ (.+)$ ]]; then
+    echo "pnr $block: FAILED (no fast-corner clock arrival, exit $clock_rc, see $clock_log)"
+    return 1
+  fi
+  local earliest=${BASH_REMATCH[1]} latest=${BASH_REMATCH[2]}
+  local insertion=${BASH_REMATCH[3]} earliest_pin=${BASH_REMATCH[4]}
+  if awk -v arrival="$earliest" -v bound="$insertion" 'BEGIN {exit !(arrival < bound)}'; then
+    problems+=("earliest fast-corner clock arrival $earliest ns at $earliest_pin, below insertion_fast $insertion ns")
+  fi
+
   local verdict=PASS
   ((${#problems[@]} == 0)) || verdict=FAILED
-  printf 'pnr %-14s %-6s cells %6d macros %d area %8d um2 die %8d um2 slow setup %7.3f hold %6.3f fast setup %7.3f hold %6.3f drc %d unrouted %d wall %d s\n' \
+  printf 'pnr %-14s %-6s cells %6d macros %d area %8d um2 die %8d um2 slow setup %7.3f hold %6.3f fast setup %7.3f hold %6.3f clock fast %5.3f to %5.3f drc %d unrouted %d wall %d s\n' \
     "$block" "$verdict" "$cells" "$macros" "$area" "$die" \
     "${value[slow.setup]}" "${value[slow.hold]}" "${value[fast.setup]}" "${value[fast.hold]}" \
-    "$drc" "$unrouted" "$wall"
+    "$earliest" "$latest" "$drc" "$unrouted" "$wall"
   if [[ $verdict != PASS ]]; then
     local problem
     for problem in "${problems[@]}"; do
