@@ -1914,8 +1914,9 @@ setting (``syn/config.mk``) and one constraint file (``syn/pbd.sdc``). The
 clock is 10.417 ns at a slow (1.08 V, 125 C) and a fast (1.32 V, -40 C)
 corner. ``syn/pnr_check.sh`` passes a unit only when every net is routed,
 the detailed router leaves no DRC violation, setup and hold slack are not
-negative at either corner, and every port but the clock has a minimum and a
-maximum delay in the final constraints.
+negative at either corner, every port but the clock has a minimum and a
+maximum delay in the final constraints, and the clock reaches no register
+or SRAM macro earlier than the port bounds assume (section 7.2).
 
 7.1 Floorplan and pins
 ----------------------
@@ -1992,19 +1993,36 @@ both minimum bounds take the fast corner, where the far flop launches
 earliest. The input minimum is the earliest fast-corner insertion (0.5 ns)
 plus the shortest fast-corner clock-to-output time of a flop (0.09 ns). At
 the slow corner this bound is about 0.7 ns earlier than the far flop can
-launch, which adds hold margin there and never removes it. The output
-minimum is the earliest fast-corner insertion (0.5 ns), negated. The port
-delays are given below, relative to the ideal edge of ``clk_i``.
+launch, which adds hold margin there and never removes it.
+
+Every port of a unit meets a port of another unit or of the instance, and
+the instance is not laid out whole, so no run times the nets between units.
+The two minimum bounds therefore describe one time. An input is timed as
+changing no earlier than 0.59 ns after the ideal edge, and an output must
+not change before it, which gives the output a minimum delay of -0.59 ns.
+The port delays are given below, relative to the ideal edge of ``clk_i``.
 
 ========= =========== ===========
 Port      Minimum     Maximum
 ========= =========== ===========
 Input     +0.59 ns    3.125 ns
-Output    -0.50 ns    3.125 ns
+Output    -0.59 ns    3.125 ns
 ========= =========== ===========
 
 The input minimum also applies to ``rst_ni``, whose removal check is timed
 like any input.
+
+Both minimum bounds rest on the far flop being clocked no earlier than the
+insertion delay they assume (``insertion_fast`` in ``syn/pbd.sdc``).
+``syn/pnr_check.sh`` therefore runs ``syn/pnr_clock.tcl`` through the flow
+on the final database of each unit, with its final constraints and
+extracted parasitics. The script reads the rising-edge clock latency at the
+fast corner from OpenSTA (``report_clock_latency``) over the clock pins of
+the registers and SRAM macros. A part read as a macro adds the clock tree
+delay of its timing model. The unit fails when the earliest arrival is
+below ``insertion_fast``, and also when the figure cannot be read. The
+latest arrival is printed for information. The skew between the clock trees
+of two units is not timed either.
 
 7.3 Timing repair
 -----------------
@@ -2038,6 +2056,9 @@ inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 
 7.4 Results
 -----------
+
+The layouts of this section were made with an output minimum of -0.50 ns,
+and the clock-arrival check of section 7.2 has not been run on them.
 
 pbd_ctrl and pbd_out pass the checks of ``syn/pnr_check.sh`` on the RTL of
 commit ``6b6bcd9``. They were laid out side by side with two threads each

@@ -204,15 +204,20 @@ minimum port delays include the clock insertion delay of the neighbouring
 logic, placement is timing driven, and timing is
 repaired again after global routing. `syn/pnr_check.sh` prints one line per
 unit and fails on a missing report, an unrouted net, a router DRC violation,
-negative slack at either corner or a port without both delay bounds. The
-Pawcatuck-BDM Design Description, section 7, gives the setup and its
-reasons.
+negative slack at either corner, a port without both delay bounds, or a
+fast-corner clock arrival at a register or SRAM macro earlier than the
+insertion delay that the minimum port delays assume. It reads that arrival
+itself from the final database with the extracted parasitics, and prints the
+earliest and latest arrival on the unit's line. The Pawcatuck-BDM Design
+Description, section 7, gives the setup and its reasons.
 
 The table below gives the figures after detailed routing, from the final
 stage of `make pnr` with extracted parasitics, of every unit whose flow
 reached its end with the current setup. Cells exclude fill and antenna
 diodes. pbd_ctrl, pbd_out, pbd_demap and pbd_ingest were laid out two at a
 time with two threads each on a shared machine, and pbd_plan with three.
+These layouts were made with an output minimum delay of -0.50 ns, and the
+clock-arrival check has not been run on them.
 
 | Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Unrouted | Router DRC | Flow time   | Check  |
 |------------|-----------|--------|-----------------------|-------------------------|----------|------------|-------------|--------|
