@@ -115,6 +115,13 @@ The sign-off targets below exist but are not met, or run with limits.
   12,665,881 um2, on the RTL of commit ``c8a1b74``. The timing has no wire
   parasitics, so it is not a sign-off figure, and the worst hold slack of
   -0.52 ns with an ideal clock is left to the layout flow.
+* The units are laid out alone and the instance is not assembled, so the
+  nets between units are timed only through the port bounds of each unit
+  (Pawcatuck-BDM Design Description, section 7.2), and the clock skew
+  between the ``clk_i`` pins of two units is not timed at all.
+  ``syn/pnr_check.sh`` confirms that no register or SRAM macro of a unit is
+  clocked earlier than the insertion delay the bounds assume, and has not
+  yet read the layout of any unit.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
