@@ -2019,7 +2019,9 @@ on the final database of each unit, with its final constraints and
 extracted parasitics. The script reads the rising-edge clock latency at the
 fast corner from OpenSTA (``report_clock_latency``) over the clock pins of
 the registers and SRAM macros. A part read as a macro adds the clock tree
-delay of its timing model. The unit fails when the earliest arrival is
+delay of its timing model. Only the fast libraries are read in this step,
+because with both corners loaded OpenSTA takes pin capacitances and the
+clock tree delay of a part from the slow libraries, which are read first. The unit fails when the earliest arrival is
 below ``insertion_fast``, and also when the figure cannot be read. The
 latest arrival is printed for information. The skew between the clock trees
 of two units is not timed either.

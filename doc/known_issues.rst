@@ -122,6 +122,13 @@ The sign-off targets below exist but are not met, or run with limits.
   ``syn/pnr_check.sh`` confirms that no register or SRAM macro of a unit is
   clocked earlier than the insertion delay the bounds assume, and has not
   yet read the layout of any unit.
+* The flow times both corners in one OpenSTA session, which takes the pin
+  capacitances of the library read first, the slow one, at the fast corner
+  too. The input capacitance of the fast library is about 15% higher (for
+  example 0.00282 against 0.00245 pF at ``A`` of ``sg13g2_buf_2``), so the
+  fast-corner slack of the flow's reports and of ``syn/pnr_check.sh`` rests
+  on loads slightly below the fast library's. The clock-arrival check reads
+  the fast libraries alone and is not affected.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the

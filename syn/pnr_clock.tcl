@@ -2,6 +2,11 @@
 # pnr_clock.tcl : fast-corner clock arrival of one routed block
 # ============================================================================
 
+# Only the fast corner is read. With both corners, OpenSTA takes the pin
+# capacitances and the internal clock latency of a part read as a macro from
+# the library read first, the slow one, even at the fast scene.
+set ::env(CORNERS) fast
+
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -32,8 +37,8 @@ if { $falling > 0 } {
   error "$falling registers on the falling clock edge"
 }
 
-# The internal latency of a part read as a macro comes from the clock tree
-# delay of its timing model, so its own registers are counted.
+# The internal latency of a part read as a macro is the clock tree delay of
+# its timing model, so the registers inside the part are counted.
 sta::redirect_string_begin
 report_clock_latency -scenes fast -include_internal_latency -digits 4
 set latency_report [sta::redirect_string_end]
@@ -43,7 +48,7 @@ set number {-?[0-9]+\.[0-9]+}
 set known  [list {^$} {^Clock \S+$} {^ +min +max$} {^-+$} \
   "^ *$number +$number source latency\$" \
   "^ +$number network latency .+\$" \
-  "^ *$number +$number liberty clock tree delay\$" \
+  "^ *$number +$number internal clock latency\$" \
   "^ +$number skew\$"]
 
 set edge         ""
