@@ -92,6 +92,6 @@ if { $earliest eq "" } {
 }
 
 set out [open $::env(REPORTS_DIR)/pbd_clock.rpt w]
-puts $out [format "clock fast earliest %.4f latest %.4f insertion_fast %s pin %s" \
+puts $out [format "clock fast earliest %.4f latest %.4f insertion_fast %.4f pin %s" \
   $earliest $latest $insertion_fast $earliest_pin]
 close $out
