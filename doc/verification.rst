@@ -1183,7 +1183,9 @@ far above the size the flow routes in one run. Every unit has its own work
 folder under ``build/pnr``. ``syn/pnr_check.sh`` reads the reports of each
 unit and fails on a missing report or line, a flow error, an unrouted net, a
 router DRC violation, negative setup or hold slack at the slow or fast corner,
-or a port without both a minimum and a maximum delay. The gate-level tests
+a port without both a minimum and a maximum delay, or a register or SRAM
+macro clocked at the fast corner earlier than the port bounds assume
+(Pawcatuck-BDM Design Description, section 7.2). The gate-level tests
 of the unit netlists and of the whole instance are described in section 6.2.
 The units laid out and the results are listed in the README and the
 Pawcatuck-BDM Known Issues.
