@@ -121,7 +121,12 @@ The sign-off targets below exist but are not met, or run with limits.
   between the ``clk_i`` pins of two units is not timed at all.
   ``syn/pnr_check.sh`` confirms that no register or SRAM macro of a unit is
   clocked earlier than the insertion delay the bounds assume, and has not
-  yet read the layout of any unit.
+  yet read the layout of any unit. A test design outside the project (2,200
+  flip-flops between 1,100 input and 1,100 output pins, on a 991 um die),
+  laid out with the project's flow settings and no hold margin, was clocked
+  0.29 to 0.38 ns after the edge at the fast corner and 0.64 to 0.72 ns at
+  the slow corner. A unit with a die of that size or smaller can therefore
+  fail the check.
 * The flow times both corners in one OpenSTA session, which takes the pin
   capacitances of the library read first, the slow one, at the fast corner
   too. The input capacitance of the fast library is about 15% higher (for
