@@ -137,6 +137,25 @@ The sign-off targets below exist but are not met, or run with limits.
   12,665,881 um2, on the RTL of commit ``c8a1b74``. The timing has no wire
   parasitics, so it is not a sign-off figure, and the worst hold slack of
   -0.52 ns with an ideal clock is left to the layout flow.
+* The units are laid out alone and the instance is not assembled, so the
+  nets between units are timed only through the port bounds of each unit
+  (Pawcatuck-BDM Design Description, section 7.2), and the clock skew
+  between the ``clk_i`` pins of two units is not timed at all.
+  ``syn/pnr_check.sh`` confirms that no register or SRAM macro of a unit is
+  clocked earlier than the insertion delay the bounds assume, and has not
+  yet read the layout of any unit. A test design outside the project (2,200
+  flip-flops between 1,100 input and 1,100 output pins, on a 991 um die),
+  laid out with the project's flow settings and no hold margin, was clocked
+  0.29 to 0.38 ns after the edge at the fast corner and 0.64 to 0.72 ns at
+  the slow corner. A unit with a die of that size or smaller can therefore
+  fail the check.
+* The flow times both corners in one OpenSTA session, which takes the pin
+  capacitances of the library read first, the slow one, at the fast corner
+  too. The input capacitance of the fast library is about 15% higher (for
+  example 0.00282 against 0.00245 pF at ``A`` of ``sg13g2_buf_2``), so the
+  fast-corner slack of the flow's reports and of ``syn/pnr_check.sh`` rests
+  on loads slightly below the fast library's. The clock-arrival check reads
+  the fast libraries alone and is not affected.
 * The address and enable nets of the check-record macros of pbd_ldpc fan out
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
