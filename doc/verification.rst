@@ -266,6 +266,12 @@ ldpc_drop         pbd_ldpc       drops of the running block's slot in setup
                                  and in decode, abandoned within 200 cycles,
                                  with the slot's queued block flushed, and
                                  bursts after them that must decode
+ldpc_stop         pbd_ldpc       early stop after the first iteration whose
+                                 hard decisions meet every check, on
+                                 noiseless blocks that must stop after one
+                                 iteration (among them A = 189 on base graph
+                                 2 at Zc = 28), at limits of one and two
+                                 iterations and on noisy blocks
 out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  C = 1 to 9 at every payload slot setting,
                                  known bits, weak, silently wrong and

@@ -140,13 +140,13 @@ def encode(bg2, zc, kprime, rng, crc_good=True, block=None):
     return code
 
 
-def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng, known=0):
+def channel_rows(bg2, zc, kprime, layers, code, snr_db, rng, known=0, scale=LLR_SCALE):
     """LLR buffer rows: lane l of row r holds bit r * Zc + l."""
     sys_cols = systematic_columns(bg2)
     cols_tx = sys_cols + layers
     sigma = 10 ** (-snr_db / 20.0)
     symbols = 1.0 - 2.0 * code + sigma * rng.standard_normal(code.size)
-    llr = np.clip(np.round(symbols * LLR_SCALE), -LLR_MAX, LLR_MAX).astype(int)
+    llr = np.clip(np.round(symbols * scale), -LLR_MAX, LLR_MAX).astype(int)
     rows = rng.integers(-128, 128, (ROWS, LANES))
     for row in range(ROWS):
         values = np.zeros(zc, dtype=int)
@@ -184,6 +184,17 @@ def erased_lanes(zc, word):
     return lanes
 
 
+def syndrome_zero(hard, matrix, zc, layers):
+    """True when the hard decisions of all rows meet every decoded check."""
+    for layer in range(layers):
+        parity = np.zeros(zc, dtype=int)
+        for col in np.nonzero(matrix[layer] >= 0)[0]:
+            parity ^= np.roll(hard[col * zc:(col + 1) * zc], -(int(matrix[layer, col]) % zc))
+        if np.any(parity):
+            return False
+    return True
+
+
 def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, erase=None,
            with_app=False):
     """Layered normalized min-sum, bit-true to the decoder specification.
@@ -192,6 +203,11 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
     erase makes one LLR word of a row read as zero at the given decoder read
     of that row (row, read count from 1, word). with_app adds the final LLRs
     of all rows to the result.
+
+    With early stop the decode ends after the first iteration, below the
+    limit, whose hard decisions meet every check. They are checked as the
+    next iteration reads them, so an erased word read first in that
+    iteration takes part as zeros.
     """
     matrix = base_graph(bg2, zc)
     app = [np.array(rows[row, :zc], dtype=int) for row in range(ROWS)]
@@ -208,8 +224,8 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
         turns[layer] = (shifts, [(lanes + shift) % zc for shift in shifts],
                         [(lanes - shift) % zc for shift in shifts])
 
+    stopped = None
     for iteration in range(1, max_iter + 1):
-        clean = True
         for layer in range(layers):
             cols = order[bg2][layer]
             shifts, forward, back = turns[layer]
@@ -256,24 +272,24 @@ def decode(rows, bg2, zc, layers, max_iter, early_stop, order, inject=None, eras
             new = np.where(sign == 1, -magnitude, magnitude)
             messages[layer] = new
             updated = np.clip(q + new, -APP_MAX, APP_MAX)
-            hard_new = (updated < 0).astype(int)
-            if np.any(hard_new != (reads < 0)):
-                clean = False
-            if np.any(hard_new.sum(axis=0) % 2):
-                clean = False
             for edge, (col, gather) in enumerate(zip(cols, back)):
                 app[col] = updated[edge][gather]
-        if early_stop and clean:
-            iterations = iteration
-            break
-    hard = np.concatenate([(app[row] < 0).astype(int) for row in range(ROWS)])
-    syndrome_ok = True
-    for layer in range(layers):
-        parity = np.zeros(zc, dtype=int)
-        for col in np.nonzero(matrix[layer] >= 0)[0]:
-            parity ^= np.roll(hard[col * zc:(col + 1) * zc], -(int(matrix[layer, col]) % zc))
-        if np.any(parity):
-            syndrome_ok = False
+
+        if early_stop and iteration < max_iter:
+            hard = np.concatenate([(app[row] < 0).astype(int) for row in range(ROWS)])
+            if erase and erase[1] == first_read(bg2, zc, layers, erase[0], iteration + 1):
+                start = erase[0] * zc
+                hard[start:start + zc][erased_lanes(zc, erase[2])] = 0
+            if syndrome_zero(hard, matrix, zc, layers):
+                stopped = hard
+                iterations = iteration
+                break
+    if stopped is not None:
+        hard = stopped
+        syndrome_ok = True
+    else:
+        hard = np.concatenate([(app[row] < 0).astype(int) for row in range(ROWS)])
+        syndrome_ok = syndrome_zero(hard, matrix, zc, layers)
     if with_app:
         return hard, iterations, syndrome_ok, np.concatenate(app)
     return hard, iterations, syndrome_ok
@@ -321,7 +337,8 @@ def case_list(test, rng):
     def add(**fields):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
                     snr=4.0, crc_good=True, inject=None, erase=None, kprime=None,
-                    slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None)
+                    slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None,
+                    scale=LLR_SCALE)
         base.update(fields)
         cases.append(base)
 
@@ -424,6 +441,27 @@ def case_list(test, rng):
         add_burst(7000, 1, 4, flushed_from=0, reason_end=KIND_REJECTED)
         add_burst(8500, 1, 4)
         add_burst(10100, 1, 8)
+    elif test == "ldpc_stop":
+        # Noiseless blocks with every channel LLR of the right sign meet
+        # every check after one iteration. The first is a pi/2-BPSK burst of
+        # N = 393, P = 64 with pilots and A = 189, the others QPSK-like codes
+        # of both graphs, at the channel limit and below it, and limits of
+        # one and two iterations
+        add(bg2=1, zc=28, kprime=213, layers=5, snr=30.0, max_iter=20, scale=31.0)
+        add(bg2=1, zc=72, kprime=624, layers=18, snr=30.0, max_iter=20)
+        add(bg2=0, zc=56, kprime=1224, layers=11, snr=30.0, max_iter=20, scale=31.0)
+        add(bg2=1, zc=5, kprime=30, layers=8, snr=30.0, max_iter=20, scale=31.0)
+        add(bg2=1, zc=128, layers=42, snr=30.0, max_iter=20)
+        add(bg2=0, zc=128, layers=21, snr=30.0, max_iter=32)
+        add(bg2=1, zc=28, kprime=213, layers=5, snr=30.0, max_iter=2)
+        add(bg2=1, zc=28, kprime=213, layers=5, snr=30.0, max_iter=1)
+        add(bg2=1, zc=64, layers=12, snr=30.0, max_iter=6, early_stop=0)
+        # Noisy blocks that need a few iterations, with and without a stop
+        for _ in range(16):
+            bg2 = int(rng.integers(0, 2))
+            add(bg2=bg2, zc=int(rng.choice([16, 40, 64, 96, 128])),
+                layers=int(rng.integers(4, 43 if bg2 else 22)),
+                snr=float(rng.choice([0.0, 1.0, 2.0, 4.0])), max_iter=int(rng.integers(2, 13)))
     elif test == "ldpc_table":
         # One code for every block, so that the table is reused until the
         # double-bit error planted after block 0 is found
@@ -450,7 +488,8 @@ def case_list(test, rng):
 def main():
     test, out_path, rom_path = sys.argv[1], sys.argv[2], sys.argv[3]
     seeds = {"ldpc_basic": 101, "ldpc_sweep": 202, "ldpc_budget": 303, "ldpc_flush": 404,
-             "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707, "ldpc_table": 808}
+             "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707, "ldpc_table": 808,
+             "ldpc_stop": 909}
     rng = np.random.default_rng(seeds[test])
     order = rom_order(rom_path)
     cases = case_list(test, rng)
@@ -467,7 +506,7 @@ def main():
         max_iter = case["max_iter"] if case["max_iter"] else 32
         code = encode(bg2, zc, kprime, rng, case["crc_good"], case["bits"])
         rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng,
-                            case["known"])
+                            case["known"], case["scale"])
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
                                                case["early_stop"], order, case["inject"],
                                                case["erase"])
