@@ -1409,6 +1409,8 @@ read pipeline and the final syndrome pass, and the blocks below do the rest.
   two smallest normalized magnitudes), and forms Q values and layer minima.
 * ``pbd_ldpc_update`` holds the Q values in a SECDED buffer, updates the APP
   values with saturation, checks the hard decisions and writes the rows back.
+* ``pbd_ldpc_stop`` checks the hard decisions of each iteration for early
+  stop while the next iteration reads them, and keeps them for the payload.
 * ``pbd_ldpc_pack`` packs the hard decisions of the first K' bits into 64-bit
   words, checks the block's CRC and hands the block result and payload to
   pbd_out.
@@ -1443,10 +1445,35 @@ alone carries the erasure further. Zeroing the lanes alone, as the first
 design did, leaves an APP value that goes on subtracting messages it no
 longer holds. After convergence that acts as a channel value of about the
 old APP with the opposite sign, and a decode at high Es/N0 can fail.
-With early stop on, decoding ends after an iteration that changed no
-hard decision and met every check. Otherwise a final pass computes the
-syndrome of the final hard decisions. The buffer is released once the hard
-decisions are collected.
+
+With early stop on, decoding ends after the first iteration whose hard
+decisions meet every check. Those hard decisions are complete only when the
+iteration has written its last layer, so ``pbd_ldpc_stop`` checks them while
+the next iteration reads. The first decode read of a column in an iteration
+returns the hard decisions that the column ended the previous iteration
+with. The unit keeps them in a snapshot of the 26 columns that can sit in
+more than one layer (the core columns of base graph 1, which cover those of
+base graph 2), and later reads of the column in the same iteration take the
+snapshot instead of the buffer, which earlier layers have overwritten. The
+snapshot row is rotated with the APP row, and its parity is accumulated per
+layer as in the final syndrome pass. When the last read of the iteration
+finds every layer of the previous iteration satisfied, the decode is killed
+in the next cycle and reports the previous iteration as its count, with
+``syndrome_ok`` set. The rows that the later iteration has already written
+are not restored, because the payload is collected from the snapshot, so
+the collected hard decisions are exactly the checked ones. An
+uncorrectable LLR word in a first read gives hard decisions of 0 to both.
+A stop after iteration t takes nearly the time of t + 1 iterations, and
+only iterations below the limit are checked this way. The snapshot holds 26
+rows of one bit per lane in registers (3,328 bits at 128 lanes).
+
+A decode that reaches the limit ends there. The update unit marks an
+iteration clean when it changed no hard decision and met every layer check.
+A clean last iteration proves the final hard decisions and skips the final
+pass, unless the decode read an uncorrectable LLR word, whose lanes read as
+zero while the layers before it had checked the stored value. Otherwise a
+final pass computes the syndrome of the final hard decisions. The buffer is
+released once the hard decisions are collected.
 
 The watchdog sees pbd_ldpc busy from setup to the end of collection, except
 while a decoded job waits for ``pbd_ldpc_pack`` to hand the previous item to

@@ -1549,8 +1549,11 @@ The decoder rebuilds one row at a time. An uncorrectable word found in another
 row while a row is being rebuilt, or in the same row at another layer, has
 its values replaced by the layer's previous messages at that read only. A
 read of the final syndrome pass or of the payload collection that finds an
-uncorrectable word uses hard decisions of 0 for its lanes. The outcome then
-follows syndrome and CRC (section 4.4).
+uncorrectable word uses hard decisions of 0 for its lanes. With early stop
+on, the hard decisions of an iteration are checked as the next iteration
+first reads each row, and such a first read that finds an uncorrectable word
+also uses hard decisions of 0, in that check and, if the block stops there,
+in its payload. The outcome then follows syndrome and CRC (section 4.4).
 
 9.5.2 Error counting
 ~~~~~~~~~~~~~~~~~~~~

@@ -404,11 +404,6 @@ The limitations below are known in the design as it stands.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
-* Early stop in pbd_ldpc ends after an iteration in which every layer check
-  passed and no hard decision changed, which can take one iteration more than
-  stopping on a zero syndrome alone. The unit test model stops on the zero
-  syndrome, so ``ldpc_stop`` (noiseless blocks, 2 iterations reported
-  against 1) and every pbd_ldpc unit test with early stop on fail.
 * The rate check of section 6.5 of the Pawcatuck-BDM Interface Specification
   refuses some codes that would decode. In ``rate_sweep.py --width 1``
   every lifting size still decoded noiselessly with E_0 at least

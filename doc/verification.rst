@@ -1572,12 +1572,11 @@ bit interleaving and combining rules of section 6.4. The pbd_ldpc script codes
 the block with py3gpp and takes the iteration count and the syndrome flag from
 the bit-true min-sum model of the decoder unit test, which must also return
 the code word, and checks CRC24A with py3gpp. The first block runs at an
-iteration limit of 1, the one setting with early stop on at which the count
-does not depend on the early-stop rule, because early stop in pbd_ldpc can
-end one iteration later than a zero syndrome alone would (Pawcatuck-BDM Known
-Issues, section 4). The second block runs its limit of three iterations
-without early stop, so its check messages are read back from the check RAMs.
-The early-stop decision itself is not exercised at the gate level. The
+iteration limit of 1 with early stop on, where the decode ends by the limit,
+because an iteration is checked for early stop while the next one reads.
+The second block runs its limit of three iterations without early stop, so
+its check messages are read back from the check RAMs. The early-stop
+decision itself is not exercised at the gate level. The
 pbd_llr_store testbench computes its rows itself. The LLR store models of the
 pbd_rrec and pbd_ldpc testbenches answer a read two cycles after it and
 return an unknown word for a read of the row written in the same cycle,

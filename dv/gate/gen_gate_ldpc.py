@@ -42,12 +42,12 @@ PILOTS = 0
 A_BITS = 6
 SEED = 11
 
-# Block 0 runs one iteration, ended by the limit and followed by the final
-# syndrome pass. With a higher limit and early stop on, the decoder ends one
-# iteration later than a zero syndrome alone would (a known issue), because
-# iteration 1 changes the hard decisions of the punctured columns. Block 1
-# runs three iterations without early stop, so its check messages come back
-# from the check RAMs, in the other epoch and the other buffer.
+# Block 0 runs one iteration with early stop on. An iteration is checked for
+# early stop while the next one reads, so at a limit of one the decode ends
+# by the limit, and the final syndrome pass runs because iteration 1 changes
+# the hard decisions of the punctured columns. Block 1 runs three iterations
+# without early stop, so its check messages come back from the check RAMs,
+# in the other epoch and the other buffer.
 BLOCKS = [
     dict(seq=0x4C, epoch=0, buffer=0, max_iter=1, early_stop=1),
     dict(seq=0x4D, epoch=1, buffer=1, max_iter=3, early_stop=0),

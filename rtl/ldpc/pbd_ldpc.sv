@@ -79,6 +79,8 @@ module pbd_ldpc
   logic                       flush_mark_q;
   logic                       drop_mark_q;
   logic     [     ITER_W-1:0] iters_done_q;
+  logic                       erase_seen_q;
+  logic                       stop_hit;
   logic                       init_done;
   logic                       kill;
   logic                       accept;
@@ -255,6 +257,7 @@ module pbd_ldpc
   pbd_ldpc_rot_t              s3_back;
   logic           [ROW_W-1:0] s1_row_q;
   logic           [LANES-1:0] rsp_hard;
+  logic           [LANES-1:0] collect_hard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,7 +448,6 @@ module pbd_ldpc
       .init_done_o  (update_init_done),
       .buf_idx_i    (buf_q),
       .lane_mask_i  (lane_mask_q),
-      .early_stop_i (early_stop_q),
       .q_valid_i    (q_valid),
       .q_ctl_i      (q_ctl),
       .q_data_i     (q_data),
@@ -530,7 +532,7 @@ module pbd_ldpc
       .zc_i       (zc_q),
       .crc24b_i   (crc24b_q),
       .row_valid_i(s3_valid_q && (s3_edge_q.mode == MODE_COLLECT)),
-      .row_hard_i (rsp_hard),
+      .row_hard_i (collect_hard),
       .row_pop_o  (row_pop),
       .done_o     (pack_done),
       .crc_ok_o   (pack_crc_ok),
@@ -590,10 +592,13 @@ module pbd_ldpc
   // ==========================================================================
 
   logic decode_end;
+  logic decode_proven;
   logic dropping;
 
-  assign decode_end = upd_iter_done
-                    && ((early_stop_q && upd_iter_clean) || (iters_done_q + 1'b1 == max_iter_q));
+  // An early stop is found while the next iteration reads, so the iteration
+  // count stays with the one that met every check
+  assign decode_end = stop_hit || (upd_iter_done && (iters_done_q + 1'b1 == max_iter_q));
+  assign decode_proven = stop_hit || (upd_iter_clean && !erase_seen_q);
   assign dropping = drop_mark_q || drop_hit;
 
   // A dropped slot's job stops at the end of the layer in flight, or at once
@@ -627,7 +632,7 @@ module pbd_ldpc
       ST_DECODE: begin
         if (decode_end) begin
           kill    = 1'b1;
-          state_d = upd_iter_clean ? ST_COLLECT_WAIT : ST_CHECK;
+          state_d = decode_proven ? ST_COLLECT_WAIT : ST_CHECK;
         end
       end
       ST_CHECK: begin
@@ -691,7 +696,10 @@ module pbd_ldpc
       end else begin
         if (upd_iter_done && (state_q == ST_DECODE)) begin
           iters_done_q  <= iters_done_q + 1'b1;
-          syndrome_ok_q <= upd_iter_clean;
+          syndrome_ok_q <= upd_iter_clean && !erase_seen_q;
+        end
+        if (stop_hit && (state_q == ST_DECODE)) begin
+          syndrome_ok_q <= 1'b1;
         end
         if (flush_i.start && (state_q != ST_IDLE)) begin
           flush_mark_q <= 1'b1;
@@ -753,6 +761,42 @@ module pbd_ldpc
   assign idle_o = (state_q == ST_IDLE) && !pack_busy;
 
   // ==========================================================================
+  // Early stop
+  // ==========================================================================
+
+  pbd_ldpc_stop u_stop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill),
+      .clear_i       (accept),
+      .early_stop_i  (early_stop_q),
+      .lane_mask_i   (lane_mask_q),
+      .rd_valid_i    (s3_valid_q),
+      .rd_edge_i     (s3_edge_q),
+      .rd_hard_i     (rsp_hard),
+      .rd_erased_i   (rsp_i.erased),
+      .rd_rot_i      (shift_rot),
+      .chk_valid_i   (s4_valid_q),
+      .chk_edge_i    (s4_edge_q),
+      .stop_o        (stop_hit),
+      .collect_hard_o(collect_hard)
+  );
+
+  // A clean last iteration skips the final syndrome pass, unless an
+  // uncorrectable LLR word was read. Its lanes read as zero while the layers
+  // before it had checked the stored value, so clean would not prove the
+  // final hard decisions.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_seen_q <= 1'b0;
+    end else if (accept) begin
+      erase_seen_q <= 1'b0;
+    end else if (s3_erased != '0) begin
+      erase_seen_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -763,6 +807,7 @@ module pbd_ldpc
   `PBD_ASSERT(no_access_after_abandon, (state_q == ST_PASS) |-> !wr_o.valid && !rd_o.valid)
   `PBD_ASSERT(flush_leaves_idle, (flush_i.active && !flush_i.start) |-> !stat_o.busy)
   `PBD_ASSERT(slot_end_not_decoded, (state_q != ST_IDLE && state_q != ST_PASS) |-> !slot_end_q)
+  `PBD_ASSERT(stop_in_decode, stop_hit |-> (state_q == ST_DECODE) && !upd_iter_done)
   `PBD_ASSERT(block_in_burst, accept && !job_i.slot_end |-> job_i.block <= job_i.ctx.code.cb_last)
   `PBD_ASSERT_KNOWN(outputs_known, {rd_o.valid, wr_o.valid, release_o.valid, ctx_valid_o,
                                     pay_valid_o, job_ready_o, idle_o})

@@ -19,9 +19,11 @@ module pbd_ldpc_check
     input logic [     EDGE_W-1:0] rd_edge_i,
     input logic [LAYER_CNT_W-1:0] rd_layer_i,
 
-    // Rotated APP row
+    // Rotated APP row. The iteration parity of an edge serves the stop unit.
     input logic                       in_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input pbd_ldpc_edge_t             in_edge_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input pbd_ldpc_rot_t              in_back_i,
     input pbd_ldpc_app_t              in_app_i,
     input logic           [LANES-1:0] in_erased_i,

@@ -38,6 +38,11 @@ package pbd_ldpc_pkg;
   localparam int unsigned QBUF_CNT_W = 6;
   localparam int unsigned REC_DEPTH = 2;
 
+  // Columns with a hard-decision snapshot for early stop. Base graph 1 has
+  // 26 core columns and base graph 2 has 14, and every column after them is
+  // in one layer only.
+  localparam int unsigned SNAP_COLS = 26;
+
   // Extra cycles between a column write and its next read, a margin for a
   // registered write path in the LLR store
   localparam int unsigned RAW_GAP = 1;
@@ -87,6 +92,7 @@ package pbd_ldpc_pkg;
     logic                   first;
     logic                   last;
     logic                   iter_last;
+    logic                   iter_odd;
     logic                   fresh;
   } pbd_ldpc_edge_t;
 

@@ -117,12 +117,13 @@ module pbd_ldpc_sched
     issue_edge_o.edge_addr = seq_edge_q;
     issue_edge_o.layer     = seq_layer_q;
     issue_edge_o.pos       = seq_pos_q;
-    issue_edge_o.col       = rom_col;
     issue_edge_o.first     = seq_first;
     issue_edge_o.last      = rom_last;
     issue_edge_o.iter_last = seq_iter_last;
+    issue_edge_o.iter_odd  = seq_iter_q[0];
     issue_edge_o.fresh     = (seq_iter_q == ITER_W'(1));
     issue_row_o            = (mode_i == MODE_COLLECT) ? row_q : ROW_W'(rom_col);
+    issue_edge_o.col       = COL_W'(issue_row_o);
   end
 
   assign issue_o     = issue;
@@ -173,8 +174,8 @@ module pbd_ldpc_sched
 
   // Column scoreboard and credits. A pending bit clears RAW_GAP cycles after the
   // update stage of its write, so the next read of the column reaches the store
-  // RAW_GAP + 1 cycles after the write. Reads run on into the next iteration
-  // before the early-stop decision, and the update unit drops their writes.
+  // RAW_GAP + 1 cycles after the write. Reads run on into the next iteration,
+  // and an early stop kills them with the rest of the pipeline.
   always_comb begin
     pending_set   = '0;
     pending_clear = '0;

@@ -17,7 +17,6 @@ module pbd_ldpc_update
     // Job parameters
     input logic             buf_idx_i,
     input logic [LANES-1:0] lane_mask_i,
-    input logic             early_stop_i,
 
     // Q values and layer records
     input logic                       q_valid_i,
@@ -233,7 +232,6 @@ module pbd_ldpc_update
   // Hard-decision checks and rotation back
   // ==========================================================================
 
-  logic                      discard_q;
   logic                      app_valid_q;
   logic          [COL_W-1:0] app_col_q;
   pbd_ldpc_rot_t             app_back_q;
@@ -247,7 +245,6 @@ module pbd_ldpc_update
   logic          [LANES-1:0] hard;
   logic                      clean_q;
   logic                      clean_d;
-  logic                      stop;
   logic                      iter_done_q;
   logic                      iter_clean_q;
   pbd_ldpc_app_t             app_back;
@@ -263,25 +260,21 @@ module pbd_ldpc_update
     end
   end
 
-  assign stop = app_valid_q && app_iter_last_q && early_stop_i && clean_d;
-
-  // Writes stop after an iteration that changed no hard decision and met every
-  // check. The entries behind it were read for an iteration that is not run.
+  // An iteration is clean when it changed no hard decision and met every
+  // layer check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       app_valid_q  <= 1'b0;
-      discard_q    <= 1'b0;
       clean_q      <= 1'b1;
       iter_done_q  <= 1'b0;
       iter_clean_q <= 1'b0;
     end else if (kill_i) begin
       app_valid_q  <= 1'b0;
-      discard_q    <= 1'b0;
       clean_q      <= 1'b1;
       iter_done_q  <= 1'b0;
       iter_clean_q <= 1'b0;
     end else begin
-      app_valid_q <= upd_valid_q && !discard_q && !stop;
+      app_valid_q <= upd_valid_q;
       iter_done_q <= 1'b0;
       if (app_valid_q) begin
         clean_q <= app_iter_last_q ? 1'b1 : clean_d;
@@ -289,9 +282,6 @@ module pbd_ldpc_update
           iter_done_q  <= 1'b1;
           iter_clean_q <= clean_d;
         end
-      end
-      if (stop) begin
-        discard_q <= 1'b1;
       end
     end
   end

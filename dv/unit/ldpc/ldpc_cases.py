@@ -338,7 +338,7 @@ def case_list(test, rng):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
                     snr=4.0, crc_good=True, inject=None, erase=None, kprime=None,
                     slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None,
-                    scale=LLR_SCALE)
+                    scale=LLR_SCALE, seed=None, changes_after_stop=False)
         base.update(fields)
         cases.append(base)
 
@@ -456,6 +456,10 @@ def case_list(test, rng):
         add(bg2=1, zc=28, kprime=213, layers=5, snr=30.0, max_iter=2)
         add(bg2=1, zc=28, kprime=213, layers=5, snr=30.0, max_iter=1)
         add(bg2=1, zc=64, layers=12, snr=30.0, max_iter=6, early_stop=0)
+        # A block whose next iteration would change payload bits after the
+        # stop, so the payload must be the checked hard decisions. It draws
+        # from a generator of its own, seeded where such a block was found.
+        add(bg2=1, zc=8, layers=18, snr=1.0, max_iter=20, seed=4638, changes_after_stop=True)
         # Noisy blocks that need a few iterations, with and without a stop
         for _ in range(16):
             bg2 = int(rng.integers(0, 2))
@@ -502,14 +506,19 @@ def main():
             continue
         bg2, zc = case["bg2"], case["zc"]
         ils = lifting_set(zc)
-        kprime = case["kprime"] or kprime_for(bg2, zc, rng)
+        case_rng = rng if case["seed"] is None else np.random.default_rng(case["seed"])
+        kprime = case["kprime"] or kprime_for(bg2, zc, case_rng)
         max_iter = case["max_iter"] if case["max_iter"] else 32
-        code = encode(bg2, zc, kprime, rng, case["crc_good"], case["bits"])
-        rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], rng,
+        code = encode(bg2, zc, kprime, case_rng, case["crc_good"], case["bits"])
+        rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], case_rng,
                             case["known"], case["scale"])
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
                                                case["early_stop"], order, case["inject"],
                                                case["erase"])
+        if case["changes_after_stop"]:
+            later = decode(rows, bg2, zc, case["layers"], iterations + 1, 0, order)[0]
+            if iterations == max_iter or np.array_equal(later[:kprime], hard[:kprime]):
+                sys.exit("ldpc_cases.py: the payload does not change after the stop")
         block_crc_ok = crc_ok(hard[:kprime], "24B" if case["cb_last"] else "24A")
         words = payload_words(hard[:kprime])
         inject = case["inject"] or (0, 0, 0)
