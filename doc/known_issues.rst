@@ -206,6 +206,13 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
+* The synthesis and timing figures of pbd_ldpc and its reduced floorplan
+  (Pawcatuck-BDM Design Description, sections 6 and 7.7) predate the
+  early-stop snapshot of ``pbd_ldpc_stop``, which adds 26 registers of one
+  bit per lane (3,328 bits at 128 lanes, 416 at 16) with their multiplexers
+  and a one-bit lane rotator. ``make synth`` and the floorplan have not been
+  run on it, so its cells and its paths from the stop check to the snapshot
+  write enables are not measured.
 * pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
   be laid out in parts (``syn/blocks.mk``). Of their parts only
   pbd_rrec_cursor has been laid out to its end, and no unit in parts has.
@@ -453,11 +460,6 @@ The limitations below are known in the design as it stands.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
-* Early stop in pbd_ldpc ends after an iteration in which every layer check
-  passed and no hard decision changed, which can take one iteration more than
-  stopping on a zero syndrome alone. The punctured bits change in the first
-  iteration of every block, so a block whose first iteration already
-  satisfies every check still runs two (``make run-top_early_stop``).
 * The postamble gate of the floating-point receiver estimates the Es/N0 from
   8-symbol blocks of the preamble before the carrier offset is removed, so
   its estimate falls as the offset grows. A probe of the gate outside

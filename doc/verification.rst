@@ -266,6 +266,14 @@ ldpc_drop         pbd_ldpc       drops of the running block's slot in setup
                                  and in decode, abandoned within 200 cycles,
                                  with the slot's queued block flushed, and
                                  bursts after them that must decode
+ldpc_stop         pbd_ldpc       early stop after the first iteration whose
+                                 hard decisions meet every check, on
+                                 noiseless blocks that must stop after one
+                                 iteration (among them A = 189 on base graph
+                                 2 at Zc = 28), at limits of one and two
+                                 iterations, on noisy blocks, and on a block
+                                 whose next iteration would change payload
+                                 bits after the stop
 out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  C = 1 to 9 at every payload slot setting,
                                  known bits, weak, silently wrong and
@@ -1613,12 +1621,11 @@ bit interleaving and combining rules of section 6.4. The pbd_ldpc script codes
 the block with py3gpp and takes the iteration count and the syndrome flag from
 the bit-true min-sum model of the decoder unit test, which must also return
 the code word, and checks CRC24A with py3gpp. The first block runs at an
-iteration limit of 1, the one setting with early stop on at which the count
-does not depend on the early-stop rule, because early stop in pbd_ldpc can
-end one iteration later than a zero syndrome alone would (Pawcatuck-BDM Known
-Issues, section 4). The second block runs its limit of three iterations
-without early stop, so its check messages are read back from the check RAMs.
-The early-stop decision itself is not exercised at the gate level. The
+iteration limit of 1 with early stop on, where the decode ends by the limit,
+because an iteration is checked for early stop while the next one reads.
+The second block runs its limit of three iterations without early stop, so
+its check messages are read back from the check RAMs. The early-stop
+decision itself is not exercised at the gate level. The
 pbd_llr_store testbench computes its rows itself. The LLR store models of the
 pbd_rrec and pbd_ldpc testbenches answer a read two cycles after it and
 return an unknown word for a read of the row written in the same cycle,
