@@ -271,9 +271,12 @@ ldpc_stop         pbd_ldpc       early stop after the first iteration whose
                                  noiseless blocks that must stop after one
                                  iteration (among them A = 189 on base graph
                                  2 at Zc = 28), at limits of one and two
-                                 iterations, on noisy blocks, and on a block
+                                 iterations, on noisy blocks, on a block
                                  whose next iteration would change payload
-                                 bits after the stop
+                                 bits after the stop, and on uncorrectable
+                                 LLR words read in the iteration that checks
+                                 the stop, at the first read of a row and at
+                                 a later one
 out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  C = 1 to 9 at every payload slot setting,
                                  known bits, weak, silently wrong and

@@ -338,7 +338,7 @@ def case_list(test, rng):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
                     snr=4.0, crc_good=True, inject=None, erase=None, kprime=None,
                     slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None,
-                    scale=LLR_SCALE, seed=None, changes_after_stop=False)
+                    scale=LLR_SCALE, seed=None, changes_after_stop=False, erase_next=None)
         base.update(fields)
         cases.append(base)
 
@@ -466,6 +466,15 @@ def case_list(test, rng):
             add(bg2=bg2, zc=int(rng.choice([16, 40, 64, 96, 128])),
                 layers=int(rng.integers(4, 43 if bg2 else 22)),
                 snr=float(rng.choice([0.0, 1.0, 2.0, 4.0])), max_iter=int(rng.integers(2, 13)))
+        # Uncorrectable LLR words read in the iteration that checks the
+        # stop, given as (row, read within that iteration, word). A first
+        # read takes part in the check as zeros, so a word holding a one
+        # moves the stop later. A later read must not reach the check or the
+        # payload. Rows 12 and 0 sit in several layers, row 20 in one.
+        add(bg2=0, zc=24, layers=15, snr=2.0, max_iter=12, seed=16, erase_next=(12, 0, 1))
+        add(bg2=0, zc=24, layers=15, snr=2.0, max_iter=12, seed=16, erase_next=(12, 1, 1))
+        add(bg2=1, zc=40, layers=20, snr=2.0, max_iter=12, seed=1, erase_next=(20, 0, 2))
+        add(bg2=1, zc=16, layers=10, snr=2.0, max_iter=12, seed=1, erase_next=(0, 0, 0))
     elif test == "ldpc_table":
         # One code for every block, so that the table is reused until the
         # double-bit error planted after block 0 is found
@@ -512,9 +521,22 @@ def main():
         code = encode(bg2, zc, kprime, case_rng, case["crc_good"], case["bits"])
         rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], case_rng,
                             case["known"], case["scale"])
+        if case["erase_next"]:
+            row, later, word = case["erase_next"]
+            clean_hard, stop = decode(rows, bg2, zc, case["layers"], max_iter, 1, order)[:2]
+            if stop >= max_iter:
+                sys.exit("ldpc_cases.py: the block for an erased word does not stop")
+            case["erase"] = (row, first_read(bg2, zc, case["layers"], row, stop + 1) + later, word)
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
                                                case["early_stop"], order, case["inject"],
                                                case["erase"])
+        if case["erase_next"]:
+            start = row * zc
+            word_bits = clean_hard[start:start + zc][erased_lanes(zc, word)]
+            moved = later == 0 and word_bits.any() and iterations > stop
+            kept = later > 0 and iterations == stop and np.array_equal(hard, clean_hard)
+            if not (moved or kept):
+                sys.exit("ldpc_cases.py: the erased word does not test the stop check")
         if case["changes_after_stop"]:
             later = decode(rows, bg2, zc, case["layers"], iterations + 1, 0, order)[0]
             if iterations == max_iter or np.array_equal(later[:kprime], hard[:kprime]):
