@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Seven tests
+``make test`` reports it as a known failure and not as a pass. Six tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
@@ -67,10 +67,6 @@ are listed at present.
   estimator described in section 4. Tag 0 (8PSK, N = 644, P = 64, pilots on, set 0,
   31.3 dB) reports ``freq`` at 684 where 688 was sent and 1.5 is allowed,
   with a refinement threshold of 18.2 dB, as in ``top_freq_gate``.
-* ``top_early_stop`` fails at seed 1 on every one of its six bursts, each
-  GOOD with ``syndrome_ok`` set after 2 iterations where section 7.3 of the
-  Pawcatuck-BDM Interface Specification requires a stop after the first.
-  The cause is the stop rule of pbd_ldpc given in section 4.
 
 2 Requirement targets
 =====================
