@@ -1867,7 +1867,7 @@ pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
 pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
 pbd_llr_store  42,675  6,049     0   782,094 +2.02 ns     72 none                      none                          none
-pbd_ldpc      201,966 26,370     0 3,508,897 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
+pbd_ldpc      219,013 29,950     0 3,847,061 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
                                                              job, 20 iterations
 pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
@@ -1899,8 +1899,10 @@ the two tail read registers and a few select bits. Both runs meet setup at
 SECDED check. The macro count is unchanged, because 52 and 68 rows both take
 one bank of 64-word macros per buffer.
 
-pbd_ldpc was synthesized again with the block jobs, and before them it had
-192,340 cells, 26,024 flip-flops and 3,395,071 um2 with the same slack.
+pbd_ldpc was synthesized again with the hard-decision snapshot of
+``pbd_ldpc_stop``, and before it had 201,966 cells, 26,370 flip-flops and
+3,508,897 um2 with the same slack. Its worst path is unchanged, from a
+check-sign macro to its read data.
 pbd_out was synthesized again with the merge stage for multi-block bursts,
 and before it had 14,006 cells, 4,031 flip-flops and 347,185 um2 with +2.37
 ns. Most of the growth is the two 64-bit word selections and the 128-bit

@@ -202,13 +202,11 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
-* The synthesis and timing figures of pbd_ldpc and its reduced floorplan
-  (Pawcatuck-BDM Design Description, sections 6 and 7.7) predate the
-  early-stop snapshot of ``pbd_ldpc_stop``, which adds 26 registers of one
-  bit per lane (3,328 bits at 128 lanes, 416 at 16) with their multiplexers
-  and a one-bit lane rotator. ``make synth`` and the floorplan have not been
-  run on it, so its cells and its paths from the stop check to the snapshot
-  write enables are not measured.
+* The reduced floorplan of pbd_ldpc (Pawcatuck-BDM Design Description,
+  section 7.7) predates the early-stop snapshot of ``pbd_ldpc_stop``, which
+  adds 26 registers of one bit per lane (416 bits at 16 lanes) with their
+  multiplexers and a one-bit lane rotator. The floorplan has not been run
+  on it, so its cell count after buffer removal is not measured.
 * pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
   be laid out in parts (``syn/blocks.mk``). Of their parts only
   pbd_rrec_cursor has been laid out to its end, and no unit in parts has.
