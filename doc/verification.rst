@@ -277,6 +277,11 @@ ldpc_stop         pbd_ldpc       early stop after the first iteration whose
                                  LLR words read in the iteration that checks
                                  the stop, at the first read of a row and at
                                  a later one
+ldpc_stop_ecc     pbd_ldpc       an uncorrectable LLR word found by a read of
+                                 the iteration after the checking one, made
+                                 before the stop ends the decode, which must
+                                 flag the block, and the same block again
+                                 without the error
 out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  C = 1 to 9 at every payload slot setting,
                                  known bits, weak, silently wrong and

@@ -467,14 +467,22 @@ def case_list(test, rng):
                 layers=int(rng.integers(4, 43 if bg2 else 22)),
                 snr=float(rng.choice([0.0, 1.0, 2.0, 4.0])), max_iter=int(rng.integers(2, 13)))
         # Uncorrectable LLR words read in the iteration that checks the
-        # stop, given as (row, read within that iteration, word). A first
-        # read takes part in the check as zeros, so a word holding a one
-        # moves the stop later. A later read must not reach the check or the
-        # payload. Rows 12 and 0 sit in several layers, row 20 in one.
+        # stop, given as (row, reads after its first read of that iteration,
+        # word). A first read takes part in the check as zeros, so a word
+        # holding a one moves the stop later. A later read must not reach the
+        # check or the payload. Rows 12 and 0 sit in several layers, row 20
+        # in one.
         add(bg2=0, zc=24, layers=15, snr=2.0, max_iter=12, seed=16, erase_next=(12, 0, 1))
         add(bg2=0, zc=24, layers=15, snr=2.0, max_iter=12, seed=16, erase_next=(12, 1, 1))
         add(bg2=1, zc=40, layers=20, snr=2.0, max_iter=12, seed=1, erase_next=(20, 0, 2))
         add(bg2=1, zc=16, layers=10, snr=2.0, max_iter=12, seed=1, erase_next=(0, 0, 0))
+    elif test == "ldpc_stop_ecc":
+        # Row 9 (8 layers) is read in the first layer of the iteration after
+        # the checking one, and that read is already made when the stop ends
+        # the decode. Its uncorrectable word must still flag the block, and
+        # the same block after it, without the error, must not be flagged.
+        add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024, erase_next=(9, 8, 0))
+        add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024)
     elif test == "ldpc_table":
         # One code for every block, so that the table is reused until the
         # double-bit error planted after block 0 is found
@@ -502,7 +510,7 @@ def main():
     test, out_path, rom_path = sys.argv[1], sys.argv[2], sys.argv[3]
     seeds = {"ldpc_basic": 101, "ldpc_sweep": 202, "ldpc_budget": 303, "ldpc_flush": 404,
              "ldpc_reset": 505, "ldpc_blocks": 606, "ldpc_drop": 707, "ldpc_table": 808,
-             "ldpc_stop": 909}
+             "ldpc_stop": 909, "ldpc_stop_ecc": 910}
     rng = np.random.default_rng(seeds[test])
     order = rom_order(rom_path)
     cases = case_list(test, rng)

@@ -113,6 +113,9 @@ module tb_ldpc;
 
   bit               erase_armed;
   bit               erase_buf;
+  bit               erase_found;
+  logic [SEQ_W-1:0] erase_seq;
+  logic [ CB_W-1:0] erase_block;
   int               erase_row;
   int               erase_read;
   int               erase_word;
@@ -143,6 +146,7 @@ module tb_ldpc;
         rsp_stage1.ecc_uncorrectable  <= 1'b1;
         rsp_stage1.erased[erase_word] <= 1'b1;
         erase_armed = 1'b0;
+        erase_found = 1'b1;
         $display("erased word %0d of row %0d at its read %0d, cycle %0d", erase_word, erase_row,
                  erase_read, cycle);
       end
@@ -211,6 +215,20 @@ module tb_ldpc;
   bit      accepted;
   bit      accepted_in_flush;
 
+  // Every decoder read that finds an uncorrectable word flags its block,
+  // whether or not the decode goes on to use the data
+  always @(negedge clk) begin
+    if (erase_found) begin
+      foreach (expect_q[index]) begin
+        if (expect_q[index].data && (expect_q[index].item.ctx.seq == erase_seq)
+            && (expect_q[index].item.block == erase_block)) begin
+          expect_q[index].item.ctx.ecc_uncorrectable = 1'b1;
+        end
+      end
+      erase_found = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     accepted          <= job_valid && job_ready;
     accepted_in_flush <= job_valid && job_ready && (flush.start || flush.active);
@@ -250,6 +268,7 @@ module tb_ldpc;
     next_buf      = 0;
     inject_active = 0;
     erase_armed   = 1'b0;
+    erase_found   = 1'b0;
     checked_jobs  = 0;
 
     fd            = $fopen(path, "r");
@@ -316,7 +335,7 @@ module tb_ldpc;
         exp.item.ctx.dec.iterations    = ITER_W'(fields[12]);
         exp.item.ctx.dec.syndrome_ok   = fields[13][0];
         exp.item.ctx.dec.crc_ok        = fields[14][0];
-        exp.item.ctx.ecc_uncorrectable = fields[8][0] || (fields[16] != 0);
+        exp.item.ctx.ecc_uncorrectable = fields[8][0];
         exp.record_fault               = fields[8][0];
         exp.item.ctx.ecc_corrected     = (index % 4 == 1);
 
@@ -397,6 +416,8 @@ module tb_ldpc;
         inject_active = fields[8];
         flag_corrected = (index % 4 == 1);
         erase_buf = job_ctx.buf_idx;
+        erase_seq = job_ctx.seq;
+        erase_block = CB_W'(fields[19]);
         erase_row = fields[15];
         erase_read = fields[16];
         erase_word = fields[17];

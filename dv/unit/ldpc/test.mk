@@ -19,6 +19,7 @@ run-ldpc_blocks: $(BUILD)/gen_ldpc/ldpc_blocks.txt
 run-ldpc_drop: $(BUILD)/gen_ldpc/ldpc_drop.txt
 run-ldpc_table: $(BUILD)/gen_ldpc/ldpc_table.txt
 run-ldpc_stop: $(BUILD)/gen_ldpc/ldpc_stop.txt
+run-ldpc_stop_ecc: $(BUILD)/gen_ldpc/ldpc_stop_ecc.txt
 
 $(eval $(call vl_build,ldpc_sim,tb_ldpc,$(LDPC_F)))
 $(eval $(call vl_run,ldpc_basic,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_basic.txt +watchdog=200000))
@@ -30,3 +31,4 @@ $(eval $(call vl_run,ldpc_blocks,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_blocks.t
 $(eval $(call vl_run,ldpc_drop,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_drop.txt +bp=20 +watchdog=300000))
 $(eval $(call vl_run,ldpc_table,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_table.txt +table_fault=1 +watchdog=100000))
 $(eval $(call vl_run,ldpc_stop,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_stop.txt +bp=20 +watchdog=300000))
+$(eval $(call vl_run,ldpc_stop_ecc,ldpc_sim,+cases=$(BUILD)/gen_ldpc/ldpc_stop_ecc.txt +watchdog=100000))
