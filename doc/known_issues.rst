@@ -67,6 +67,17 @@ are listed at present.
   estimator described in section 4. Tag 0 (8PSK, N = 644, P = 64, pilots on, set 0,
   31.3 dB) reports ``freq`` at 684 where 688 was sent and 1.5 is allowed,
   with a refinement threshold of 18.2 dB, as in ``top_freq_gate``.
+* ``ldpc_stop_ecc`` fails at seed 1 on its first block (base graph 2,
+  Zc = 13, 39 layers), which stops after iteration 3 with the model's
+  payload but without ``ecc_uncorrectable``. When the early stop ends a
+  decode, up to two reads of the next iteration have already been issued
+  to the LLR store, and pbd_ldpc takes the ECC flags of an LLR response
+  only while its read is still in the read pipeline, which the stop
+  clears. An uncorrectable word found by such a read is counted by the
+  store in counter 11 but does not flag the slot, against section 9.5 of
+  the Pawcatuck-BDM Interface Specification. A single-bit error found
+  there is counted without ``ecc_corrected``, and the flags of the
+  shift-table reads of those edges are dropped in the same way.
 
 2 Requirement targets
 =====================
@@ -202,13 +213,11 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
-* The synthesis and timing figures of pbd_ldpc and its reduced floorplan
-  (Pawcatuck-BDM Design Description, sections 6 and 7.7) predate the
-  early-stop snapshot of ``pbd_ldpc_stop``, which adds 26 registers of one
-  bit per lane (3,328 bits at 128 lanes, 416 at 16) with their multiplexers
-  and a one-bit lane rotator. ``make synth`` and the floorplan have not been
-  run on it, so its cells and its paths from the stop check to the snapshot
-  write enables are not measured.
+* The reduced floorplan of pbd_ldpc (Pawcatuck-BDM Design Description,
+  section 7.7) predates the early-stop snapshot of ``pbd_ldpc_stop``, which
+  adds 26 registers of one bit per lane (416 bits at 16 lanes) with their
+  multiplexers and a one-bit lane rotator. The floorplan has not been run
+  on it, so its cell count after buffer removal is not measured.
 * pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
   be laid out in parts (``syn/blocks.mk``). Of their parts only
   pbd_rrec_cursor has been laid out to its end, and no unit in parts has.
