@@ -1467,6 +1467,12 @@ A stop after iteration t takes nearly the time of t + 1 iterations, and
 only iterations below the limit are checked this way. The snapshot holds 26
 rows of one bit per lane in registers (3,328 bits at 128 lanes).
 
+A kill clears the read pipeline, but up to two reads already issued to the
+LLR store and the shift table still return, and the store counts their ECC
+errors. Their flags are therefore taken from a two-cycle track of issued
+reads that a kill does not clear, so that the slot carries every error that
+a counter records. The next job clears the track.
+
 A decode that reaches the limit ends there. The update unit marks an
 iteration clean when it changed no hard decision and met every layer check.
 A clean last iteration proves the final hard decisions and skips the final

@@ -67,17 +67,6 @@ are listed at present.
   estimator described in section 4. Tag 0 (8PSK, N = 644, P = 64, pilots on, set 0,
   31.3 dB) reports ``freq`` at 684 where 688 was sent and 1.5 is allowed,
   with a refinement threshold of 18.2 dB, as in ``top_freq_gate``.
-* ``ldpc_stop_ecc`` fails at seed 1 on its first block (base graph 2,
-  Zc = 13, 39 layers), which stops after iteration 3 with the model's
-  payload but without ``ecc_uncorrectable``. When the early stop ends a
-  decode, up to two reads of the next iteration have already been issued
-  to the LLR store, and pbd_ldpc takes the ECC flags of an LLR response
-  only while its read is still in the read pipeline, which the stop
-  clears. An uncorrectable word found by such a read is counted by the
-  store in counter 11 but does not flag the slot, against section 9.5 of
-  the Pawcatuck-BDM Interface Specification. A single-bit error found
-  there is counted without ``ecc_corrected``, and the flags of the
-  shift-table reads of those edges are dropped in the same way.
 
 2 Requirement targets
 =====================

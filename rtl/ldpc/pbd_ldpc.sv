@@ -258,6 +258,7 @@ module pbd_ldpc
   logic           [ROW_W-1:0] s1_row_q;
   logic           [LANES-1:0] rsp_hard;
   logic           [LANES-1:0] collect_hard;
+  logic           [      1:0] rd_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,6 +294,19 @@ module pbd_ldpc
       s4_edge_q <= s3_edge_q;
       s4_back_q <= s3_back;
       s4_app_q  <= s3_rotated;
+    end
+  end
+
+  // A kill clears the pipeline, but reads already issued still return and
+  // the store counts their ECC errors, so the slot takes their flags too.
+  // A new job clears the track, so late flags stay with the job before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_flight_q <= '0;
+    end else if (accept) begin
+      rd_flight_q <= '0;
+    end else begin
+      rd_flight_q <= {rd_flight_q[0], s1_valid_q};
     end
   end
 
@@ -713,11 +727,11 @@ module pbd_ldpc
         if ((state_q == ST_CHECK) && (state_d == ST_COLLECT_WAIT)) begin
           syndrome_ok_q <= !check_fail_q;
         end
-        if ((s3_valid_q && (rsp_i.ecc_corrected || shift_rd_ecc.corrected))
+        if ((rd_flight_q[1] && ((rsp_i.valid && rsp_i.ecc_corrected) || shift_rd_ecc.corrected))
             || check_rd_ecc.corrected || update_rd_ecc.corrected) begin
           ecc_corrected_q <= 1'b1;
         end
-        if ((s3_valid_q && (rsp_i.ecc_uncorrectable || shift_rd_ecc.uncorrectable))
+        if ((rd_flight_q[1] && ((rsp_i.valid && rsp_i.ecc_uncorrectable) || shift_rd_ecc.uncorrectable))
             || check_rd_ecc.uncorrectable || update_rd_ecc.uncorrectable) begin
           ecc_uncorrectable_q <= 1'b1;
         end
@@ -801,6 +815,7 @@ module pbd_ldpc
   // ==========================================================================
 
   `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
+  `PBD_ASSERT(flight_covers_pipeline, s3_valid_q |-> rd_flight_q[1])
   `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
   `PBD_ASSERT(idle_holds_nothing, idle_o |-> !stat_o.busy && !ctx_valid_o && !pay_valid_o)
