@@ -86,6 +86,7 @@ cat > "$out/files.f" << LIST
 +incdir+$root/dv/top
 +incdir+$root/dv/model
 +define+FUNCTIONAL
++define+PBD_GATE_NETLIST
 --timescale 1ns/100ps
 $root/rtl/pkg/pbd_pkg.sv
 $root/dv/top/pbd_tb_if.sv

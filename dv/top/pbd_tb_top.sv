@@ -117,6 +117,7 @@ module pbd_tb_top;
     );
 
     // block jobs for the cover monitor
+`ifndef PBD_GATE_NETLIST
     assign jobs.ctx_take = u_dut.dem_ctx_valid && u_dut.dem_ctx_ready;
     assign jobs.ctx      = u_dut.dem_ctx;
     assign jobs.push     = u_dut.rrec_job_valid && u_dut.rrec_job_ready;
@@ -127,6 +128,20 @@ module pbd_tb_top;
     assign jobs.handed   = u_dut.ldpc_ctx;
     assign jobs.flush    = u_dut.flush.start;
     assign jobs.drop     = u_dut.drop;
+`else
+    // A netlist keeps none of these nets, and the cover monitor is not read
+    // on a netlist, so it sees no jobs there
+    assign jobs.ctx_take = 1'b0;
+    assign jobs.ctx      = '0;
+    assign jobs.push     = 1'b0;
+    assign jobs.pushed   = '0;
+    assign jobs.pop      = 1'b0;
+    assign jobs.popped   = '0;
+    assign jobs.hand     = 1'b0;
+    assign jobs.handed   = '0;
+    assign jobs.flush    = 1'b0;
+    assign jobs.drop     = '0;
+`endif
   end
 
   pbd_tb_inject u_inject (.clk(clk));
