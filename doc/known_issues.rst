@@ -12,8 +12,18 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Four tests
+``make test`` reports it as a known failure and not as a pass. Five tests
 are listed at present.
+
+* ``estim_bounds`` (seed 8) reports 8 of 29 bursts at 25 to 33 dB on
+  coefficient sets 0 and 1 beyond a bound of section 4.5 of the
+  Pawcatuck-BDM Interface Specification. The postamble refinement is
+  skipped where the bound counts the postamble, because the Es/N0 estimate
+  of its gate stays near 15 dB at these roll-offs (8PSK-like burst of
+  N = 572, P = 64 at 26.6 dB: ``freq`` 1128 for 1124.58 sent, bound 1.90).
+  The drift estimate carries the self-noise of the timing estimator
+  described in section 4 (N = 529, P = 64 at 29 dB: ``drift`` -350 for
+  -164.86 sent, bound 175).
 
 * ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
   drift error exceeds 1.25 times the Cramér-Rao deviation behind the bound

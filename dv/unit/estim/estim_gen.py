@@ -7,8 +7,10 @@ Each slot line holds the descriptor, the detection result of the float model,
 the true offsets and the float-model estimates in the report units, the
 model's error at the end of the burst, the drift bound of the specification,
 the coefficient set of the slot, the true timing and drift unrounded and the
-preamble frequency of the floating-point receiver.
-With --campaign the accuracy bursts of every roll-off follow the cases."""
+preamble frequency of the floating-point receiver, and the timing and
+frequency bounds of the specification with the frequency sent unrounded.
+With --campaign the accuracy bursts of every roll-off follow the cases, and
+with --bounds the high Es/N0 bursts checked against every bound."""
 
 import argparse
 import os
@@ -68,6 +70,23 @@ CAMPAIGN = [
 ]
 ROLLOFFS = (0.05, 0.1, 0.2, 0.35)
 
+# High Es/N0 bursts checked one by one against the bounds of ``freq``,
+# ``timing`` and ``drift``: roll-off, Es/N0 dB, preamble code, symbols,
+# start in symbols, carrier offset in cycles per symbol and symbol-rate
+# offset in ppm. Level is the RMS of the burst in input LSB.
+BOUNDS_GROUP = 40
+BOUNDS_LEVEL = 250.0
+BOUNDS = [
+    (0.05, 26.6, 1, 572, 7.182, 0.01716, -16.0),
+    (0.1, 32.5, 3, 257, -1.773, 0.01351, 0.0),
+    (0.1, 30.9, 3, 989, 7.734, 0.01750, -1.8),
+    (0.1, 32.0, 1, 269, 5.144, -0.00103, -22.4),
+    (0.05, 31.3, 1, 644, -5.203, 0.00625, 0.0),
+]
+# Random bursts drawn after those: count, Es/N0 range, roll-offs in turn,
+# preamble codes and symbol range
+BOUNDS_RANDOM = (24, (25.0, 33.0), (0.05, 0.1), (1, 3), (250, 1000))
+
 # P = 32 bursts that only the efficiency check reads, as Es/N0 dB, symbols and
 # slots. They come from a generator of their own and are placed behind every
 # other slot, so that the draw of every other group is unchanged.
@@ -79,7 +98,7 @@ EFFICIENCY_SEED = 1000
 # Bursts with a symbol-rate offset
 # ----------------------------------------------------------------------------
 
-def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift):
+def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift, level=fm.NOMINAL_LEVEL):
     """Adds a burst whose symbol k sits at sample start + 2 (k (1 + drift) + tau)."""
     syms = fm.burst_symbols(rng, nsym, pre_len)
     stretch = 1.0 + drift
@@ -109,7 +128,7 @@ def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift):
     for index in range(nsym):
         a = grid[index, column[index]]
         sig[a:a + count[index]] += terms[index, column[index]:column[index] + count[index]]
-    sig *= fm.NOMINAL_LEVEL / fm.PULSE_NORM * np.exp(1j * (phase + 2 * np.pi * freq * t))
+    sig *= level / fm.PULSE_NORM * np.exp(1j * (phase + 2 * np.pi * freq * t))
     raw[first:last] += sig
     return syms
 
@@ -202,6 +221,36 @@ def drift_bound(esn0, pre_len, nsym):
     return int(np.floor(5 * sigma * DRIFT_SCALE + 1))
 
 
+def known_spread(pre_len, nsym, postamble):
+    """Count, mean index and spread of the known symbols used."""
+    known = np.arange(pre_len)
+    if postamble:
+        known = np.concatenate([known, np.arange(nsym - fm.UW_LEN, nsym)])
+    return known.size, known.mean(), np.sum((known - known.mean()) ** 2)
+
+
+def timing_bound(esn0, pre_len, nsym):
+    """Allowed timing error in 1/256 symbol, or 0 where no bound applies."""
+    if esn0 < 0:
+        return 0.0
+    count, mean, spread = known_spread(pre_len, nsym, True)
+    xi = 1 / 12 + fm.ROLL_OFF ** 2 * (1 / 4 - 2 / np.pi ** 2)
+    sigma = np.sqrt((1 / count + mean ** 2 / spread) / (8 * np.pi ** 2 * xi * 10 ** (esn0 / 10)))
+    return 5 * sigma * 256 + 1
+
+
+def freq_bound(esn0, pre_len, nsym):
+    """Allowed frequency error in 2^-16 cycle per symbol, counting the
+    postamble under the refinement rule, or 0 where no bound applies."""
+    if esn0 < 0:
+        return 0.0
+    rho = 10 ** (esn0 / 10)
+    distance = nsym - pre_len / 2 - 8
+    gate = distance ** 2 / pre_len ** 3
+    _, _, spread = known_spread(pre_len, nsym, rho >= 192 * gate and 48 * gate <= 100)
+    return 5 * np.sqrt(1 / (8 * np.pi ** 2 * rho * spread)) * 65536 + 1
+
+
 def set_rolloff(rolloff):
     """Shapes the bursts and filters them with the set of this roll-off. The
     ratio tables are kept per sequence only, so they are cleared."""
@@ -260,6 +309,7 @@ def main():
     ap.add_argument("--seed", type=int, default=5)
     ap.add_argument("--rolloff", type=float, default=fm.ROLL_OFF)
     ap.add_argument("--campaign", action="store_true")
+    ap.add_argument("--bounds", action="store_true")
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
 
@@ -275,6 +325,18 @@ def main():
     cases.append(dict(extra, nsym=300, flags=F_GAP))
     cases.append(dict(extra, nsym=200, flags=F_SKIP))
     cases.append(dict(extra, pre=0, nsym=200, flags=0))
+
+    # Bound bursts follow the flagged slots
+    if args.bounds:
+        for rolloff, esn0, pre, nsym, tau, freq, ppm in BOUNDS:
+            cases.append(dict(group=BOUNDS_GROUP, esn0=esn0, pre=pre, nsym=nsym, flags=0, start=tau,
+                              offset=freq, drift=ppm * 1e-6, rolloff=rolloff, level=BOUNDS_LEVEL))
+        count, (low, high), rolloffs, pres, (shortest, longest) = BOUNDS_RANDOM
+        for n in range(count):
+            cases.append(dict(group=BOUNDS_GROUP, esn0=float(rng.uniform(low, high)),
+                              pre=int(rng.choice(pres)), nsym=int(rng.integers(shortest, longest + 1)),
+                              flags=0, drift=rng.uniform(-50, 50) * 1e-6,
+                              rolloff=rolloffs[n % len(rolloffs)], level=BOUNDS_LEVEL))
 
     # Campaign groups follow the flagged slots, one group per roll-off and row
     if args.campaign:
@@ -312,11 +374,12 @@ def main():
             if c.get("start") is not None:
                 c["tau"] = c["start"]
             c["phase"] = rng.uniform(-np.pi, np.pi)
+            level = c.get("level", fm.NOMINAL_LEVEL)
             syms[n] = add_burst(clean, rng, starts[n], c["nsym"], pre_len, c["tau"],
-                                c["freq"], c["phase"], c["drift"])
+                                c["freq"], c["phase"], c["drift"], level)
             lo = starts[n] - SPACING_MARGIN
             hi = starts[n] + 2 * c["nsym"] + SPACING_MARGIN
-            sigma[lo:hi] = np.sqrt(fm.NOMINAL_LEVEL ** 2 / 10 ** (c["esn0"] / 10) / 2)
+            sigma[lo:hi] = np.sqrt(level ** 2 / 10 ** (c["esn0"] / 10) / 2)
             inside[lo:hi] = True
         raw = clean + sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
         raw = np.clip(np.round(raw.real), -2048, 2047) + 1j * np.clip(np.round(raw.imag), -2048, 2047)
@@ -361,7 +424,10 @@ def main():
                                  f"{round(c['drift'] * DRIFT_SCALE)} {round(est['drift'] * DRIFT_SCALE)} "
                                  f"{round(error * 1e6)} {drift_bound(c['esn0'], pre_len, c['nsym'])} "
                                  f"{ROLLOFFS.index(c['rolloff'])} {c['tau'] * 256:.4f} {true_drift:.4f} "
-                                 f"{round(receiver_freq(fs, starts[n], pre_len) * 65536)}\n"))
+                                 f"{round(receiver_freq(fs, starts[n], pre_len) * 65536)} "
+                                 f"{timing_bound(c['esn0'], pre_len, c['nsym']):.3f} "
+                                 f"{freq_bound(c['esn0'], pre_len, c['nsym']):.3f} "
+                                 f"{c['freq'] * (1 + c['drift']) * 65536:.3f}\n"))
         for n, line in sorted(lines):
             f.write(line)
             s = syms[n]

@@ -24,6 +24,10 @@ module tb_estim;
   localparam int  EFFICIENCY_GROUP = GROUPS + 1;
   localparam real EFFICIENCY_RATIO = 1.1;
 
+  // High Es/N0 bursts checked one by one against the bounds of freq, timing
+  // and drift, with +BOUNDS
+  localparam int BOUNDS_GROUP = 40;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -176,6 +180,7 @@ module tb_estim;
   int     drift_bound [MAX_SLOTS], recv_freq [MAX_SLOTS];
   int     coef_set [MAX_SLOTS];
   real    exact_tim [MAX_SLOTS], exact_drift [MAX_SLOTS];
+  real    bound_tim [MAX_SLOTS], bound_freq [MAX_SLOTS], exact_freq [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -216,14 +221,15 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %f %f %f\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
                   mod_drift[slots], mod_end[slots], drift_bound[slots], coef_set[slots],
-                  exact_tim[slots], exact_drift[slots], recv_freq[slots]);
-      if (n == 24) begin
+                  exact_tim[slots], exact_drift[slots], recv_freq[slots], bound_tim[slots],
+                  bound_freq[slots], exact_freq[slots]);
+      if (n == 27) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -525,6 +531,35 @@ module tb_estim;
     end
   endtask
 
+  // ==========================================================================
+  // Bound bursts
+  // ==========================================================================
+
+  int bounds_n;
+  int bounds_miss;
+
+  task automatic bounds_check(int s);
+    real e_t;
+    real e_f;
+    real e_d;
+    bit  miss;
+    e_t  = real'(int'(shortint'(ctx_out.est.timing))) - exact_tim[s];
+    e_f  = real'(int'(shortint'(ctx_out.est.freq))) - exact_freq[s];
+    e_d  = real'(int'(shortint'(ctx_out.est.drift))) - exact_drift[s];
+    miss = (e_t > bound_tim[s] || -e_t > bound_tim[s] || e_f > bound_freq[s] || -e_f > bound_freq[s]
+            || e_d > drift_bound[s] || -e_d > drift_bound[s]);
+    bounds_n++;
+    $display("slot %0d: set %0d %0d dB P=%0d N=%0d timing %0d for %.2f (bound %.2f) freq %0d for %.2f (bound %.2f) drift %0d for %.2f (bound %0d)%s",
+             s, coef_set[s], esn0[s], 32 * (pre[s] + 1), nsym[s], int'(shortint'(ctx_out.est.timing)),
+             exact_tim[s], bound_tim[s], int'(shortint'(ctx_out.est.freq)), exact_freq[s],
+             bound_freq[s], int'(shortint'(ctx_out.est.drift)), exact_drift[s], drift_bound[s],
+             miss ? " BEYOND" : "");
+    if (miss) begin
+      bounds_miss++;
+      fail($sformatf("slot %0d: report beyond the bounds of the specification", s));
+    end
+  endtask
+
   // Frequency, timing at symbol 0 and phase at symbol 0, each in steps of
   // its report field
   task automatic add_bias(int s, int e_t, int e_f, int e_p);
@@ -557,6 +592,8 @@ module tb_estim;
 
   initial begin
     ctx_seen  = 0;
+    bounds_n  = 0;
+    bounds_miss = 0;
     sym_slot  = 0;
     sym_count = 0;
     open_slot = -1;
@@ -635,6 +672,8 @@ module tb_estim;
         end
       end else if (ctx_out.reason != RSN_NONE) begin
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
+      end else if (group[s] == BOUNDS_GROUP) begin
+        bounds_check(s);
       end else if (group[s] > EFFICIENCY_GROUP) begin
         campaign_add(s);
       end else if (group[s] < GROUPS) begin
@@ -935,6 +974,12 @@ module tb_estim;
 
     if ($test$plusargs("ACCURACY")) begin
       campaign_report();
+    end
+    if ($test$plusargs("BOUNDS")) begin
+      $display("bound bursts: %0d checked, %0d beyond a bound", bounds_n, bounds_miss);
+      if (bounds_n == 0) begin
+        fail("no bound bursts");
+      end
     end
 
     // Preamble frequency at P = 32 against the floating-point receiver

@@ -38,3 +38,14 @@ $(eval $(call vl_run,estim_accuracy,estim_unit,+GEN=$(BUILD)/gen_estim_accuracy 
 run-estim_flush_held: $(BUILD)/gen_estim/slots.txt
 
 $(eval $(call vl_run,estim_flush_held,estim_unit,+GEN=$(BUILD)/gen_estim +hold=1))
+
+# The cases followed by high Es/N0 bursts at roll-offs 0.05 and 0.1, each
+# checked against the bounds of freq, timing and drift
+$(BUILD)/gen_estim_bounds/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py \
+                                  $(PBD_ROOT)/dv/model/float_rx.py
+	@mkdir -p $(BUILD)/gen_estim_bounds
+	@$(PYTHON) $< --out $(BUILD)/gen_estim_bounds --seed 8 --bounds
+
+run-estim_bounds: $(BUILD)/gen_estim_bounds/slots.txt
+
+$(eval $(call vl_run,estim_bounds,estim_unit,+GEN=$(BUILD)/gen_estim_bounds +BOUNDS))
