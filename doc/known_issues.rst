@@ -12,27 +12,17 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Five tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
-* ``estim_bounds`` (seed 8) reports 8 of 29 bursts at 25 to 33 dB on
-  coefficient sets 0 and 1 beyond a bound of section 4.5 of the
-  Pawcatuck-BDM Interface Specification. The postamble refinement is
-  skipped where the bound counts the postamble, because the Es/N0 estimate
-  of its gate stays near 15 dB at these roll-offs (8PSK-like burst of
-  N = 572, P = 64 at 26.6 dB: ``freq`` 1128 for 1124.58 sent, bound 1.90).
-  The drift estimate carries the self-noise of the timing estimator
-  described in section 4 (N = 529, P = 64 at 29 dB: ``drift`` -350 for
-  -164.86 sent, bound 175).
-
-* ``estim_accuracy`` fails in 10 of its 12 groups. The RMS of the timing or
-  drift error exceeds 1.25 times the Cramér-Rao deviation behind the bound
-  of section 4.5 of the Pawcatuck-BDM Interface Specification at every
-  roll-off, and at roll-offs 0.05, 0.1 and 0.2 some reports lie beyond the
-  bound itself (at 0.05, 9 timing and 11 drift reports of 96 bursts of 500
-  symbols at 30 dB). The RTL follows the model of the estimator within 0.05
-  of a deviation, and the cause is the self-noise of the timing estimator
-  described in section 4.
+* ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
+  No timing or drift report lies beyond its bound of section 4.5 of the
+  Pawcatuck-BDM Interface Specification. The RMS of the drift error is
+  1.29 Cramér-Rao deviations at roll-off 0.05 and 30 dB, 1.37 and 1.29 at
+  0.1 (20 and 12 dB) and 1.26 at 0.35 and 20 dB, and that of the timing
+  error 1.40 at roll-off 0.2 and 12 dB, where the test allows 1.25. The
+  model of the estimator gives the same figures within 0.04, and section 4
+  gives the causes.
 
 * ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
   200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
@@ -251,33 +241,22 @@ The limitations below are known in the design as it stands.
   run-top_mcb_high_esn0`` (roll-off 0.35). The float receiver's floor of
   ``make float-esn0_floor`` is not repeated on the RTL at the other
   roll-offs.
-* The timing and drift estimates of pbd_estim exceed the bounds of section
-  4.5 of the interface specification at high Es/N0, most at small roll-off.
-  The three-point ratio takes its outer correlations half a symbol off the
-  symbol times, where the data symbols after the preamble and ahead of the
-  unique word leak in as noise that does not fall with the Es/N0. At 30 dB
-  on bursts of 500 symbols with P = 64, the RMS timing error is 3.53 times
-  the deviation behind the bound at roll-off 0.05 and 1.83 times at 0.35,
-  and the drift error 3.28 and 1.71 times (``make run-estim_accuracy``). On
-  4,096-symbol bursts at 20 dB the drift error is 1.35 to 1.62 times the
-  deviation, with or without a symbol-rate offset. The 33-tap filter and the
-  cubic interpolator are not the cause, because the timing estimate does not
-  pass through the interpolator and an untruncated filter leaves the error as
-  it is (section 3.6 of the Pawcatuck-BDM Design Description). This explains
-  a 16APSK burst of N = 500 with P = 64 and pilots at 30 dB and roll-off
-  0.05, sent 0.02 symbol late, that was reported 4/256 symbol off where 3.1
-  is allowed (a probe run of the ``rolloff`` test on its own stimulus). An
-  estimator on on-time samples of the known symbols removes the self-noise
-  in a floating-point probe, but needs a second pass over those symbols with
-  an accurate interpolator and per-symbol products during the read, and it
-  is not built. On bursts below about 1,000 symbols the drift estimate is 85
-  to 385 in 2^-22 off (RMS), against 210 for 50 ppm. That is close to the
-  deviation behind the bound there (309 at N = 300, P = 64 and 15 dB), so
-  such bursts do not resolve 50 ppm, and the interpolator follows a line
-  through two noisy timings. These figures were measured with the earlier
-  coefficient sets 0 and 1 and the Lagrange interpolator.
+* The timing and drift estimates of pbd_estim meet the bounds of section
+  4.5 of the interface specification in ``make run-estim_accuracy`` and
+  ``make run-estim_bounds``, but their RMS error is up to 1.40 Cramér-Rao
+  deviations (section 1). The on-time step uses on-time samples only at
+  roll-offs 0.05 and 0.1, and these carry less of the timing information
+  than the bound counts as the roll-off grows. At roll-offs 0.2 and 0.35
+  the step also uses the points half a symbol off time that lie at least
+  three symbols from the data. The 16 symbols of the unique word limit the
+  drift at high Es/N0, because the data symbols ahead of it still reach its
+  points through the interpolation error and the intersymbol interference
+  of the 33-tap filter. On bursts below about 1,000 symbols the drift
+  deviation behind the bound is itself large (309 in 2^-22 at N = 300,
+  P = 64 and 15 dB, against 210 for 50 ppm), so such bursts do not resolve
+  50 ppm, and the interpolator follows a line through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 937 cycles with P = 128 and 1,068 with P = 32, ``make
+  read (at most 1,240 cycles with P = 128 and 1,204 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
   included). At
   8 Msym/s the postamble of a short burst can be written before that read
@@ -285,11 +264,10 @@ The limitations below are known in the design as it stands.
   of pbd_detect (at most 1,050 cycles after the window, ``make
   run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
   per two cycles. With the search at that maximum, a burst with P = 128 and
-  fewer than about P + 90 symbols gets its estimate more than 1,500 cycles
-  after its postamble, and the shortest bursts about 2,300 cycles after it.
-  These figures are worked out from the unit measurements with a search of
-  at most 957 cycles, about 100 cycles shorter than the present maximum,
-  and have not been measured at the top level. The overlap of a short
+  fewer than about P + 100 symbols gets its estimate more than 1,500 cycles
+  after its postamble, and the shortest bursts about 2,450 cycles after it.
+  These figures are worked out from the unit measurements, and have not
+  been measured at the top level. The overlap of a short
   burst read with the estimate of the next slot keeps such bursts at the
   slot rate all the same (``make run-top_b2b_p128``).
 * A first version of ``top_out_budget`` sent 16APSK bursts of N = 800 with
@@ -298,9 +276,10 @@ The limitations below are known in the design as it stands.
   error, where the model expects GOOD. The test now uses pilots on and
   P = 64 to measure pbd_out alone, and the case is of the kind that
   ``top_pilots_off`` covers.
-* The timing tables of pbd_estim hold for the root-raised-cosine coefficient
-  sets of section 3.3 of the interface specification. Other coefficients in
-  a set bias the timing and drift estimates.
+* The timing tables of pbd_estim (ratio, pulse slopes and interpolator
+  bias) hold for the root-raised-cosine coefficient sets of section 3.3 of
+  the interface specification. Other coefficients in a set bias the timing
+  and drift estimates.
 * The shared anchor CORDIC of pbd_track relies on anchors at least 16 symbols
   apart, which the assertion ``anchor_spacing`` checks in every test.
 * No unit test reaches a flush that meets a next slot of pbd_track whose stream

@@ -5,6 +5,8 @@ ${PBD_ROOT}/rtl/estim/pbd_estim_rot.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_shape.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_timing.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_uw.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_slope.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_pass.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_solve.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_farrow.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_interp_rot.sv

@@ -199,7 +199,10 @@ module pbd_estim
   logic        [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_re;
   logic        [ 2:0][MAX_PREAMBLE/SEGMENT_LEN-1:0][20:0] seg_im;
   logic        [ 4:0]                                     seg_shift;
-  logic        [39:0]                                     seg_energy;
+  logic                                                   store_valid;
+  logic        [ 8:0]                                     store_addr;
+  logic signed [15:0]                                     store_x;
+  logic signed [15:0]                                     store_y;
   logic                                                   solve_start;
   logic                                                   seg_full_q;
   logic                                                   item_valid;
@@ -242,11 +245,14 @@ module pbd_estim
       .result_valid_o(result_valid),
       .result_x_o    (result_x),
       .result_y_o    (result_y),
+      .store_valid_o (store_valid),
+      .store_addr_o  (store_addr),
+      .store_x_o     (store_x),
+      .store_y_o     (store_y),
       .full_o        (seg_full),
       .seg_re_o      (seg_re),
       .seg_im_o      (seg_im),
-      .shift_o       (seg_shift),
-      .energy_o      (seg_energy)
+      .shift_o       (seg_shift)
   );
 
   pbd_estim_solve u_solve (
@@ -260,8 +266,11 @@ module pbd_estim
       .seg_re_i      (seg_re),
       .seg_im_i      (seg_im),
       .shift_i       (seg_shift),
-      .energy_i      (seg_energy),
       .nsym_i        (ctx_q.desc.nsym),
+      .store_valid_i (store_valid),
+      .store_addr_i  (store_addr),
+      .store_x_i     (store_x),
+      .store_y_i     (store_y),
       .item_valid_o  (item_valid),
       .item_x_o      (item_x),
       .item_y_o      (item_y),
@@ -328,7 +337,7 @@ module pbd_estim
   logic [RD_LEN_W-1:0] front_len;
   logic [RD_LEN_W-1:0] stream_len;
 
-  assign front_len  = (receive_state == ES_UW_RECEIVE) ? RD_LEN_W'(2 * UW_LEN + 1)
+  assign front_len  = (receive_state == ES_UW_RECEIVE) ? RD_LEN_W'(2 * UW_LEN + 3)
                                                        : RD_LEN_W'(64 * (int'(ctx_q.desc.pre) + 1) + 1);
   assign stream_len = RD_LEN_W'({stream_nsym_q, 1'b0} + 3);
 

@@ -8,8 +8,7 @@ module pbd_estim_seg
   import pbd_pkg::*;
 #(
     localparam int unsigned SEG_W = 21,
-    localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN,
-    localparam int unsigned ENERGY_W = 40
+    localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,11 +30,16 @@ module pbd_estim_seg
     output logic signed [15:0] result_x_o,
     output logic signed [15:0] result_y_o,
 
+    // Collected samples, for the on-time pass
+    output logic                                     store_valid_o,
+    output logic [         8:0]                      store_addr_o,
+    output logic signed [  15:0]                     store_x_o,
+    output logic signed [  15:0]                     store_y_o,
+
     output logic                                     full_o,
     output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_o,
     output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_o,
-    output logic [         4:0]                      shift_o,
-    output logic [ENERGY_W-1:0]                      energy_o
+    output logic [         4:0]                      shift_o
 );
 
   localparam int unsigned CW = 16;
@@ -46,6 +50,7 @@ module pbd_estim_seg
   // The first unique-word symbols are left out of its sums, because the data
   // symbols ahead of them leak into the outer offsets and jitter the timing
   localparam int unsigned UW_SKIP = 2;
+  localparam int unsigned UW_TAIL = 2;
 
   typedef logic signed [SEG_W-1:0] seg_t;
   typedef logic signed [CW-1:0] word_t;
@@ -64,10 +69,13 @@ module pbd_estim_seg
   word_t             in_y_q;
   logic  [     15:0] in_angle_q;
   logic  [POS_W-1:0] last_pos;
+  logic  [POS_W-1:0] read_last;
   logic              in_item_q;
 
-  // The unique word is read as a 16-symbol preamble of its own
-  assign last_pos = uw_i ? POS_W'(2 * UW_LEN) : POS_W'(64 * (int'(pre_i) + 1));
+  // The unique word is read as a 16-symbol preamble of its own, with two
+  // more samples at its end for the window of its last on-time point
+  assign last_pos  = uw_i ? POS_W'(2 * UW_LEN) : POS_W'(64 * (int'(pre_i) + 1));
+  assign read_last = uw_i ? last_pos + POS_W'(UW_TAIL) : last_pos;
 
   // Sample n = j - 1 is turned by -pi f n; the accumulator counts f / 2 cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,51 +266,10 @@ module pbd_estim_seg
     end
   end
 
-  // On-time sample energy for the signal-to-noise estimate. On-time samples
-  // are at least two cycles apart, so one multiplier squares x, then y.
-  logic                 square_y_q;
-  word_t                hold_y_q;
-  logic                 power_valid_q;
-  logic  [    2*CW-1:0] power_x_q;
-  logic  [    2*CW-1:0] power_y_q;
-  logic                 sum_valid_q;
-  logic  [      2*CW:0] power_q;
-  logic  [ENERGY_W-1:0] energy_q;
-  logic                 on_time;
-  word_t                square_in;
-
-  assign on_time   = collect && pos_out_q[0] && (pos_out_q < last_pos);
-  assign square_in = square_y_q ? hold_y_q : x_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      square_y_q    <= 1'b0;
-      power_valid_q <= 1'b0;
-      sum_valid_q   <= 1'b0;
-    end else begin
-      square_y_q    <= on_time && !clear_i;
-      power_valid_q <= square_y_q && !clear_i;
-      sum_valid_q   <= power_valid_q && !clear_i;
-    end
-  end
-
-  // Position j = 2k + 1 carries offset 0 of symbol k
-  always_ff @(posedge clk_i) begin
-    if (square_y_q) begin
-      power_y_q <= $unsigned((2 * CW)'(square_in) * (2 * CW)'(square_in));
-    end else begin
-      power_x_q <= $unsigned((2 * CW)'(square_in) * (2 * CW)'(square_in));
-      hold_y_q  <= y_q;
-    end
-    power_q <= (2 * CW + 1)'(power_x_q) + (2 * CW + 1)'(power_y_q);
-    if (clear_i) begin
-      energy_q <= '0;
-    end else if (sum_valid_q) begin
-      energy_q <= energy_q + ENERGY_W'(power_q);
-    end
-  end
-
-  assign energy_o = energy_q;
+  assign store_valid_o = collect;
+  assign store_addr_o  = pos_out_q;
+  assign store_x_o     = x_q;
+  assign store_y_o     = y_q;
 
   // Running OR of segment magnitudes sets one shift for every segment
   logic [SEG_W-1:0] seg_or;
@@ -325,7 +292,7 @@ module pbd_estim_seg
     if (!rst_ni) begin
       full_q <= 1'b0;
     end else begin
-      full_q <= (pos_out_q == last_pos + POS_W'(1)) && !clear_i;
+      full_q <= (pos_out_q == read_last + POS_W'(1)) && !clear_i;
     end
   end
 
@@ -345,6 +312,6 @@ module pbd_estim_seg
   `PBD_ASSERT_KNOWN(full_known, full_o)
   `PBD_ASSERT(item_when_full, item_valid_i |-> full_q && !sample_valid_i)
   `PBD_ASSERT(flight_aligned, flight_valid_q[ROT_LATENCY-1] == rot_valid)
-  `PBD_ASSERT(collect_in_read, collect |-> pos_out_q <= last_pos)
+  `PBD_ASSERT(collect_in_read, collect |-> pos_out_q <= read_last)
 
 endmodule

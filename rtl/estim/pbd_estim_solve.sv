@@ -11,7 +11,7 @@ module pbd_estim_solve
     localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned FREQ_W = 24,
     localparam int unsigned TAU_W = 16,
-    localparam int unsigned ENERGY_W = 40,
+    localparam int unsigned ENERGY_W = 60,
     localparam int unsigned CW = 16
 ) (
     input logic clk_i,
@@ -25,8 +25,13 @@ module pbd_estim_solve
     input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
     input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
     input logic        [         4:0]                      shift_i,
-    input logic        [ENERGY_W-1:0]                      energy_i,
     input logic        [  NSYM_W-1:0]                      nsym_i,
+
+    // Derotated samples of the reads, kept for the on-time pass
+    input logic                                            store_valid_i,
+    input logic        [         8:0]                      store_addr_i,
+    input logic signed [        15:0]                      store_x_i,
+    input logic signed [        15:0]                      store_y_i,
 
     // Rotations on the pipelined CORDIC of pbd_estim_seg
     output logic                 item_valid_o,
@@ -70,9 +75,12 @@ module pbd_estim_solve
     SV_ROT2,
     SV_PHASE_VEC,
     SV_PHASE,
+    SV_PASS,
     SV_SNR,
     SV_DONE,
     SV_UW_SETUP,
+    SV_UW_PASS,
+    SV_UW_PHASE_PASS,
     SV_UW_VEC,
     SV_REFINE
   } solve_state_e;
@@ -120,6 +128,15 @@ module pbd_estim_solve
   logic                       uw_q;
 
   // Results shared across the steps below
+  logic                        pass_start;
+  logic                        pass_done;
+  logic signed  [   TAU_W-1:0] pass_tau;
+  logic signed  [   TAU_W-1:0] pass_tau_in;
+  logic                        pass_ready_q;
+  logic signed  [  CORR_W-1:0] pass_corr_re;
+  logic signed  [  CORR_W-1:0] pass_corr_im;
+  logic         [         4:0] pass_corr_shift;
+  logic         [ENERGY_W-1:0] pass_energy;
   logic                       gate_start;
   logic                       gate_done;
   logic                       fix_start;
@@ -234,8 +251,6 @@ module pbd_estim_solve
   logic signed [ TAU_W-1:0] tau;
   word_t                    si_re        [SEGS];
   word_t                    si_im        [SEGS];
-  corr_t                    uw_sum_re;
-  corr_t                    uw_sum_im;
   logic                     cordic_done;
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
@@ -312,9 +327,7 @@ module pbd_estim_solve
       .done_o     (timing_done),
       .tau_o      (tau),
       .si_re_o    (si_re),
-      .si_im_o    (si_im),
-      .uw_sum_re_o(uw_sum_re),
-      .uw_sum_im_o(uw_sum_im)
+      .si_im_o    (si_im)
   );
 
   // ==========================================================================
@@ -375,8 +388,8 @@ module pbd_estim_solve
         vec_shift  = norm_shift(corr_or);
       end
       SV_UW_VEC: begin
-        vec_src_re = LAG_W'(uw_sum_re);
-        vec_src_im = LAG_W'(uw_sum_im);
+        vec_src_re = LAG_W'(pass_corr_re);
+        vec_src_im = LAG_W'(pass_corr_im);
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
       end
       default: begin
@@ -544,7 +557,17 @@ module pbd_estim_solve
         end
         SV_TIMING: begin
           if (timing_done) begin
-            state_q <= uw_q ? SV_UW_VEC : SV_LAG2;
+            state_q <= uw_q ? SV_UW_PASS : SV_LAG2;
+          end
+        end
+        SV_UW_PASS: begin
+          if (pass_done) begin
+            state_q <= SV_UW_PHASE_PASS;
+          end
+        end
+        SV_UW_PHASE_PASS: begin
+          if (pass_done) begin
+            state_q <= SV_UW_VEC;
           end
         end
         SV_PHASE_VEC: begin
@@ -555,8 +578,13 @@ module pbd_estim_solve
         end
         SV_PHASE: begin
           if (step_q == PHASE_END) begin
-            state_q <= uw_q ? SV_DONE : SV_SNR;
+            state_q <= uw_q ? SV_DONE : SV_PASS;
             step_q  <= '0;
+          end
+        end
+        SV_PASS: begin
+          if (pass_done || pass_ready_q) begin
+            state_q <= SV_SNR;
           end
         end
         SV_SNR: begin
@@ -598,6 +626,7 @@ module pbd_estim_solve
   logic signed [FREQ_W+TAU_W-1:0] phase_prod_q;
   logic signed [            15:0] phase_q;
   logic signed [       TAU_W-1:0] tau_pre_q;
+  logic signed [       TAU_W-1:0] tau_uw_q;
   logic signed [       TAU_W-1:0] tau_ref;
   logic signed [       TAU_W-1:0] tau_start_q;
   logic signed [             1:0] uw_offset_q;
@@ -657,14 +686,18 @@ module pbd_estim_solve
       end
     end
 
-    // preamble timing and the unique-word read offset, rounded to a sample
-    if (state_q == SV_SNR) begin
-      tau_pre_q   <= tau;
-      uw_offset_q <= 2'((tau + TAU_W'(ONE_Q14 / 2)) >>> 14);
+    // preamble timing after the on-time step and the unique-word read
+    // offset, rounded to a sample
+    if (state_q == SV_PASS && (pass_done || pass_ready_q)) begin
+      tau_pre_q   <= pass_tau;
+      uw_offset_q <= 2'((pass_tau + TAU_W'(ONE_Q14 / 2)) >>> 14);
+    end
+    if (state_q == SV_UW_PASS && pass_done) begin
+      tau_uw_q <= pass_tau;
     end
 
     // unique-word timing against the preamble, in Q14 samples
-    delta_part_q <= (TAU_W + 1)'(tau) - (TAU_W + 1)'(tau_pre_q);
+    delta_part_q <= (TAU_W + 1)'(tau_uw_q) - (TAU_W + 1)'(tau_pre_q);
     delta_q      <= (TAU_W + 2)'(delta_part_q) + ((TAU_W + 2)'(uw_offset_q) <<< 14);
 
     // Timing moved back from the preamble centre to symbol 0 by the drift,
@@ -768,10 +801,53 @@ module pbd_estim_solve
   assign mul_q = product_q[MUL_LATENCY-2];
 
   // ==========================================================================
+  // On-time pass
+  // ==========================================================================
+
+  // The preamble pass starts with the ratio timing and runs beside the
+  // refined frequency and phase, and its outputs hold until the next pass.
+  // The unique word takes one pass for its timing and a second one at that
+  // timing for its phase.
+  assign pass_start  = ((state_q == SV_TIMING) && timing_done)
+                       || ((state_q == SV_UW_PASS) && pass_done);
+  assign pass_tau_in = (state_q == SV_UW_PASS) ? pass_tau : tau;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_ready_q <= 1'b0;
+    end else if (clear_i || state_q == SV_SNR || state_q == SV_UW_SETUP) begin
+      pass_ready_q <= 1'b0;
+    end else if (pass_done && !uw_q && state_q != SV_PASS) begin
+      pass_ready_q <= 1'b1;
+    end
+  end
+
+  pbd_estim_pass u_pass (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .store_valid_i(store_valid_i),
+      .store_addr_i (store_addr_i),
+      .store_x_i    (store_x_i),
+      .store_y_i    (store_y_i),
+      .start_i      (pass_start),
+      .uw_i         (uw_q),
+      .set_i        (set_i),
+      .pre_i        (pre_i),
+      .tau_i        (pass_tau_in),
+      .done_o       (pass_done),
+      .tau_o        (pass_tau),
+      .corr_re_o    (pass_corr_re),
+      .corr_im_o    (pass_corr_im),
+      .corr_shift_o (pass_corr_shift),
+      .energy_o     (pass_energy)
+  );
+
+  // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == PHASE_END) && !uw_q;
+  assign gate_start = (state_q == SV_PASS) && (pass_done || pass_ready_q);
   assign fix_start = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
@@ -781,10 +857,10 @@ module pbd_estim_solve
       .pre_i       (pre_i),
       .nsym_i      (nsym_i),
       .gate_start_i(gate_start),
-      .sum_re_i    (sum_re),
-      .sum_im_i    (sum_im),
-      .shift_i     (shift_i),
-      .energy_i    (energy_i),
+      .sum_re_i    (pass_corr_re),
+      .sum_im_i    (pass_corr_im),
+      .shift_i     (pass_corr_shift),
+      .energy_i    (pass_energy),
       .gate_done_o (gate_done),
       .refine_o    (refine),
       .fix_start_i (fix_start),

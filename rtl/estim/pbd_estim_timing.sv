@@ -10,7 +10,6 @@ module pbd_estim_timing
     localparam int unsigned SEG_W   = 21,
     localparam int unsigned SEGS    = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned CW      = 16,
-    localparam int unsigned CORR_W  = 21,
     localparam int unsigned TAU_W   = 16,
     localparam int unsigned MUL_A_W = 27,
     localparam int unsigned MUL_B_W = 24,
@@ -38,9 +37,7 @@ module pbd_estim_timing
     output logic                     done_o,
     output logic signed [ TAU_W-1:0] tau_o,
     output logic signed [    CW-1:0] si_re_o    [SEGS],
-    output logic signed [    CW-1:0] si_im_o    [SEGS],
-    output logic signed [CORR_W-1:0] uw_sum_re_o,
-    output logic signed [CORR_W-1:0] uw_sum_im_o
+    output logic signed [    CW-1:0] si_im_o    [SEGS]
 );
 
   localparam int unsigned WEIGHT_W = 17;
@@ -83,6 +80,7 @@ module pbd_estim_timing
   localparam step_t SHAPE_REQUEST = SHAPE_LOOKUP + step_t'(1);
   localparam step_t SHAPE_READ = SHAPE_REQUEST + MUL_STEPS;
   localparam step_t SHAPE_END = SHAPE_READ + step_t'(1);
+  localparam step_t SHAPE_UW_DONE = SHAPE_END + step_t'(1);
 
   // Lagrange weights from the square of the timing
   localparam step_t WEIGHT_REQUEST = step_t'(0);
@@ -145,10 +143,13 @@ module pbd_estim_timing
             step_q  <= '0;
           end
         end
+        // The unique word needs the timing only, one step after it is held
         TM_SHAPE: begin
-          if (step_q == SHAPE_END) begin
+          if (step_q == SHAPE_END && !uw_q) begin
             state_q <= TM_WEIGHT;
             step_q  <= '0;
+          end else if (step_q == SHAPE_UW_DONE && uw_q) begin
+            state_q <= TM_IDLE;
           end
         end
         TM_WEIGHT: begin
@@ -338,8 +339,7 @@ module pbd_estim_timing
   // ==========================================================================
 
   // Interpolated segment m is the sum over d of weight d times segment d, m,
-  // formed from six products of the shared multiplier. The unique word also
-  // sums its segments.
+  // formed from six products of the shared multiplier
   localparam int unsigned ACC_W = WEIGHT_W + CW + 2;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -359,8 +359,6 @@ module pbd_estim_timing
   word_t                    si_im_q     [SEGS];
   word_t                    write_re;
   word_t                    write_im;
-  logic signed [CORR_W-1:0] uw_sum_re_q;
-  logic signed [CORR_W-1:0] uw_sum_im_q;
 
   assign back_m   = tag_m_q[LAT-1];
   assign back_k   = tag_k_q[LAT-1];
@@ -415,21 +413,13 @@ module pbd_estim_timing
       si_re_q[write_m_q] <= write_re;
       si_im_q[write_m_q] <= write_im;
     end
-    if (state_q == TM_WEIGHT) begin
-      uw_sum_re_q <= '0;
-      uw_sum_im_q <= '0;
-    end else if (write_valid_q && uw_q) begin
-      uw_sum_re_q <= uw_sum_re_q + CORR_W'(write_re);
-      uw_sum_im_q <= uw_sum_im_q + CORR_W'(write_im);
-    end
   end
 
-  assign done_o      = (state_q == TM_INTERP) && interp_done;
-  assign tau_o       = tau_q;
-  assign si_re_o     = si_re_q;
-  assign si_im_o     = si_im_q;
-  assign uw_sum_re_o = uw_sum_re_q;
-  assign uw_sum_im_o = uw_sum_im_q;
+  assign done_o  = ((state_q == TM_INTERP) && interp_done)
+                   || ((state_q == TM_SHAPE) && (step_q == SHAPE_UW_DONE) && uw_q);
+  assign tau_o   = tau_q;
+  assign si_re_o = si_re_q;
+  assign si_im_o = si_im_q;
 
   // ==========================================================================
   // Assertions

@@ -9,7 +9,7 @@ module pbd_estim_uw
 #(
     localparam int unsigned FREQ_W   = 24,
     localparam int unsigned CORR_W   = 21,
-    localparam int unsigned ENERGY_W = 40,
+    localparam int unsigned ENERGY_W = 60,
     localparam int unsigned DELTA_W  = 18,
     localparam int unsigned MUL_A_W  = 27,
     localparam int unsigned MUL_B_W  = 24,
@@ -144,11 +144,13 @@ module pbd_estim_uw
   assign fix_done_o  = fix_step_done;
 
   // ==========================================================================
-  // Postamble gate: signal fraction r = |sum|^2 / (2 P E)
+  // Postamble gate: signal fraction r = |C|^2 / (2 L E)
   // ==========================================================================
 
-  // The unique word refines the frequency when r / (1 - r), the preamble
-  // Es/N0, is at least G = 48 D^2 / P^3, tested as r (1 + G) > G.
+  // C and E come from the L on-time preamble points of pbd_estim_pass, and
+  // energy_i holds 2 L E. The unique word refines the frequency when
+  // r / (1 - r), the preamble Es/N0, is at least G = 48 D^2 / P^3, tested as
+  // r (1 + G) > G.
   logic [43:0] sum_power_q;
   logic [36:0] gate_lhs_low_q;
   logic [43:0] sum_square_re_q;
@@ -190,18 +192,6 @@ module pbd_estim_uw
     end
   end
 
-  // Energy times 2P, as 64 times the energy times P / 32
-  logic [59:0] energy_times_p;
-
-  always_comb begin
-    unique case (pre_i)
-      PRE_32:  energy_times_p = 60'(energy_i) << 6;
-      PRE_64:  energy_times_p = 60'(energy_i) << 7;
-      PRE_96:  energy_times_p = (60'(energy_i) << 7) + (60'(energy_i) << 6);
-      default: energy_times_p = 60'(energy_i) << 8;
-    endcase
-  end
-
   always_ff @(posedge clk_i) begin
     if (state_q == UW_GATE) begin
       if (step == GATE_RE_READ) begin
@@ -215,7 +205,7 @@ module pbd_estim_uw
       end
       if (step == GATE_SCALE) begin
         snr_num_q <= 60'(sum_power_q) << {shift_i, 1'b0};
-        snr_den_q <= energy_times_p;
+        snr_den_q <= energy_i;
       end
       if (step == GATE_NORM) begin
         div_rem_q <= 21'(snr_num_q >> snr_shift);
@@ -239,7 +229,7 @@ module pbd_estim_uw
       end
 
       // Estimates above 20 dB are held at 20 dB, the top of the operating
-      // range, because the on-time energy reads low at high Es/N0.
+      // range
       if (step == GATE_CLAMP) begin
         if (div_den_q == '0) begin
           ratio_q <= '0;

@@ -4,7 +4,13 @@
 """Burst generation at two samples per symbol and a floating-point model of
 the preamble search and the feedforward estimators."""
 
+import os
+import sys
+
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "estim", "gen"))
+import gen_estim_slope as slope  # noqa: E402
 
 SEARCH_HALF = 16
 SEGMENT_LEN = 8
@@ -180,6 +186,26 @@ def lag_weights(segs, lags):
     inverse = np.linalg.pinv(noise @ noise.T)
     return inverse @ target / (target @ inverse @ target)
 RATIO_MAX = 0.99  # signal fraction held at 20 dB
+TIMING_MAX = 1.0  # preamble timing held to one sample
+
+
+def coefficient_set():
+    return slope.rrc_coefs.ROLLOFFS.index(ROLL_OFF)
+
+
+def stored_read(fs, first, count, freq):
+    """Samples of a read from counter first, each turned by -pi freq n with
+    n = 0 on the second sample, as pbd_estim keeps them."""
+    n = np.arange(count) - 1
+    return fs[first + n + 1] * np.exp(-1j * np.pi * freq * n)
+
+
+def on_time_step(samples, tau, word, uw, limit):
+    """Timing after the on-time step, held to limit, with C, E and the
+    on-time count of the pass at the timing it started from."""
+    c, _, e, _, count = slope.correlate(samples, 1, tau, word, uw, coefficient_set())
+    moved = slope.refine(samples, 1, tau, word, uw, coefficient_set())
+    return float(np.clip(moved, -limit, limit)), c, e, count
 
 
 def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
@@ -219,6 +245,11 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     q = float(np.clip((ap - am) / (2 * b), -1, 1)) if b > 0 else 0.0
     tau_s = float(np.clip(np.interp(q, *ratio_table(PREAMBLE[:pre_len])), -1, 1))
 
+    # on-time step over the preamble, whose C and E also give the signal
+    # fraction of the branch rule
+    stored = stored_read(fs, s0 - 1, 2 * pre_len + 1, det_freq)
+    tau_fine, pass_c, pass_e, count = on_time_step(stored, tau_s, PREAMBLE[:pre_len], False, TIMING_MAX)
+
     # refined frequency and phase from segments interpolated at tau: the
     # angles of lags 1, P/32 and P/16, each unwrapped about the coarse
     # estimate, in their least-variance unbiased combination
@@ -233,9 +264,8 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     total = np.sum(si * np.exp(-1j * 2 * np.pi * dfreq * centre))
     base = np.angle(total)
 
-    # signal fraction of the on-time energy and the branch rule
-    energy = np.sum(np.abs(fs[s0 + 2 * k]) ** 2)
-    ratio = min(abs(total) ** 2 / (pre_len * energy), RATIO_MAX) if energy > 0 else 0.0
+    # signal fraction of the on-time samples and the branch rule
+    ratio = min(abs(pass_c) ** 2 / (2 * count * pass_e), RATIO_MAX) if pass_e > 0 else 0.0
     refined = False
     if nsym is not None:
         distance = nsym - SEGMENT_LEN - pre_len / 2
@@ -254,6 +284,7 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
             delta = _wrap(np.angle(usum) - predicted) / (2 * np.pi * distance)
             freq += delta
             base -= 2 * np.pi * delta * (pre_len - 1) / 2
+    tau_s = tau_fine
     phase = base + 2 * np.pi * freq * tau_s / 2
     return dict(timing=(det_timing + tau_s) / 2, freq=freq, phase=_wrap(phase),
                 tau_s=tau_s, ratio=ratio, refined=refined)

@@ -138,13 +138,15 @@ def add_burst(raw, rng, start, nsym, pre_len, tau, freq, phase, drift, level=fm.
 # ----------------------------------------------------------------------------
 
 UW_SKIP = 2
+UW_TIMING_MAX = 1.25
 
 
 def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     """Preamble estimate of the front-end model, then the unique word read at
-    the preamble timing rounded to a sample, its own timing, the drift over
-    the distance between the two, and the unique-word frequency refinement
-    where the preamble estimate allows it."""
+    the preamble timing rounded to a sample, its own timing from the ratio
+    and the on-time step, the drift over the distance between the two, and
+    the unique-word frequency refinement where the preamble estimate allows
+    it."""
     pre = fm.estimate(fs, start, pre_len, det_timing, det_freq, None)
     tau_s = pre["tau_s"]
     freq = pre["freq"]
@@ -163,8 +165,11 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     am, b, ap = (abs(useg[d]) for d in (-1, 0, 1))
     q = float(np.clip((ap - am) / (2 * b), -2, 2)) if b > 0 else 0.0
     tau_u = float(np.interp(q, *fm.ratio_table(fm.UW[:fm.UW_LEN], UW_SKIP)))
-    weight = {-1: tau_u * (tau_u - 1) / 2, 0: 1 - tau_u ** 2, 1: tau_u * (tau_u + 1) / 2}
-    usum = sum(weight[d] * useg[d] for d in (-1, 0, 1))
+
+    # on-time step, then the phase from a second pass at the new timing
+    stored = fm.stored_read(fs, u0 - 1, 2 * fm.UW_LEN + 3, freq)
+    tau_u = fm.on_time_step(stored, tau_u, fm.UW[:fm.UW_LEN], True, UW_TIMING_MAX)[0]
+    usum = fm.on_time_step(stored, tau_u, fm.UW[:fm.UW_LEN], True, UW_TIMING_MAX)[1]
 
     # drift over the distance between the preamble and unique-word centres
     distance = nsym - fm.SEGMENT_LEN - pre_len / 2

@@ -2,7 +2,7 @@
 # test.mk : pbd_estim unit tests
 # =====================================================================
 
-$(BUILD)/gen_estim/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py \
+$(BUILD)/gen_estim/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py $(PBD_ROOT)/rtl/estim/gen/gen_estim_slope.py \
                            $(PBD_ROOT)/dv/model/float_rx.py
 	@mkdir -p $(BUILD)/gen_estim
 	@$(PYTHON) $< --out $(BUILD)/gen_estim --seed 5
@@ -14,7 +14,7 @@ $(eval $(call vl_test,estim_unit,tb_estim,$(PBD_ROOT)/dv/unit/estim/estim.f,+GEN
 $(eval $(call vl_test,estim_interp,tb_estim_interp,$(PBD_ROOT)/dv/unit/estim/estim_interp.f,))
 
 # The same cases shaped and filtered at roll-off 0.35, coefficient set 3
-$(BUILD)/gen_estim_set3/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py \
+$(BUILD)/gen_estim_set3/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py $(PBD_ROOT)/rtl/estim/gen/gen_estim_slope.py \
                                 $(PBD_ROOT)/dv/model/float_rx.py
 	@mkdir -p $(BUILD)/gen_estim_set3
 	@$(PYTHON) $< --out $(BUILD)/gen_estim_set3 --seed 6 --rolloff 0.35
@@ -25,7 +25,7 @@ $(eval $(call vl_run,estim_set3,estim_unit,+GEN=$(BUILD)/gen_estim_set3 +VERBOSE
 
 # The cases followed by the timing and drift accuracy campaign, 208 bursts at
 # each of the four roll-offs
-$(BUILD)/gen_estim_accuracy/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py
+$(BUILD)/gen_estim_accuracy/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py $(PBD_ROOT)/rtl/estim/gen/gen_estim_slope.py
 	@mkdir -p $(BUILD)/gen_estim_accuracy
 	@$(PYTHON) $< --out $(BUILD)/gen_estim_accuracy --seed 7 --campaign
 
@@ -41,7 +41,7 @@ $(eval $(call vl_run,estim_flush_held,estim_unit,+GEN=$(BUILD)/gen_estim +hold=1
 
 # The cases followed by high Es/N0 bursts at roll-offs 0.05 and 0.1, each
 # checked against the bounds of freq, timing and drift
-$(BUILD)/gen_estim_bounds/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py \
+$(BUILD)/gen_estim_bounds/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py $(PBD_ROOT)/rtl/estim/gen/gen_estim_slope.py \
                                   $(PBD_ROOT)/dv/model/float_rx.py
 	@mkdir -p $(BUILD)/gen_estim_bounds
 	@$(PYTHON) $< --out $(BUILD)/gen_estim_bounds --seed 8 --bounds
