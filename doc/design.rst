@@ -463,7 +463,7 @@ pass through without a sample.
 The first output of a request may leave at most 64 cycles after its first raw
 beat. This covers the 32 warm-up beats at one per cycle, the rate at which
 pbd_ingest serves a chunk, and up to 32 cycles of pipeline. The limit is
-about the time that the 33 outputs of the unique-word read of pbd_estim take
+about the time that the 35 outputs of the unique-word read of pbd_estim take
 at the output rate, so the four reads of a slot add at most 256 cycles to
 the filter's share of a slot.
 
@@ -573,14 +573,16 @@ second one runs the burst read of the slot before it, and a slot makes three
 reads, each with its own tag:
 
 1. the preamble, 2P + 1 outputs from half a symbol before the detected timing
-2. the unique word, 33 outputs centred on the preamble timing rounded to a
-   sample
+2. the unique word, 35 outputs from one sample before the unique word at
+   the preamble timing rounded to a sample
 3. the whole burst in the second pass, 2N + 3 outputs.
 
 ``pbd_estim_seg`` derotates the preamble samples by the coarse frequency and
 forms the 8-symbol segment sums at three half-symbol offsets (-1, 0 and +1),
-and the on-time energy. The unique word is read as a 16-symbol preamble of
-its own, derotated by the preamble estimate. Its first two symbols are left
+and it hands every derotated sample to the store of ``pbd_estim_pass``. The
+unique word is read as a 16-symbol preamble of its own, derotated by the
+preamble estimate, with two more samples at its end for the window of its
+last on-time point. Its first two symbols are left
 out of its sums, because the data symbols ahead of them leak into the outer
 offsets and move the unique-word timing by about 0.025 sample (RMS) at any
 Es/N0.
@@ -610,7 +612,7 @@ into the segment sums. A sample of an aborted read that leaves the pipeline
 after the clear is dropped, so that it cannot enter the sums of the next
 slot's read.
 
-``pbd_estim_solve`` contains three submodules.
+``pbd_estim_solve`` contains four submodules.
 
 * ``pbd_estim_lag`` forms the segment lag products, four products per term,
   for lags of 1, P/32 and P/16 segments. On the on-time segments each lag
@@ -624,8 +626,13 @@ slot's read.
 * ``pbd_estim_timing`` takes the ratio q = (c - a) / 2b of the correlation
   magnitudes a, b and c at offsets -1, 0 and +1 and maps it to the timing
   offset by a 65-entry table over q from -2 to 2 with linear interpolation.
-  It then forms the segments interpolated at that timing, six products per
-  segment, from which frequency and phase are estimated again.
+  For the preamble it then forms the segments interpolated at that timing,
+  six products per segment, from which frequency and phase are estimated
+  again.
+* ``pbd_estim_pass`` refines the timing of the ratio by an on-time step
+  over the stored samples of the read (below), and it gives the
+  correlation and energy of the postamble gate and the phase of the unique
+  word.
 
 The weights of the three lag angles are those of the least-variance
 unbiased combination for white noise on the segment phases. At high Es/N0
@@ -663,6 +670,42 @@ symbols, so that its sidelobes do not bias the timing. The slot's
 ``SH_MF_SEL`` selects the pair, so the tables hold only for the coefficient
 sets of the Pawcatuck-BDM Interface Specification, section 3.3.
 
+The ratio timing carries self-noise from the data symbols next to the
+known ones, because its outer correlations lie half a symbol off the symbol
+times, where the pulse of a neighbouring data symbol is far from zero. It
+therefore only starts the on-time step of ``pbd_estim_pass``, which sees the
+data symbols only in proportion to its own timing error.
+
+The step interpolates the known symbols at the ratio timing with the cubic
+Farrow interpolator of ``pbd_estim_interp``, one point a cycle, from a store
+of 257 derotated samples. The weights are evaluated once per pass, because
+the fraction mu holds for the pass. The points are the on-time symbols 1 to
+P - 2 of the preamble or 1 to 15 of the unique word, whose windows lie
+inside the read. For coefficient sets 2 and 3 the points half a symbol off
+time count as well where they lie at least three symbols from the data,
+because at these roll-offs the on-time samples alone carry only 65% and 47%
+of the timing information that the Cramér-Rao bound counts. At roll-offs
+0.05 and 0.1 the data leak into those points more than they add. The pass
+forms the correlations C with the known symbols and D with the derivative
+of the known signal, which sums the known symbols within 4 symbols weighted
+by the pulse slope in 2^-10, and the energy E of the on-time points. Because
+the derivative of a known sequence is odd about each symbol, the known
+symbols alone give D no part in phase with C, and the timing moves by
+K Re(D C*) / |C|^2 samples. The data enter D only through the timing error
+left by the ratio. The Farrow interpolator delays the signal by slightly
+more or less than mu, so the step lands off the true timing by a bias that
+is taken off from a 33-entry table over mu. The tables (slopes, gains K and
+biases per set and sequence) sit in ``pbd_estim_slope``, which
+``rtl/estim/gen/gen_estim_slope.py`` generates from the transmit RRC
+filtered by the stored taps, and the model of the unit test imports the
+floating-point form of the same step from that script. C and D are brought
+to 16 bits before the products, the ratio is divided out by 18 restoring
+steps, and every multiply and wide add has a stage of its own. The
+preamble pass starts when the ratio timing is known and runs beside the
+refined frequency and phase. The unique word takes one pass for its timing
+and a second one at that timing for its phase, so that the timing error of
+the ratio does not turn the phase used by the refinement.
+
 The preamble ratio is held to 1 and its timing to one sample, because
 detection leaves the preamble within half a sample of its lane. The unique
 word goes through the same timing steps, with its ratio held to 2 and its
@@ -678,13 +721,16 @@ timing less d (P - 1) samples, and the phase refers to that instant.
 
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency,
 by the refinement rule of the Pawcatuck-BDM Interface Specification, section
-4.5. The preamble Es/N0 is r / (1 - r), where r is the signal fraction of the
-on-time energy, and the test r (1 + G) > G against G = 48 D^2 / P^3 needs no
-division. The 41-bit gate factor is multiplied in two halves on the shared
+4.5. The preamble Es/N0 is r / (1 - r), where r = |C|^2 / (2 L E) is the
+signal fraction of the L on-time points of the preamble pass, and the test
+r (1 + G) > G against G = 48 D^2 / P^3 needs no division. C and E come from
+the same interpolated points, so the gain of the interpolator cancels and
+the estimate follows the Es/N0 of the burst at every roll-off and timing
+offset, up to the floor of the interpolation error. The 41-bit gate factor is multiplied in two halves on the shared
 multiplier. The threshold leaves five standard deviations of the phase across D
 within half a cycle for a preamble estimate up to 1.8 times the Cramér-Rao
-bound. At P = 32 and 15 dB the RMS frequency error of this unit is 28.07 in
-2^-16 over 60 bursts against 26.54 for the floating-point receiver on the
+bound. At P = 32 and 15 dB the RMS frequency error of this unit is 28.33 in
+2^-16 over 59 bursts against 26.58 for the floating-point receiver on the
 same bursts (``make run-estim_unit``), and the Cramér-Rao bound is 25.1. The phase error at the unique word, sampled at
 its own timing, then gives a frequency correction by a second restoring
 division by D, run in step with the drift division. Otherwise the residual
@@ -897,23 +943,22 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    67     1,068
-64    38     862
-96    4      967
-128   61     1,091
+32    67     1,204
+64    38     992
+96    4      1,108
+128   61     1,240
 ===== ====== ======================================
 
 These figures include the wait of the unique-word read behind the burst read
 of a short slot before it. From the last preamble sample to the unique-word
-read takes at most 813 cycles with that wait, where the preamble estimate
-alone took at most 659 when each slot read in turn, and the estimate is
-complete at most 220 cycles after the last unique-word sample. The rest is
-the unique-word read. With the segment rotations on the iterative CORDIC the
-same figures were 1,903 and 322 cycles, by the same test. The time left goes
-to the lag products, the vectorings (eight for the preamble and four for the
-unique word), the timing ratios with their interpolation products and the
-refinement with its two divisions, all on the one multiplier and the one
-iterative CORDIC.
+read takes at most 826 cycles with that wait, and the estimate is complete
+at most 349 cycles after the last unique-word sample. The rest is the
+unique-word read. The time goes to the lag products, the vectorings (eight
+for the preamble and four for the unique word), the timing ratios with
+their interpolation products, the on-time passes (one for the preamble,
+which mostly overlaps the refined frequency and phase, and two for the
+unique word) and the refinement with its two divisions. Every step but the
+passes shares the one multiplier and the one iterative CORDIC.
 
 The RMS errors below were measured by ``make run-estim_unit`` on six
 1,000-symbol bursts with P = 128 at 15 dB.
@@ -921,9 +966,9 @@ The RMS errors below were measured by ``make run-estim_unit`` on six
 ============== ==================================
 Quantity       RMS error
 ============== ==================================
-Timing         1.91 / 256 symbol
+Timing         2.31 / 256 symbol
 Frequency      0.41 / 65,536 cycle per symbol
-Phase          97.1 (pi is 32,768)
+Phase          99.5 (pi is 32,768)
 ============== ==================================
 
 The testbench also checks that the estimates carry no bias. For every burst
@@ -946,10 +991,10 @@ listed below as mean, RMS and allowed mean, in steps of each field.
 ====== ====== ======================== ===================== ======================
 P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
 ====== ====== ======================== ===================== ======================
-32     20     -0.40, 26.29, 23.54      -1.05, 3.01, 4.51     12.0, 399.8, 432.1
-64     38     1.53, 11.06, 9.73        0.39, 3.89, 3.65      -45.4, 354.6, 331.3
-96     4      0.75, 2.06, 4.47         -1.75, 3.28, 6.64     -49.3, 129.7, 422.8
-128    51     -0.10, 3.38, 3.62        0.00, 3.07, 4.37      -8.3, 344.8, 272.8
+32     20     -0.65, 26.29, 22.84      -0.35, 3.47, 4.51     17.3, 403.6, 423.9
+64     38     1.74, 11.05, 9.49        0.42, 3.45, 3.65      -52.2, 356.3, 325.4
+96     4      0.25, 2.18, 4.47         -2.25, 3.50, 6.64     -25.8, 155.0, 422.8
+128    51     -0.33, 3.53, 3.62        0.29, 3.91, 4.37      6.5, 339.8, 272.8
 ====== ====== ======================== ===================== ======================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in
@@ -960,24 +1005,24 @@ The groups hold 3 to 10 bursts, too few for an RMS, which the campaign
 below measures.
 The test also checks every burst at 0 dB or more against the drift bound of
 the Pawcatuck-BDM Interface Specification, section 4.5, and the largest error
-on the 4,096-symbol bursts at plus and minus 50 ppm was 30 against a bound
+on the 4,096-symbol bursts at plus and minus 50 ppm was 26 against a bound
 of 54.
 
 =========================================== ========== ================
 Bursts                                      Offset     RMS drift error
 =========================================== ========== ================
-4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    18.4
-4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    17.2
-4,096 symbols, P = 128, 20 dB, 3 bursts     0          23.8
-1,000 symbols, P = 128, 15 dB, 6 bursts     0          69.8
-1,000 symbols, P = 32, 15 dB, 8 bursts      0          92.1
-300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    394.5
-300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    181.7
+4,096 symbols, P = 128, 20 dB, 5 bursts     +50 ppm    14.6
+4,096 symbols, P = 128, 20 dB, 5 bursts     -50 ppm    14.4
+4,096 symbols, P = 128, 20 dB, 3 bursts     0          21.3
+1,000 symbols, P = 128, 15 dB, 6 bursts     0          100.2
+1,000 symbols, P = 32, 15 dB, 8 bursts      0          92.6
+300 symbols, P = 64, 15 dB, 6 bursts        +50 ppm    278.6
+300 symbols, P = 64, 15 dB, 6 bursts        -50 ppm    158.4
 =========================================== ========== ================
 
 On the 4,096-symbol bursts at plus and minus 50 ppm, the RMS error of the
-last 64 symbols after a common rotation (0.09 to 0.12 at 20 dB, measured by
-``make run-estim_unit``) is within 0.001 of the model's.
+last 64 symbols after a common rotation (0.10 to 0.12 at 20 dB, measured by
+``make run-estim_unit``) is within 0.011 of the model's.
 
 ``make run-estim_accuracy`` measures the timing and drift estimates against
 the bounds of the Pawcatuck-BDM Interface Specification, section 4.5, at all
@@ -991,59 +1036,37 @@ bursts, together with the number of reports beyond the bound.
 ======== ============================= ====== =========== =========== ======
 Roll-off Bursts                        Number Timing      Drift       Beyond
 ======== ============================= ====== =========== =========== ======
-0.05     4,096 symbols, P = 128, 20 dB 48     1.50 (1.46) 1.62 (1.61) 0, 0
-0.05     500 symbols, P = 64, 30 dB    96     3.53 (3.50) 3.28 (3.29) 9, 11
-0.05     1,000 symbols, P = 128, 12 dB 64     1.04 (1.04) 1.20 (1.20) 0, 0
-0.1      4,096 symbols, P = 128, 20 dB 48     1.35 (1.35) 1.56 (1.56) 0, 1
-0.1      500 symbols, P = 64, 30 dB    96     2.77 (2.72) 2.59 (2.59) 3, 6
-0.1      1,000 symbols, P = 128, 12 dB 64     1.30 (1.30) 1.32 (1.32) 0, 0
-0.2      4,096 symbols, P = 128, 20 dB 48     1.08 (1.11) 1.35 (1.35) 0, 0
-0.2      500 symbols, P = 64, 30 dB    96     2.04 (2.02) 2.08 (2.08) 0, 2
-0.2      1,000 symbols, P = 128, 12 dB 64     1.33 (1.31) 1.08 (1.08) 0, 0
-0.35     4,096 symbols, P = 128, 20 dB 48     1.05 (1.00) 1.43 (1.43) 0, 0
-0.35     500 symbols, P = 64, 30 dB    96     1.83 (1.83) 1.71 (1.71) 0, 0
-0.35     1,000 symbols, P = 128, 12 dB 64     0.96 (0.96) 1.11 (1.11) 0, 0
+0.05     4,096 symbols, P = 128, 20 dB 48     1.20 (1.20) 1.21 (1.21) 0, 0
+0.05     500 symbols, P = 64, 30 dB    96     1.11 (1.13) 1.29 (1.29) 0, 0
+0.05     1,000 symbols, P = 128, 12 dB 64     1.08 (1.09) 1.15 (1.15) 0, 0
+0.1      4,096 symbols, P = 128, 20 dB 48     1.18 (1.18) 1.37 (1.37) 0, 0
+0.1      500 symbols, P = 64, 30 dB    96     1.04 (1.02) 1.22 (1.22) 0, 0
+0.1      1,000 symbols, P = 128, 12 dB 64     1.21 (1.21) 1.29 (1.29) 0, 0
+0.2      4,096 symbols, P = 128, 20 dB 48     0.78 (0.82) 1.24 (1.24) 0, 0
+0.2      500 symbols, P = 64, 30 dB    96     0.99 (1.01) 1.01 (1.01) 0, 0
+0.2      1,000 symbols, P = 128, 12 dB 64     1.40 (1.39) 1.14 (1.14) 0, 0
+0.35     4,096 symbols, P = 128, 20 dB 48     1.13 (1.13) 1.26 (1.26) 0, 0
+0.35     500 symbols, P = 64, 30 dB    96     1.00 (1.03) 1.24 (1.24) 0, 0
+0.35     1,000 symbols, P = 128, 12 dB 64     1.06 (1.06) 1.12 (1.12) 0, 0
 ======== ============================= ====== =========== =========== ======
 
-The RTL follows its model within 0.05 in every group, so the excess lies in
-the algorithm and not in the arithmetic. Its main cause is self-noise from
-the unknown symbols next to the known ones. The outer correlations are taken
-half a symbol off the symbol times, where the filtered pulse of a
-neighbouring data symbol is far from zero (about 0.6 of its peak at small
-roll-off), so the data after the preamble and ahead of the unique word enter
-the ratio as noise that does not fall with the Es/N0. The pulse tail decays
-more slowly as the roll-off falls, which is why the 30 dB groups are worst at
-0.05. Leaving out the first two unique-word symbols removes only the nearest
-part. Probe runs of the model outside ``make test`` (60 bursts of N = 500,
-P = 64, without noise) gave a timing RMS of 1.67/256 symbol at roll-off 0.05
-and 0.98/256 at 0.2, against the deviation of 0.42/256 at 30 dB. With an
-untruncated 161-tap matched filter in place of the 33 taps the figure at 0.05
-was 1.86/256, so the truncation of the filter does not cause it, and the
-cubic interpolator is not in the timing path. The timing search of
-``float_rx.py``, which correlates the same known symbols at eighth-sample
-offsets through a windowed-sinc interpolator, gave 1.96/256 at roll-off 0.05
-and 0.87/256 at 0.2 on the same probe bursts, derotated by the detected
-frequency, so the floating-point receiver
-shares the limit. A symbol-rate offset does not
-matter either: 100 bursts of 4,096 symbols at 20 dB gave drift ratios of 1.58
-at 0 ppm and 1.59 at -50 ppm (roll-off 0.05), and 1.36 and 1.40 (roll-off
-0.2). At 12 dB, where the self-noise is small, the three-point ratio over 14
-unique-word symbols is within 1.33 of the deviation.
+The RTL follows its model within 0.04 in every group, and no report lies
+beyond its bound. Five groups exceed the RMS margin of 1.25 of the test,
+which the Pawcatuck-BDM Known Issues, section 1, list. The drift is limited
+by the 16 symbols of the unique word. At high Es/N0 the data symbols ahead
+of it still reach its points through the interpolation error and the
+intersymbol interference of the 33-tap filter, and at roll-offs 0.2 and
+0.35 its on-time points carry less timing information than the bound
+counts, even with the points off time.
 
-An estimator that correlates on-time samples of the known symbols with the
-derivative of the known signal has no such self-noise, because the pulse of
-every other symbol is zero at the symbol times. In the same probes, with
-on-time samples taken by a 32-tap windowed-sinc interpolator at the ratio
-estimate and two refinement steps, it left 0.34/256 symbol without noise at
-roll-off 0.05 (the intersymbol interference of the 33-tap filter) and 0.02
-at 0.2, and ratios of 0.96 to 1.25 at 15 dB. With on-time samples from a
-cubic Lagrange interpolator it left 0.83/256 at 0.05 and 0.48/256 at 0.2
-without noise, and with the quadratic weights of ``pbd_estim_timing`` it was
-5 to 8/256 symbol off. The estimator therefore needs samples more accurate
-than those of the cubic Lagrange interpolator, a second pass over the known
-symbols and products per symbol, which the segment sums of
-``pbd_estim_seg`` do not provide. It is not built, and the Pawcatuck-BDM
-Known Issues, section 4, lists the limitation.
+``make run-estim_bounds`` checks the frequency, timing and drift reports of
+29 bursts at 25 to 33 dB on coefficient sets 0 and 1 (five fixed cases and
+24 random ones, seed 8) against their bounds, with the refinement rule
+deciding whether the frequency bound counts the postamble. None is beyond
+a bound. A burst of N = 572 and P = 64 at 26.6 dB on set 0, for which the
+frequency bound counts the postamble (1.90 in 2^-16), reports 1125 for
+1124.58 sent, and a burst of N = 257 and P = 128 at 32.5 dB on set 1
+reports 886 for 885.39 sent against a bound of 2.08.
 
 3.7 pbd_track
 -------------

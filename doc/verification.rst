@@ -124,7 +124,7 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  frequency error of the P = 32 bursts that
                                  the postamble does not refine within 1.1
                                  times that of the floating-point receiver
-                                 on the same bursts (60 bursts at 15 and
+                                 on the same bursts (59 bursts at 15 and
                                  16 dB, 46 of them from a generator of
                                  their own)
 estim_accuracy    pbd_estim      the cases of estim_unit, then 208 bursts
@@ -132,6 +132,12 @@ estim_accuracy    pbd_estim      the cases of estim_unit, then 208 bursts
                                  and drift errors within 1.25 Cramér-Rao
                                  deviations per group and every report
                                  within its bound
+estim_bounds      pbd_estim      the cases of estim_unit, then 29 bursts
+                                 at 25 to 33 dB on coefficient sets 0 and 1
+                                 at 250 LSB RMS: ``freq``, ``timing`` and
+                                 ``drift`` of each within its bound, with
+                                 the refinement rule deciding whether the
+                                 ``freq`` bound counts the postamble
 estim_flush_held  pbd_estim      the same run with the next stage held from
                                  the flush start until 50 cycles after the
                                  flush end, which comes once the stage is
