@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Four tests
+``make test`` reports it as a known failure and not as a pass. Five tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -24,6 +24,15 @@ are listed at present.
   model of the estimator gives the same figures within 0.04, and section 4
   gives the causes.
 
+* ``top_pilots_off`` fails at seed 1 on tag 10 (16APSK, P = 128, N = 895,
+  A = 485, 5.8 dB, no pilots), which decodes BAD after 20 iterations where
+  the model expects GOOD. It decoded GOOD in 6 iterations before the on-time
+  timing step of pbd_estim. The reports of the two designs differ by one step
+  of ``timing`` (-25 and -24 for -27 sent), with the same ``freq`` (-29 for
+  -29 sent) and Es/N0 (6.65 dB), and the floating-point model of the
+  estimator gives the same phase for both to 1e-4 rad. The burst sits at the
+  edge of the pull-in of the phase loop for 16APSK without pilots (section 4),
+  and the cause of the slip has not been traced further.
 * ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
   200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
   that software holds full, with a ``WDOG_LIMIT`` of 4,000 cycles on
@@ -79,13 +88,13 @@ figures carry more statistical noise. The full campaigns are run by
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
   first runs and is stricter than the first crossing.
-* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.23 dB in
-  the reduced campaign, ``make run-target_esn0``, and -0.44 dB at roll-off
-  0.05, ``make run-target_esn0_r005``). The -0.44 dB lies at 0 dB, where the
+* The Es/N0 accuracy target is met at P = 64 and 128 (worst bias +0.24 dB in
+  the reduced campaign, ``make run-target_esn0``, and -0.42 dB at roll-off
+  0.05, ``make run-target_esn0_r005``). The -0.42 dB lies at 0 dB, where the
   floating-point receiver shows -0.46 dB on the same bursts, and with 12
   bursts per point the mean there has a standard deviation of about 0.2 dB,
   so the reduced form at roll-off 0.05 can fail at another seed. At P = 32
-  the worst bias at roll-off 0.35 is +0.72 dB, over the 0.5 dB of the
+  the worst bias at roll-off 0.35 is +0.73 dB, over the 0.5 dB of the
   requirement. It lies at 0 dB, where only 7 of 12 bursts are detected, and
   the floating-point receiver shows +0.65 dB on the same bursts, so the bias
   comes from the bursts that detection keeps rather than from the

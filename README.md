@@ -72,9 +72,9 @@ failing or not yet run.
 
 | Target              | Requirement                                  | Result                                                        | Make target                    |
 |---------------------|----------------------------------------------|---------------------------------------------------------------|--------------------------------|
-| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (reduced, 20 bursts per point)       | `make run-target_loss_qpsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.09 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
-| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4 at roll-off 0.05: -0.04 dB (reduced, 20 bursts per point) | `make run-target_loss_apsk_r005` |
+| Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: 0.00 dB (reduced, 20 bursts per point)        | `make run-target_loss_qpsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: -0.15 dB (reduced, 20 bursts per point)     | `make run-target_loss_apsk`    |
+| Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4 at roll-off 0.05: -0.02 dB (reduced, 20 bursts per point) | `make run-target_loss_apsk_r005` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | QPSK rate 1/3: -0.07 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_qpsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK rate 3/4: 0.01 dB (full, 300 bursts per point, earlier interpolator) | `make run-target_loss_apsk_full` |
 | Implementation loss | within 0.4 dB of the floating-point receiver | 16APSK 4,096-symbol bursts of five code blocks, 1% offset: 0.43 dB, not met (reduced, 12 bursts per point) | `make run-target_loss_mcb` |
@@ -82,8 +82,8 @@ failing or not yet run.
 | Detection           | at most 1% missed, at most 2 false alarms    | 0 of 60 missed, 0 of 200 false alarms (reduced)              | `make run-target_detect`       |
 | Detection           | at most 1% missed, at most 2 false alarms    | 1 of 500 missed, 0 of 2,000 false alarms (full, whole timing window, earlier interpolator) | `make run-target_detect_full` |
 | Throughput          | no burst dropped for lack of decoder time    | 65 of 65 back-to-back bursts (50 of 1,000 symbols, 15 of two to seven code blocks), none dropped, all good | `make run-target_throughput` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.23 dB at P = 64 and 128 (reduced); P = 32: +0.72 dB, not met | `make run-target_esn0` |
-| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.44 dB at P = 64 and 128 at roll-off 0.05 (reduced); P = 32: +0.39 dB | `make run-target_esn0_r005` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias +0.24 dB at P = 64 and 128 (reduced); P = 32: +0.73 dB, not met | `make run-target_esn0` |
+| Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.42 dB at P = 64 and 128 at roll-off 0.05 (reduced); P = 32: +0.37 dB | `make run-target_esn0_r005` |
 | Es/N0 accuracy      | bias within 0.5 dB from 0 to 15 dB           | worst bias -0.19 dB at P = 64 and 128 (full, 40 bursts per point, earlier interpolator); P = 32: +0.43 dB | `make run-target_esn0_full` |
 
 The four full campaigns ran at seed 1, each as seven simulations, on the
@@ -133,7 +133,9 @@ These and the reduced target figures above were measured by `.ci/run` on a
 clean clone of commit `2bc8823` with an empty `HOME` under `taskset -c 0-3`
 (four cores, beside two layout flows on the other four), which passed in 18
 minutes with 142 tests passed and the four known failures of the Known
-Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
+Issues. The reduced implementation-loss and Es/N0 figures were measured
+again by their make targets once pbd_estim took its timing from the on-time
+step, and the other figures were not. The earlier two-core run of commit `d6adfd3` took 46 minutes
 (Pawcatuck-BDM Verification Plan, section 8.3). The
 proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
 through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
