@@ -32,6 +32,8 @@ module pbd_estim_pass
 
     output logic                      done_o,
     output logic signed [  TAU_W-1:0] tau_o,
+    // Phase by which C turns when taken at tau_o, for the unique word
+    output logic signed [       15:0] turn_o,
     output logic signed [ CORR_W-1:0] corr_re_o,
     output logic signed [ CORR_W-1:0] corr_im_o,
     output logic        [        4:0] corr_shift_o,
@@ -50,8 +52,7 @@ module pbd_estim_pass
   localparam int unsigned E_ACC_W = 48;
   localparam int unsigned QUOT_W = 18;
   localparam int unsigned DIV_STEPS = QUOT_W;
-  localparam int unsigned LEAD = KNOWN_N;
-  localparam int unsigned READ_LEAD = LEAD - 4;
+  localparam int unsigned LEAD = 6;
   localparam int unsigned MID_GUARD = 3;
   localparam logic signed [TAU_W-1:0] PRE_HOLD = TAU_W'(16384);
   localparam logic signed [TAU_W-1:0] UW_HOLD = TAU_W'(20480);
@@ -143,8 +144,10 @@ module pbd_estim_pass
             state_q <= PS_LEAD;
           end
         end
+        // The window fills while the weights are formed, so the first
+        // point meets them as the lead ends
         PS_LEAD: begin
-          if (step_q == 5'(READ_LEAD - 1)) begin
+          if (step_q == '0) begin
             reading_q <= 1'b1;
             reads_q   <= '0;
           end
@@ -202,7 +205,7 @@ module pbd_estim_pass
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == PS_LEAD && step_q == 5'(READ_LEAD - 1)) begin
+    if (state_q == PS_LEAD && step_q == '0) begin
       rd_addr_q <= ADDR_W'(signed'(base_q) + signed'({1'b0, FIRST_POINT}));
     end else if (reading_q) begin
       rd_addr_q <= rd_addr_q + ADDR_W'(1);
@@ -271,8 +274,9 @@ module pbd_estim_pass
 
   // Entry i holds known symbol c - REACH + i for the point's centre symbol
   // c = h / 2 rounded down, with a flag for symbols inside the sequence. The
-  // lead shifts in the symbols of the first point, and every odd point
+  // symbols of the first point are loaded at the start, and every odd point
   // shifts in one more.
+  localparam int unsigned FIRST_KNOWN = int'(FIRST_POINT) / 2 + REACH + 1;
   logic        [ADDR_W-1:0] length;
   logic signed [ADDR_W:0]   next_symbol_q;
   logic        [       1:0] next_bits;
@@ -298,15 +302,27 @@ module pbd_estim_pass
     end
   end
 
-  assign known_shift = (state_q == PS_LEAD) || (point_valid && point_q[0]);
+  assign known_shift = point_valid && point_q[0];
 
+  // Symbols 0 to FIRST_KNOWN - 1 fill the top of the window of the first
+  // point, and the entries below them lie before the sequence
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      next_symbol_q <= (ADDR_W + 1)'(signed'(FIRST_POINT >> 1)) - (ADDR_W + 1)'(REACH);
+      next_symbol_q <= (ADDR_W + 1)'(FIRST_KNOWN);
     end else if (known_shift) begin
       next_symbol_q <= next_symbol_q + (ADDR_W + 1)'(1);
     end
-    if (known_shift) begin
+    if (accept) begin
+      for (int i = 0; i < KNOWN_N; i++) begin
+        known_q[i] <= '0;
+        if (i >= KNOWN_N - FIRST_KNOWN) begin
+          known_q[i] <= uw_i ? {UW_BITS[2*(i-KNOWN_N+FIRST_KNOWN)+1], UW_BITS[2*(i-KNOWN_N+FIRST_KNOWN)]}
+                             : {PREAMBLE_BITS[2*(i-KNOWN_N+FIRST_KNOWN)+1],
+                                PREAMBLE_BITS[2*(i-KNOWN_N+FIRST_KNOWN)]};
+        end
+      end
+      known_in_q <= KNOWN_N'({FIRST_KNOWN{1'b1}}) << (KNOWN_N - FIRST_KNOWN);
+    end else if (known_shift) begin
       for (int i = 0; i < KNOWN_N - 1; i++) begin
         known_q[i] <= known_q[i+1];
       end
@@ -377,6 +393,8 @@ module pbd_estim_pass
   logic               mid_used;
   logic signed [15:0] bias_low;
   logic signed [15:0] bias_high;
+  logic signed [15:0] turn_low;
+  logic signed [15:0] turn_high;
   logic        [23:0] gain;
   logic        [ 5:0] bias_index;
 
@@ -387,6 +405,8 @@ module pbd_estim_pass
       .index_i    (bias_index),
       .bias_low_o (bias_low),
       .bias_high_o(bias_high),
+      .turn_low_o (turn_low),
+      .turn_high_o(turn_high),
       .gain_o     (gain),
       .on_o       (on_tap),
       .mid_o      (mid_tap),
@@ -633,7 +653,10 @@ module pbd_estim_pass
   localparam logic [4:0] STEP_SHIFT = STEP_SCALE + 5'd1;
   localparam logic [4:0] STEP_MOVE = STEP_SHIFT + 5'd1;
   localparam logic [4:0] STEP_BIAS = STEP_MOVE + 5'd1;
-  localparam logic [4:0] STEP_END = STEP_BIAS + 5'd1;
+  localparam logic [4:0] STEP_HOLD = STEP_BIAS + 5'd1;
+  localparam logic [4:0] STEP_SPAN = STEP_HOLD + 5'd1;
+  localparam logic [4:0] STEP_TURN = STEP_SPAN + 5'd1;
+  localparam logic [4:0] STEP_END = STEP_TURN + 5'd1;
 
   function automatic logic [5:0] top_bit(input logic [D_ACC_W-1:0] value);
     logic [5:0] index;
@@ -680,7 +703,12 @@ module pbd_estim_pass
   logic signed [       TAU_W+1:0] bias_q;
   logic signed [       TAU_W+1:0] moved_q;
   logic signed [       TAU_W+1:0] fine_q;
+  logic signed [       TAU_W-1:0] held_q;
   logic signed [       TAU_W-1:0] hold;
+  logic signed [            24:0] slope_prod_q;
+  logic signed [            16:0] slope_q;
+  logic signed [         TAU_W:0] span_q;
+  logic signed [            33:0] turn_prod_q;
 
   assign c_or    = magnitude(D_ACC_W'(c_re_acc_q)) | magnitude(D_ACC_W'(c_im_acc_q));
   assign d_or    = magnitude(d_re_acc_q) | magnitude(d_im_acc_q);
@@ -736,16 +764,33 @@ module pbd_estim_pass
         STEP_SCALE: begin
           move_prod_q <= (QUOT_W + GAIN_W + 1)'(ratio_q) * (QUOT_W + GAIN_W + 1)'(signed'({1'b0, gain}));
           bias_prod_q <= 25'(bias_high - bias_low) * 25'(signed'({1'b0, mu_q[MU_W-6:0]}));
+          slope_prod_q <= 25'(turn_high - turn_low) * 25'(signed'({1'b0, mu_q[MU_W-6:0]}));
         end
         STEP_SHIFT: begin
           move_q <= (TAU_W + 2)'(move_prod_q >>> scale_q);
           bias_q <= (TAU_W + 2)'(bias_low) + (TAU_W + 2)'(bias_prod_q >>> (MU_W - 5));
+          slope_q <= 17'(turn_low) + 17'(slope_prod_q >>> (MU_W - 5));
         end
         STEP_MOVE: begin
           moved_q <= (TAU_W + 2)'(tau_q) - move_q;
         end
         STEP_BIAS: begin
           fine_q <= moved_q - bias_q;
+        end
+        STEP_HOLD: begin
+          if (fine_q > (TAU_W + 2)'(hold)) begin
+            held_q <= hold;
+          end else if (fine_q < -(TAU_W + 2)'(hold)) begin
+            held_q <= -hold;
+          end else begin
+            held_q <= TAU_W'(fine_q);
+          end
+        end
+        STEP_SPAN: begin
+          span_q <= (TAU_W + 1)'(held_q) - (TAU_W + 1)'(tau_q);
+        end
+        STEP_TURN: begin
+          turn_prod_q <= 34'(span_q) * 34'(slope_q);
         end
         default: begin
         end
@@ -763,13 +808,8 @@ module pbd_estim_pass
 
   always_ff @(posedge clk_i) begin
     if (step_done) begin
-      if (fine_q > (TAU_W + 2)'(hold)) begin
-        tau_o <= hold;
-      end else if (fine_q < -(TAU_W + 2)'(hold)) begin
-        tau_o <= -hold;
-      end else begin
-        tau_o <= TAU_W'(fine_q);
-      end
+      tau_o  <= held_q;
+      turn_o <= 16'(turn_prod_q >>> 16);
     end
   end
 

@@ -16,6 +16,8 @@ module pbd_estim_slope
     input  logic        [ 5:0] index_i,
     output logic signed [15:0] bias_low_o,
     output logic signed [15:0] bias_high_o,
+    output logic signed [15:0] turn_low_o,
+    output logic signed [15:0] turn_high_o,
     output logic        [23:0] gain_o,
     output logic signed [15:0] on_o [REACH],
     output logic signed [15:0] mid_o[REACH],
@@ -25,10 +27,18 @@ module pbd_estim_slope
   typedef logic signed [15:0] bias_t;
 
   // ==========================================================================
-  // Bias in Q14 samples at mu = i / 32
+  // Bias in Q14 samples, and the unique-word phase turn in 2^-16
+  // phase steps per Q14 sample, at mu = i / 32
   // ==========================================================================
 
   // verilog_format: off
+  localparam bias_t SET0_TURN[BIAS_N] = '{
+      -17228, -17125, -16990, -16871, -16766, -16674, -16595, -16526,
+      -16468, -16419, -16378, -16345, -16318, -16298, -16284, -16275,
+      -16271, -16272, -16278, -16289, -16306, -16327, -16355, -16390,
+      -16431, -16480, -16538, -16605, -16683, -16773, -16876, -16992,
+      -17100
+  };
   localparam bias_t SET0_PRE32[BIAS_N] = '{
         -512,   -524,   -532,   -535,   -534,   -530,   -523,   -513,
         -500,   -486,   -469,   -451,   -432,   -412,   -392,   -370,
@@ -63,6 +73,13 @@ module pbd_estim_slope
          513,    530,    547,    564,    580,    595,    609,    623,
          635,    645,    653,    660,    663,    664,    662,    656,
          646
+  };
+  localparam bias_t SET1_TURN[BIAS_N] = '{
+      -16212, -16113, -15981, -15864, -15760, -15668, -15588, -15519,
+      -15460, -15409, -15367, -15332, -15305, -15283, -15268, -15259,
+      -15256, -15258, -15265, -15277, -15296, -15319, -15349, -15386,
+      -15429, -15480, -15539, -15608, -15686, -15775, -15875, -15989,
+      -16095
   };
   localparam bias_t SET1_PRE32[BIAS_N] = '{
         -512,   -526,   -534,   -538,   -537,   -533,   -526,   -516,
@@ -99,6 +116,13 @@ module pbd_estim_slope
          636,    647,    655,    661,    665,    666,    663,    657,
          647
   };
+  localparam bias_t SET2_TURN[BIAS_N] = '{
+      -14364, -14270, -14144, -14031, -13929, -13838, -13757, -13686,
+      -13624, -13570, -13525, -13487, -13457, -13434, -13417, -13407,
+      -13403, -13405, -13413, -13427, -13448, -13474, -13507, -13547,
+      -13593, -13647, -13708, -13777, -13855, -13941, -14038, -14145,
+      -14246
+  };
   localparam bias_t SET2_PRE32[BIAS_N] = '{
         -249,   -259,   -265,   -266,   -264,   -259,   -251,   -241,
         -229,   -215,   -200,   -184,   -167,   -148,   -130,   -111,
@@ -133,6 +157,13 @@ module pbd_estim_slope
          -49,    -35,    -21,     -7,      7,     21,     34,     46,
           58,     69,     78,     86,     93,     97,     99,     97,
           93
+  };
+  localparam bias_t SET3_TURN[BIAS_N] = '{
+      -12207, -12118, -11998, -11888, -11787, -11694, -11610, -11535,
+      -11468, -11409, -11358, -11315, -11280, -11253, -11233, -11221,
+      -11217, -11219, -11229, -11246, -11270, -11301, -11339, -11384,
+      -11436, -11494, -11560, -11632, -11712, -11798, -11892, -11993,
+      -12093
   };
   localparam bias_t SET3_PRE32[BIAS_N] = '{
         -268,   -277,   -281,   -281,   -278,   -272,   -264,   -253,
@@ -269,6 +300,31 @@ module pbd_estim_slope
         default: begin
           bias_low_o  = '0;
           bias_high_o = '0;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    turn_low_o  = '0;
+    turn_high_o = '0;
+    if (index_i < 6'(BIAS_N - 1)) begin
+      unique case (set_i)
+        2'd0: begin
+          turn_low_o  = SET0_TURN[index_i];
+          turn_high_o = SET0_TURN[index_i+1];
+        end
+        2'd1: begin
+          turn_low_o  = SET1_TURN[index_i];
+          turn_high_o = SET1_TURN[index_i+1];
+        end
+        2'd2: begin
+          turn_low_o  = SET2_TURN[index_i];
+          turn_high_o = SET2_TURN[index_i+1];
+        end
+        2'd3: begin
+          turn_low_o  = SET3_TURN[index_i];
+          turn_high_o = SET3_TURN[index_i+1];
         end
       endcase
     end

@@ -80,7 +80,6 @@ module pbd_estim_solve
     SV_DONE,
     SV_UW_SETUP,
     SV_UW_PASS,
-    SV_UW_PHASE_PASS,
     SV_UW_VEC,
     SV_REFINE
   } solve_state_e;
@@ -131,7 +130,7 @@ module pbd_estim_solve
   logic                        pass_start;
   logic                        pass_done;
   logic signed  [   TAU_W-1:0] pass_tau;
-  logic signed  [   TAU_W-1:0] pass_tau_in;
+  logic signed  [        15:0] pass_turn;
   logic                        pass_ready_q;
   logic signed  [  CORR_W-1:0] pass_corr_re;
   logic signed  [  CORR_W-1:0] pass_corr_im;
@@ -430,7 +429,7 @@ module pbd_estim_solve
         SV_LAG_VEC, SV_LAG2_VEC: lag_angle_q[vec_collect_q] <= vec_angle;
         SV_CORR_VEC:  corr_mag_q[vec_collect_q] <= vec_mag;
         SV_PHASE_VEC: base_angle_q <= vec_angle;
-        default:      sum_angle_q <= vec_angle;
+        default:      sum_angle_q <= vec_angle + pass_turn;
       endcase
     end
   end
@@ -561,11 +560,6 @@ module pbd_estim_solve
           end
         end
         SV_UW_PASS: begin
-          if (pass_done) begin
-            state_q <= SV_UW_PHASE_PASS;
-          end
-        end
-        SV_UW_PHASE_PASS: begin
           if (pass_done) begin
             state_q <= SV_UW_VEC;
           end
@@ -806,11 +800,8 @@ module pbd_estim_solve
 
   // The preamble pass starts with the ratio timing and runs beside the
   // refined frequency and phase, and its outputs hold until the next pass.
-  // The unique word takes one pass for its timing and a second one at that
-  // timing for its phase.
-  assign pass_start  = ((state_q == SV_TIMING) && timing_done)
-                       || ((state_q == SV_UW_PASS) && pass_done);
-  assign pass_tau_in = (state_q == SV_UW_PASS) ? pass_tau : tau;
+  // The phase of the unique-word pass is turned over to its new timing.
+  assign pass_start = (state_q == SV_TIMING) && timing_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -834,9 +825,10 @@ module pbd_estim_solve
       .uw_i         (uw_q),
       .set_i        (set_i),
       .pre_i        (pre_i),
-      .tau_i        (pass_tau_in),
+      .tau_i        (tau),
       .done_o       (pass_done),
       .tau_o        (pass_tau),
+      .turn_o       (pass_turn),
       .corr_re_o    (pass_corr_re),
       .corr_im_o    (pass_corr_im),
       .corr_shift_o (pass_corr_shift),

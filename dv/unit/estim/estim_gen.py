@@ -166,10 +166,11 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     q = float(np.clip((ap - am) / (2 * b), -2, 2)) if b > 0 else 0.0
     tau_u = float(np.interp(q, *fm.ratio_table(fm.UW[:fm.UW_LEN], UW_SKIP)))
 
-    # on-time step, then the phase from a second pass at the new timing
+    # on-time step, and the phase of its C turned over to the new timing
     stored = fm.stored_read(fs, u0 - 1, 2 * fm.UW_LEN + 3, freq)
-    tau_u = fm.on_time_step(stored, tau_u, fm.UW[:fm.UW_LEN], True, UW_TIMING_MAX)[0]
-    usum = fm.on_time_step(stored, tau_u, fm.UW[:fm.UW_LEN], True, UW_TIMING_MAX)[1]
+    moved, usum, _, _ = fm.on_time_step(stored, tau_u, fm.UW[:fm.UW_LEN], True, UW_TIMING_MAX)
+    usum = usum * np.exp(1j * fm.slope.turn(tau_u, moved, fm.coefficient_set()))
+    tau_u = moved
 
     # drift over the distance between the preamble and unique-word centres
     distance = nsym - fm.SEGMENT_LEN - pre_len / 2

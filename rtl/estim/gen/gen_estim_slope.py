@@ -16,7 +16,10 @@ slope of the pulse (the transmit RRC through the stored taps of the set) in
 2^-DERIV_FRAC. The Farrow interpolator delays the signal by a little more or
 less than its fraction mu, so the step lands off the true timing by a bias
 that depends on mu, the set and the sequence. Each table holds that bias in
-Q14 samples at mu = i / 32, for the sequence alone without noise.
+Q14 samples at mu = i / 32, for the sequence alone without noise. The phase
+of the unique-word C moves with the timing it is taken at, so a second
+table per set holds that slope at mu = i / 32, which turns the phase of the
+pass over to the timing after the step.
 Usage: gen_estim_slope.py [output file].
 """
 
@@ -37,6 +40,8 @@ MID_SETS = (2, 3)
 MID_GUARD = 3
 BIAS_N = 33
 GAIN_FRAC = 30
+TURN_FRAC = 16
+SLOPE_STEP = 0.01
 ONE_Q14 = 16384
 FARROW_INNER = (18, 35, -11, -21)
 FARROW_OUTER = (-3, -2, 12, 8)
@@ -175,6 +180,27 @@ def bias_table(word, uw, index):
     return np.array(values)
 
 
+def turn_table(index):
+    """Slope of the phase of the unique-word C against the timing it is taken
+    at, for the unique word alone without noise, at mu = i / 32, in
+    2^-TURN_FRAC phase steps (pi is 32,768) per Q14 sample."""
+    pulse = shape.filtered_pulse(index, rrc_coefs.ROLLOFFS[index])
+    word = sequences()[4][1]
+    lead = 40
+    n = np.arange(2 * word.size + 2 * lead)
+    values = []
+    for i in range(BIAS_N):
+        mu = min(i / (BIAS_N - 1), 1 - 1e-9)
+        signal = pulse((n[:, None] - lead - mu - 2 * np.arange(word.size)[None, :]) / 2.0) @ word
+        # one-sided at the ends, so that the steps stay in the window of mu
+        first = min(max(mu - SLOPE_STEP, 0.0), 1 - 1e-9 - 2 * SLOPE_STEP)
+        ahead = correlate(signal, lead, first + 2 * SLOPE_STEP, word, True, index)[0]
+        behind = correlate(signal, lead, first, word, True, index)[0]
+        slope = np.angle(ahead / behind) / (2 * SLOPE_STEP)
+        values.append(int(round(slope * 2 / np.pi * 2 ** TURN_FRAC)))
+    return values
+
+
 def sequences():
     """The four preambles and the unique word, as (name, word, uw)."""
     preamble = shape.qpsk(shape.prbs9(shape.PREAMBLE_SEED, 2 * shape.PREAMBLE_MAX))
@@ -211,6 +237,18 @@ def refine(samples, origin, tau, word, uw, index):
     return moved - np.interp(mu, np.arange(BIAS_N) / (BIAS_N - 1), np.array(bias) / ONE_Q14)
 
 
+_TURNS = {}
+
+
+def turn(tau, moved, index):
+    """Phase in radians by which the unique-word C at timing tau turns when
+    taken at timing moved, both in samples."""
+    if index not in _TURNS:
+        _TURNS[index] = np.array(turn_table(index), float)
+    slope = np.interp(tau % 1.0, np.arange(BIAS_N) / (BIAS_N - 1), _TURNS[index])
+    return slope / 2 ** TURN_FRAC * (moved - tau) * ONE_Q14 * np.pi / 32768
+
+
 # ----------------------------------------------------------------------------
 # Output
 # ----------------------------------------------------------------------------
@@ -231,10 +269,16 @@ def main():
         os.path.dirname(os.path.abspath(__file__)), "..", "pbd_estim_slope.sv")
     bias_tables = []
     bias_select = []
+    turn_select = []
     gain_select = []
     tap_select = []
     for index in range(len(rrc_coefs.ROLLOFFS)):
         on, mid = derivative_taps(index)
+        bias_tables.append(format_table(f"SET{index}_TURN", turn_table(index)))
+        turn_select.append(f"      2'd{index}: begin\n"
+                           f"        turn_low_o  = SET{index}_TURN[index_i];\n"
+                           f"        turn_high_o = SET{index}_TURN[index_i+1];\n"
+                           f"      end")
         taps = ", ".join(f"{v}" for v in on + mid)
         tap_select.append(f"      2'd{index}: taps = '{{{taps}}};")
         for kind, ((name, _, _), (bias, gain)) in enumerate(zip(sequences(), tables(index))):
@@ -264,6 +308,8 @@ module pbd_estim_slope
     input  logic        [ 5:0] index_i,
     output logic signed [15:0] bias_low_o,
     output logic signed [15:0] bias_high_o,
+    output logic signed [15:0] turn_low_o,
+    output logic signed [15:0] turn_high_o,
     output logic        [23:0] gain_o,
     output logic signed [15:0] on_o [REACH],
     output logic signed [15:0] mid_o[REACH],
@@ -273,7 +319,8 @@ module pbd_estim_slope
   typedef logic signed [15:0] bias_t;
 
   // ==========================================================================
-  // Bias in Q14 samples at mu = i / {BIAS_N - 1}
+  // Bias in Q14 samples, and the unique-word phase turn in 2^-{TURN_FRAC}
+  // phase steps per Q14 sample, at mu = i / {BIAS_N - 1}
   // ==========================================================================
 
   // verilog_format: off
@@ -300,6 +347,16 @@ module pbd_estim_slope
           bias_low_o  = '0;
           bias_high_o = '0;
         end
+      endcase
+    end
+  end
+
+  always_comb begin
+    turn_low_o  = '0;
+    turn_high_o = '0;
+    if (index_i < 6'(BIAS_N - 1)) begin
+      unique case (set_i)
+{chr(10).join(chr(10).join("  " + part for part in line.split(chr(10))) for line in turn_select)}
       endcase
     end
   end
