@@ -702,9 +702,13 @@ floating-point form of the same step from that script. C and D are brought
 to 16 bits before the products, the ratio is divided out by 18 restoring
 steps, and every multiply and wide add has a stage of its own. The
 preamble pass starts when the ratio timing is known and runs beside the
-refined frequency and phase. The unique word takes one pass for its timing
-and a second one at that timing for its phase, so that the timing error of
-the ratio does not turn the phase used by the refinement.
+refined frequency and phase. The phase of C moves with the timing it is
+taken at, and for the 16 symbols of the unique word by about 0.4 rad per
+sample, which would carry the timing error of the ratio into the frequency
+refinement. The phase of the unique-word C is therefore turned by the step
+times a slope that ``pbd_estim_slope`` also holds per set over mu. The
+known symbols of the first point are loaded at the start of a pass, so its
+first point meets the Farrow weights six cycles after the start.
 
 The preamble ratio is held to 1 and its timing to one sample, because
 detection leaves the preamble within half a sample of its lane. The unique
@@ -907,10 +911,12 @@ The overlap keeps short bursts at the top rate. With P = 128 and 192
 symbols, a slot in pbd_estim is the preamble read (shared with the window
 read of pbd_detect), the burst read of the slot before, the unique-word read
 and the refinement. Temporary probes on the run of ``make
-run-top_b2b_p128`` put this at about 2,330 cycles per slot, against 2,400
-cycles of air time, where the reads of one slot in turn took about 3,200.
-The test itself gives a report lag behind the burst end of at most 981
-samples over the first ten bursts and 984 over the last ten.
+run-top_b2b_p128`` put this at about 2,330 cycles per slot before the
+on-time passes, which add 54 cycles after the unique-word read (``make
+run-estim_unit``), against 2,400 cycles of air time, where the reads of one
+slot in turn took about 3,200. The test itself gives a report lag behind
+the burst end of at most 971 samples over the first ten bursts and 897 over
+the last ten, so the lag does not grow.
 
 pbd_estim drives the protect pointer of the stream while its burst read is
 pending or open, because that slot is the older, and otherwise that of the
@@ -943,21 +949,21 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    67     1,204
-64    38     992
-96    4      1,108
-128   61     1,240
+32    67     1,129
+64    38     924
+96    4      1,030
+128   61     1,161
 ===== ====== ======================================
 
 These figures include the wait of the unique-word read behind the burst read
 of a short slot before it. From the last preamble sample to the unique-word
-read takes at most 826 cycles with that wait, and the estimate is complete
-at most 349 cycles after the last unique-word sample. The rest is the
+read takes at most 823 cycles with that wait, and the estimate is complete
+at most 274 cycles after the last unique-word sample. The rest is the
 unique-word read. The time goes to the lag products, the vectorings (eight
 for the preamble and four for the unique word), the timing ratios with
-their interpolation products, the on-time passes (one for the preamble,
-which mostly overlaps the refined frequency and phase, and two for the
-unique word) and the refinement with its two divisions. Every step but the
+their interpolation products, the on-time passes (the preamble pass
+mostly overlaps the refined frequency and phase) and the refinement with
+its two divisions. Every step but the
 passes shares the one multiplier and the one iterative CORDIC.
 
 The RMS errors below were measured by ``make run-estim_unit`` on six
@@ -968,7 +974,7 @@ Quantity       RMS error
 ============== ==================================
 Timing         2.31 / 256 symbol
 Frequency      0.41 / 65,536 cycle per symbol
-Phase          99.5 (pi is 32,768)
+Phase          98.7 (pi is 32,768)
 ============== ==================================
 
 The testbench also checks that the estimates carry no bias. For every burst
@@ -991,10 +997,10 @@ listed below as mean, RMS and allowed mean, in steps of each field.
 ====== ====== ======================== ===================== ======================
 P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
 ====== ====== ======================== ===================== ======================
-32     20     -0.65, 26.29, 22.84      -0.35, 3.47, 4.51     17.3, 403.6, 423.9
-64     38     1.74, 11.05, 9.49        0.42, 3.45, 3.65      -52.2, 356.3, 325.4
-96     4      0.25, 2.18, 4.47         -2.25, 3.50, 6.64     -25.8, 155.0, 422.8
-128    51     -0.33, 3.53, 3.62        0.29, 3.91, 4.37      6.5, 339.8, 272.8
+32     20     -0.65, 26.29, 22.84      -0.35, 3.47, 4.51     17.2, 403.5, 423.9
+64     38     1.74, 11.05, 9.49        0.42, 3.45, 3.65      -52.2, 356.2, 325.4
+96     4      0.25, 2.18, 4.47         -2.25, 3.50, 6.64     -28.8, 154.2, 422.8
+128    51     -0.35, 3.55, 3.62        0.29, 3.91, 4.37      6.7, 339.4, 272.8
 ====== ====== ======================== ===================== ======================
 
 The RMS drift errors below were measured by ``make run-estim_unit`` in

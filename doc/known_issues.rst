@@ -265,7 +265,7 @@ The limitations below are known in the design as it stands.
   P = 64 and 15 dB, against 210 for 50 ppm), so such bursts do not resolve
   50 ppm, and the interpolator follows a line through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 1,240 cycles with P = 128 and 1,204 with P = 32, ``make
+  read (at most 1,161 cycles with P = 128 and 1,129 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
   included). At
   8 Msym/s the postamble of a short burst can be written before that read
@@ -273,8 +273,8 @@ The limitations below are known in the design as it stands.
   of pbd_detect (at most 1,050 cycles after the window, ``make
   run-detect_unit``) and the preamble read of 2P + 1 filtered samples at one
   per two cycles. With the search at that maximum, a burst with P = 128 and
-  fewer than about P + 100 symbols gets its estimate more than 1,500 cycles
-  after its postamble, and the shortest bursts about 2,450 cycles after it.
+  fewer than about P + 95 symbols gets its estimate more than 1,500 cycles
+  after its postamble, and the shortest bursts about 2,350 cycles after it.
   These figures are worked out from the unit measurements, and have not
   been measured at the top level. The overlap of a short
   burst read with the estimate of the next slot keeps such bursts at the

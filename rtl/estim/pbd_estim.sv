@@ -787,11 +787,12 @@ module pbd_estim
   // has no read open and protects no window
   `PBD_ASSERT(flush_wait_busy, flush_wait_o |-> (flushing && stat_o.busy))
   `PBD_ASSERT(flush_wait_marked, (flush_wait_o && ctx_valid_o) |-> (ctx_o.reason != RSN_NONE))
-  `PBD_ASSERT(flush_wait_no_read, flush_wait_o |-> (!rd_req_valid_o && !receiving && !protect_o.valid))
+  `PBD_ASSERT(flush_wait_no_read,
+              flush_wait_o |-> (!rd_req_valid_o && !receiving && !protect_o.valid))
   `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
   `PBD_COVER(flush_wait_sym_held, flush_wait_o && sym_valid_o && !sym_ready_i)
-  `PBD_ASSERT(output_wait_progress, ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i))
-                                    |-> stat_o.progress)
+  `PBD_ASSERT(output_wait_progress,
+              ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i)) |-> stat_o.progress)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
 

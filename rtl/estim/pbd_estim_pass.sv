@@ -19,10 +19,10 @@ module pbd_estim_pass
     input logic clear_i,
 
     // Derotated samples of the read, as pbd_estim_seg collects them
-    input logic                 store_valid_i,
-    input logic    [ADDR_W-1:0] store_addr_i,
-    input logic signed [CW-1:0] store_x_i,
-    input logic signed [CW-1:0] store_y_i,
+    input logic                     store_valid_i,
+    input logic        [ADDR_W-1:0] store_addr_i,
+    input logic signed [    CW-1:0] store_x_i,
+    input logic signed [    CW-1:0] store_y_i,
 
     input logic                    start_i,
     input logic                    uw_i,
@@ -30,13 +30,13 @@ module pbd_estim_pass
     input pbd_pre_e                pre_i,
     input logic signed [TAU_W-1:0] tau_i,
 
-    output logic                      done_o,
-    output logic signed [  TAU_W-1:0] tau_o,
+    output logic                       done_o,
+    output logic signed [   TAU_W-1:0] tau_o,
     // Phase by which C turns when taken at tau_o, for the unique word
-    output logic signed [       15:0] turn_o,
-    output logic signed [ CORR_W-1:0] corr_re_o,
-    output logic signed [ CORR_W-1:0] corr_im_o,
-    output logic        [        4:0] corr_shift_o,
+    output logic signed [        15:0] turn_o,
+    output logic signed [  CORR_W-1:0] corr_re_o,
+    output logic signed [  CORR_W-1:0] corr_im_o,
+    output logic        [         4:0] corr_shift_o,
     output logic        [ENERGY_W-1:0] energy_o
 );
 
@@ -77,7 +77,7 @@ module pbd_estim_pass
 
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr_q;
-  logic [2*CW-1:0]   rd_data;
+  logic [  2*CW-1:0] rd_data;
 
   pbd_ram_1r1w #(
       .DATA_W(2 * CW),
@@ -223,16 +223,16 @@ module pbd_estim_pass
   localparam logic signed [6:0] INNER[4] = '{7'sd18, 7'sd35, -7'sd11, -7'sd21};
   localparam logic signed [6:0] OUTER[4] = '{-7'sd3, -7'sd2, 7'sd12, 7'sd8};
 
-  logic signed [MU_W:0]   u_q;
-  logic signed [MU_W:0]   u2_q;
-  logic signed [MU_W:0]   u3_q;
-  logic signed [   22:0] inner_term_q[4];
-  logic signed [   22:0] outer_term_q[4];
-  logic signed [   23:0] inner_even_q;
-  logic signed [   23:0] inner_odd_q;
-  logic signed [   23:0] outer_even_q;
-  logic signed [   23:0] outer_odd_q;
-  weight_t               weight_q    [4];
+  logic signed [MU_W:0] u_q;
+  logic signed [MU_W:0] u2_q;
+  logic signed [MU_W:0] u3_q;
+  logic signed [  22:0] inner_term_q [4];
+  logic signed [  22:0] outer_term_q [4];
+  logic signed [  23:0] inner_even_q;
+  logic signed [  23:0] inner_odd_q;
+  logic signed [  23:0] outer_even_q;
+  logic signed [  23:0] outer_odd_q;
+  weight_t              weight_q     [4];
 
   always_ff @(posedge clk_i) begin
     if (state_q == PS_LEAD) begin
@@ -277,15 +277,16 @@ module pbd_estim_pass
   // symbols of the first point are loaded at the start, and every odd point
   // shifts in one more.
   localparam int unsigned FIRST_KNOWN = int'(FIRST_POINT) / 2 + REACH + 1;
-  logic        [ADDR_W-1:0] length;
-  logic signed [ADDR_W:0]   next_symbol_q;
-  logic        [       1:0] next_bits;
-  logic                     next_inside;
-  logic        [       1:0] known_q      [KNOWN_N];
+
+  logic        [ ADDR_W-1:0] length;
+  logic signed [   ADDR_W:0] next_symbol_q;
+  logic        [        1:0] next_bits;
+  logic                      next_inside;
+  logic        [        1:0] known_q       [KNOWN_N];
   logic        [KNOWN_N-1:0] known_in_q;
-  logic                     known_shift;
-  logic                     point_valid;
-  logic        [ADDR_W-1:0] point_q;
+  logic                      known_shift;
+  logic                      point_valid;
+  logic        [ ADDR_W-1:0] point_q;
 
   assign length = uw_q ? ADDR_W'(UW_LEN) : ADDR_W'(32 * (int'(pre_q) + 1));
   assign next_inside = !next_symbol_q[ADDR_W] && (next_symbol_q[ADDR_W-1:0] < length);
@@ -296,8 +297,9 @@ module pbd_estim_pass
       if (uw_q) begin
         next_bits = {UW_BITS[{next_symbol_q[3:0], 1'b1}], UW_BITS[{next_symbol_q[3:0], 1'b0}]};
       end else begin
-        next_bits = {PREAMBLE_BITS[{next_symbol_q[6:0], 1'b1}],
-                     PREAMBLE_BITS[{next_symbol_q[6:0], 1'b0}]};
+        next_bits = {
+          PREAMBLE_BITS[{next_symbol_q[6:0], 1'b1}], PREAMBLE_BITS[{next_symbol_q[6:0], 1'b0}]
+        };
       end
     end
   end
@@ -337,10 +339,10 @@ module pbd_estim_pass
 
   // The window takes one stored sample a cycle, and from the fourth read on
   // every sample completes the window of the next point
-  logic                 data_valid_q;
-  logic [ADDR_W-1:0]    data_count_q;
-  word_t                win_x_q      [4];
-  word_t                win_y_q      [4];
+  logic               data_valid_q;
+  logic  [ADDR_W-1:0] data_count_q;
+  word_t              win_x_q      [4];
+  word_t              win_y_q      [4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,8 +390,8 @@ module pbd_estim_pass
   end
 
   // Derivative weights of the point from the pulse slopes of the set
-  logic signed [15:0] on_tap  [REACH];
-  logic signed [15:0] mid_tap [REACH];
+  logic signed [15:0] on_tap     [REACH];
+  logic signed [15:0] mid_tap    [REACH];
   logic               mid_used;
   logic signed [15:0] bias_low;
   logic signed [15:0] bias_high;
@@ -476,12 +478,12 @@ module pbd_estim_pass
   // Interpolation, one point a cycle: products, pair sums, point
   localparam int unsigned PROD_W = CW + W_W;
 
-  logic signed [PROD_W-1:0]   prod_x_q [4];
-  logic signed [PROD_W-1:0]   prod_y_q [4];
-  logic signed [PROD_W:0]     pair_x_q [2];
-  logic signed [PROD_W:0]     pair_y_q [2];
-  z_t                         z_re_q;
-  z_t                         z_im_q;
+  logic signed [PROD_W-1:0] prod_x_q[4];
+  logic signed [PROD_W-1:0] prod_y_q[4];
+  logic signed [  PROD_W:0] pair_x_q[2];
+  logic signed [  PROD_W:0] pair_y_q[2];
+  z_t                       z_re_q;
+  z_t                       z_im_q;
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < 4; m++) begin
@@ -503,7 +505,7 @@ module pbd_estim_pass
   logic [Z_STAGES-1:0] flow_valid_q;
   logic [Z_STAGES-1:0] flow_on_q;
   logic [Z_STAGES-1:0] flow_used_q;
-  logic [         1:0] flow_bits_q[Z_STAGES];
+  logic [         1:0] flow_bits_q  [Z_STAGES];
   logic                z_valid;
   logic                z_on;
   logic                z_used;
@@ -549,28 +551,28 @@ module pbd_estim_pass
   localparam int unsigned DP_W = Z_W + SLOPE_W;
   localparam int unsigned EP_W = 2 * Z_W;
 
-  logic                   term_valid_q;
-  logic                   term_on_q;
-  logic                   term_used_q;
-  logic signed [Z_W+1:0]  c_term_re_q;
-  logic signed [Z_W+1:0]  c_term_im_q;
-  logic signed [DP_W-1:0] d_prod_q    [4];
-  logic        [EP_W-1:0] e_prod_q    [2];
-  logic                   sum_valid_q;
-  logic                   sum_on_q;
-  logic                   sum_used_q;
-  logic signed [DP_W:0]   d_term_re_q;
-  logic signed [DP_W:0]   d_term_im_q;
-  logic        [EP_W:0]   e_term_q;
+  logic                      term_valid_q;
+  logic                      term_on_q;
+  logic                      term_used_q;
+  logic signed [    Z_W+1:0] c_term_re_q;
+  logic signed [    Z_W+1:0] c_term_im_q;
+  logic signed [   DP_W-1:0] d_prod_q     [4];
+  logic        [   EP_W-1:0] e_prod_q     [2];
+  logic                      sum_valid_q;
+  logic                      sum_on_q;
+  logic                      sum_used_q;
+  logic signed [     DP_W:0] d_term_re_q;
+  logic signed [     DP_W:0] d_term_im_q;
+  logic        [     EP_W:0] e_term_q;
   logic signed [C_ACC_W-1:0] c_re_acc_q;
   logic signed [C_ACC_W-1:0] c_im_acc_q;
   logic signed [D_ACC_W-1:0] d_re_acc_q;
   logic signed [D_ACC_W-1:0] d_im_acc_q;
   logic        [E_ACC_W-1:0] e_acc_q;
-  logic signed [Z_W+1:0]  re_by_i;
-  logic signed [Z_W+1:0]  im_by_q;
-  logic signed [Z_W+1:0]  im_by_i;
-  logic signed [Z_W+1:0]  re_by_q;
+  logic signed [    Z_W+1:0] re_by_i;
+  logic signed [    Z_W+1:0] im_by_q;
+  logic signed [    Z_W+1:0] im_by_i;
+  logic signed [    Z_W+1:0] re_by_q;
 
   // z times the signs of the known symbol, whose 1 bits are negative
   assign re_by_i = z_bits[0] ? -(Z_W + 2)'(z_re_q) : (Z_W + 2)'(z_re_q);
@@ -673,56 +675,56 @@ module pbd_estim_pass
     return value[D_ACC_W-1] ? D_ACC_W'(-value) : D_ACC_W'(value);
   endfunction
 
-  logic        [     D_ACC_W-1:0] c_or;
-  logic        [     D_ACC_W-1:0] d_or;
-  logic        [             5:0] c_top;
-  logic        [             5:0] d_top;
-  logic        [             5:0] c_shift;
-  logic        [             5:0] d_shift;
-  logic        [             5:0] scale_q;
-  word_t                          cn_re_q;
-  word_t                          cn_im_q;
-  word_t                          dn_re_q;
-  word_t                          dn_im_q;
-  logic signed [        2*CW-1:0] num_prod_q [2];
-  logic        [        2*CW-1:0] den_prod_q [2];
-  logic signed [       NUM_W-1:0] num_q;
-  logic        [       NUM_W-1:0] den_q;
-  logic                           neg_q;
-  logic        [       NUM_W-1:0] num_mag;
-  logic        [       REM_W-1:0] rem_q;
-  logic        [       REM_W-1:0] den4;
-  logic        [         REM_W:0] rem_shift;
-  logic                           div_bit;
-  logic        [      QUOT_W-1:0] quot_q;
-  logic                           quot_sat_q;
-  logic signed [        QUOT_W:0] ratio_q;
-  logic signed [QUOT_W+GAIN_W:0]  move_prod_q;
-  logic signed [            24:0] bias_prod_q;
-  logic signed [       TAU_W+1:0] move_q;
-  logic signed [       TAU_W+1:0] bias_q;
-  logic signed [       TAU_W+1:0] moved_q;
-  logic signed [       TAU_W+1:0] fine_q;
-  logic signed [       TAU_W-1:0] held_q;
-  logic signed [       TAU_W-1:0] hold;
-  logic signed [            24:0] slope_prod_q;
-  logic signed [            16:0] slope_q;
-  logic signed [         TAU_W:0] span_q;
-  logic signed [            33:0] turn_prod_q;
+  logic        [    D_ACC_W-1:0] c_or;
+  logic        [    D_ACC_W-1:0] d_or;
+  logic        [            5:0] c_top;
+  logic        [            5:0] d_top;
+  logic        [            5:0] c_shift;
+  logic        [            5:0] d_shift;
+  logic        [            5:0] scale_q;
+  word_t                         cn_re_q;
+  word_t                         cn_im_q;
+  word_t                         dn_re_q;
+  word_t                         dn_im_q;
+  logic signed [       2*CW-1:0] num_prod_q   [2];
+  logic        [       2*CW-1:0] den_prod_q   [2];
+  logic signed [      NUM_W-1:0] num_q;
+  logic        [      NUM_W-1:0] den_q;
+  logic                          neg_q;
+  logic        [      NUM_W-1:0] num_mag;
+  logic        [      REM_W-1:0] rem_q;
+  logic        [      REM_W-1:0] den4;
+  logic        [        REM_W:0] rem_shift;
+  logic                          div_bit;
+  logic        [     QUOT_W-1:0] quot_q;
+  logic                          quot_sat_q;
+  logic signed [       QUOT_W:0] ratio_q;
+  logic signed [QUOT_W+GAIN_W:0] move_prod_q;
+  logic signed [           24:0] bias_prod_q;
+  logic signed [      TAU_W+1:0] move_q;
+  logic signed [      TAU_W+1:0] bias_q;
+  logic signed [      TAU_W+1:0] moved_q;
+  logic signed [      TAU_W+1:0] fine_q;
+  logic signed [      TAU_W-1:0] held_q;
+  logic signed [      TAU_W-1:0] hold;
+  logic signed [           24:0] slope_prod_q;
+  logic signed [           16:0] slope_q;
+  logic signed [        TAU_W:0] span_q;
+  logic signed [           33:0] turn_prod_q;
 
-  assign c_or    = magnitude(D_ACC_W'(c_re_acc_q)) | magnitude(D_ACC_W'(c_im_acc_q));
-  assign d_or    = magnitude(d_re_acc_q) | magnitude(d_im_acc_q);
-  assign c_top   = top_bit(c_or);
-  assign d_top   = top_bit(d_or);
-  assign c_shift = (c_top > 6'd14) ? c_top - 6'd14 : '0;
-  assign d_shift = (d_top > 6'd14) ? d_top - 6'd14 : '0;
+  assign c_or       = magnitude(D_ACC_W'(c_re_acc_q)) | magnitude(D_ACC_W'(c_im_acc_q));
+  assign d_or       = magnitude(d_re_acc_q) | magnitude(d_im_acc_q);
+  assign c_top      = top_bit(c_or);
+  assign d_top      = top_bit(d_or);
+  assign c_shift    = (c_top > 6'd14) ? c_top - 6'd14 : '0;
+  assign d_shift    = (d_top > 6'd14) ? d_top - 6'd14 : '0;
 
   // |num| / den stays below 4 for the reduced C and D, so the division
   // compares against 4 den and its quotient is |num| 2^16 / den
-  assign num_mag   = num_q[NUM_W-1] ? NUM_W'(-num_q) : NUM_W'(num_q);
-  assign den4      = REM_W'(den_q) << 2;
-  assign rem_shift = {rem_q, 1'b0};
-  assign div_bit   = (rem_shift >= (REM_W + 1)'(den4));
+  assign num_mag    = num_q[NUM_W-1] ? NUM_W'(-num_q) : NUM_W'(num_q);
+  assign den4       = REM_W'(den_q) << 2;
+  assign rem_shift  = {rem_q, 1'b0};
+  assign div_bit    = (rem_shift >= (REM_W + 1)'(den4));
 
   assign bias_index = 6'(mu_q[MU_W-1:MU_W-5]);
   assign hold       = uw_q ? UW_HOLD : PRE_HOLD;
@@ -767,8 +769,8 @@ module pbd_estim_pass
           slope_prod_q <= 25'(turn_high - turn_low) * 25'(signed'({1'b0, mu_q[MU_W-6:0]}));
         end
         STEP_SHIFT: begin
-          move_q <= (TAU_W + 2)'(move_prod_q >>> scale_q);
-          bias_q <= (TAU_W + 2)'(bias_low) + (TAU_W + 2)'(bias_prod_q >>> (MU_W - 5));
+          move_q  <= (TAU_W + 2)'(move_prod_q >>> scale_q);
+          bias_q  <= (TAU_W + 2)'(bias_low) + (TAU_W + 2)'(bias_prod_q >>> (MU_W - 5));
           slope_q <= 17'(turn_low) + 17'(slope_prod_q >>> (MU_W - 5));
         end
         STEP_MOVE: begin
@@ -840,7 +842,8 @@ module pbd_estim_pass
   `PBD_ASSERT(start_when_idle, start_i |-> state_q inside {PS_IDLE, PS_DONE})
   `PBD_ASSERT(no_store_clash, !(store_valid_i && rd_en))
   `PBD_ASSERT(base_in_range, state_q == PS_RUN |-> (base_q >= -3'sd2 && base_q <= 3'sd1))
-  `PBD_ASSERT(read_in_store, rd_en |-> (32'(rd_addr_q) <= (uw_q ? 2 * UW_LEN + 2 : 2 * 32'(length))))
+  `PBD_ASSERT(read_in_store,
+              rd_en |-> (32'(rd_addr_q) <= (uw_q ? 2 * UW_LEN + 2 : 2 * 32'(length))))
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -8,7 +8,7 @@ module pbd_estim_seg
   import pbd_pkg::*;
 #(
     localparam int unsigned SEG_W = 21,
-    localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN
+    localparam int unsigned SEGS  = MAX_PREAMBLE / SEGMENT_LEN
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,15 +31,15 @@ module pbd_estim_seg
     output logic signed [15:0] result_y_o,
 
     // Collected samples, for the on-time pass
-    output logic                                     store_valid_o,
-    output logic [         8:0]                      store_addr_o,
-    output logic signed [  15:0]                     store_x_o,
-    output logic signed [  15:0]                     store_y_o,
+    output logic               store_valid_o,
+    output logic        [ 8:0] store_addr_o,
+    output logic signed [15:0] store_x_o,
+    output logic signed [15:0] store_y_o,
 
-    output logic                                     full_o,
-    output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_o,
-    output logic [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_o,
-    output logic [         4:0]                      shift_o
+    output logic                            full_o,
+    output logic [2:0][SEGS-1:0][SEG_W-1:0] seg_re_o,
+    output logic [2:0][SEGS-1:0][SEG_W-1:0] seg_im_o,
+    output logic [4:0]                      shift_o
 );
 
   localparam int unsigned CW = 16;

@@ -19,8 +19,8 @@ module pbd_estim_slope
     output logic signed [15:0] turn_low_o,
     output logic signed [15:0] turn_high_o,
     output logic        [23:0] gain_o,
-    output logic signed [15:0] on_o [REACH],
-    output logic signed [15:0] mid_o[REACH],
+    output logic signed [15:0] on_o       [REACH],
+    output logic signed [15:0] mid_o      [REACH],
     output logic               mid_used_o
 );
 
@@ -333,26 +333,26 @@ module pbd_estim_slope
   // Gain of the step in 2^-30
   always_comb begin
     unique case (table_sel)
-        5'd0: gain_o = 24'd730746;
-        5'd1: gain_o = 24'd812650;
-        5'd2: gain_o = 24'd738822;
-        5'd3: gain_o = 24'd749276;
-        5'd4: gain_o = 24'd835865;
-        5'd8: gain_o = 24'd755902;
-        5'd9: gain_o = 24'd845386;
-        5'd10: gain_o = 24'd773985;
-        5'd11: gain_o = 24'd782621;
-        5'd12: gain_o = 24'd864866;
-        5'd16: gain_o = 24'd371795;
-        5'd17: gain_o = 24'd355823;
-        5'd18: gain_o = 24'd348236;
-        5'd19: gain_o = 24'd351706;
-        5'd20: gain_o = 24'd413539;
-        5'd24: gain_o = 24'd402184;
-        5'd25: gain_o = 24'd380502;
-        5'd26: gain_o = 24'd379992;
-        5'd27: gain_o = 24'd382058;
-        5'd28: gain_o = 24'd443727;
+      5'd0: gain_o = 24'd730746;
+      5'd1: gain_o = 24'd812650;
+      5'd2: gain_o = 24'd738822;
+      5'd3: gain_o = 24'd749276;
+      5'd4: gain_o = 24'd835865;
+      5'd8: gain_o = 24'd755902;
+      5'd9: gain_o = 24'd845386;
+      5'd10: gain_o = 24'd773985;
+      5'd11: gain_o = 24'd782621;
+      5'd12: gain_o = 24'd864866;
+      5'd16: gain_o = 24'd371795;
+      5'd17: gain_o = 24'd355823;
+      5'd18: gain_o = 24'd348236;
+      5'd19: gain_o = 24'd351706;
+      5'd20: gain_o = 24'd413539;
+      5'd24: gain_o = 24'd402184;
+      5'd25: gain_o = 24'd380502;
+      5'd26: gain_o = 24'd379992;
+      5'd27: gain_o = 24'd382058;
+      5'd28: gain_o = 24'd443727;
       default: gain_o = '0;
     endcase
   end
@@ -362,10 +362,10 @@ module pbd_estim_slope
 
   always_comb begin
     unique case (set_i)
-        2'd0: taps = '{-1021, 505, -331, 242, -1305, 146, -53, 27};
-        2'd1: taps = '{-1013, 491, -310, 216, -1307, 148, -55, 29};
-        2'd2: taps = '{-987, 440, -240, 133, -1316, 156, -61, 34};
-        2'd3: taps = '{-912, 314, -99, 11, -1340, 172, -66, 27};
+      2'd0: taps = '{-1021, 505, -331, 242, -1305, 146, -53, 27};
+      2'd1: taps = '{-1013, 491, -310, 216, -1307, 148, -55, 29};
+      2'd2: taps = '{-987, 440, -240, 133, -1316, 156, -61, 34};
+      2'd3: taps = '{-912, 314, -99, 11, -1340, 172, -66, 27};
     endcase
   end
 

@@ -17,21 +17,21 @@ module pbd_estim_solve
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                            clear_i,
-    input logic                                            start_i,
-    input pbd_pre_e                                        pre_i,
-    input logic        [         1:0]                      set_i,
-    input logic signed [        15:0]                      det_freq_i,
-    input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
-    input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
-    input logic        [         4:0]                      shift_i,
-    input logic        [  NSYM_W-1:0]                      nsym_i,
+    input logic                                          clear_i,
+    input logic                                          start_i,
+    input pbd_pre_e                                      pre_i,
+    input logic        [       1:0]                      set_i,
+    input logic signed [      15:0]                      det_freq_i,
+    input logic        [       2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic        [       2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic        [       4:0]                      shift_i,
+    input logic        [NSYM_W-1:0]                      nsym_i,
 
     // Derotated samples of the reads, kept for the on-time pass
-    input logic                                            store_valid_i,
-    input logic        [         8:0]                      store_addr_i,
-    input logic signed [        15:0]                      store_x_i,
-    input logic signed [        15:0]                      store_y_i,
+    input logic               store_valid_i,
+    input logic        [ 8:0] store_addr_i,
+    input logic signed [15:0] store_x_i,
+    input logic signed [15:0] store_y_i,
 
     // Rotations on the pipelined CORDIC of pbd_estim_seg
     output logic                 item_valid_o,
@@ -122,9 +122,9 @@ module pbd_estim_solve
   localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_STEPS;
   localparam step_t PHASE_END = PHASE_GROWTH_READ + step_t'(1);
 
-  solve_state_e               state_q;
-  step_t                      step_q;
-  logic                       uw_q;
+  solve_state_e                state_q;
+  step_t                       step_q;
+  logic                        uw_q;
 
   // Results shared across the steps below
   logic                        pass_start;
@@ -136,24 +136,24 @@ module pbd_estim_solve
   logic signed  [  CORR_W-1:0] pass_corr_im;
   logic         [         4:0] pass_corr_shift;
   logic         [ENERGY_W-1:0] pass_energy;
-  logic                       gate_start;
-  logic                       gate_done;
-  logic                       fix_start;
-  logic                       fix_done;
-  logic signed  [ FREQ_W-1:0] fix_dfreq;
-  logic signed  [       15:0] fix_back;
-  logic signed  [       15:0] fix_drift;
-  logic                       refine;
-  logic signed  [ FREQ_W-1:0] dfreq_q;
-  logic signed  [ FREQ_W-1:0] dfreq2_q;
-  logic signed  [ FREQ_W-1:0] freq_q;
-  logic signed  [  MUL_W-1:0] mul_q;
-  logic signed  [MUL_A_W-1:0] timing_mul_a;
-  logic signed  [MUL_B_W-1:0] timing_mul_b;
-  logic signed  [MUL_A_W-1:0] uw_mul_a;
-  logic signed  [MUL_A_W-1:0] lag_mul_a;
-  logic signed  [MUL_B_W-1:0] lag_mul_b;
-  logic signed  [MUL_B_W-1:0] uw_mul_b;
+  logic                        gate_start;
+  logic                        gate_done;
+  logic                        fix_start;
+  logic                        fix_done;
+  logic signed  [  FREQ_W-1:0] fix_dfreq;
+  logic signed  [        15:0] fix_back;
+  logic signed  [        15:0] fix_drift;
+  logic                        refine;
+  logic signed  [  FREQ_W-1:0] dfreq_q;
+  logic signed  [  FREQ_W-1:0] dfreq2_q;
+  logic signed  [  FREQ_W-1:0] freq_q;
+  logic signed  [   MUL_W-1:0] mul_q;
+  logic signed  [ MUL_A_W-1:0] timing_mul_a;
+  logic signed  [ MUL_B_W-1:0] timing_mul_b;
+  logic signed  [ MUL_A_W-1:0] uw_mul_a;
+  logic signed  [ MUL_A_W-1:0] lag_mul_a;
+  logic signed  [ MUL_B_W-1:0] lag_mul_b;
+  logic signed  [ MUL_B_W-1:0] uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
   function automatic logic [5:0] norm_shift(input logic [LAG_W-1:0] magnitude);
@@ -308,25 +308,25 @@ module pbd_estim_solve
   );
 
   pbd_estim_timing u_timing (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .start_i    (timing_start),
-      .uw_i       (uw_q),
-      .set_i      (set_i),
-      .pre_i      (pre_i),
-      .segs_i     (segs),
-      .mag_i      (timing_mag),
-      .seg_re_i   (seg_re_i),
-      .seg_im_i   (seg_im_i),
-      .shift_i    (shift_i),
-      .mul_a_o    (timing_mul_a),
-      .mul_b_o    (timing_mul_b),
-      .mul_i      (mul_q[32:0]),
-      .done_o     (timing_done),
-      .tau_o      (tau),
-      .si_re_o    (si_re),
-      .si_im_o    (si_im)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (timing_start),
+      .uw_i    (uw_q),
+      .set_i   (set_i),
+      .pre_i   (pre_i),
+      .segs_i  (segs),
+      .mag_i   (timing_mag),
+      .seg_re_i(seg_re_i),
+      .seg_im_i(seg_im_i),
+      .shift_i (shift_i),
+      .mul_a_o (timing_mul_a),
+      .mul_b_o (timing_mul_b),
+      .mul_i   (mul_q[32:0]),
+      .done_o  (timing_done),
+      .tau_o   (tau),
+      .si_re_o (si_re),
+      .si_im_o (si_im)
   );
 
   // ==========================================================================
@@ -427,9 +427,9 @@ module pbd_estim_solve
     if (vec_valid) begin
       unique case (state_q)
         SV_LAG_VEC, SV_LAG2_VEC: lag_angle_q[vec_collect_q] <= vec_angle;
-        SV_CORR_VEC:  corr_mag_q[vec_collect_q] <= vec_mag;
-        SV_PHASE_VEC: base_angle_q <= vec_angle;
-        default:      sum_angle_q <= vec_angle + pass_turn;
+        SV_CORR_VEC:             corr_mag_q[vec_collect_q] <= vec_mag;
+        SV_PHASE_VEC:            base_angle_q <= vec_angle;
+        default:                 sum_angle_q <= vec_angle + pass_turn;
       endcase
     end
   end
@@ -470,24 +470,24 @@ module pbd_estim_solve
   // Frequency
   // ==========================================================================
 
-  logic signed [      19:0] phi_a_q;
-  logic signed [      19:0] phi_b_q;
-  logic signed [      19:0] pred_a_q;
-  logic signed [      15:0] wrap_a;
-  logic signed [      15:0] wrap_b;
-  logic signed [      19:0] pred2_q     [3];
-  logic signed [      15:0] wrap2       [3];
-  logic signed [      19:0] phi2_q      [3];
-  logic signed [      43:0] freq2_sum_q;
-  logic        [       1:0] pred2_set;
-  logic        [       1:0] weight2_set;
-  logic        [       3:0] lag2_len;
+  logic signed [19:0] phi_a_q;
+  logic signed [19:0] phi_b_q;
+  logic signed [19:0] pred_a_q;
+  logic signed [15:0] wrap_a;
+  logic signed [15:0] wrap_b;
+  logic signed [19:0] pred2_q     [3];
+  logic signed [15:0] wrap2       [3];
+  logic signed [19:0] phi2_q      [3];
+  logic signed [43:0] freq2_sum_q;
+  logic        [ 1:0] pred2_set;
+  logic        [ 1:0] weight2_set;
+  logic        [ 3:0] lag2_len;
 
   assign wrap_a = 16'(20'(signed'(lag_angle_q[1])) - pred_a_q);
   assign wrap_b = 16'(20'(signed'(lag_angle_q[2])) - (phi_a_q <<< 1));
 
   // Lag set of the prediction and weight steps
-  assign pred2_set   = 2'(step_q - FREQ2_PRED_REQUEST);
+  assign pred2_set = 2'(step_q - FREQ2_PRED_REQUEST);
   assign weight2_set = 2'(step_q - FREQ2_WEIGHT_REQUEST);
 
   always_comb begin
@@ -840,7 +840,7 @@ module pbd_estim_solve
   // ==========================================================================
 
   assign gate_start = (state_q == SV_PASS) && (pass_done || pass_ready_q);
-  assign fix_start = (state_q == SV_UW_VEC) && vec_last;
+  assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
       .clk_i       (clk_i),

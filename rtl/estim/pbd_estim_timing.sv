@@ -34,10 +34,10 @@ module pbd_estim_timing
     output logic signed [MUL_B_W-1:0] mul_b_o,
     input  logic signed [ PROD_W-1:0] mul_i,
 
-    output logic                     done_o,
-    output logic signed [ TAU_W-1:0] tau_o,
-    output logic signed [    CW-1:0] si_re_o    [SEGS],
-    output logic signed [    CW-1:0] si_im_o    [SEGS]
+    output logic                    done_o,
+    output logic signed [TAU_W-1:0] tau_o,
+    output logic signed [   CW-1:0] si_re_o[SEGS],
+    output logic signed [   CW-1:0] si_im_o[SEGS]
 );
 
   localparam int unsigned WEIGHT_W = 17;
@@ -347,18 +347,18 @@ module pbd_estim_timing
   // Each request carries its segment and product index along
   localparam int unsigned LAT = MUL_LATENCY;
 
-  logic        [   LAT-1:0] tag_valid_q;
-  logic        [       3:0] tag_m_q     [ LAT];
-  logic        [       2:0] tag_k_q     [ LAT];
-  logic        [       3:0] back_m;
-  logic        [       2:0] back_k;
-  acc_t                     product;
-  acc_t                     acc_re_q;
-  acc_t                     acc_im_q;
-  word_t                    si_re_q     [SEGS];
-  word_t                    si_im_q     [SEGS];
-  word_t                    write_re;
-  word_t                    write_im;
+  logic  [LAT-1:0] tag_valid_q;
+  logic  [    3:0] tag_m_q     [ LAT];
+  logic  [    2:0] tag_k_q     [ LAT];
+  logic  [    3:0] back_m;
+  logic  [    2:0] back_k;
+  acc_t            product;
+  acc_t            acc_re_q;
+  acc_t            acc_im_q;
+  word_t           si_re_q     [SEGS];
+  word_t           si_im_q     [SEGS];
+  word_t           write_re;
+  word_t           write_im;
 
   assign back_m   = tag_m_q[LAT-1];
   assign back_k   = tag_k_q[LAT-1];
@@ -417,7 +417,7 @@ module pbd_estim_timing
 
   assign done_o  = ((state_q == TM_INTERP) && interp_done)
                    || ((state_q == TM_SHAPE) && (step_q == SHAPE_UW_DONE) && uw_q);
-  assign tau_o   = tau_q;
+  assign tau_o = tau_q;
   assign si_re_o = si_re_q;
   assign si_im_o = si_im_q;
 

@@ -311,8 +311,8 @@ module pbd_estim_slope
     output logic signed [15:0] turn_low_o,
     output logic signed [15:0] turn_high_o,
     output logic        [23:0] gain_o,
-    output logic signed [15:0] on_o [REACH],
-    output logic signed [15:0] mid_o[REACH],
+    output logic signed [15:0] on_o       [REACH],
+    output logic signed [15:0] mid_o      [REACH],
     output logic               mid_used_o
 );
 
@@ -364,7 +364,7 @@ module pbd_estim_slope
   // Gain of the step in 2^-{GAIN_FRAC}
   always_comb begin
     unique case (table_sel)
-{chr(10).join("  " + line for line in gain_select)}
+{chr(10).join(gain_select)}
       default: gain_o = '0;
     endcase
   end
@@ -374,7 +374,7 @@ module pbd_estim_slope
 
   always_comb begin
     unique case (set_i)
-{chr(10).join("  " + line for line in tap_select)}
+{chr(10).join(tap_select)}
     endcase
   end
 
