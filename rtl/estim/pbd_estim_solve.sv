@@ -11,22 +11,27 @@ module pbd_estim_solve
     localparam int unsigned SEGS = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned FREQ_W = 24,
     localparam int unsigned TAU_W = 16,
-    localparam int unsigned ENERGY_W = 40,
+    localparam int unsigned ENERGY_W = 60,
     localparam int unsigned CW = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                            clear_i,
-    input logic                                            start_i,
-    input pbd_pre_e                                        pre_i,
-    input logic        [         1:0]                      set_i,
-    input logic signed [        15:0]                      det_freq_i,
-    input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
-    input logic        [         2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
-    input logic        [         4:0]                      shift_i,
-    input logic        [ENERGY_W-1:0]                      energy_i,
-    input logic        [  NSYM_W-1:0]                      nsym_i,
+    input logic                                          clear_i,
+    input logic                                          start_i,
+    input pbd_pre_e                                      pre_i,
+    input logic        [       1:0]                      set_i,
+    input logic signed [      15:0]                      det_freq_i,
+    input logic        [       2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic        [       2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic        [       4:0]                      shift_i,
+    input logic        [NSYM_W-1:0]                      nsym_i,
+
+    // Derotated samples of the reads, kept for the on-time pass
+    input logic               store_valid_i,
+    input logic        [ 8:0] store_addr_i,
+    input logic signed [15:0] store_x_i,
+    input logic signed [15:0] store_y_i,
 
     // Rotations on the pipelined CORDIC of pbd_estim_seg
     output logic                 item_valid_o,
@@ -70,9 +75,11 @@ module pbd_estim_solve
     SV_ROT2,
     SV_PHASE_VEC,
     SV_PHASE,
+    SV_PASS,
     SV_SNR,
     SV_DONE,
     SV_UW_SETUP,
+    SV_UW_PASS,
     SV_UW_VEC,
     SV_REFINE
   } solve_state_e;
@@ -115,29 +122,38 @@ module pbd_estim_solve
   localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_STEPS;
   localparam step_t PHASE_END = PHASE_GROWTH_READ + step_t'(1);
 
-  solve_state_e               state_q;
-  step_t                      step_q;
-  logic                       uw_q;
+  solve_state_e                state_q;
+  step_t                       step_q;
+  logic                        uw_q;
 
   // Results shared across the steps below
-  logic                       gate_start;
-  logic                       gate_done;
-  logic                       fix_start;
-  logic                       fix_done;
-  logic signed  [ FREQ_W-1:0] fix_dfreq;
-  logic signed  [       15:0] fix_back;
-  logic signed  [       15:0] fix_drift;
-  logic                       refine;
-  logic signed  [ FREQ_W-1:0] dfreq_q;
-  logic signed  [ FREQ_W-1:0] dfreq2_q;
-  logic signed  [ FREQ_W-1:0] freq_q;
-  logic signed  [  MUL_W-1:0] mul_q;
-  logic signed  [MUL_A_W-1:0] timing_mul_a;
-  logic signed  [MUL_B_W-1:0] timing_mul_b;
-  logic signed  [MUL_A_W-1:0] uw_mul_a;
-  logic signed  [MUL_A_W-1:0] lag_mul_a;
-  logic signed  [MUL_B_W-1:0] lag_mul_b;
-  logic signed  [MUL_B_W-1:0] uw_mul_b;
+  logic                        pass_start;
+  logic                        pass_done;
+  logic signed  [   TAU_W-1:0] pass_tau;
+  logic signed  [        15:0] pass_turn;
+  logic                        pass_ready_q;
+  logic signed  [  CORR_W-1:0] pass_corr_re;
+  logic signed  [  CORR_W-1:0] pass_corr_im;
+  logic         [         4:0] pass_corr_shift;
+  logic         [ENERGY_W-1:0] pass_energy;
+  logic                        gate_start;
+  logic                        gate_done;
+  logic                        fix_start;
+  logic                        fix_done;
+  logic signed  [  FREQ_W-1:0] fix_dfreq;
+  logic signed  [        15:0] fix_back;
+  logic signed  [        15:0] fix_drift;
+  logic                        refine;
+  logic signed  [  FREQ_W-1:0] dfreq_q;
+  logic signed  [  FREQ_W-1:0] dfreq2_q;
+  logic signed  [  FREQ_W-1:0] freq_q;
+  logic signed  [   MUL_W-1:0] mul_q;
+  logic signed  [ MUL_A_W-1:0] timing_mul_a;
+  logic signed  [ MUL_B_W-1:0] timing_mul_b;
+  logic signed  [ MUL_A_W-1:0] uw_mul_a;
+  logic signed  [ MUL_A_W-1:0] lag_mul_a;
+  logic signed  [ MUL_B_W-1:0] lag_mul_b;
+  logic signed  [ MUL_B_W-1:0] uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
   function automatic logic [5:0] norm_shift(input logic [LAG_W-1:0] magnitude);
@@ -234,8 +250,6 @@ module pbd_estim_solve
   logic signed [ TAU_W-1:0] tau;
   word_t                    si_re        [SEGS];
   word_t                    si_im        [SEGS];
-  corr_t                    uw_sum_re;
-  corr_t                    uw_sum_im;
   logic                     cordic_done;
 
   assign lag_start = (state_q == SV_IDLE) && start_i;
@@ -294,27 +308,25 @@ module pbd_estim_solve
   );
 
   pbd_estim_timing u_timing (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .start_i    (timing_start),
-      .uw_i       (uw_q),
-      .set_i      (set_i),
-      .pre_i      (pre_i),
-      .segs_i     (segs),
-      .mag_i      (timing_mag),
-      .seg_re_i   (seg_re_i),
-      .seg_im_i   (seg_im_i),
-      .shift_i    (shift_i),
-      .mul_a_o    (timing_mul_a),
-      .mul_b_o    (timing_mul_b),
-      .mul_i      (mul_q[32:0]),
-      .done_o     (timing_done),
-      .tau_o      (tau),
-      .si_re_o    (si_re),
-      .si_im_o    (si_im),
-      .uw_sum_re_o(uw_sum_re),
-      .uw_sum_im_o(uw_sum_im)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (timing_start),
+      .uw_i    (uw_q),
+      .set_i   (set_i),
+      .pre_i   (pre_i),
+      .segs_i  (segs),
+      .mag_i   (timing_mag),
+      .seg_re_i(seg_re_i),
+      .seg_im_i(seg_im_i),
+      .shift_i (shift_i),
+      .mul_a_o (timing_mul_a),
+      .mul_b_o (timing_mul_b),
+      .mul_i   (mul_q[32:0]),
+      .done_o  (timing_done),
+      .tau_o   (tau),
+      .si_re_o (si_re),
+      .si_im_o (si_im)
   );
 
   // ==========================================================================
@@ -375,8 +387,8 @@ module pbd_estim_solve
         vec_shift  = norm_shift(corr_or);
       end
       SV_UW_VEC: begin
-        vec_src_re = LAG_W'(uw_sum_re);
-        vec_src_im = LAG_W'(uw_sum_im);
+        vec_src_re = LAG_W'(pass_corr_re);
+        vec_src_im = LAG_W'(pass_corr_im);
         vec_shift  = norm_shift(magnitude(vec_src_re) | magnitude(vec_src_im));
       end
       default: begin
@@ -415,9 +427,9 @@ module pbd_estim_solve
     if (vec_valid) begin
       unique case (state_q)
         SV_LAG_VEC, SV_LAG2_VEC: lag_angle_q[vec_collect_q] <= vec_angle;
-        SV_CORR_VEC:  corr_mag_q[vec_collect_q] <= vec_mag;
-        SV_PHASE_VEC: base_angle_q <= vec_angle;
-        default:      sum_angle_q <= vec_angle;
+        SV_CORR_VEC:             corr_mag_q[vec_collect_q] <= vec_mag;
+        SV_PHASE_VEC:            base_angle_q <= vec_angle;
+        default:                 sum_angle_q <= vec_angle + pass_turn;
       endcase
     end
   end
@@ -458,24 +470,24 @@ module pbd_estim_solve
   // Frequency
   // ==========================================================================
 
-  logic signed [      19:0] phi_a_q;
-  logic signed [      19:0] phi_b_q;
-  logic signed [      19:0] pred_a_q;
-  logic signed [      15:0] wrap_a;
-  logic signed [      15:0] wrap_b;
-  logic signed [      19:0] pred2_q     [3];
-  logic signed [      15:0] wrap2       [3];
-  logic signed [      19:0] phi2_q      [3];
-  logic signed [      43:0] freq2_sum_q;
-  logic        [       1:0] pred2_set;
-  logic        [       1:0] weight2_set;
-  logic        [       3:0] lag2_len;
+  logic signed [19:0] phi_a_q;
+  logic signed [19:0] phi_b_q;
+  logic signed [19:0] pred_a_q;
+  logic signed [15:0] wrap_a;
+  logic signed [15:0] wrap_b;
+  logic signed [19:0] pred2_q     [3];
+  logic signed [15:0] wrap2       [3];
+  logic signed [19:0] phi2_q      [3];
+  logic signed [43:0] freq2_sum_q;
+  logic        [ 1:0] pred2_set;
+  logic        [ 1:0] weight2_set;
+  logic        [ 3:0] lag2_len;
 
   assign wrap_a = 16'(20'(signed'(lag_angle_q[1])) - pred_a_q);
   assign wrap_b = 16'(20'(signed'(lag_angle_q[2])) - (phi_a_q <<< 1));
 
   // Lag set of the prediction and weight steps
-  assign pred2_set   = 2'(step_q - FREQ2_PRED_REQUEST);
+  assign pred2_set = 2'(step_q - FREQ2_PRED_REQUEST);
   assign weight2_set = 2'(step_q - FREQ2_WEIGHT_REQUEST);
 
   always_comb begin
@@ -544,7 +556,12 @@ module pbd_estim_solve
         end
         SV_TIMING: begin
           if (timing_done) begin
-            state_q <= uw_q ? SV_UW_VEC : SV_LAG2;
+            state_q <= uw_q ? SV_UW_PASS : SV_LAG2;
+          end
+        end
+        SV_UW_PASS: begin
+          if (pass_done) begin
+            state_q <= SV_UW_VEC;
           end
         end
         SV_PHASE_VEC: begin
@@ -555,8 +572,13 @@ module pbd_estim_solve
         end
         SV_PHASE: begin
           if (step_q == PHASE_END) begin
-            state_q <= uw_q ? SV_DONE : SV_SNR;
+            state_q <= uw_q ? SV_DONE : SV_PASS;
             step_q  <= '0;
+          end
+        end
+        SV_PASS: begin
+          if (pass_done || pass_ready_q) begin
+            state_q <= SV_SNR;
           end
         end
         SV_SNR: begin
@@ -598,6 +620,7 @@ module pbd_estim_solve
   logic signed [FREQ_W+TAU_W-1:0] phase_prod_q;
   logic signed [            15:0] phase_q;
   logic signed [       TAU_W-1:0] tau_pre_q;
+  logic signed [       TAU_W-1:0] tau_uw_q;
   logic signed [       TAU_W-1:0] tau_ref;
   logic signed [       TAU_W-1:0] tau_start_q;
   logic signed [             1:0] uw_offset_q;
@@ -657,14 +680,18 @@ module pbd_estim_solve
       end
     end
 
-    // preamble timing and the unique-word read offset, rounded to a sample
-    if (state_q == SV_SNR) begin
-      tau_pre_q   <= tau;
-      uw_offset_q <= 2'((tau + TAU_W'(ONE_Q14 / 2)) >>> 14);
+    // preamble timing after the on-time step and the unique-word read
+    // offset, rounded to a sample
+    if (state_q == SV_PASS && (pass_done || pass_ready_q)) begin
+      tau_pre_q   <= pass_tau;
+      uw_offset_q <= 2'((pass_tau + TAU_W'(ONE_Q14 / 2)) >>> 14);
+    end
+    if (state_q == SV_UW_PASS && pass_done) begin
+      tau_uw_q <= pass_tau;
     end
 
     // unique-word timing against the preamble, in Q14 samples
-    delta_part_q <= (TAU_W + 1)'(tau) - (TAU_W + 1)'(tau_pre_q);
+    delta_part_q <= (TAU_W + 1)'(tau_uw_q) - (TAU_W + 1)'(tau_pre_q);
     delta_q      <= (TAU_W + 2)'(delta_part_q) + ((TAU_W + 2)'(uw_offset_q) <<< 14);
 
     // Timing moved back from the preamble centre to symbol 0 by the drift,
@@ -768,11 +795,52 @@ module pbd_estim_solve
   assign mul_q = product_q[MUL_LATENCY-2];
 
   // ==========================================================================
+  // On-time pass
+  // ==========================================================================
+
+  // The preamble pass starts with the ratio timing and runs beside the
+  // refined frequency and phase, and its outputs hold until the next pass.
+  // The phase of the unique-word pass is turned over to its new timing.
+  assign pass_start = (state_q == SV_TIMING) && timing_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_ready_q <= 1'b0;
+    end else if (clear_i || state_q == SV_SNR || state_q == SV_UW_SETUP) begin
+      pass_ready_q <= 1'b0;
+    end else if (pass_done && !uw_q && state_q != SV_PASS) begin
+      pass_ready_q <= 1'b1;
+    end
+  end
+
+  pbd_estim_pass u_pass (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .store_valid_i(store_valid_i),
+      .store_addr_i (store_addr_i),
+      .store_x_i    (store_x_i),
+      .store_y_i    (store_y_i),
+      .start_i      (pass_start),
+      .uw_i         (uw_q),
+      .set_i        (set_i),
+      .pre_i        (pre_i),
+      .tau_i        (tau),
+      .done_o       (pass_done),
+      .tau_o        (pass_tau),
+      .turn_o       (pass_turn),
+      .corr_re_o    (pass_corr_re),
+      .corr_im_o    (pass_corr_im),
+      .corr_shift_o (pass_corr_shift),
+      .energy_o     (pass_energy)
+  );
+
+  // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PHASE) && (step_q == PHASE_END) && !uw_q;
-  assign fix_start = (state_q == SV_UW_VEC) && vec_last;
+  assign gate_start = (state_q == SV_PASS) && (pass_done || pass_ready_q);
+  assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
       .clk_i       (clk_i),
@@ -781,10 +849,10 @@ module pbd_estim_solve
       .pre_i       (pre_i),
       .nsym_i      (nsym_i),
       .gate_start_i(gate_start),
-      .sum_re_i    (sum_re),
-      .sum_im_i    (sum_im),
-      .shift_i     (shift_i),
-      .energy_i    (energy_i),
+      .sum_re_i    (pass_corr_re),
+      .sum_im_i    (pass_corr_im),
+      .shift_i     (pass_corr_shift),
+      .energy_i    (pass_energy),
       .gate_done_o (gate_done),
       .refine_o    (refine),
       .fix_start_i (fix_start),
