@@ -2054,9 +2054,10 @@ Every port but the clock has a maximum delay of 30% of the period. The flops
 on the far side of a port are on the same clock tree as the unit, so they
 launch and capture one insertion delay after the ideal clock edge. The
 minimum bounds include that delay. Without it, hold repair would pad every
-port path by the whole insertion delay. In pbd_ctrl the clock reaches its
-flops 0.98 to 1.22 ns after the edge at the slow corner and about 0.7 ns
-after it at the fast corner. One constraint file serves both corners, so
+port path by the whole insertion delay. In the layout of pbd_ctrl of
+section 7.4 the clock reaches its flops 0.26 to 0.38 ns after the edge at
+the fast corner, below the insertion delay that the bounds assume (section
+7.4 and the Known Issues). One constraint file serves both corners, so
 both minimum bounds take the fast corner, where the far flop launches
 earliest. The input minimum is the earliest fast-corner insertion (0.5 ns)
 plus the shortest fast-corner clock-to-output time of a flop (0.09 ns). At
@@ -2127,129 +2128,60 @@ inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 7.4 Results
 -----------
 
-The layouts of this section were made with an output minimum of -0.50 ns,
-and the clock-arrival check of section 7.2 has not been run on them.
+pbd_ctrl, pbd_out, pbd_plan and pbd_demap were laid out on the RTL and the
+setup of commit ``f66d06e``, the first with the output minimum of -0.59 ns
+of section 7.2 and the die sized from the cells that the floorplan step
+keeps (section 7.1). The run was ``make -j3 pnr NUM_CORES=2
+PNR_UNITS="pbd_out pbd_ctrl pbd_plan pbd_demap"`` under ``taskset -c 3-7``,
+three flows of two threads at a time, beside builds and simulations on the
+other three cores. The RTL of these units, the package and the common
+blocks have not changed since that commit. ``syn/pnr_check.sh`` read the
+final results, and the figures below come from the final stage, which
+times the routed layout with extracted parasitics. Cells exclude fill and
+antenna diodes.
 
-pbd_ctrl and pbd_out pass the checks of ``syn/pnr_check.sh`` on the RTL of
-commit ``6b6bcd9``. They were laid out side by side with two threads each
-(``make -j2 pnr NUM_CORES=2 PNR_UNITS="pbd_ctrl pbd_out"`` under
-``taskset -c 4-7``) on a machine shared with other builds on its other four
-cores. The figures after detailed routing come from the final stage of
-``make pnr``, which times the routed layout with extracted parasitics.
-Cells exclude fill and antenna diodes, as in ``syn/pnr_check.sh``. Their
-RTL, the package and the common blocks have not changed since that commit.
+============================ ============== ============== ==============
+Figure                       pbd_ctrl       pbd_out        pbd_plan
+============================ ============== ============== ==============
+Cells                        18,309         31,910         44,056
+Standard-cell area           335,604 um2    532,717 um2    771,548 um2
+Die                          1,216,609 um2  1,283,689 um2  1,758,276 um2
+Setup slack, slow corner     +2.020 ns      +0.465 ns      +1.008 ns
+Hold slack, slow corner      +0.396 ns      +0.446 ns      +0.434 ns
+Setup slack, fast corner     +5.275 ns      +3.290 ns      +2.894 ns
+Hold slack, fast corner      +0.114 ns      +0.125 ns      +0.033 ns
+Clock arrival, fast corner   0.263-0.377 ns 0.356-0.452 ns 0.409-0.493 ns
+Unrouted nets                0              0              0
+Router DRC violations        0              0              0
+Global routing               9 minutes      11 minutes     12 minutes
+Detailed routing             57 minutes     81 minutes     105 minutes
+Flow wall time               74 minutes     101 minutes    130 minutes
+Check                        failed         failed         failed
+============================ ============== ============== ==============
 
-============================ ============== ==============
-Figure                       pbd_ctrl       pbd_out
-============================ ============== ==============
-Cells                        17,853         31,415
-Standard-cell area           328,158 um2    524,783 um2
-Die                          1,216,609 um2  1,409,859 um2
-Setup slack, slow corner     +2.009 ns      +0.334 ns
-Hold slack, slow corner      +0.384 ns      +0.431 ns
-Setup slack, fast corner     +5.276 ns      +3.270 ns
-Hold slack, fast corner      +0.129 ns      +0.085 ns
-Unrouted nets                0              0
-Router DRC violations        0              0
-Flow wall time               113 minutes    148 minutes
-============================ ============== ==============
+Every figure meets the checks except the clock arrival. The earliest
+fast-corner arrival of each unit lies below the 0.5 ns of ``insertion_fast``
+that the minimum port bounds assume, so ``syn/pnr_check.sh`` fails all three
+(Known Issues). Hold repair pads the output paths to the -0.59 ns bound, so
+the measured hold slacks already include the early clock. The detailed
+router of pbd_ctrl went from 9,965 violations through 2,940, 2,421, 63 and 1
+to 0, then after 18 antenna diodes from 120 to 0 and from 4 to 0. pbd_out
+went from 16,952 through 6,362, 5,632 and 291 to 0 and, after 18 diodes,
+from 273 to 0. pbd_plan went from 22,175 through 7,937, 6,835, 210 and 1 to
+0, then after 25 diodes from 257 to 0 and from 38 to 0.
 
-The wall time of each stage is listed below, in minutes, from the flow's
-own log.
+The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the routed
+netlists of the three units in 32, 46 and 68 cycles.
 
-============================ ============== ==============
-Stage                        pbd_ctrl       pbd_out
-============================ ============== ==============
-Synthesis                    0.8            1.5
-Floorplan                    0.4            0.9
-Placement                    6.1            8.3
-Clock tree synthesis         1.0            3.0
-Global routing               18.7           21.3
-Detailed routing             82.3           108.6
-Fill and final reports       2.5            4.0
-============================ ============== ==============
+The earlier layouts of these units, of commits ``6b6bcd9``, ``896bd7e`` and
+``be52ee0``, were made with an output minimum of -0.50 ns and, for pbd_out,
+a die sized from the cells before buffer removal. They no longer count. In
+the run of ``be52ee0``, pbd_rrec_cursor, the sub-module that pbd_rrec reads
+four times as a macro, reached the end of its flow as a part (12,482 cells,
++0.758 ns slow-corner setup, +0.195 ns fast-corner hold) under the same
+earlier bounds.
 
-The detailed router runs again after every antenna repair. Its violation
-counts after each iteration are listed below. After the last round the
-antenna check found no violation in either unit.
-
-========= ================================== ================================
-Round     pbd_ctrl                           pbd_out
-========= ================================== ================================
-1         9,637, 2,746, 2,312, 118, 2, 0     16,879, 6,344, 5,660, 158, 0
-Repair    19 antenna violations, 27 diodes   4 antenna violations, 6 diodes
-2         158, 45, 26, 0                     184, 20, 15, 0
-Repair    2 antenna violations, 2 diodes     none needed
-3         7, 1, 1, 0
-========= ================================== ================================
-
-``dv/gate/gate.sh``, the step of ``make gate``, passed on the routed
-netlists (``6_final.v``) of both units in 32 and 46 cycles. pbd_out has
-about half as many cells again as in its layout of commit ``c8a1b74``
-(20,987), which predates the multi-block payload path.
-
-pbd_demap passes the same checks on the RTL of commit ``896bd7e``, laid out
-with two threads beside a second flow (``make -j2 pnr NUM_CORES=2``), with
-the results below from the same final stage. Its RTL, the package and the
-common blocks have not changed since that commit.
-
-============================ ===============
-Figure                       pbd_demap
-============================ ===============
-Cells                        29,713
-Standard-cell area           409,496 um2
-Die                          1,112,582 um2
-Setup slack, slow corner     +0.817 ns
-Hold slack, slow corner      +0.453 ns
-Setup slack, fast corner     +3.318 ns
-Hold slack, fast corner      +0.167 ns
-Unrouted nets                0 of 30,182
-Router DRC violations        0
-Flow wall time               133 minutes
-============================ ===============
-
-Its detailed router took 102 minutes of the 133, and global routing 19.
-The violations after each iteration of the first round were 13,243, 4,889,
-4,650, 164, 10 and 0. The antenna repair then inserted 2 diodes, and the
-second round went from 13 through 4 and 2 to 0 violations. The earlier
-layout of commit ``56b2671`` (28,896 cells, +0.98 ns slow-corner setup)
-predates the multi-block slot context and the fast-corner input bound of
-section 7.2. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
-the routed netlist of commit ``896bd7e`` in 165 cycles.
-
-pbd_plan passes the same checks on the RTL of commit ``be52ee0``, laid out
-whole with three threads beside a second flow (``make -j2 pnr NUM_CORES=3
-PNR_UNITS="pbd_plan pbd_rrec"`` under ``taskset -c 4-7``). In the same run
-pbd_rrec_cursor, the sub-module that pbd_rrec reads four times as a macro,
-passed the checks as a part. The unit pbd_rrec itself was still in the flow
-when these figures were taken. The RTL of both, the package and the common
-blocks have not changed since that commit.
-
-============================ =============== ================
-Figure                       pbd_plan        pbd_rrec_cursor
-============================ =============== ================
-Cells                        44,044          12,482
-Standard-cell area           770,799 um2     184,806 um2
-Die                          2,537,474 um2   413,205 um2
-Setup slack, slow corner     +1.288 ns       +0.758 ns
-Hold slack, slow corner      +0.420 ns       +0.355 ns
-Setup slack, fast corner     +3.128 ns       +2.801 ns
-Hold slack, fast corner      +0.076 ns       +0.195 ns
-Unrouted nets                0               0
-Router DRC violations        0               0
-Flow wall time               69 minutes      19 minutes
-============================ =============== ================
-
-pbd_plan has 44,044 cells after routing against 34,253 after the floorplan
-step, the difference being clock-tree, repair and hold buffers and tap
-cells. Its detailed router took 50 minutes and global routing 8. The first
-round went from 22,303 violations through 7,750, 6,819 and 156 to 0, and
-the rounds after the two antenna repairs from 119 through 11 and 7 to 0 and
-from 12 to 0. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on
-the routed netlist of pbd_plan in 68 cycles.
-
-On commit ``896bd7e`` pbd_demap passed (above) and pbd_ingest routed but
-failed hold (section 7.8). pbd_mf and pbd_track followed them in the same
+On commit ``896bd7e`` pbd_ingest routed but failed hold (section 7.8). pbd_mf and pbd_track followed them in the same
 ``make pnr`` run and did not finish. pbd_detect, pbd_estim, pbd_rrec,
 pbd_llr_store and pbd_ldpc have no finished layout with this setup.
 

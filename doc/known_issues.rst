@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Seven tests
+``make test`` reports it as a known failure and not as a pass. Five tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -58,25 +58,6 @@ are listed at present.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
-* ``top_freq_gate`` fails at seed 1 on ``freq`` in 4 of its 14 bursts. The
-  8PSK burst of tag 0 (N = 572, P = 64, pilots on, A = 624, coefficient set
-  0, 26.6 dB, 7.182 symbols late, 0.01716 cycle per symbol, -16 ppm) is
-  reported at 1133 where 1125 was sent and 1.9 is allowed. Tags 3, 10 and 11
-  miss by 3 to 6 steps where 1.8 to 2.8 are allowed. Each of the four has its
-  refinement threshold 48 D^2 / P^3 between 17.1 and 19.6 dB, 6 dB or more
-  below the Es/N0 sent, and each error lies within a few standard
-  deviations of the preamble estimate alone, so pbd_estim did not add the
-  postamble (section 4.5 of the Pawcatuck-BDM Interface Specification).
-  Tag 11 was sent with a carrier offset of -3 in 2^-16, so the offset does
-  not explain the skip. Tag 0 also reports ``drift`` at -310 where -67 was
-  sent and 201.1 is allowed, the excess of ``top_timing_bounds``.
-* ``top_timing_bounds`` fails at seed 1 on ``drift`` at tag 17 (16APSK,
-  N = 535, P = 32, 32.8 dB, roll-off 0.1), reported at -37 where 104 was
-  sent and 113.3 is allowed, which matches the self-noise of the timing
-  estimator described in section 4. Tag 0 (8PSK, N = 644, P = 64, pilots on, set 0,
-  31.3 dB) reports ``freq`` at 684 where 688 was sent and 1.5 is allowed,
-  with a refinement threshold of 18.2 dB, as in ``top_freq_gate``.
-
 2 Requirement targets
 =====================
 
