@@ -691,7 +691,7 @@ of the known signal, which sums the known symbols within 4 symbols weighted
 by the pulse slope in 2^-10, and the energy E of the on-time points. Because
 the derivative of a known sequence is odd about each symbol, the known
 symbols alone give D no part in phase with C, and the timing moves by
-K Re(D C*) / |C|^2 samples. The data enter D only through the timing error
+``K Re(D C*) / |C|^2`` samples. The data enter D only through the timing error
 left by the ratio. The Farrow interpolator delays the signal by slightly
 more or less than mu, so the step lands off the true timing by a bias that
 is taken off from a 33-entry table over mu. The tables (slopes, gains K and
@@ -725,7 +725,7 @@ timing less d (P - 1) samples, and the phase refers to that instant.
 
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency,
 by the refinement rule of the Pawcatuck-BDM Interface Specification, section
-4.5. The preamble Es/N0 is r / (1 - r), where r = |C|^2 / (2 L E) is the
+4.5. The preamble Es/N0 is r / (1 - r), where ``r = |C|^2 / (2 L E)`` is the
 signal fraction of the L on-time points of the preamble pass, and the test
 r (1 + G) > G against G = 48 D^2 / P^3 needs no division. C and E come from
 the same interpolated points, so the gain of the interpolator cancels and

@@ -58,6 +58,7 @@ are listed at present.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
+
 2 Requirement targets
 =====================
 
