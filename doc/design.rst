@@ -2140,38 +2140,40 @@ final results, and the figures below come from the final stage, which
 times the routed layout with extracted parasitics. Cells exclude fill and
 antenna diodes.
 
-============================ ============== ============== ==============
-Figure                       pbd_ctrl       pbd_out        pbd_plan
-============================ ============== ============== ==============
-Cells                        18,309         31,910         44,056
-Standard-cell area           335,604 um2    532,717 um2    771,548 um2
-Die                          1,216,609 um2  1,283,689 um2  1,758,276 um2
-Setup slack, slow corner     +2.020 ns      +0.465 ns      +1.008 ns
-Hold slack, slow corner      +0.396 ns      +0.446 ns      +0.434 ns
-Setup slack, fast corner     +5.275 ns      +3.290 ns      +2.894 ns
-Hold slack, fast corner      +0.114 ns      +0.125 ns      +0.033 ns
-Clock arrival, fast corner   0.263-0.377 ns 0.356-0.452 ns 0.409-0.493 ns
-Unrouted nets                0              0              0
-Router DRC violations        0              0              0
-Global routing               9 minutes      11 minutes     12 minutes
-Detailed routing             57 minutes     81 minutes     105 minutes
-Flow wall time               74 minutes     101 minutes    130 minutes
-Check                        failed         failed         failed
-============================ ============== ============== ==============
+============================ ============== ============== ============== ==============
+Figure                       pbd_ctrl       pbd_out        pbd_plan       pbd_demap
+============================ ============== ============== ============== ==============
+Cells                        18,309         31,910         44,056         30,328
+Standard-cell area           335,604 um2    532,717 um2    771,548 um2    418,466 um2
+Die                          1,216,609 um2  1,283,689 um2  1,758,276 um2  952,576 um2
+Setup slack, slow corner     +2.020 ns      +0.465 ns      +1.008 ns      +0.894 ns
+Hold slack, slow corner      +0.396 ns      +0.446 ns      +0.434 ns      +0.410 ns
+Setup slack, fast corner     +5.275 ns      +3.290 ns      +2.894 ns      +2.867 ns
+Hold slack, fast corner      +0.114 ns      +0.125 ns      +0.033 ns      +0.186 ns
+Clock arrival, fast corner   0.263-0.377 ns 0.356-0.452 ns 0.409-0.493 ns 0.305-0.379 ns
+Unrouted nets                0              0              0              0
+Router DRC violations        0              0              0              0
+Global routing               9 minutes      11 minutes     12 minutes     11 minutes
+Detailed routing             57 minutes     81 minutes     105 minutes    44 minutes
+Flow wall time               74 minutes     101 minutes    130 minutes    64 minutes
+Check                        failed         failed         failed         failed
+============================ ============== ============== ============== ==============
 
 Every figure meets the checks except the clock arrival. The earliest
 fast-corner arrival of each unit lies below the 0.5 ns of ``insertion_fast``
-that the minimum port bounds assume, so ``syn/pnr_check.sh`` fails all three
+that the minimum port bounds assume, so ``syn/pnr_check.sh`` fails all four
 (Known Issues). Hold repair pads the output paths to the -0.59 ns bound, so
 the measured hold slacks already include the early clock. The detailed
 router of pbd_ctrl went from 9,965 violations through 2,940, 2,421, 63 and 1
 to 0, then after 18 antenna diodes from 120 to 0 and from 4 to 0. pbd_out
 went from 16,952 through 6,362, 5,632 and 291 to 0 and, after 18 diodes,
 from 273 to 0. pbd_plan went from 22,175 through 7,937, 6,835, 210 and 1 to
-0, then after 25 diodes from 257 to 0 and from 38 to 0.
+0, then after 25 diodes from 257 to 0 and from 38 to 0. pbd_demap went
+from 13,616 through 5,080, 4,655 and 97 to 0 and, after one diode, from 35
+to 0.
 
 The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the routed
-netlists of the three units in 32, 46 and 68 cycles.
+netlists of the four units in 32, 46, 68 and 165 cycles.
 
 The earlier layouts of these units, of commits ``6b6bcd9``, ``896bd7e`` and
 ``be52ee0``, were made with an output minimum of -0.50 ns and, for pbd_out,
@@ -2181,9 +2183,10 @@ four times as a macro, reached the end of its flow as a part (12,482 cells,
 +0.758 ns slow-corner setup, +0.195 ns fast-corner hold) under the same
 earlier bounds.
 
-On commit ``896bd7e`` pbd_ingest routed but failed hold (section 7.8). pbd_mf and pbd_track followed them in the same
-``make pnr`` run and did not finish. pbd_detect, pbd_estim, pbd_rrec,
-pbd_llr_store and pbd_ldpc have no finished layout with this setup.
+On commit ``896bd7e`` pbd_ingest routed but failed hold (section 7.8).
+pbd_mf and pbd_track followed it in the same ``make pnr`` run and did not
+finish. pbd_detect, pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no
+finished layout with this setup.
 
 The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore
 run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit

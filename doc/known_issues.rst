@@ -118,24 +118,45 @@ figures carry more statistical noise. The full campaigns are run by
 The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
-  ``repair_design -pre_placement``, with a worst slack of +0.70 ns (sample
-  buffer macro of pbd_ingest to its SECDED check register), 608,783 standard
-  cells with 10,720,172 um2 before buffering and 202 SRAM macros with
-  12,665,881 um2, on the RTL of commit ``c8a1b74``. The timing has no wire
-  parasitics, so it is not a sign-off figure, and the worst hold slack of
-  -0.52 ns with an ideal clock is left to the layout flow.
+  ``repair_design -pre_placement``, with a worst slack of +0.300 ns, on the
+  RTL of commit ``9c7e4e9``: 661,918 standard cells with 11,062,223 um2
+  before buffering and 203 SRAM macros with 12,762,147 um2. The timing has
+  no wire parasitics, so it is not a sign-off figure, and the worst hold
+  slack of -0.70 ns with an ideal clock is left to the layout flow.
+* The two worst setup paths of that run (+0.300 and +0.487 ns, 53 and 56
+  logic levels) run inside ``pbd_estim_pass`` from the fractional timing
+  through the bias and slope table of ``pbd_estim_slope``, a 16-bit
+  difference and a multiplier into ``bias_prod_q`` and ``slope_prod_q`` in
+  one cycle. The table output and the difference are not registered ahead
+  of the multiplier, as the rule of one stage per multiply asks, and the
+  margin is thin before wire parasitics.
 * The units are laid out alone and the instance is not assembled, so the
   nets between units are timed only through the port bounds of each unit
   (Pawcatuck-BDM Design Description, section 7.2), and the clock skew
   between the ``clk_i`` pins of two units is not timed at all.
-  ``syn/pnr_check.sh`` confirms that no register or SRAM macro of a unit is
-  clocked earlier than the insertion delay the bounds assume, and has not
-  yet read the layout of any unit. A test design outside the project (2,200
-  flip-flops between 1,100 input and 1,100 output pins, on a 991 um die),
-  laid out with the project's flow settings and no hold margin, was clocked
-  0.29 to 0.38 ns after the edge at the fast corner and 0.64 to 0.72 ns at
-  the slow corner. A unit with a die of that size or smaller can therefore
-  fail the check.
+* ``syn/pnr_check.sh`` fails pbd_ctrl, pbd_out, pbd_plan and pbd_demap, laid
+  out on commit ``f66d06e``, on their fast-corner clock arrival alone. Their
+  earliest arrivals are 0.263, 0.356, 0.409 and 0.305 ns, below the 0.5 ns
+  of ``insertion_fast`` that the minimum port bounds assume, and every other
+  check passes. Hold repair pads the output paths to the -0.59 ns bound, so
+  the two minimum bounds still meet between units, but ``insertion_fast``
+  lies above every clock tree that the flow builds. Timed on the same final
+  databases with both minimum bounds at 0.34 ns (``insertion_fast`` of
+  0.25 ns, below every measured arrival), the worst hold slack of the four
+  units is +0.146 ns at the slow corner and +0.184 ns at the fast corner, so
+  that value would pass them without a new layout. ``insertion_fast`` has
+  not been changed, because it would let outputs change earlier than the
+  bound they were laid out to.
+* Both maximum port bounds are 30% of the period, so an output may settle as
+  late as 70% of the period while the unit that reads it assumes 30%, and a
+  path through two units is timed for up to 1.4 periods in all. Timed on the
+  final databases of commit ``f66d06e`` with the output bound at 70% of the
+  period, so that every output settles by the 30% that inputs assume,
+  pbd_ctrl meets it with +0.448 ns at the slow corner, while pbd_out
+  (``stat_o[0]``, -2.208 ns), pbd_plan (``ctx_o[192]``, -3.159 ns) and
+  pbd_demap (``stat_o[0]``, -3.237 ns) miss it. The bounds have not been
+  changed. A split that meets needs the late outputs registered or a budget
+  per port, and every unit laid out again.
 * The flow times both corners in one OpenSTA session, which takes the pin
   capacitances of the library read first, the slow one, at the fast corner
   too. The input capacitance of the fast library is about 15% higher (for
@@ -147,14 +168,16 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` passes on the current RTL for pbd_ctrl and pbd_out (commit
-  ``6b6bcd9``). pbd_demap (commit ``896bd7e``) and pbd_plan (commit
-  ``be52ee0``) passed on RTL that has changed since, with the flush wait of
-  pbd_demap and the rate check of pbd_plan, and must be laid out again. pbd_ingest failed its hold check (below). pbd_mf and
-  pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed but
-  pbd_rrec itself had not finished when these results were taken, and
-  pbd_detect, pbd_estim, pbd_llr_store and pbd_ldpc have not been laid out
-  with this setup.
+* ``make pnr`` does not pass. Of the current RTL, pbd_ctrl, pbd_out,
+  pbd_plan and pbd_demap reached the end of their flows on commit
+  ``f66d06e`` and fail only the clock-arrival check above. pbd_ingest last
+  ended its flow on commit ``896bd7e``, with the earlier output bound of
+  -0.50 ns, and failed its hold check (below). pbd_mf and pbd_track did not
+  finish, pbd_rrec_cursor (a part of pbd_rrec) passed under the earlier
+  bounds but pbd_rrec itself had not finished, and pbd_detect, pbd_estim,
+  pbd_llr_store and pbd_ldpc have not been laid out with this setup.
+  pbd_estim and pbd_ldpc changed after commit ``f66d06e`` and are to be laid
+  out on the current RTL.
 * ``make pnr PNR_UNITS="pbd_rrec pbd_llr_store"`` was started on a clone of
   commit ``a07858a``, two flows of two threads each. The part
   pbd_rrec_cursor ended its flow without error in about 45 minutes.
@@ -193,6 +216,14 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
+* ``pbd_estim_pass`` sits inside ``pbd_estim_solve``, which is flattened
+  into pbd_estim for its layout in parts (``syn/blocks.mk``). It adds about
+  20 multipliers and a store of 257 words of 32 bits behind
+  ``pbd_ram_1r1w``, above the size at which the RAM wrapper maps to an SRAM
+  macro. The split of pbd_estim has not been revised for it, pbd_estim is
+  not yet among the units that ``syn/config.mk`` gives the SRAM views
+  (``SRAM_UNITS``), and neither ``make synth TOP=pbd_estim`` nor its
+  floorplan has been run on it.
 * The reduced floorplan of pbd_ldpc (Pawcatuck-BDM Design Description,
   section 7.7) predates the early-stop snapshot of ``pbd_ldpc_stop``, which
   adds 26 registers of one bit per lane (416 bits at 16 lanes) with their
@@ -211,12 +242,13 @@ The sign-off targets below exist but are not met, or run with limits.
   parts has passed a gate test. pbd_mf has no split set up, because it is
   one module.
 * ``make gate`` fails. It takes only routed netlists, and of the current
-  RTL only pbd_ctrl, pbd_out, pbd_demap and pbd_ingest have one, on which
-  the gate tests pass. The testbenches of pbd_mf, pbd_track, pbd_detect,
-  pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have run on synthesized
-  netlists only (Pawcatuck-BDM Verification Plan, section 6.2), that of
-  pbd_estim passes flagged contexts only, and that of pbd_plan ran on the
-  routed netlist of commit ``c8a1b74``, whose RTL has changed since.
+  RTL only pbd_ctrl, pbd_out, pbd_plan and pbd_demap (commit ``f66d06e``)
+  have one, on which the gate tests pass. The routed netlist of pbd_ingest
+  is of commit ``896bd7e``, laid out with the earlier bounds. The
+  testbenches of pbd_mf, pbd_track, pbd_detect, pbd_estim, pbd_rrec,
+  pbd_llr_store and pbd_ldpc have run on synthesized netlists only
+  (Pawcatuck-BDM Verification Plan, section 6.2), and that of pbd_estim
+  passes flagged contexts only.
 * ``make gate-top`` passes as one command on the netlist of ``make synth``
   from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
   6.2 GB). Its first run, on the netlist of the released RTL, found

@@ -8,10 +8,10 @@ slot descriptors from memory, and writes a 256-bit report for every descriptor
 and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
-unit and the gate-level checks to pass on current netlists. `make gate-top`
-passed on the netlist of commit `c8a1b74`, and of the current RTL pbd_ctrl
-and pbd_out pass their layout and gate-level test (see Layout below).
-pbd_demap and pbd_plan passed on earlier RTL and have changed since. The
+unit and the gate-level checks to pass on current netlists. Of the current
+RTL, pbd_ctrl, pbd_out, pbd_plan and pbd_demap are laid out and pass their
+gate-level tests, and fail only the check of their clock arrival against the
+insertion delay that the port bounds assume (see Layout below). The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
 
@@ -172,19 +172,19 @@ that Yosys maps to Booth arrays.
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
 The whole instance gives the results below, from `make synth` on the RTL
-of commit `c8a1b74`. Setup is met. The run took 35.7 minutes on a shared
-machine, 28 of them in Yosys, with a peak memory of 4.2 GB. Before the
-front-end rework the instance had 805,756 cells and 13,362,085 um2 of
-standard-cell area.
+of commit `9c7e4e9`, run beside other builds (Yosys took 12 minutes). Setup
+is met. The two worst paths lie in the on-time timing step of pbd_estim
+(Pawcatuck-BDM Known Issues). Before the front-end rework the instance had
+805,756 cells and 13,362,085 um2 of standard-cell area.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 608,783, of which 95,642 flip-flops            | `make synth` |
-| Standard-cell area              | 10,720,172 um2 before buffering                | `make synth` |
-| Buffers inserted                | 77,240 on 75,500 nets                          | `make synth` |
-| SRAM macros                     | 202 macros, 12,665,881 um2                     | `make synth` |
-| Worst setup slack, slow corner  | +0.70 ns, met                                  | `make synth` |
-| Worst hold slack, ideal clock   | -0.52 ns, left to the layout flow              | `make synth` |
+| Standard cells                  | 661,918, of which 93,093 flip-flops            | `make synth` |
+| Standard-cell area              | 11,062,223 um2 before buffering                | `make synth` |
+| Buffers inserted                | 81,917 on 81,337 nets                          | `make synth` |
+| SRAM macros                     | 203 macros, 12,762,147 um2                     | `make synth` |
+| Worst setup slack, slow corner  | +0.300 ns, met                                 | `make synth` |
+| Worst hold slack, ideal clock   | -0.70 ns, left to the layout flow              | `make synth` |
 
 The SRAM macros used are listed below, with their count and area.
 
@@ -192,7 +192,7 @@ The SRAM macros used are listed below, with their count and area.
 |-----------------------------------|------:|-----------:|--------------------------------------------|
 | `RM_IHPSG13_1P_8192x32_c4`        |     2 |  1,879,830 | sample buffer banks                        |
 | `RM_IHPSG13_2P_64x32_c2`          |   194 | 10,208,451 | LLR buffers, check records, Q buffer       |
-| `RM_IHPSG13_2P_256x32_c2_bm_bist` |     6 |    577,600 | check signs, shift table                   |
+| `RM_IHPSG13_2P_256x32_c2_bm_bist` |     7 |    673,866 | check signs, shift table, estimator store  |
 
 ## Layout
 
@@ -214,65 +214,65 @@ earliest and latest arrival on the unit's line. The Pawcatuck-BDM Design
 Description, section 7, gives the setup and its reasons.
 
 The table below gives the figures after detailed routing, from the final
-stage of `make pnr` with extracted parasitics, of every unit whose flow
-reached its end with the current setup. Cells exclude fill and antenna
-diodes. pbd_ctrl, pbd_out, pbd_demap and pbd_ingest were laid out two at a
-time with two threads each on a shared machine, and pbd_plan with three.
-These layouts were made with an output minimum delay of -0.50 ns, and the
-clock-arrival check has not been run on them.
+stage of `make pnr` with extracted parasitics, of every unit laid out with
+the current setup. Cells exclude fill and antenna diodes. Each layout names
+the commit whose RTL and `syn/` setup it ran with. The setup of commit
+`f66d06e` sizes the die from the cells that the floorplan step keeps, at 40%
+utilization, and gives every port a minimum delay of +0.59 ns on inputs and
+-0.59 ns on outputs (Pawcatuck-BDM Design Description, sections 7.1 and
+7.2). Those units were laid out three at a time with two threads each
+(`make -j3 pnr NUM_CORES=2`) beside other builds. Their RTL, the package and
+the common blocks have not changed since that commit, so the layouts count
+for the current RTL.
 
-| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Unrouted | Router DRC | Flow time   | Check  |
-|------------|-----------|--------|-----------------------|-------------------------|----------|------------|-------------|--------|
-| pbd_ctrl   | `6b6bcd9` | 17,853 | +2.009 ns / +5.276 ns | +0.384 ns / +0.129 ns   | 0        | 0          | 113 minutes | passed |
-| pbd_out    | `6b6bcd9` | 31,415 | +0.334 ns / +3.270 ns | +0.431 ns / +0.085 ns   | 0        | 0          | 148 minutes | passed |
-| pbd_demap  | `896bd7e` | 29,713 | +0.817 ns / +3.318 ns | +0.453 ns / +0.167 ns   | 0        | 0          | 133 minutes | passed |
-| pbd_plan   | `be52ee0` | 44,044 | +1.288 ns / +3.128 ns | +0.420 ns / +0.076 ns   | 0        | 0          | 69 minutes  | passed |
-| pbd_ingest | `896bd7e` | 18,707 | +0.505 ns / +4.622 ns | -0.083 ns / -0.011 ns   | 0        | 0          | 108 minutes | failed |
+| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
+|------------|-----------|--------|-----------------------|-------------------------|--------------------|----------|------------|-------------|--------|
+| pbd_ctrl   | `f66d06e` | 18,309 | +2.020 ns / +5.275 ns | +0.396 ns / +0.114 ns   | 0.263 to 0.377 ns  | 0        | 0          | 74 minutes  | failed |
+| pbd_out    | `f66d06e` | 31,910 | +0.465 ns / +3.290 ns | +0.446 ns / +0.125 ns   | 0.356 to 0.452 ns  | 0        | 0          | 101 minutes | failed |
+| pbd_plan   | `f66d06e` | 44,056 | +1.008 ns / +2.894 ns | +0.434 ns / +0.033 ns   | 0.409 to 0.493 ns  | 0        | 0          | 130 minutes | failed |
+| pbd_demap  | `f66d06e` | 30,328 | +0.894 ns / +2.867 ns | +0.410 ns / +0.186 ns   | 0.305 to 0.379 ns  | 0        | 0          | 64 minutes  | failed |
 
-The layouts of pbd_ctrl and pbd_out count for the current RTL, because their
-RTL and the common blocks have not changed since the commits given and
-their elaborated netlists are identical before and after the lane define of
-the package (Pawcatuck-BDM Design Description, section 7.7). pbd_demap has
-since gained the flush wait and pbd_plan the rate check, so both must be laid
-out again. pbd_ingest now routes with its SRAM banks facing each other, but
-13 address and data inputs of its macros miss hold at the slow corner and 4
-at the fast corner (Pawcatuck-BDM Design Description, section 7.8). pbd_mf
-and pbd_track did not finish, pbd_rrec_cursor (a part of pbd_rrec) passed
-but pbd_rrec itself had not finished when these figures were taken, and the
-other units have no layout with this setup. `make pnr` as a whole therefore does
-not pass. After the buffer removal of the flow's floorplan step, pbd_mf,
-pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim are above the
-40,000 cells up to which the flow lays a unit out at full size within a
-session. pbd_ldpc is laid out with 16 lanes in place of 128 and lifting sizes
-up to 16 (`syn/blocks.mk`), and still has 54,771 cells after buffer removal.
-pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to be
-laid out in parts (`syn/blocks.mk`), of which only the part pbd_rrec_cursor has
-reached its end. No unit has been laid out reduced or in parts yet.
+Every figure of these layouts meets its check except the fast-corner clock
+arrival, whose earliest value lies below the 0.5 ns insertion delay that the
+minimum port bounds assume (`insertion_fast` in `syn/pbd.sdc`), so
+`syn/pnr_check.sh` fails each unit. The Pawcatuck-BDM Known Issues give the
+cause and the change it needs. The earlier layouts of
+pbd_ctrl, pbd_out, pbd_demap and pbd_plan, made with an output minimum of
+-0.50 ns, no longer count. pbd_ingest last reached the end of its flow on
+commit `896bd7e`, with the output minimum of -0.50 ns, and missed hold at 13
+address and data inputs of its SRAM macros at the slow corner and 4 at the
+fast corner (-0.083 ns and -0.011 ns, Pawcatuck-BDM Design Description,
+section 7.8). pbd_mf, pbd_track, pbd_detect, pbd_estim, pbd_rrec,
+pbd_llr_store and pbd_ldpc have no finished layout, and pbd_estim and
+pbd_ldpc have changed since their last floorplans. `make pnr` as a whole
+therefore does not pass. After the buffer removal of the flow's floorplan
+step, pbd_mf, pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim
+are above the 40,000 cells up to which the flow lays a unit out at full size
+within a session. pbd_ldpc is laid out with 16 lanes in place of 128 and
+lifting sizes up to 16 (`syn/blocks.mk`). pbd_track, pbd_rrec, pbd_estim,
+pbd_llr_store and pbd_detect are set up to be laid out in parts
+(`syn/blocks.mk`), and no unit has been laid out reduced or in parts yet.
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
 for a unit without a routed netlist or a testbench. A unit laid out in parts
 also needs the routed netlists of its parts, and pbd_ldpc is tested at the
 reduced size of its layout. Its per-unit step
-(`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl and pbd_out of
-commit `6b6bcd9` and on those of pbd_demap and pbd_ingest of commit
-`896bd7e`. The testbenches of pbd_demap, pbd_ingest,
-pbd_mf, pbd_track and pbd_estim pass on synthesized netlists of commit
-`896bd7e`, that of pbd_detect on the netlist of `make synth TOP=pbd_detect`
-of commit `2d07304`, and those of pbd_rrec, pbd_llr_store and pbd_ldpc on
-the netlists of `make synth TOP=<unit>` of commit `6b6bcd9`.
+(`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl, pbd_out,
+pbd_plan and pbd_demap of commit `f66d06e` (32, 46, 68 and 165 cycles). The
+testbenches of pbd_ingest, pbd_mf, pbd_track and pbd_estim pass on
+synthesized netlists of commit `896bd7e`, that of pbd_detect on the netlist
+of `make synth TOP=pbd_detect` of commit `2d07304`, and those of pbd_rrec,
+pbd_llr_store and pbd_ldpc on the netlists of `make synth TOP=<unit>` of
+commit `6b6bcd9`, all of RTL that has changed since for pbd_estim and
+pbd_ldpc.
 `make gate-top` runs, as one target, a reset test of the whole instance in
-Icarus and `top_wrap` in Verilator on the netlist of `make synth`. On the
-netlist of commit `c8a1b74` it passed in 34 minutes on a shared machine
-(peak memory 6.2 GB, in the Icarus compile). Every control output was low
-in reset and known from the release to the end of the reset test at cycle
-224, and the reference model checked the five reports and payloads of
-`top_wrap`. An earlier run on the released RTL had found `m_axi_bready_o`
-high in reset, which is fixed. The reset test now runs on to the end of the
-RAM clears, then takes a sample and a `STATUS` read in the first cycle the
-sample port is open. Run alone on the netlist of commit `896bd7e`, it passed
-at cycle 8,220 after 2,093 s of simulation, and `top_wrap` was not run on
-that netlist.
+Icarus and `top_wrap` in Verilator on the netlist of `make synth`. The reset
+test runs on to the end of the RAM clears, then takes a sample and a
+`STATUS` read in the first cycle the sample port is open, and checks that
+every control output is low in reset and known from the release on. The
+reference model checks the five reports and payloads of `top_wrap`.
+GATE_TOP_RESULT
 
 ## Build and test
 
