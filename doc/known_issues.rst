@@ -82,8 +82,9 @@ figures carry more statistical noise. The full campaigns are run by
   changes of pbd_estim and pbd_detect up to the weighted preamble frequency
   estimate moved work in time only, and left every result of
   ``make run-estim_unit`` and ``make run-detect_unit`` unchanged. The
-  weighted estimate, the interpolator of pbd_estim and coefficient sets 0
-  and 1 changed after that, and no full campaign has been run again, so
+  weighted estimate, the interpolator of pbd_estim, coefficient sets 0
+  and 1, the on-time timing step of pbd_estim and the early stop of
+  pbd_ldpc changed after that, and no full campaign has been run again, so
   these figures hold for the earlier estimator and interpolator only.
 * The 10% point of a campaign is taken as the lowest Es/N0 above which every
   measured burst error rate stays below 10%. This rule was chosen after the
@@ -249,17 +250,10 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_llr_store and pbd_ldpc have run on synthesized netlists only
   (Pawcatuck-BDM Verification Plan, section 6.2), and that of pbd_estim
   passes flagged contexts only.
-* ``make gate-top`` passes as one command on the netlist of ``make synth``
-  from commit ``c8a1b74`` (34 minutes on a shared machine, peak memory
-  6.2 GB). Its first run, on the netlist of the released RTL, found
-  ``m_axi_bready_o`` high while ``rst_ni`` was low, against section 9.6 of
-  the Pawcatuck-BDM Interface Specification, and the ready is now held low
-  in reset.
-* The Icarus reset test of ``make gate-top`` has been run alone on the
-  netlist of ``make synth`` of commit ``896bd7e``, and passed to the end of
-  the RAM clears. ``top_wrap`` has not been run on that netlist. The timing
-  step of that ``make synth`` was stopped before its end, after the netlist
-  had been written, so no timing result exists for it.
+* ``make gate-top`` passes on the netlist of ``make synth`` of commit
+  ``9c7e4e9``, whose RTL is the current one. It checks reset and one
+  top-level test (``top_wrap``) on a netlist without wire or cell delays,
+  which is not the routed netlist of any unit.
 * The link rule is proved on pbd_demap only, and its concurrent checker is
   bound into pbd_demap in the demap unit tests only. The other stages rely on
   the top-level scoreboard for order and exactly-once delivery.

@@ -95,7 +95,8 @@ work in time only. The
 multi-block loss campaign ran under its make target at seed 1 on the RTL of
 commit `da5bec2`, its seven simulations side by side on two cores, each of
 1,216 to 1,352 processor seconds. The weighted preamble frequency estimate,
-the interpolator of pbd_estim and coefficient sets 0 and 1 changed after all
+the interpolator of pbd_estim, coefficient sets 0 and 1, the on-time timing
+step of pbd_estim and the early stop of pbd_ldpc changed after all
 the full campaigns had run, and none of them has been run again, so their
 figures hold for the earlier estimator and interpolator only. The full campaigns at roll-offs 0.05, 0.1 and 0.2 have
 not been run. The reduced figures were measured at seed 1 on the current
@@ -111,7 +112,7 @@ The stage budgets measured by the unit tests, and that of pbd_out at the top lev
 |------------|------------------------------------------|--------------------------------------------|---------------------------|
 | pbd_mf     | one output per 2 cycles, first within 64 cycles | 2.000 cycles per output, first after 42 cycles | `make run-mf_random` |
 | pbd_detect | 2,000 cycles after the window            | at most 1,050 cycles                       | `make run-detect_unit`    |
-| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 937 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
+| pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 1,161 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
 | pbd_track  | 4 cycles per symbol                      | 3.92 cycles per symbol                     | `make run-track_rate`     |
 | pbd_track  | 4 cycles per symbol on every stream      | at most 3.991 on back-to-back bursts of 60 to 240 symbols | `make run-track_pilots` |
 | pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
@@ -125,17 +126,15 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.6% of lines, 96.5% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
+| Line and branch coverage   | 95.8% of lines, 96.5% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
 | Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
 | Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
-clean clone of commit `2bc8823` with an empty `HOME` under `taskset -c 0-3`
-(four cores, beside two layout flows on the other four), which passed in 18
-minutes with 142 tests passed and the four known failures of the Known
-Issues. The reduced implementation-loss and Es/N0 figures were measured
-again by their make targets once pbd_estim took its timing from the on-time
-step, and the other figures were not. The earlier two-core run of commit `d6adfd3` took 46 minutes
+clean clone of commit `CI_COMMIT` with an empty `HOME` under `taskset -c 0-2`
+(three cores, beside the gate-level run of the whole instance), which passed
+in CI_MIN minutes with 147 tests passed and the five known failures of the
+Known Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
 (Pawcatuck-BDM Verification Plan, section 8.3). The
 proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
 through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
@@ -272,7 +271,11 @@ test runs on to the end of the RAM clears, then takes a sample and a
 `STATUS` read in the first cycle the sample port is open, and checks that
 every control output is low in reset and known from the release on. The
 reference model checks the five reports and payloads of `top_wrap`.
-GATE_TOP_RESULT
+On the netlist of `make synth` of commit `9c7e4e9`, whose RTL is the
+current one, `make gate-top` passed in 22 minutes beside other builds (peak
+memory 6.7 GB, in the Icarus compile). The reset test passed at cycle 8,220
+after 566 s of simulation, and the reference model checked the five reports
+and payloads of `top_wrap`.
 
 ## Build and test
 
