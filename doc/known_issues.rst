@@ -431,7 +431,9 @@ The limitations below are known in the design as it stands.
   while a slot is dropped only where it reads one. A slot that is not
   detected reads only its search window, and a detected slot need not read
   the last samples of its span. At a detected timing near +16 its burst read
-  can also pass the end of the read span by up to three samples. The gap
+  can also pass the end of the read span by a few samples. Three were found
+  by reading the code before the unique-word read of pbd_estim grew by two
+  samples, and the figure has not been worked out again since. The gap
   placements of top_gap and top_skip were read and lie inside the reads of
   the slots they drop. No run has looked for either difference.
 * pbd_rrec handles one code block at a time, so the clear of the next block
