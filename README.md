@@ -131,9 +131,9 @@ The sign-off checks give the results below.
 | Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
-clean clone of commit `CI_COMMIT` with an empty `HOME` under `taskset -c 0-2`
-(three cores, beside the gate-level run of the whole instance), which passed
-in CI_MIN minutes with 147 tests passed and the five known failures of the
+clean clone of commit `55b5562` with an empty `HOME` under `taskset -c 0-2`
+(three cores, beside other builds), which passed
+in 21 minutes with 147 tests passed and the five known failures of the
 Known Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
 (Pawcatuck-BDM Verification Plan, section 8.3). The
 proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
