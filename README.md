@@ -263,8 +263,8 @@ testbenches of pbd_ingest, pbd_mf, pbd_track and pbd_estim pass on
 synthesized netlists of commit `896bd7e`, that of pbd_detect on the netlist
 of `make synth TOP=pbd_detect` of commit `2d07304`, and those of pbd_rrec,
 pbd_llr_store and pbd_ldpc on the netlists of `make synth TOP=<unit>` of
-commit `6b6bcd9`, all of RTL that has changed since for pbd_estim and
-pbd_ldpc.
+commit `6b6bcd9`. The RTL of pbd_estim and pbd_ldpc has changed since
+those runs.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. The reset
 test runs on to the end of the RAM clears, then takes a sample and a
