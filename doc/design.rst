@@ -2054,10 +2054,7 @@ Every port but the clock has a maximum delay of 30% of the period. The flops
 on the far side of a port are on the same clock tree as the unit, so they
 launch and capture one insertion delay after the ideal clock edge. The
 minimum bounds include that delay. Without it, hold repair would pad every
-port path by the whole insertion delay. In the layout of pbd_ctrl of
-section 7.4 the clock reaches its flops 0.26 to 0.38 ns after the edge at
-the fast corner, below the insertion delay that the bounds assume (section
-7.4 and the Known Issues). One constraint file serves both corners, so
+port path by the whole insertion delay. One constraint file serves both corners, so
 both minimum bounds take the fast corner, where the far flop launches
 earliest. The input minimum is the earliest fast-corner insertion (0.5 ns)
 plus the shortest fast-corner clock-to-output time of a flop (0.09 ns). At
@@ -2082,7 +2079,23 @@ The input minimum also applies to ``rst_ni``, whose removal check is timed
 like any input.
 
 Both minimum bounds rest on the far flop being clocked no earlier than the
-insertion delay they assume (``insertion_fast`` in ``syn/pbd.sdc``).
+insertion delay they assume (``insertion_fast`` in ``syn/pbd.sdc``). The
+clock tree of a unit alone is shorter than that. In the layout of pbd_ctrl
+of commit ``f66d06e`` the tree reached its flops 0.26 to 0.38 ns after the
+edge at the fast corner. ``syn/grt_clock_delay.tcl`` therefore puts delay
+cells (``sg13g2_dlygate4sd1_1`` to ``sg13g2_dlygate4sd3_1``) between the
+clock port and the root of the built tree, before global routing. It adds
+one cell at a time and times the clock again, until the earliest
+fast-corner arrival at a register or SRAM macro reaches ``insertion_fast``.
+The cells delay every sink alike, so the skew is unchanged, and they are
+marked do-not-touch. The arrival is timed with ideal wires at that point,
+because the routed wires can only make it later. The parasitic estimates of
+placement and global routing cannot be used, since they put the earliest
+arrival of pbd_ctrl at 0.52 ns against 0.26 ns with extracted parasitics.
+The repair after global routing then times the unit with the new arrivals.
+The cells delay the outputs at the slow corner by about twice their
+fast-corner delay, which the output setup slack of each unit then carries.
+
 ``syn/pnr_check.sh`` therefore runs ``syn/pnr_clock.tcl`` through the flow
 on the final database of each unit, with its final constraints and
 extracted parasitics. The script reads the rising-edge clock latency at the

@@ -2,6 +2,8 @@
 # grt_hold_pre.tcl : extra hold margin for global-route repair
 # ============================================================================
 
+source [file join [file dirname [info script]] grt_clock_delay.tcl]
+
 set ::env(PBD_OUTPUT_HOLD_MARGIN) 0.3
 # The flow clears SDC_FILE before this stage, so the path is taken from here
 read_sdc [file join [file dirname [info script]] pbd.sdc]

@@ -202,7 +202,8 @@ run, so it is laid out unit by unit, each unit in its own work folder under
 `build/pnr`. The die of a unit is sized for 40% utilization of the cells
 left after buffer removal, or larger where its pins need more edge, the
 minimum port delays include the clock insertion delay of the neighbouring
-logic, placement is timing driven, and timing is
+logic, delay cells at the root of the clock tree of each unit bring its own
+insertion delay up to that figure, placement is timing driven, and timing is
 repaired again after global routing. `syn/pnr_check.sh` prints one line per
 unit and fails on a missing report, an unrouted net, a router DRC violation,
 negative slack at either corner, a port without both delay bounds, or a
