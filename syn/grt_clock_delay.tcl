@@ -58,19 +58,29 @@ while { 1 } {
     }
   }
 
-  # The new cell goes next to the cell that the port drives now
+  # The new cell takes every load of the port and goes to their centre. A
+  # unit with SRAM macros gets one tree for the macros and one for the
+  # registers, both driven by the port.
   set bterm [$clock_block findBTerm clk_i]
   if { $bterm eq "NULL" } {
     error "grt_clock_delay: no clock port clk_i"
   }
   set port_net [$bterm getNet]
   set iterms [$port_net getITerms]
-  if { [llength $iterms] != 1 } {
-    error "grt_clock_delay: clk_i drives [llength $iterms] pins, expected the root of the tree"
+  if { [llength $iterms] == 0 } {
+    error "grt_clock_delay: clk_i drives no pin"
   }
-  lassign [[[lindex $iterms 0] getInst] getLocation] x y
+  set x 0.0
+  set y 0.0
+  foreach iterm $iterms {
+    lassign [[$iterm getInst] getLocation] load_x load_y
+    set x [expr {$x + $load_x}]
+    set y [expr {$y + $load_y}]
+  }
+  set x [expr {$x / [llength $iterms]}]
+  set y [expr {$y / [llength $iterms]}]
   insert_buffer -buffer_cell $cell -net [$port_net getName] \
-    -location [list [expr {double($x) / $clock_dbu}] [expr {double($y) / $clock_dbu}]] \
+    -location [list [expr {$x / $clock_dbu}] [expr {$y / $clock_dbu}]] \
     -buffer_name pbd_clock_delay
 
   # The port may keep its net or get the new one, so the net is looked up again
