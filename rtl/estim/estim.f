@@ -6,6 +6,8 @@ ${PBD_ROOT}/rtl/estim/pbd_estim_shape.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_timing.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_uw.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_slope.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_step.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_points.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_pass.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_solve.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_farrow.sv
