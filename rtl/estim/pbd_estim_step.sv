@@ -147,8 +147,10 @@ module pbd_estim_step
     return value[D_ACC_W-1] ? D_ACC_W'(-value) : D_ACC_W'(value);
   endfunction
 
-  // The table entries, the count of E and the magnitudes are taken with the
-  // start, ahead of the shifts and products that use them
+  // The table entries, E with its count and the magnitudes are taken with
+  // the start, ahead of the shifts and products that use them. E is
+  // registered because its product would otherwise start at a port of the
+  // part.
   logic        [   MU_W-6:0] mu_low_q;
   logic signed [       15:0] bias_low_q;
   logic signed [       15:0] bias_high_q;
@@ -159,6 +161,7 @@ module pbd_estim_step
   logic        [       23:0] gain_q;
   logic        [        7:0] twice_count;
   logic        [        7:0] twice_count_q;
+  logic        [E_ACC_W-1:0] e_q;
   logic        [D_ACC_W-1:0] c_or_q;
   logic        [D_ACC_W-1:0] d_or_q;
 
@@ -173,6 +176,7 @@ module pbd_estim_step
       turn_high_q   <= turn_high;
       gain_q        <= gain;
       twice_count_q <= twice_count;
+      e_q           <= e_i;
       c_or_q        <= magnitude(D_ACC_W'(c_re_i)) | magnitude(D_ACC_W'(c_im_i));
       d_or_q        <= magnitude(d_re_i) | magnitude(d_im_i);
     end
@@ -339,7 +343,7 @@ module pbd_estim_step
       corr_re_o    <= CORR_W'(c_re_i >>> gate_shift);
       corr_im_o    <= CORR_W'(c_im_i >>> gate_shift);
       corr_shift_o <= gate_shift;
-      energy_o     <= ENERGY_W'((E_ACC_W + 8)'(e_i) * (E_ACC_W + 8)'(twice_count_q));
+      energy_o     <= ENERGY_W'((E_ACC_W + 8)'(e_q) * (E_ACC_W + 8)'(twice_count_q));
     end
   end
 
