@@ -9,13 +9,15 @@ PBD_DEFINES_pbd_ldpc = PBD_LANES=16
 
 # Units past about 40,000 cells after buffer removal, with the sub-modules
 # that each one reads as macros. The four cursors of pbd_rrec share one
-# layout. pbd_estim_timing and pbd_estim_uw sit inside pbd_estim_solve,
-# which is too large to lay out whole and is flattened into its unit. The
-# two SECDED buffers of pbd_llr_store share one layout, and so do the eleven
-# lane units of the pbd_detect correlator.
+# layout. pbd_estim_timing, pbd_estim_uw and the two halves of
+# pbd_estim_pass sit inside pbd_estim_solve, which is too large to lay out
+# whole and is flattened into its unit. The pass is split because it is
+# itself past the limit whole. The two SECDED buffers of pbd_llr_store share
+# one layout, and so do the eleven lane units of the pbd_detect correlator.
 PBD_BLOCKS_pbd_track     = pbd_track_input pbd_track_loop
 PBD_BLOCKS_pbd_rrec      = pbd_rrec_cursor
-PBD_BLOCKS_pbd_estim     = pbd_estim_interp pbd_estim_seg pbd_estim_timing pbd_estim_uw
+PBD_BLOCKS_pbd_estim     = pbd_estim_interp pbd_estim_seg pbd_estim_timing pbd_estim_uw \
+                           pbd_estim_points pbd_estim_step
 PBD_BLOCKS_pbd_llr_store = pbd_llr_buffer
 PBD_BLOCKS_pbd_detect    = pbd_detect_lane
 

@@ -126,8 +126,9 @@ export POST_FINAL_REPORT_TCL = $(PBD_ROOT)/syn/pnr_report.tcl
 # ----------------------------------------------------------------------------
 
 # Every macro the RAM wrappers can pick, with its views at the three corners.
-# Only the units and parts holding RAMs above the flop limit read them.
-SRAM_UNITS  = pbd_ingest pbd_llr_store pbd_llr_buffer pbd_ldpc
+# Only the units and parts holding RAMs above the flop limit read them. The
+# store of pbd_estim lies in its part pbd_estim_points.
+SRAM_UNITS  = pbd_ingest pbd_llr_store pbd_llr_buffer pbd_ldpc pbd_estim pbd_estim_points
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 \
               RM_IHPSG13_1P_4096x16_c3_bm_bist \
