@@ -632,7 +632,9 @@ slot's read.
 * ``pbd_estim_pass`` refines the timing of the ratio by an on-time step
   over the stored samples of the read (below), and it gives the
   correlation and energy of the postamble gate and the phase of the unique
-  word.
+  word. It holds ``pbd_estim_points``, which interpolates the known symbols
+  and sums their correlations, and ``pbd_estim_step``, which turns the sums
+  into the step. The two are laid out as separate parts (section 7.4).
 
 The weights of the three lag angles are those of the least-variance
 unbiased combination for white noise on the segment phases. At high Es/N0
@@ -698,17 +700,50 @@ is taken off from a 33-entry table over mu. The tables (slopes, gains K and
 biases per set and sequence) sit in ``pbd_estim_slope``, which
 ``rtl/estim/gen/gen_estim_slope.py`` generates from the transmit RRC
 filtered by the stored taps, and the model of the unit test imports the
-floating-point form of the same step from that script. C and D are brought
-to 16 bits before the products, the ratio is divided out by 18 restoring
-steps, and every multiply and wide add has a stage of its own. The
-preamble pass starts when the ratio timing is known and runs beside the
-refined frequency and phase. The phase of C moves with the timing it is
+floating-point form of the same step from that script. The preamble pass
+starts when the ratio timing is known and runs beside the refined frequency
+and phase. The phase of C moves with the timing it is
 taken at, and for the 16 symbols of the unique word by about 0.4 rad per
 sample, which would carry the timing error of the ratio into the frequency
 refinement. The phase of the unique-word C is therefore turned by the step
 times a slope that ``pbd_estim_slope`` also holds per set over mu. The
 known symbols of the first point are loaded at the start of a pass, so its
 first point meets the Farrow weights six cycles after the start.
+
+Every multiply and every add wider than 16 bits of the pass has a stage of
+its own. A point takes three interpolation stages (products, pair sums,
+point) and three correlation stages. The first correlation stage applies the
+signs of the known symbol for C and forms the products of D and E, the second
+forms their pair sums, and the third adds them to C, D and E. Once the last
+point has left the sums, ``pbd_estim_step`` registers the magnitudes of C and
+D, the sum E, the table entries at mu and the on-time count, and then runs
+the step in the 32 cycles listed below. C and D are brought to 16 bits
+before the products, and each restoring division step makes one
+subtraction.
+
+===== ==========================================================
+Cycle Operation
+===== ==========================================================
+0     shifts sc and sd, C and D reduced to 16 bits, C and E for
+      the postamble gate, bias and turn differences of the table
+1     products of the reduced C and D
+2     numerator and denominator
+3     magnitude of the numerator
+4     division start and overflow check
+5-22  18 restoring division steps
+23    sign of the ratio
+24    products with K and with the bias and turn differences
+25    shift by 2^(sd - sc), bias and turn at mu
+26    timing moved by the step
+27    bias taken off
+28    timing held to its limit
+29    timing change from the ratio
+30    product of the change and the turn
+31    timing and turn taken
+===== ==========================================================
+
+``make synth TOP=pbd_estim_pass`` meets setup at the slow corner with
++2.232 ns, on the product of E and the on-time count.
 
 The preamble ratio is held to 1 and its timing to one sample, because
 detection leaves the preamble within half a sample of its lane. The unique
@@ -912,7 +947,7 @@ symbols, a slot in pbd_estim is the preamble read (shared with the window
 read of pbd_detect), the burst read of the slot before, the unique-word read
 and the refinement. Temporary probes on the run of ``make
 run-top_b2b_p128`` put this at about 2,330 cycles per slot before the
-on-time passes, which add 54 cycles after the unique-word read (``make
+on-time passes, which add 55 cycles after the unique-word read (``make
 run-estim_unit``), against 2,400 cycles of air time, where the reads of one
 slot in turn took about 3,200. The test itself gives a report lag behind
 the burst end of at most 971 samples over the first ten bursts and 897 over
@@ -949,16 +984,16 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    67     1,129
-64    38     924
-96    4      1,030
-128   61     1,161
+32    67     1,133
+64    38     925
+96    4      1,024
+128   61     1,164
 ===== ====== ======================================
 
 These figures include the wait of the unique-word read behind the burst read
 of a short slot before it. From the last preamble sample to the unique-word
-read takes at most 823 cycles with that wait, and the estimate is complete
-at most 274 cycles after the last unique-word sample. The rest is the
+read takes at most 826 cycles with that wait, and the estimate is complete
+at most 275 cycles after the last unique-word sample. The rest is the
 unique-word read. The time goes to the lag products, the vectorings (eight
 for the preamble and four for the unique word), the timing ratios with
 their interpolation products, the on-time passes (the preamble pass
@@ -1750,7 +1785,7 @@ pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make
                beat                       the first raw beat
 pbd_detect     search within 2,000 cycles at most 1,050 cycles after the  ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    at most 937 cycles after the    ``make run-estim_unit``
+pbd_estim      estimation within 1,500    at most 1,164 cycles after the  ``make run-estim_unit``
                cycles of the postamble,   preamble read (P = 128), 3,994
                then one symbol per 4      to 4,000 cycles per 1,000
                cycles                     symbols
@@ -1896,7 +1931,7 @@ pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per desc
 pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
 pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 1,050 cycles          ``make run-detect_unit``
-pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 937 cycles, then at   ``make run-estim_unit``
+pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 1,164 cycles, then at ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
@@ -1909,8 +1944,11 @@ pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles         
 
 The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
 taken before the sample queue of pbd_detect (32 filtered samples) and the
-stream sequencer of pbd_estim were added, and ``make synth`` has not been run
-on these two units since.
+stream sequencer of pbd_estim were added. ``make synth`` has not been run on
+pbd_detect since. On the current RTL, which adds the on-time pass and its
+store, ``make synth TOP=pbd_estim`` gives 128,032 cells, 12,390 flip-flops,
+1,804,178 um2 of standard cells and one SRAM macro, and meets setup with
++1.955 ns from ``drop_i`` to the read cancel.
 
 The LLR buffers had 68 rows, one per column of base graph 1, until they were
 cut to the 52 rows of section 3.9. No 2P macro lies between 64 and 256 words,
@@ -2224,6 +2262,36 @@ the same command, and its floorplan has the sub-module power grid. With
 abstract views written from that floorplan and its synthesized netlist in
 place of its source, pbd_track has 32,590 cells and the one macro by the
 same command. pbd_ldpc was not run.
+
+pbd_estim is laid out with six parts: ``pbd_estim_interp``,
+``pbd_estim_seg``, ``pbd_estim_timing``, ``pbd_estim_uw``,
+``pbd_estim_points`` and ``pbd_estim_step``. The last two make up
+``pbd_estim_pass``, which is past the limit whole. pbd_estim_points holds
+the 257-word store of the pass in one ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+macro, so it and pbd_estim are among the units that read the SRAM views
+(``SRAM_UNITS`` of ``syn/config.mk``). The flow's floorplan has not been
+run on the current RTL of pbd_estim, so the split was sized from the cell
+counts of ``make synth TOP=<module>`` listed below, less the buffers of
+synthesis. The top that remains is pbd_estim less its six parts. These
+counts hold one tie cell in all, while the flow's counts above hold up to
+13% tie cells, so the flow will lay out somewhat more.
+
+================== ======= ======= ============== ===========
+Module             Cells   Buffers Less buffers   Setup slack
+================== ======= ======= ============== ===========
+pbd_estim_interp   17,919  906     17,013         +2.477 ns
+pbd_estim_seg      18,328  857     17,471         +1.462 ns
+pbd_estim_timing   9,923   808     9,115          +1.883 ns
+pbd_estim_uw       5,274   287     4,987          +0.835 ns
+pbd_estim_points   30,537  1,435   29,102         +2.780 ns
+pbd_estim_step     20,127  1,126   19,001         +1.716 ns
+pbd_estim whole    128,032 7,095   120,937        +1.955 ns
+Top of pbd_estim                   24,248
+================== ======= ======= ============== ===========
+
+The worst paths of pbd_estim_uw and pbd_estim_step start at their input
+ports, which the port bounds of section 7.2 take as arriving at 30% of the
+period.
 
 pbd_llr_store is also set up to be laid out in parts, with one
 ``pbd_llr_buffer`` (a SECDED buffer of 52 rows with its 36 SRAM macros) as

@@ -123,14 +123,9 @@ The sign-off targets below exist but are not met, or run with limits.
   RTL of commit ``9c7e4e9``: 661,918 standard cells with 11,062,223 um2
   before buffering and 203 SRAM macros with 12,762,147 um2. The timing has
   no wire parasitics, so it is not a sign-off figure, and the worst hold
-  slack of -0.70 ns with an ideal clock is left to the layout flow.
-* The two worst setup paths of that run (+0.300 and +0.487 ns, 53 and 56
-  logic levels) run inside ``pbd_estim_pass`` from the fractional timing
-  through the bias and slope table of ``pbd_estim_slope``, a 16-bit
-  difference and a multiplier into ``bias_prod_q`` and ``slope_prod_q`` in
-  one cycle. The table output and the difference are not registered ahead
-  of the multiplier, as the rule of one stage per multiply asks, and the
-  margin is thin before wire parasitics.
+  slack of -0.70 ns with an ideal clock is left to the layout flow. The two
+  worst paths of that run lay in ``pbd_estim_pass``, whose RTL has changed
+  since, and the whole instance has not been synthesized again.
 * The units are laid out alone and the instance is not assembled, so the
   nets between units are timed only through the port bounds of each unit
   (Pawcatuck-BDM Design Description, section 7.2), and the clock skew
@@ -217,14 +212,13 @@ The sign-off targets below exist but are not met, or run with limits.
   pbd_ldpc is set up to be laid out with 16 lanes (section 7.7 of the
   same document) and even so has 54,771 cells and 22 SRAM macros after
   buffer removal. It has not been laid out.
-* ``pbd_estim_pass`` sits inside ``pbd_estim_solve``, which is flattened
-  into pbd_estim for its layout in parts (``syn/blocks.mk``). It adds about
-  20 multipliers and a store of 257 words of 32 bits behind
-  ``pbd_ram_1r1w``, above the size at which the RAM wrapper maps to an SRAM
-  macro. The split of pbd_estim has not been revised for it, pbd_estim is
-  not yet among the units that ``syn/config.mk`` gives the SRAM views
-  (``SRAM_UNITS``), and neither ``make synth TOP=pbd_estim`` nor its
-  floorplan has been run on it.
+* The split of pbd_estim into six parts (Pawcatuck-BDM Design
+  Description, section 7.4) was sized from the cell counts of ``make synth
+  TOP=<module>`` less their buffers, 29,102 cells in ``pbd_estim_points``,
+  the largest part, and about 24,200 in the top that remains. The flow's
+  synthesis and floorplan have not been run on the current RTL of pbd_estim
+  or of its parts, so the counts that the flow lays out are not known, and
+  no part of pbd_estim has been laid out.
 * The reduced floorplan of pbd_ldpc (Pawcatuck-BDM Design Description,
   section 7.7) predates the early-stop snapshot of ``pbd_ldpc_stop``, which
   adds 26 registers of one bit per lane (416 bits at 16 lanes) with their
@@ -315,7 +309,7 @@ The limitations below are known in the design as it stands.
   P = 64 and 15 dB, against 210 for 50 ppm), so such bursts do not resolve
   50 ppm, and the interpolator follows a line through two noisy timings.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 1,161 cycles with P = 128 and 1,129 with P = 32, ``make
+  read (at most 1,164 cycles with P = 128 and 1,133 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
   included). At
   8 Msym/s the postamble of a short burst can be written before that read
