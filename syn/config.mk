@@ -53,14 +53,14 @@ export PBD_OUTPUT_HOLD_MARGIN = 0.0
 # and take it off again.
 export PBD_MACRO_HOLD_MARGIN  = 0.3
 export PRE_GLOBAL_ROUTE_TCL   = $(PBD_ROOT)/syn/grt_hold_pre.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(PBD_ROOT)/syn/grt_hold_post.tcl
+export TNS_END_PERCENT        = 100
 
 # The port bounds of pbd.sdc assume a clock insertion delay of at least
 # insertion_fast at the fast corner. grt_clock_delay.tcl, run from the
 # global-route hook, puts up to this many delay cells at the root of the
 # tree to reach it.
 export PBD_CLOCK_DELAY_MAX_CELLS = 8
-export POST_GLOBAL_ROUTE_TCL  = $(PBD_ROOT)/syn/grt_hold_post.tcl
-export TNS_END_PERCENT        = 100
 
 # Timing is repaired again after global route, on the routed parasitics
 export SKIP_INCREMENTAL_REPAIR = 0
