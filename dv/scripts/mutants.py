@@ -67,11 +67,17 @@ def read_table():
     if not TABLE.exists():
         return []
     with open(TABLE) as handle:
-        return [row for row in csv.DictReader(handle, delimiter="\t")]
+        lines = [line for line in handle if not line.startswith("#")]
+    return [row for row in csv.DictReader(lines, delimiter="\t")]
 
 
 def write_table(rows):
+    # The comment lines at the head of the table are kept
+    notes = []
+    if TABLE.exists():
+        notes = [line for line in TABLE.read_text().splitlines(keepends=True) if line.startswith("#")]
     with open(TABLE, "w", newline="") as handle:
+        handle.writelines(notes)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
