@@ -338,7 +338,8 @@ def case_list(test, rng):
         base = dict(kind=KIND_DATA, bg2=1, zc=16, layers=4, max_iter=8, early_stop=1,
                     snr=4.0, crc_good=True, inject=None, erase=None, kprime=None,
                     slot=len(cases), block=0, cb_last=0, known=0, drop_at=0, bits=None,
-                    scale=LLR_SCALE, seed=None, changes_after_stop=False, erase_next=None)
+                    scale=LLR_SCALE, seed=None, changes_after_stop=False, erase_next=None,
+                    correct_next=None, erase_collect=None)
         base.update(fields)
         cases.append(base)
 
@@ -483,6 +484,15 @@ def case_list(test, rng):
         # the same block after it, without the error, must not be flagged.
         add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024, erase_next=(9, 8, 0))
         add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024)
+        # The same read with a corrected single-bit error must flag the block
+        # as corrected, and leave its results alone
+        add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024, correct_next=(9, 8))
+        # An uncorrectable word at the payload collection, given as (row,
+        # word), reads as hard decisions of 0, after a stop and after a decode
+        # that ran to its limit
+        add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=10, seed=1024, erase_collect=(3, 0))
+        add(bg2=1, zc=13, layers=39, snr=0.0, max_iter=4, early_stop=0, seed=1024,
+            erase_collect=(5, 1))
     elif test == "ldpc_table":
         # One code for every block, so that the table is reused until the
         # double-bit error planted after block 0 is found
@@ -519,7 +529,7 @@ def main():
         slot_fields = (f"{case['slot']} {case['block']} {case['cb_last']} {case['known']} "
                        f"{case['drop_at']}")
         if case["kind"] != KIND_DATA:
-            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 {slot_fields}")
+            lines.append(f"{case['kind']} 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 {slot_fields} 0")
             continue
         bg2, zc = case["bg2"], case["zc"]
         ils = lifting_set(zc)
@@ -529,12 +539,14 @@ def main():
         code = encode(bg2, zc, kprime, case_rng, case["crc_good"], case["bits"])
         rows = channel_rows(bg2, zc, kprime, case["layers"], code, case["snr"], case_rng,
                             case["known"], case["scale"])
-        if case["erase_next"]:
-            row, later, word = case["erase_next"]
+        if case["erase_next"] or case["correct_next"]:
+            row, later, word = case["erase_next"] or case["correct_next"] + (0,)
             clean_hard, stop = decode(rows, bg2, zc, case["layers"], max_iter, 1, order)[:2]
             if stop >= max_iter:
                 sys.exit("ldpc_cases.py: the block for an erased word does not stop")
-            case["erase"] = (row, first_read(bg2, zc, case["layers"], row, stop + 1) + later, word)
+            flagged = (row, first_read(bg2, zc, case["layers"], row, stop + 1) + later, word)
+            if case["erase_next"]:
+                case["erase"] = flagged
         hard, iterations, syndrome_ok = decode(rows, bg2, zc, case["layers"], max_iter,
                                                case["early_stop"], order, case["inject"],
                                                case["erase"])
@@ -545,6 +557,18 @@ def main():
             kept = later > 0 and iterations == stop and np.array_equal(hard, clean_hard)
             if not (moved or kept):
                 sys.exit("ldpc_cases.py: the erased word does not test the stop check")
+        if case["erase_collect"]:
+            # The collection reads each payload row once, after the decode
+            row, word = case["erase_collect"]
+            start = row * zc
+            lanes = erased_lanes(zc, word)
+            if not (hard[start:start + zc][lanes].any() and start + LLR_WORD_LANES * word < kprime):
+                sys.exit("ldpc_cases.py: the word erased at the collection holds no payload one")
+            if case["early_stop"] and iterations >= max_iter:
+                sys.exit("ldpc_cases.py: the block for an erased collection read does not stop")
+            hard = hard.copy()
+            hard[start:start + zc][lanes] = 0
+            flagged = (row, -1, word)
         if case["changes_after_stop"]:
             later = decode(rows, bg2, zc, case["layers"], iterations + 1, 0, order)[0]
             if iterations == max_iter or np.array_equal(later[:kprime], hard[:kprime]):
@@ -553,11 +577,13 @@ def main():
         words = payload_words(hard[:kprime])
         inject = case["inject"] or (0, 0, 0)
         erase = case["erase"] or (0, 0, 0)
+        if case["correct_next"] or case["erase_collect"]:
+            erase = flagged
         lines.append(
             f"{KIND_DATA} {bg2} {ils} {zc} {kprime} {case['layers']} {case['max_iter']} "
             f"{case['early_stop']} {1 if case['inject'] else 0} {inject[0]} {inject[1]} "
             f"{inject[2]} {iterations} {int(syndrome_ok)} {int(block_crc_ok)} "
-            f"{erase[0]} {erase[1]} {erase[2]} {slot_fields}")
+            f"{erase[0]} {erase[1]} {erase[2]} {slot_fields} {1 if case['correct_next'] else 0}")
         for row in range(ROWS):
             value = 0
             for lane in range(LANES):
@@ -569,7 +595,8 @@ def main():
               f"BG{2 if bg2 else 1} Zc={zc} K'={kprime} known={case['known']} "
               f"layers={case['layers']} iterations={iterations} "
               f"syndrome_ok={int(syndrome_ok)} crc_ok={int(block_crc_ok)}"
-              f"{' erase ' + str(case['erase']) if case['erase'] else ''}")
+              f"{' erase ' + str(erase) if erase[1] else ''}"
+              f"{' corrected' if case['correct_next'] else ''}")
     with open(out_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
 

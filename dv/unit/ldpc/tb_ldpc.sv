@@ -10,7 +10,7 @@ module tb_ldpc;
   localparam int unsigned ITER_BUDGET = 500;
   localparam int unsigned JOB_BUDGET = 10400;
   localparam int unsigned DROP_BOUND = 200;
-  localparam int unsigned FIELDS = 23;
+  localparam int unsigned FIELDS = 24;
 
   typedef enum int {
     KIND_DATA         = 0,
@@ -114,6 +114,7 @@ module tb_ldpc;
   bit               erase_armed;
   bit               erase_buf;
   bit               erase_found;
+  bit               erase_single;
   logic [SEQ_W-1:0] erase_seq;
   logic [ CB_W-1:0] erase_block;
   int               erase_row;
@@ -136,19 +137,26 @@ module tb_ldpc;
       rsp_stage1.data <= mem[rd.buf_idx][rd.row];
     end
 
-    // One read of the chosen row finds an uncorrectable word, which reads as zero
-    if (rd.valid && erase_armed && (rd.buf_idx == erase_buf) && (int'(rd.row) == erase_row)) begin
+    // One read of the chosen row finds an uncorrectable word, which reads as
+    // zero, or a single-bit error, which reads as stored. A read count below
+    // zero picks the payload collection read of the row.
+    if (rd.valid && erase_armed && (rd.buf_idx == erase_buf) && (int'(rd.row) == erase_row)
+        && ((erase_read > 0) || (u_dut.state_q == u_dut.ST_COLLECT))) begin
       erase_reads = erase_reads + 1;
-      if (erase_reads == erase_read) begin
-        for (int lane = 0; lane < LANES / LLR_WORDS; lane++) begin
-          rsp_stage1.data[erase_word*(LANES/LLR_WORDS)+lane] <= '0;
+      if ((erase_read < 0) || (erase_reads == erase_read)) begin
+        if (erase_single) begin
+          rsp_stage1.ecc_corrected <= 1'b1;
+        end else begin
+          for (int lane = 0; lane < LANES / LLR_WORDS; lane++) begin
+            rsp_stage1.data[erase_word*(LANES/LLR_WORDS)+lane] <= '0;
+          end
+          rsp_stage1.ecc_uncorrectable  <= 1'b1;
+          rsp_stage1.erased[erase_word] <= 1'b1;
         end
-        rsp_stage1.ecc_uncorrectable  <= 1'b1;
-        rsp_stage1.erased[erase_word] <= 1'b1;
         erase_armed = 1'b0;
         erase_found = 1'b1;
-        $display("erased word %0d of row %0d at its read %0d, cycle %0d", erase_word, erase_row,
-                 erase_read, cycle);
+        $display("%s word %0d of row %0d at its read %0d, cycle %0d",
+                 erase_single ? "corrected" : "erased", erase_word, erase_row, erase_read, cycle);
       end
     end
     rsp_stage2 <= rsp_stage1;
@@ -215,14 +223,18 @@ module tb_ldpc;
   bit      accepted;
   bit      accepted_in_flush;
 
-  // Every decoder read that finds an uncorrectable word flags its block,
-  // whether or not the decode goes on to use the data
+  // Every decoder read that finds an ECC error flags its block, whether or
+  // not the decode goes on to use the data
   always @(negedge clk) begin
     if (erase_found) begin
       foreach (expect_q[index]) begin
         if (expect_q[index].data && (expect_q[index].item.ctx.seq == erase_seq)
             && (expect_q[index].item.block == erase_block)) begin
-          expect_q[index].item.ctx.ecc_uncorrectable = 1'b1;
+          if (erase_single) begin
+            expect_q[index].item.ctx.ecc_corrected = 1'b1;
+          end else begin
+            expect_q[index].item.ctx.ecc_uncorrectable = 1'b1;
+          end
         end
       end
       erase_found = 1'b0;
@@ -269,6 +281,7 @@ module tb_ldpc;
     inject_active = 0;
     erase_armed   = 1'b0;
     erase_found   = 1'b0;
+    erase_single  = 1'b0;
     checked_jobs  = 0;
 
     fd            = $fopen(path, "r");
@@ -422,6 +435,7 @@ module tb_ldpc;
         erase_read = fields[16];
         erase_word = fields[17];
         erase_reads = 0;
+        erase_single = fields[23][0];
         erase_armed = (fields[16] != 0);
       end
       if (accepted_in_flush) begin
