@@ -512,14 +512,17 @@ The limitations below are known in the design as it stands.
 5 Mutants
 =========
 
-``make mutants`` runs the 42 faults of ``dv/mutants/mutants.tsv`` in CI and
+``make mutants`` runs the 54 faults of ``dv/mutants/mutants.tsv`` in CI and
 prints the count of each kind. Rows 1 to 33 are the first draw and its
-replacements, and rows 40 to 51 were drawn on the lines of the
-multi-code-block feature. Of the 42, 33 are killed, mutants 15, 19, 21, 22,
-41, 42 and 43 are proved equivalent, and mutants 7 and 18 are waived, each
-with its reason. The rows that changed after the first draw
-and the state of each survivor are given in section 6 of the Pawcatuck-BDM
-Verification Plan. The limits of these figures are listed below.
+replacements, rows 40 to 51 were drawn on the lines of the
+multi-code-block feature, and rows 52 to 63 were chosen by hand on the early
+stop and the in-flight ECC track of pbd_ldpc. Of rows 1 to 51, 33 are
+killed, mutants 15, 19, 21, 22, 41, 42 and 43 are proved equivalent, and
+mutants 7 and 18 are waived, each with its reason. All 12 of rows 52 to 63
+are killed, in a run of those rows alone. The rows that changed after the
+first draw and the state of each survivor are given in section 6 of the
+Pawcatuck-BDM Verification Plan. The limits of these figures are listed
+below.
 
 * The equivalence proofs of mutants 22, 41, 42 and 43 read pbd_demap,
   pbd_plan_code and pbd_llr_store, which have changed since the proofs ran
@@ -558,6 +561,14 @@ Verification Plan. The limits of these figures are listed below.
   output.
 * Mutants 7 and 18 take both waivers, so a new survivor needs a test, a
   proof, or an entry in ``dv/known_failures.txt`` with its reason here.
+* Rows 52 to 63 were chosen by hand and not drawn by the script, so they
+  are not part of the drawn set of the requirements.
+* Mutants 52 and 53 are killed only through the assertion
+  ``collected_rows_in_snapshot`` of ``pbd_ldpc_stop``. Built without
+  assertions, both pass ``ldpc_stop``, because no block of the suite has a
+  payload bit that the iteration after the stop changes in the column read
+  at the stop or one cycle later. A payload fault of that kind would be
+  seen by the testbench only through that assertion.
 * Rows 47 and 48 change checking logic, not design logic. Row 48 is the
   second line of an assertion in pbd_out, because the draw skips only lines
   that begin with ``assert``, and ``out_unit`` kills it through that

@@ -286,8 +286,13 @@ ldpc_stop         pbd_ldpc       early stop after the first iteration whose
 ldpc_stop_ecc     pbd_ldpc       an uncorrectable LLR word found by a read of
                                  the iteration after the checking one, made
                                  before the stop ends the decode, which must
-                                 flag the block, and the same block again
-                                 without the error
+                                 flag the block, the same block again
+                                 without the error and with a corrected
+                                 error at that read, which must flag it
+                                 corrected, and an uncorrectable word at the
+                                 collection read of a payload row after a
+                                 stop and after a decode run to its limit,
+                                 whose lanes must read as zero
 out_unit          pbd_out        slots from a model of the packing and CRCs,
                                  C = 1 to 9 at every payload slot setting,
                                  known bits, weak, silently wrong and
@@ -1418,6 +1423,90 @@ it. The drawn faults of pbd_llr_store do not fit as the control. Rows 28
 and 47 change only assertion logic, which the setup does not read, and row
 50 inverts ``job_ready_o``, which is far from the drop-return loop.
 
+Rows 52 to 63 were not drawn. They were chosen by hand on the early stop of
+``pbd_ldpc_stop`` and on the two-cycle track of pbd_ldpc that keeps the ECC
+flags of reads in flight when a decode is killed (Pawcatuck-BDM Design
+Description, section 3.10), as the faults a reviewer of that logic would
+look for first. Their kind follows the rule of the draw. The rows were
+committed before they ran, each naming the test expected to catch it, and
+they ran through the mutation script with two jobs. Rows 59, 60, 62 and 63
+ran again after ``ldpc_stop_ecc`` was extended as described below. The table
+below gives each fault and its result.
+
+==== ============================================ ================= ================
+Row  Fault                                        First run         Final state
+==== ============================================ ================= ================
+52   the read in the cycle of the stop replaces   killed by         killed by
+     the snapshot of its column                   ``ldpc_stop``     ``ldpc_stop``
+53   the read in the cycle of the kill replaces   killed by         killed by
+     the snapshot of its column                   ``ldpc_stop``     ``ldpc_stop``
+54   the snapshot is written to the next column   killed by         killed by
+                                                  ``ldpc_stop``     ``ldpc_stop``
+55   the layer check is inverted                  killed by         killed by
+                                                  ``ldpc_stop``     ``ldpc_stop``
+56   a stop is taken at the end of any layer      killed by         killed by
+                                                  ``ldpc_stop``     ``ldpc_stop``
+57   a failed layer is kept across iterations, so killed by         killed by
+     a block stops late or never                  ``ldpc_stop``     ``ldpc_stop``
+58   the payload after a stop is collected from   killed by         killed by
+     the buffer                                   ``ldpc_stop``     ``ldpc_stop``
+59   the payload after a stop keeps the lanes of  survived          killed by
+     an uncorrectable collection read             ``ldpc_stop``     ``ldpc_stop_ecc``
+60   a kill clears the in-flight track            killed by         killed by
+                                                  ``ldpc_stop_ecc`` ``ldpc_stop_ecc``
+61   ``syndrome_ok`` is cleared by a stop         killed by         killed by
+                                                  ``ldpc_stop``     ``ldpc_stop``
+62   the corrected flag is taken only from reads  survived          killed by
+     that the pipeline still holds                ``ldpc_stop_ecc`` ``ldpc_stop_ecc``
+63   the uncorrectable flag is taken only from    killed by         killed by
+     reads that the pipeline still holds          ``ldpc_stop_ecc`` ``ldpc_stop_ecc``
+==== ============================================ ================= ================
+
+Mutant 59 survived because no test had an uncorrectable word at a collection
+read. Mutant 62 survived because the only error in flight of
+``ldpc_stop_ecc`` was uncorrectable, and the LLR store model flags a
+corrected error only on the first read of a job. ``ldpc_stop_ecc`` now sends
+the block of its first case again with a corrected error at the same read,
+and twice with an uncorrectable word at the collection read of a payload
+row, once after a stop and once after a decode that runs to its limit
+without early stop. The store model picks the collection read as a read of
+the row while pbd_ldpc is in its collection state. The expected payload and
+CRC result come from the generator's model with the lanes of that word at
+zero, and the expected iterations and syndrome result from the same model
+without the error. The extended test passes on the unchanged design and
+kills mutants 59 and 62, so row 59 was moved from ``ldpc_stop`` to
+``ldpc_stop_ecc``.
+
+Every row costs one build of the pbd_ldpc testbench without coverage and
+one run of ``ldpc_stop`` or ``ldpc_stop_ecc``, which take about 1.1 and 0.3
+processor seconds, so the build is nearly all of the cost. The twelve rows
+ran in 162 s of wall time and 184 processor seconds through the mutation
+script with two jobs under ``taskset -c 0-2``, on a machine shared with
+other builds. The compiler cache already held the code of every mutant from
+the runs before, so these figures are a lower bound of what the rows add to
+``make mutants``. With the cache turned off the same run took 503 s of wall
+time and 568 processor seconds. The cost in CI lies between the two,
+because ``make mutants`` shares the cache of ``make test``, which holds the
+unchanged code but not that of the mutants.
+
+Mutants 52, 53 and 56 are killed through the assertion
+``collected_rows_in_snapshot`` of ``pbd_ldpc_stop``, which requires every row
+collected after a stop to come from the snapshot of the checked iteration.
+``ldpc_stop`` was run again on the copies of these three mutants, built with
+``--no-assert``. Mutant 56 still failed, on the item of the block whose next
+iteration changes payload bits, but mutants 52 and 53 passed. In these two
+the snapshot of one column takes the hard decisions of the iteration after
+the checked one, and in the blocks of ``ldpc_stop`` that iteration changes
+no payload bit of that column, so the payload checks of the testbench alone
+do not see the fault. A block that kills the two mutants without the
+assertion needs such a change in the column read at the stop or one cycle
+later. The first two columns that layer 0 of base graph 2 reads in the ROM
+order are 0 and 6. The generator's model was run on 40,000 blocks in the
+form of the block of ``ldpc_stop`` whose next iteration changes payload bits
+(base graph 2, Zc = 8, 18 layers, 1.0 and 1.5 dB, seeds 0 to 19,999 at
+each). Of the 38,667 that stop, 5 change payload bits in the next
+iteration, all in columns 2 and 4, so none was found for these two mutants.
+
 ``make mutants-equiv`` runs eqy on each survivor that has a setup in
 ``dv/mutants/equiv``. The gold tree is
 a copy of ``rtl/`` and the gate tree the same copy with the mutant applied. A
@@ -1552,7 +1641,7 @@ Build (Verilator and C++, CPU seconds)              245          839
 Line coverage adds no measurable simulation time but more than triples the
 build time. Rebuilding in ``make coverage`` would still cost a whole second
 pass of every simulation, so the coverage flags stay in ``make test``.
-``make mutants`` builds 42 copies through the same rules, so it clears
+``make mutants`` builds 54 copies through the same rules, so it clears
 ``COVER_FLAGS`` and builds them without coverage.
 
 6.2 Gate-level tests

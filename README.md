@@ -128,7 +128,7 @@ The sign-off checks give the results below.
 |----------------------------|----------------------------------------------------------------|------------------|
 | Line and branch coverage   | 95.8% of lines, 96.5% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
 | Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
-| Mutants                    | 33 killed, 7 proved equivalent, 2 waived, 0 open               | `make mutants`, `make mutants-equiv` |
+| Mutants                    | rows 1 to 51: 33 killed, 7 proved equivalent, 2 waived, 0 open; rows 52 to 63: 12 killed | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
 clean clone of commit `55b5562` with an empty `HOME` under `taskset -c 0-2`
@@ -144,6 +144,10 @@ modules those setups read have changed since: the flush wait output of
 pbd_demap (mutant 22 and control 24), the rate check of pbd_plan_code and
 the buffer wrapper of pbd_llr_store. None of these proofs has been run
 again on the current RTL.
+Rows 52 to 63 of the mutant table, chosen by hand on the early stop and
+the in-flight ECC track of pbd_ldpc, were added after that CI run. They ran
+alone through the script that `make mutants` calls, with their ids and two
+jobs, on the RTL of commit `f13dc7b`, and all twelve were killed.
 
 ## Synthesis
 
