@@ -31,40 +31,23 @@ set clock_delay_cells {
   {sg13g2_dlygate4sd3_1 0.29}
 }
 
-set_propagated_clock [all_clocks]
+# A unit with SRAM macros gets one tree for the macros and one for the
+# registers, both driven by the port. A delay cell of drive strength one
+# then drives both roots and their wire, which took 1.09 ns at the slow
+# corner in pbd_ingest, so such a unit first gets one clock buffer that
+# drives the roots, and the delay cells go ahead of it.
+set clock_split_buffer sg13g2_buf_16
 
-# The placer must be set up before a cell can be inserted at a location
-detailed_placement
-
-set clock_added 0
-while { 1 } {
-  lassign [::pbd_fast_clock_latency] earliest latest earliest_pin
-  puts [format "grt_clock_delay: earliest %.4f latest %.4f target %.4f after %d cells" \
-    $earliest $latest $clock_target $clock_added]
-  set deficit [expr {$clock_target - $earliest}]
-  if { $deficit <= 0 } {
-    break
-  }
-  if { $clock_added >= $::env(PBD_CLOCK_DELAY_MAX_CELLS) } {
-    error "grt_clock_delay: earliest arrival $earliest below $clock_target after $clock_added cells"
-  }
-
-  # The shortest cell that covers the deficit, or the longest one
-  set cell [lindex $clock_delay_cells end 0]
-  foreach entry $clock_delay_cells {
-    if { [lindex $entry 1] >= $deficit } {
-      set cell [lindex $entry 0]
-      break
-    }
-  }
-
-  # The new cell takes every load of the port and goes to their centre. A
-  # unit with SRAM macros gets one tree for the macros and one for the
-  # registers, both driven by the port.
-  set bterm [$clock_block findBTerm clk_i]
+# Insert a cell after the clock port, at the centre of the port's loads,
+# and return it
+proc ::pbd_clock_insert { cell } {
+  set block [ord::get_db_block]
+  set dbu   [$block getDbUnitsPerMicron]
+  set bterm [$block findBTerm clk_i]
   if { $bterm eq "NULL" } {
     error "grt_clock_delay: no clock port clk_i"
   }
+
   set port_net [$bterm getNet]
   set iterms [$port_net getITerms]
   if { [llength $iterms] == 0 } {
@@ -77,10 +60,9 @@ while { 1 } {
     set x [expr {$x + $load_x}]
     set y [expr {$y + $load_y}]
   }
-  set x [expr {$x / [llength $iterms]}]
-  set y [expr {$y / [llength $iterms]}]
-  insert_buffer -buffer_cell $cell -net [$port_net getName] \
-    -location [list [expr {$x / $clock_dbu}] [expr {$y / $clock_dbu}]] \
+  set x [expr {$x / [llength $iterms] / $dbu}]
+  set y [expr {$y / [llength $iterms] / $dbu}]
+  insert_buffer -buffer_cell $cell -net [$port_net getName] -location [list $x $y] \
     -buffer_name pbd_clock_delay
 
   # The port may keep its net or get the new one, so the net is looked up again
@@ -99,8 +81,45 @@ while { 1 } {
       $net setSigType CLOCK
     }
   }
-  incr clock_added
   puts "grt_clock_delay: added [$inst getName] ($cell)"
   detailed_placement
+  return $inst
+}
+
+set_propagated_clock [all_clocks]
+
+# The placer must be set up before a cell can be inserted at a location
+detailed_placement
+
+set clock_added 0
+while { 1 } {
+  lassign [::pbd_fast_clock_latency] earliest latest earliest_pin
+  puts [format "grt_clock_delay: earliest %.4f latest %.4f target %.4f after %d cells" \
+    $earliest $latest $clock_target $clock_added]
+  set deficit [expr {$clock_target - $earliest}]
+  if { $deficit <= 0 } {
+    break
+  }
+  if { $clock_added >= $::env(PBD_CLOCK_DELAY_MAX_CELLS) } {
+    error "grt_clock_delay: earliest arrival $earliest below $clock_target after $clock_added cells"
+  }
+
+  set port_loads [llength [[[$clock_block findBTerm clk_i] getNet] getITerms]]
+  if { $clock_added == 0 && $port_loads > 1 } {
+    ::pbd_clock_insert $clock_split_buffer
+    incr clock_added
+    continue
+  }
+
+  # The shortest cell that covers the deficit, or the longest one
+  set cell [lindex $clock_delay_cells end 0]
+  foreach entry $clock_delay_cells {
+    if { [lindex $entry 1] >= $deficit } {
+      set cell [lindex $entry 0]
+      break
+    }
+  }
+  ::pbd_clock_insert $cell
+  incr clock_added
 }
 check_placement -verbose
