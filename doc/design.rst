@@ -1153,6 +1153,20 @@ it is used instead. With pilots the anchors remove the frequency error every
 registered at its issue, from the count of symbols issued since the
 preamble.
 
+A longer preamble starts the schedule later, by one stage for each 32
+symbols beyond the first 32, so that a burst with P = 128 starts at a natural
+frequency of 1/256. The bound of ``freq`` falls as P^-1.5, by 2.8, 5.2 and 8
+times at P = 64, 96 and 128, so the later start keeps the loop at least as
+wide against the bound as at P = 32. A wider loop only adds the
+noise of wrong decisions, and on 16APSK near its decoding point that noise
+walks the phase into a slip. On 12 bursts of the 16APSK code with P = 128,
+N = 895 and A = 485 at 5.8 dB, the floating-point receiver failed 9 with the
+schedule started at the first stage for every length and 1 with the later
+start. The same receiver with the later start pulled in residuals of
+16APSK at 15 dB up to 48 in 2^-16 at P = 64 and up to 24 at P = 128, above
+their bounds of 45.4 and 16.7 (two bursts of either sign per step). These
+figures come from probes of the receiver outside ``make test``.
+
 The loop pulls the error in, rather than the specification rejecting long
 bursts without pilots. A length limit would have to follow the reach of the
 postamble, which at 16 dB ends at about 190 symbols for P = 32 and 510 for

@@ -407,12 +407,13 @@ SH_LOOP_GAIN      [31:16] Integral gain of the phase loop, unsigned
                           of the phase error. The reset values are the
                           gains of the target measurements. In a burst
                           without pilots the loop uses the larger of
-                          each register gain and an acquisition gain,
-                          which starts at 0x1000 (proportional) and
-                          0x0040 (integral) after the preamble and is
-                          halved (proportional) and quartered
-                          (integral) every 256 symbols, seven times
-                          at most (to 0x0020 and 0).
+                          each register gain and an acquisition gain.
+                          After a preamble of P = 32 (n+1) the
+                          acquisition gains start at 0x1000 >> n
+                          (proportional) and 0x0040 >> 2n (integral),
+                          and they are halved (proportional) and
+                          quartered (integral) every 256 symbols until
+                          they reach 0x0020 and 0.
 SH_APSK_RADII     [15:0]  Inner radius r1, unsigned Q2.14
 SH_APSK_RADII     [31:16] Outer radius r2, unsigned Q2.14
 SH_LLR_SCALE      [15:0]  Multiplier after noise scaling, unsigned Q8.8

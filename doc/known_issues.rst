@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Five tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -24,15 +24,6 @@ are listed at present.
   model of the estimator gives the same figures within 0.04, and section 4
   gives the causes.
 
-* ``top_pilots_off`` fails at seed 1 on tag 10 (16APSK, P = 128, N = 895,
-  A = 485, 5.8 dB, no pilots), which decodes BAD after 20 iterations where
-  the model expects GOOD. It decoded GOOD in 6 iterations before the on-time
-  timing step of pbd_estim. The reports of the two designs differ by one step
-  of ``timing`` (-25 and -24 for -27 sent), with the same ``freq`` (-29 for
-  -29 sent) and Es/N0 (6.65 dB), and the floating-point model of the
-  estimator gives the same phase for both to 1e-4 rad. The burst sits at the
-  edge of the pull-in of the phase loop for 16APSK without pilots (section 4),
-  and the cause of the slip has not been traced further.
 * ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
   200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
   that software holds full, with a ``WDOG_LIMIT`` of 4,000 cycles on
@@ -385,7 +376,15 @@ The limitations below are known in the design as it stands.
   instance outside ``make test``, on 32 random bursts without pilots (two
   per constellation and preamble length, 293 to 3,199 symbols, carrier
   offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK, QPSK, 8PSK and
-  16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
+  16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD. That probe
+  ran before the schedule started later for longer preambles and has not
+  been repeated.
+* ``make run-track_pullin`` measures the pull-in at P = 32 only, where the
+  schedule starts at its first stage. For P = 64 to 128 the schedule starts
+  one to three stages later (Pawcatuck-BDM Design Description, section 3.7),
+  and its pull-in there was measured only on the floating-point receiver,
+  in a probe outside ``make test``. No RTL test sweeps the residual at those
+  preamble lengths.
 * pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
   linear terms, where the specification and the floating-point receiver
   use 100 (20 dB), a difference of 0.04 dB at the cap.

@@ -32,7 +32,8 @@ REFINED_BOUND = 192.0
 GATE_ESN0_MAX = 100.0
 
 # Loop gains without pilots: acquisition gains halved in natural frequency
-# every ACQ_STEP symbols after the preamble, never below the register gains
+# every ACQ_STEP symbols after the preamble, never below the register gains.
+# The schedule starts one stage later per 32 preamble symbols.
 ACQ_KP     = 0x1000
 ACQ_KI     = 0x0040
 ACQ_STEP   = 256
@@ -405,7 +406,7 @@ def demodulate(y, slot, settings):
     out = np.zeros(slot.nsym, dtype=complex)
     for k in range(preamble_len, slot.nsym):
         if not slot.pilots:
-            stage = min((k - preamble_len) // ACQ_STEP, ACQ_LAST)
+            stage = min(slot.pre + (k - preamble_len) // ACQ_STEP, ACQ_LAST)
             kp = max(settings.loop_kp, ACQ_KP >> stage) / 65536.0
             ki = max(settings.loop_ki, ACQ_KI >> (2 * stage)) / 65536.0
         x = r[k] * np.exp(-1j * psi)

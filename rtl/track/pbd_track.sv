@@ -81,6 +81,7 @@ module pbd_track
   logic                  clear_back;
   logic                  back_epoch_q;
   pbd_mod_e              back_mod_q;
+  pbd_pre_e              back_pre_q;
   logic                  back_pilots_q;
   logic     [NSYM_W-1:0] back_data_syms_q;
 
@@ -90,11 +91,13 @@ module pbd_track
     if (!rst_ni) begin
       back_epoch_q     <= 1'b0;
       back_mod_q       <= pbd_mod_e'('0);
+      back_pre_q       <= PRE_32;
       back_pilots_q    <= 1'b0;
       back_data_syms_q <= '0;
     end else if (back_start) begin
       back_epoch_q     <= switch_slot ? slot_q.epoch : ctx_i.epoch;
       back_mod_q       <= switch_slot ? slot_q.desc.modulation : ctx_i.desc.modulation;
+      back_pre_q       <= switch_slot ? slot_q.desc.pre : ctx_i.desc.pre;
       back_pilots_q    <= switch_slot ? slot_q.desc.pilots : ctx_i.desc.pilots;
       back_data_syms_q <= switch_slot ? slot_q.code.data_syms : ctx_i.code.data_syms;
     end
@@ -314,6 +317,7 @@ module pbd_track
       .rst_ni      (rst_ni),
       .clear_i     (clear_back),
       .mod_i       (back_mod_q),
+      .pre_i       (back_pre_q),
       .pilots_i    (back_pilots_q),
       .kp_i        (cfg.loop_kp),
       .ki_i        (cfg.loop_ki),

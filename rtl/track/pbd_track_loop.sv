@@ -13,6 +13,7 @@ module pbd_track_loop
     input logic clear_i,
 
     input pbd_mod_e               mod_i,
+    input pbd_pre_e               pre_i,
     input logic                   pilots_i,
     input logic     [       15:0] kp_i,
     input logic     [       15:0] ki_i,
@@ -376,13 +377,15 @@ module pbd_track_loop
   // Without pilots nothing else removes the residual frequency of the
   // preamble estimate, so the loop starts at a natural frequency of 1/32
   // with damping 1 and halves it every 256 symbols, never going below the
-  // bank gains.
+  // bank gains. A longer preamble starts one stage later per 32 symbols,
+  // because its residual shrinks as P^-1.5, and a wider loop only adds
+  // decision noise that slips 16APSK near its decoding point.
   logic        [NSYM_W-1:0] acq_stage_full;
   logic        [       2:0] acq_stage;
   logic        [      15:0] acq_kp;
   logic        [      15:0] acq_ki;
 
-  assign acq_stage_full = issued_q >> ACQ_STEP_LOG2;
+  assign acq_stage_full = (issued_q >> ACQ_STEP_LOG2) + NSYM_W'(pre_i);
   assign acq_stage = (acq_stage_full > NSYM_W'(ACQ_LAST)) ? 3'(ACQ_LAST) : 3'(acq_stage_full);
   assign acq_kp = ACQ_KP >> acq_stage;
   assign acq_ki = ACQ_KI >> {acq_stage, 1'b0};
