@@ -1153,19 +1153,39 @@ it is used instead. With pilots the anchors remove the frequency error every
 registered at its issue, from the count of symbols issued since the
 preamble.
 
-A longer preamble starts the schedule later, by one stage for each 32
-symbols beyond the first 32, so that a burst with P = 128 starts at a natural
-frequency of 1/256. The bound of ``freq`` falls as P^-1.5, by 2.8, 5.2 and 8
-times at P = 64, 96 and 128, so the later start keeps the loop at least as
-wide against the bound as at P = 32. A wider loop only adds the
-noise of wrong decisions, and on 16APSK near its decoding point that noise
-walks the phase into a slip. On 12 bursts of the 16APSK code with P = 128,
-N = 895 and A = 485 at 5.8 dB, the floating-point receiver failed 9 with the
-schedule started at the first stage for every length and 1 with the later
-start. The same receiver with the later start pulled in residuals of
-16APSK at 15 dB up to 48 in 2^-16 at P = 64 and up to 24 at P = 128, above
-their bounds of 45.4 and 16.7 (two bursts of either sign per step). These
-figures come from probes of the receiver outside ``make test``.
+16APSK whose preamble Es/N0 is below 13 dB (``ctx.trk.nvar`` above 821)
+starts the schedule later, by one stage for each 32 preamble symbols beyond
+the first 32, so that such a burst with P = 128 starts at a natural
+frequency of 1/256. Near its decoding point the wrong decisions of 16APSK
+drive the integral path of the wide loop, and its phase walks into a slip
+even without a residual. The bound of ``freq`` falls as P^-1.5, so the later
+start narrows the loop no faster than the residual it must follow. Other
+constellations, and 16APSK from 13 dB up, where the wide loop holds the
+residuals up to the bound (``make run-track_pullin_long``), keep the first
+stage. The results of the tracking testbench at P = 128 are listed below as
+the worst 64-symbol mean phase error after the first 256 data symbols, with
+residuals in Cramér-Rao deviations of the preamble estimate (N = 895, reset
+gains, eight bursts per residual at 5.8 dB and four at 10 and 12 dB, half
+of either sign). They come from probes with the stimulus format of ``make
+run-track_pullin`` outside ``make test``.
+
+========= ========= ============== ============== ==============
+Es/N0     Start     Residual 0     1 sigma        2 sigma
+========= ========= ============== ============== ==============
+5.8 dB    first     20 to 126 deg  22 to 120 deg  31 to 121 deg
+5.8 dB    late      5 to 13 deg    25 to 45 deg   56 to 79 deg
+10 dB     first     9 to 56 deg    8 to 124 deg   8 to 142 deg
+10 dB     late      5 to 8 deg     17 to 21 deg   33 to 45 deg
+12 dB     first     3 to 9 deg     4 to 34 deg    5 to 137 deg
+12 dB     late      4 to 6 deg     9 to 12 deg    18 to 35 deg
+========= ========= ============== ============== ==============
+
+Without a residual the late start keeps the error within 13 degrees, where
+the first stage reaches 126 degrees at 5.8 dB and 56 degrees at 10 dB. At two
+deviations the late start lags by up to 79 degrees, and the first stage
+reaches up to 142 degrees. On 16 bursts of the pilots-off code with
+P = 128, N = 895 and A = 485 at 5.8 dB, the floating-point receiver failed
+13 with the first stage and 1 with the late start.
 
 The loop pulls the error in, rather than the specification rejecting long
 bursts without pilots. A length limit would have to follow the reach of the

@@ -408,12 +408,14 @@ SH_LOOP_GAIN      [31:16] Integral gain of the phase loop, unsigned
                           gains of the target measurements. In a burst
                           without pilots the loop uses the larger of
                           each register gain and an acquisition gain.
-                          After a preamble of P = 32 (n+1) the
-                          acquisition gains start at 0x1000 >> n
-                          (proportional) and 0x0040 >> 2n (integral),
-                          and they are halved (proportional) and
-                          quartered (integral) every 256 symbols until
-                          they reach 0x0020 and 0.
+                          The acquisition gains start at 0x1000
+                          (proportional) and 0x0040 (integral) after
+                          the preamble, and they are halved
+                          (proportional) and quartered (integral)
+                          every 256 symbols until they reach 0x0020
+                          and 0. A 16APSK burst whose preamble Es/N0
+                          is below 13 dB, with P = 32 (n+1), starts
+                          at 0x1000 >> n and 0x0040 >> 2n instead.
 SH_APSK_RADII     [15:0]  Inner radius r1, unsigned Q2.14
 SH_APSK_RADII     [31:16] Outer radius r2, unsigned Q2.14
 SH_LLR_SCALE      [15:0]  Multiplier after noise scaling, unsigned Q8.8

@@ -376,15 +376,27 @@ The limitations below are known in the design as it stands.
   instance outside ``make test``, on 32 random bursts without pilots (two
   per constellation and preamble length, 293 to 3,199 symbols, carrier
   offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK, QPSK, 8PSK and
-  16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD. That probe
-  ran before the schedule started later for longer preambles and has not
-  been repeated.
-* ``make run-track_pullin`` measures the pull-in at P = 32 only, where the
-  schedule starts at its first stage. For P = 64 to 128 the schedule starts
-  one to three stages later (Pawcatuck-BDM Design Description, section 3.7),
-  and its pull-in there was measured only on the floating-point receiver,
-  in a probe outside ``make test``. No RTL test sweeps the residual at those
-  preamble lengths.
+  16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
+  ``make run-track_pullin_long`` holds lock over the whole sweep for 16APSK
+  at 15 dB with P = 64, 96 and 128 (up to 68, 38 and 25 against bounds of
+  45, 25 and 17).
+* The phase loop of 16APSK without pilots below 13 dB, which starts its
+  acquisition schedule late at P = 64 to 128 (Pawcatuck-BDM Design
+  Description, section 3.7), does not settle residuals of one Cramér-Rao
+  deviation of the preamble estimate or more within the first 256 data
+  symbols. At P = 128 the worst 64-symbol mean phase error after them was
+  25 to 45 degrees at one deviation and 56 to 79 at two at 5.8 dB, and 17 to
+  21 and 33 to 45 degrees at 10 dB, against 7.5 degrees for lock in
+  ``make run-track_pullin``. The first stage slips there even without a
+  residual. These figures come from probes outside ``make test``, no test
+  sweeps the residual of 16APSK below 13 dB, and whether such bursts still
+  decode has been measured only on the bursts of ``make run-top_pilots_off``.
+* The float 10% points of the pilots-off codes that ``top_pilots_off`` sends
+  3 dB above were measured with an earlier floating-point receiver. With the
+  present receiver, probes at the listed points of the 16APSK codes failed
+  5 of 16 bursts with P = 96 (9.3 dB) and 5 and 7 of two sets of 16 with
+  P = 128 (2.8 dB), so the margin of the test is smaller than 3 dB for
+  these two codes. The points have not been measured again.
 * pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
   linear terms, where the specification and the floating-point receiver
   use 100 (20 dB), a difference of 0.04 dB at the cap.

@@ -190,6 +190,8 @@ track_pullin      pbd_track      pull-in range of the loop without pilots at
                                  (no 64-symbol mean phase error after the
                                  first 256 data symbols at half the
                                  decision limit or more)
+track_pullin_long pbd_track      the same sweep for 16APSK at 15 dB with
+                                 P = 64, 96 and 128
 track_demap_chain pbd_track and  pbd_track into pbd_demap, LLR signs against
                   pbd_demap      model LLRs for every modulation
 demap_llr         pbd_demap      LLRs of all four constellations against

@@ -11,8 +11,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "gen"))
-from pbd_gen import (KIND_NONE, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, PILOT, PILOT_FIRST, PILOT_PERIOD,  # noqa: E402
-                     PREAMBLE, QM, UW, UW_LEN, _load_basegraph, block_lengths, crc24a, crc24b, segment)
+from pbd_gen import (KIND_NONE, MOD_8PSK, MOD_16APSK, MOD_PI2BPSK, MOD_QPSK, PILOT, PILOT_FIRST,  # noqa: E402
+                     PILOT_PERIOD, PREAMBLE, QM, UW, UW_LEN, _load_basegraph, block_lengths, crc24a, crc24b,
+                     segment)
 
 # ----------------------------------------------------------------------------
 # Settings
@@ -33,11 +34,13 @@ GATE_ESN0_MAX = 100.0
 
 # Loop gains without pilots: acquisition gains halved in natural frequency
 # every ACQ_STEP symbols after the preamble, never below the register gains.
-# The schedule starts one stage later per 32 preamble symbols.
-ACQ_KP     = 0x1000
-ACQ_KI     = 0x0040
-ACQ_STEP   = 256
-ACQ_LAST   = 7
+# 16APSK whose preamble Es/N0 is below ACQ_LATE_ESN0 starts the schedule one
+# stage later per 32 preamble symbols beyond 32.
+ACQ_KP        = 0x1000
+ACQ_KI        = 0x0040
+ACQ_STEP      = 256
+ACQ_LAST      = 7
+ACQ_LATE_ESN0 = 10 ** 1.3
 
 
 @dataclass
@@ -404,9 +407,10 @@ def demodulate(y, slot, settings):
     psi = 0.0
     nu = 0.0
     out = np.zeros(slot.nsym, dtype=complex)
+    acq_first = slot.pre if slot.modulation == MOD_16APSK and snr < ACQ_LATE_ESN0 else 0
     for k in range(preamble_len, slot.nsym):
         if not slot.pilots:
-            stage = min(slot.pre + (k - preamble_len) // ACQ_STEP, ACQ_LAST)
+            stage = min(acq_first + (k - preamble_len) // ACQ_STEP, ACQ_LAST)
             kp = max(settings.loop_kp, ACQ_KP >> stage) / 65536.0
             ki = max(settings.loop_ki, ACQ_KI >> (2 * stage)) / 65536.0
         x = r[k] * np.exp(-1j * psi)

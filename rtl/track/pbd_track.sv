@@ -289,6 +289,7 @@ module pbd_track
   // copy that stands still while the next slot is in the front units.
   logic [ GAIN_W-1:0] loop_gain_mant_q;
   logic [SHIFT_W-1:0] loop_gain_shift_q;
+  logic [       15:0] loop_nvar_q;
   logic [        2:0] settle_q;
   logic               loop_run;
 
@@ -296,11 +297,13 @@ module pbd_track
     if (!rst_ni) begin
       loop_gain_mant_q  <= '0;
       loop_gain_shift_q <= '0;
+      loop_nvar_q       <= '0;
       settle_q          <= '0;
     end else begin
       if (!next_q) begin
         loop_gain_mant_q  <= gain_mant;
         loop_gain_shift_q <= gain_shift;
+        loop_nvar_q       <= nvar;
       end
       if (back_start) begin
         settle_q <= LOOP_SETTLE;
@@ -325,6 +328,7 @@ module pbd_track
       .apsk_r2_i   (cfg.apsk_r2),
       .gain_mant_i (loop_gain_mant_q),
       .gain_shift_i(loop_gain_shift_q),
+      .nvar_i      (loop_nvar_q),
       .run_i       (loop_run),
       .ent_valid_i (ent_valid),
       .ent_ready_o (ent_ready),

@@ -21,6 +21,7 @@ module pbd_track_loop
     input logic     [       15:0] apsk_r2_i,
     input logic     [ GAIN_W-1:0] gain_mant_i,
     input logic     [SHIFT_W-1:0] gain_shift_i,
+    input logic     [       15:0] nvar_i,
     input logic                   run_i,
 
     input  logic                      ent_valid_i,
@@ -55,6 +56,10 @@ module pbd_track_loop
   localparam logic [15:0] ACQ_KI = 16'h0040;
   localparam int unsigned ACQ_STEP_LOG2 = 8;
   localparam int unsigned ACQ_LAST = 7;
+
+  // Noise variance of 16APSK (Q2.14) above which the schedule starts late,
+  // an Es/N0 of 13 dB
+  localparam logic [15:0] ACQ_LATE_NVAR = 16'd821;
 
   typedef struct packed {
     pbd_symbol_t      symbol;
@@ -377,18 +382,22 @@ module pbd_track_loop
   // Without pilots nothing else removes the residual frequency of the
   // preamble estimate, so the loop starts at a natural frequency of 1/32
   // with damping 1 and halves it every 256 symbols, never going below the
-  // bank gains. A longer preamble starts one stage later per 32 symbols,
-  // because its residual shrinks as P^-1.5, and a wider loop only adds
-  // decision noise that slips 16APSK near its decoding point.
+  // bank gains. 16APSK below 13 dB starts one stage later per 32 preamble
+  // symbols beyond 32, because there the decision noise of the wide loop
+  // walks the phase into a slip even without a residual.
+  logic                     acq_late;
+  logic        [NSYM_W-1:0] acq_first;
   logic        [NSYM_W-1:0] acq_stage_full;
   logic        [       2:0] acq_stage;
   logic        [      15:0] acq_kp;
   logic        [      15:0] acq_ki;
 
-  assign acq_stage_full = (issued_q >> ACQ_STEP_LOG2) + NSYM_W'(pre_i);
-  assign acq_stage = (acq_stage_full > NSYM_W'(ACQ_LAST)) ? 3'(ACQ_LAST) : 3'(acq_stage_full);
-  assign acq_kp = ACQ_KP >> acq_stage;
-  assign acq_ki = ACQ_KI >> {acq_stage, 1'b0};
+  assign acq_late       = (mod_i == MOD_16APSK) && (nvar_i > ACQ_LATE_NVAR);
+  assign acq_first      = acq_late ? NSYM_W'(pre_i) : '0;
+  assign acq_stage_full = (issued_q >> ACQ_STEP_LOG2) + acq_first;
+  assign acq_stage      = (acq_stage_full > NSYM_W'(ACQ_LAST)) ? 3'(ACQ_LAST) : 3'(acq_stage_full);
+  assign acq_kp         = ACQ_KP >> acq_stage;
+  assign acq_ki         = ACQ_KI >> {acq_stage, 1'b0};
 
   // Gains are registered at issue for the products of that frame, which
   // also keeps the bank select out of the multiplier path.

@@ -62,9 +62,14 @@ def freq_bound(esn0, pre_len):
     return 5 * np.sqrt(1 / (8 * np.pi ** 2 * 10 ** (esn0 / 10) * spread)) * 65536 + 1
 
 
+# The longer preambles start the acquisition schedule later, and their sweep
+# runs 16APSK at 15 dB
+PULLIN_LONG = ((1, 3, 15.0), (2, 3, 15.0), (3, 3, 15.0))
+
+
 def pullin_points():
-    points = [(code[0], esn0) for code, esn0 in sorted(FLOAT_10PCT.items()) if code[1] == 0]
-    return points + list(PULLIN_EXTRA)
+    points = [(0, code[0], esn0) for code, esn0 in sorted(FLOAT_10PCT.items()) if code[1] == 0]
+    return points + [(0, mod, esn0) for mod, esn0 in PULLIN_EXTRA]
 
 
 def q14(value):
@@ -168,13 +173,13 @@ def scenario(name, rng):
             sign = 1 if n % 2 else -1
             yield dict(group=0, nsym=1000, pre=1, pilots=pilots, mod=3, esn0=20.0,
                        freq=sign * rng.uniform(1e-4, 3e-4 if pilots else 1e-4), check=1)
-    elif name == "pullin":
-        for mod, esn0 in pullin_points():
-            bound = freq_bound(esn0, 32)
+    elif name in ("pullin", "pullin_long"):
+        for pre, mod, esn0 in (pullin_points() if name == "pullin" else PULLIN_LONG):
+            bound = freq_bound(esn0, 32 * (pre + 1))
             for fraction in PULLIN_FRACTIONS:
                 for n in range(PULLIN_BURSTS):
                     residual = (1 if n % 2 else -1) * fraction * bound
-                    yield dict(group=100 + mod, nsym=1000, pre=0, pilots=0, mod=mod, esn0=esn0,
+                    yield dict(group=100 + mod, nsym=1000, pre=pre, pilots=0, mod=mod, esn0=esn0,
                                freq=residual / 65536, pullin=(int(round(residual)), int(round(bound))))
     elif name == "rate":
         yield dict(group=0, nsym=4096, pre=3, pilots=0, mod=1, esn0=20.0, freq=1e-4, check=1)

@@ -462,10 +462,14 @@ module tb_track;
   int pull_bound_of[int];
   real pull_esn0_of[int];
 
+  function automatic int pull_key(input burst_t bt);
+    return bt.pre * 100000 + bt.modulation * 1000 + bt.esn0_q78 / 256;
+  endfunction
+
   task automatic pull_result(input burst_t bt, input bit locked, input real settled);
     int key;
     int residual;
-    key = bt.modulation * 1000 + bt.esn0_q78 / 256;
+    key = pull_key(bt);
     residual = (bt.pull_residual < 0) ? -bt.pull_residual : bt.pull_residual;
     if (!pull_fail_min.exists(key)) begin
       pull_fail_min[key] = 1 << 30;
@@ -475,13 +479,13 @@ module tb_track;
     end
     if (!locked && residual < pull_fail_min[key]) pull_fail_min[key] = residual;
     if (locked && residual > pull_lock_max[key]) pull_lock_max[key] = residual;
-    $display("pull-in: mod %0d esn0 %0.2f dB residual %0d bound %0d worst settled block %0.2f deg %s",
-             bt.modulation, real'(bt.esn0_q78) / 256.0, bt.pull_residual, bt.pull_bound,
-             settled * 180.0 / PI, locked ? "locked" : "NOT LOCKED");
+    $display("pull-in: P %0d mod %0d esn0 %0.2f dB residual %0d bound %0d worst settled block %0.2f deg %s",
+             32 * (bt.pre + 1), bt.modulation, real'(bt.esn0_q78) / 256.0, bt.pull_residual,
+             bt.pull_bound, settled * 180.0 / PI, locked ? "locked" : "NOT LOCKED");
     if (!locked && residual <= bt.pull_bound)
-      fail($sformatf("pull-in: mod %0d esn0 %0.2f dB lost lock at residual %0d within the bound %0d",
-                     bt.modulation, real'(bt.esn0_q78) / 256.0, bt.pull_residual,
-                     bt.pull_bound));
+      fail($sformatf("pull-in: P %0d mod %0d esn0 %0.2f dB lost lock at residual %0d within the bound %0d",
+                     32 * (bt.pre + 1), bt.modulation, real'(bt.esn0_q78) / 256.0,
+                     bt.pull_residual, bt.pull_bound));
   endtask
 
   task automatic pull_summary();
@@ -493,12 +497,12 @@ module tb_track;
         int residual;
         residual = (bursts[n].pull_residual < 0) ? -bursts[n].pull_residual
                                                  : bursts[n].pull_residual;
-        if (bursts[n].pull_case && bursts[n].modulation * 1000 + bursts[n].esn0_q78 / 256 == key
+        if (bursts[n].pull_case && pull_key(bursts[n]) == key
             && residual < pull_fail_min[key] && residual > range)
           range = residual;
       end
-      $display("pull-in range: mod %0d at %0.1f dB, every burst locked up to %0d, first loss %s, bound %0d (2^-16 cycle per symbol)",
-               key / 1000, pull_esn0_of[key], range,
+      $display("pull-in range: P %0d mod %0d at %0.1f dB, every burst locked up to %0d, first loss %s, bound %0d (2^-16 cycle per symbol)",
+               32 * (key / 100000 + 1), (key % 100000) / 1000, pull_esn0_of[key], range,
                (pull_fail_min[key] == (1 << 30)) ? "none" : $sformatf("%0d", pull_fail_min[key]),
                pull_bound_of[key]);
     end

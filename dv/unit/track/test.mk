@@ -28,6 +28,7 @@ run-track_demap_chain: $(BUILD)/gen_track/chain.txt
 run-track_flush: $(BUILD)/gen_track/flush.txt
 run-track_flush_bp: $(BUILD)/gen_track/flush.txt
 run-track_pullin: $(BUILD)/gen_track/pullin.txt
+run-track_pullin_long: $(BUILD)/gen_track/pullin_long.txt
 
 $(eval $(call vl_build,track_sim,tb_track,$(TRACK_F)))
 $(eval $(call vl_run,track_esn0,track_sim,+stim=$(BUILD)/gen_track/esn0.txt +bias=1))
@@ -46,6 +47,7 @@ $(eval $(call vl_run,track_apsk_dd,track_sim,+stim=$(BUILD)/gen_track/apsk_dd.tx
 $(eval $(call vl_run,track_flush,track_sim,+stim=$(BUILD)/gen_track/flush.txt))
 $(eval $(call vl_run,track_flush_bp,track_sim,+stim=$(BUILD)/gen_track/flush.txt +bp=1))
 $(eval $(call vl_run,track_pullin,track_sim,+stim=$(BUILD)/gen_track/pullin.txt))
+$(eval $(call vl_run,track_pullin_long,track_sim,+stim=$(BUILD)/gen_track/pullin_long.txt))
 $(eval $(call vl_test,track_demap_chain,tb_track_demap,$(CHAIN_F),+stim=$(BUILD)/gen_track/chain.txt))
 
 # Context output held past a drop, and a slot with every symbol zero
