@@ -537,6 +537,9 @@ Verification Plan. The limits of these figures are listed below.
   (the flush wait, the rate check and the buffer wrapper). ``make
   mutants-equiv`` has not been run on the current RTL, so these four rows
   stand on the earlier proofs.
+* The equivalence proof of mutant 19 read pbd_track_loop before its late
+  acquisition start for 16APSK. ``make mutants-equiv`` has not been run
+  since, so row 19 stands on the earlier proof.
 * The proof of mutant 43 holds for the way Yosys reads the select one past
   the queue. Its reader gives the extra pass of the drop-return loop an
   unknown condition, and Yosys then drops the write of that pass, which is
