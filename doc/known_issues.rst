@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Five tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -24,15 +24,6 @@ are listed at present.
   model of the estimator gives the same figures within 0.04, and section 4
   gives the causes.
 
-* ``top_pilots_off`` fails at seed 1 on tag 10 (16APSK, P = 128, N = 895,
-  A = 485, 5.8 dB, no pilots), which decodes BAD after 20 iterations where
-  the model expects GOOD. It decoded GOOD in 6 iterations before the on-time
-  timing step of pbd_estim. The reports of the two designs differ by one step
-  of ``timing`` (-25 and -24 for -27 sent), with the same ``freq`` (-29 for
-  -29 sent) and Es/N0 (6.65 dB), and the floating-point model of the
-  estimator gives the same phase for both to 1e-4 rad. The burst sits at the
-  edge of the pull-in of the phase loop for 16APSK without pilots (section 4),
-  and the cause of the slip has not been traced further.
 * ``top_flush_held_wdog`` fails at seed 1 on its timing margin alone. Ten
   200-symbol QPSK slots (tags 0 to 9) pile up behind a report ring of two
   that software holds full, with a ``WDOG_LIMIT`` of 4,000 cycles on
@@ -380,6 +371,26 @@ The limitations below are known in the design as it stands.
   per constellation and preamble length, 293 to 3,199 symbols, carrier
   offsets up to 2%, at 6, 7, 12 and 16 dB for pi/2-BPSK, QPSK, 8PSK and
   16APSK, loop gains 0x0400 and 0x0010), decoded all 32 GOOD.
+  ``make run-track_pullin_long`` holds lock over the whole sweep for 16APSK
+  at 15 dB with P = 64, 96 and 128 (up to 68, 38 and 25 against bounds of
+  45, 25 and 17).
+* The phase loop of 16APSK without pilots below 13 dB, which starts its
+  acquisition schedule late at P = 64 to 128 (Pawcatuck-BDM Design
+  Description, section 3.7), does not settle residuals of one Cramér-Rao
+  deviation of the preamble estimate or more within the first 256 data
+  symbols. At P = 128 the worst 64-symbol mean phase error after them was
+  25 to 45 degrees at one deviation and 56 to 79 at two at 5.8 dB, and 17 to
+  21 and 33 to 45 degrees at 10 dB, against 7.5 degrees for lock in
+  ``make run-track_pullin``. The first stage slips there even without a
+  residual. These figures come from probes outside ``make test``, no test
+  sweeps the residual of 16APSK below 13 dB, and whether such bursts still
+  decode has been measured only on the bursts of ``make run-top_pilots_off``.
+* The float 10% points of the pilots-off codes that ``top_pilots_off`` sends
+  3 dB above were measured with an earlier floating-point receiver. With the
+  present receiver, probes at the listed points of the 16APSK codes failed
+  5 of 16 bursts with P = 96 (9.3 dB) and 5 and 7 of two sets of 16 with
+  P = 128 (2.8 dB), so the margin of the test is smaller than 3 dB for
+  these two codes. The points have not been measured again.
 * pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
   linear terms, where the specification and the floating-point receiver
   use 100 (20 dB), a difference of 0.04 dB at the cap.
@@ -523,6 +534,9 @@ below.
   (the flush wait, the rate check and the buffer wrapper). ``make
   mutants-equiv`` has not been run on the current RTL, so these four rows
   stand on the earlier proofs.
+* The equivalence proof of mutant 19 read pbd_track_loop before its late
+  acquisition start for 16APSK. ``make mutants-equiv`` has not been run
+  since, so row 19 stands on the earlier proof.
 * The proof of mutant 43 holds for the way Yosys reads the select one past
   the queue. Its reader gives the extra pass of the drop-return loop an
   unknown condition, and Yosys then drops the write of that pass, which is

@@ -81,6 +81,7 @@ module pbd_track
   logic                  clear_back;
   logic                  back_epoch_q;
   pbd_mod_e              back_mod_q;
+  pbd_pre_e              back_pre_q;
   logic                  back_pilots_q;
   logic     [NSYM_W-1:0] back_data_syms_q;
 
@@ -90,11 +91,13 @@ module pbd_track
     if (!rst_ni) begin
       back_epoch_q     <= 1'b0;
       back_mod_q       <= pbd_mod_e'('0);
+      back_pre_q       <= PRE_32;
       back_pilots_q    <= 1'b0;
       back_data_syms_q <= '0;
     end else if (back_start) begin
       back_epoch_q     <= switch_slot ? slot_q.epoch : ctx_i.epoch;
       back_mod_q       <= switch_slot ? slot_q.desc.modulation : ctx_i.desc.modulation;
+      back_pre_q       <= switch_slot ? slot_q.desc.pre : ctx_i.desc.pre;
       back_pilots_q    <= switch_slot ? slot_q.desc.pilots : ctx_i.desc.pilots;
       back_data_syms_q <= switch_slot ? slot_q.code.data_syms : ctx_i.code.data_syms;
     end
@@ -286,6 +289,7 @@ module pbd_track
   // copy that stands still while the next slot is in the front units.
   logic [ GAIN_W-1:0] loop_gain_mant_q;
   logic [SHIFT_W-1:0] loop_gain_shift_q;
+  logic [       15:0] loop_nvar_q;
   logic [        2:0] settle_q;
   logic               loop_run;
 
@@ -293,11 +297,13 @@ module pbd_track
     if (!rst_ni) begin
       loop_gain_mant_q  <= '0;
       loop_gain_shift_q <= '0;
+      loop_nvar_q       <= '0;
       settle_q          <= '0;
     end else begin
       if (!next_q) begin
         loop_gain_mant_q  <= gain_mant;
         loop_gain_shift_q <= gain_shift;
+        loop_nvar_q       <= nvar;
       end
       if (back_start) begin
         settle_q <= LOOP_SETTLE;
@@ -314,6 +320,7 @@ module pbd_track
       .rst_ni      (rst_ni),
       .clear_i     (clear_back),
       .mod_i       (back_mod_q),
+      .pre_i       (back_pre_q),
       .pilots_i    (back_pilots_q),
       .kp_i        (cfg.loop_kp),
       .ki_i        (cfg.loop_ki),
@@ -321,6 +328,7 @@ module pbd_track
       .apsk_r2_i   (cfg.apsk_r2),
       .gain_mant_i (loop_gain_mant_q),
       .gain_shift_i(loop_gain_shift_q),
+      .nvar_i      (loop_nvar_q),
       .run_i       (loop_run),
       .ent_valid_i (ent_valid),
       .ent_ready_o (ent_ready),
