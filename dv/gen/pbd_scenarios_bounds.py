@@ -9,8 +9,8 @@ from types import SimpleNamespace
 import numpy as np
 from py3gpp.nrCRCEncode import nrCRCEncode
 
-from pbd_gen import (MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, QM, Slot, code_params, interleave,
-                     ldpc_encode, rate_match)
+from pbd_gen import (MOD_16APSK, MOD_8PSK, MOD_PI2BPSK, MOD_QPSK, QM, ROLLOFFS, UW_LEN, Slot, code_params,
+                     interleave, ldpc_encode, rate_match)
 
 GUARD        = 64
 PPM          = 1.0e-6
@@ -191,6 +191,55 @@ def early_stop(rng):
     return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=QUIET_ESN0, mf_sel=0)
 
 
-BOUNDS_SCENARIOS = dict(freq_gate=freq_gate, timing_bounds=timing_bounds, early_stop=early_stop)
+# ----------------------------------------------------------------------------
+# Every coefficient set, constellation and preamble length from 12 to 33 dB
+# ----------------------------------------------------------------------------
+
+# Modulation, preamble code and pilots of each draw. Every set takes the 24
+# combinations in its own random order, so SWEEP_PER_SET = 24 sends each once.
+SWEEP_KINDS      = tuple((modulation, pre, pilots) for modulation in range(4) for pre in (0, 1, 3)
+                         for pilots in (0, 1))
+SWEEP_PER_SET    = 24
+SWEEP_ESN0       = (12.0, 33.0)
+SWEEP_TAU_MAX    = 8.0
+SWEEP_NSYM_MAX   = 4096
+SWEEP_DATA_MIN   = 96
+
+
+# Lengths are drawn log-uniform, so that short bursts, where the postamble
+# sits close to the preamble, are as common as long ones
+def sweep_burst(rng, kind, mf_sel):
+    modulation, pre, pilots = kind
+    low = 32 * (pre + 1) + UW_LEN + SWEEP_DATA_MIN
+    for _ in range(50):
+        nsym = int(np.exp(rng.uniform(np.log(low), np.log(SWEEP_NSYM_MAX + 1))))
+        try:
+            a_bits = random_code(rng, nsym, modulation, pre, pilots)
+        except RuntimeError:
+            continue
+        return burst(nsym, modulation, pre, pilots, a_bits, float(rng.uniform(*SWEEP_ESN0)),
+                     float(rng.uniform(-SWEEP_TAU_MAX, SWEEP_TAU_MAX)), float(rng.uniform(-FOFF_MAX, FOFF_MAX)),
+                     float(rng.uniform(-DRIFT_MAX, DRIFT_MAX)), mf_sel)
+    raise RuntimeError("no supported burst for modulation {} P {}".format(modulation, 32 * (pre + 1)))
+
+
+# Set s runs in superframe s + 1, after the sets below it
+def bounds_sweep(rng):
+    directed = [burst(*case) for case in FREQ_CASES]
+    slots = []
+    position = 1000
+    for mf_sel in range(len(ROLLOFFS)):
+        order = rng.permutation(len(SWEEP_KINDS))[:SWEEP_PER_SET]
+        group = [slot for slot in directed if slot.mf_sel == mf_sel]
+        group += [sweep_burst(rng, SWEEP_KINDS[n], mf_sel) for n in order]
+        position = place(group, position) + SET_GAP
+        slots += group
+    for tag, slot in enumerate(slots):
+        slot.user_tag = tag
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=QUIET_ESN0, level=BURST_LEVEL)
+
+
+BOUNDS_SCENARIOS = dict(freq_gate=freq_gate, timing_bounds=timing_bounds, early_stop=early_stop,
+                        bounds_sweep=bounds_sweep)
 
 __all__ = ["BOUNDS_SCENARIOS"]
