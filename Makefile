@@ -103,7 +103,7 @@ all: lint test elab
 BUILD_FIRST := top_sim
 SLOW_FIRST  := top_regress_1 top_regress_2 top_regress_3 top_target_esn0 top_target_loss_qpsk top_target_loss_apsk \
                top_target_loss_mcb top_target_detect top_wdog_slow top_e2e_dual top_e2e_qpsk top_target_throughput top_cover \
-               top_phase
+               top_phase top_bounds_sweep
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results

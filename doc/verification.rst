@@ -618,6 +618,13 @@ top_timing_bounds   three bursts at 30.9 to 32.0 dB on sets 0 and 1 with
                     timing offsets up to 7.9 symbols, carrier offsets up to
                     2% and symbol-rate offsets up to 50 ppm, every one GOOD
                     with every measurement within its bound
+top_bounds_sweep    the two fixed bursts of top_freq_gate, and 24 random bursts
+                    on each of the four coefficient sets, one for each
+                    constellation, preamble length of 32, 64 and 128 and pilot
+                    setting, at 12 to 33 dB with timing offsets up to 8
+                    symbols, carrier offsets up to 2% and symbol-rate offsets
+                    up to 50 ppm, every one decoded with ``esn0_valid`` set and
+                    every measurement within its bound
 top_early_stop      the shadow set at its reset values, a pi/2-BPSK burst of
                     N = 393, P = 64, pilots on and A = 189 at 30 dB and five
                     pi/2-BPSK and QPSK bursts at 20 dB on both base graphs,
@@ -725,6 +732,37 @@ random bursts of top_freq_gate have 48 D^2 / P^3 above 15.5 dB, at most
 a low estimate of the preamble Es/N0 shows as an excess of ``freq``. With
 P = 32 and 64 the preamble estimate alone has a standard deviation of one
 to several steps there, against a bound of about two steps.
+
+top_bounds_sweep judges the estimates and not the decoder. A burst may end
+GOOD or BAD, but it must be decoded with ``esn0_valid`` set, because the
+bounds of section 4.5 apply to no other report. Superframe s + 1 runs
+coefficient set s, and each set takes its 24 combinations of constellation,
+preamble length and pilots in a random order of its own. Lengths are drawn
+log-uniform from P + 112 to 4,096 symbols, and A is 0.3 to 0.6 of the coded
+bits less 24, at most 4,000. Each offset is drawn uniformly over its range,
+except that one burst in four has it within 3% of its limit. The bursts are
+sent as in top_freq_gate, so the input level is not varied.
+
+For every burst the test prints the error and the allowed error of each
+field, and for each set the largest error as a fraction of its bound. It
+also sorts the bursts by the refinement rule of ``freq`` into four regimes:
+a threshold 48 D^2 / P^3 above 20 dB, an Es/N0 below the threshold, one
+between the threshold and four times it, and one at which the bound counts
+the postamble. The test computes these figures from section 4.5 for the
+printout only, and the reference model judges every report. The rule shows
+at the ports only through ``freq``, so a refinement skipped or wrongly taken
+is found only where it moves ``freq`` past its bound.
+
+In ``make run-top_bounds_sweep`` (seed 1) the simulation took 73 processor
+seconds for 1,532,000 cycles. All 98 bursts decoded GOOD and every report
+was within its bounds, the largest error being 0.80 of the ``drift`` bound.
+The same run at seeds 2 to 60, with the binary and plusargs of ``make
+run-top_bounds_sweep SEED=n``, sent 5,782 bursts, of which 35% fell in the
+regime where the bound counts the postamble, 9% between the threshold and
+that level, 6% below the threshold and 50% where the threshold lies above
+20 dB. Seven runs found one report each beyond its bound, and Known Issues,
+section 4, lists them. Five 16APSK bursts at 12.1 to 13.5 dB without pilots
+decoded BAD, which this test does not judge.
 
 top_early_stop rests on a property of the layered decoder. When every
 channel LLR has the right sign, the first iteration gives each punctured bit

@@ -204,6 +204,15 @@ SWEEP_ESN0       = (12.0, 33.0)
 SWEEP_TAU_MAX    = 8.0
 SWEEP_NSYM_MAX   = 4096
 SWEEP_DATA_MIN   = 96
+SWEEP_EDGE       = 0.25
+SWEEP_EDGE_SPAN  = 0.03
+
+
+# One offset in four lies within 3% of its limit, on either side
+def sweep_offset(rng, limit):
+    if rng.uniform() < SWEEP_EDGE:
+        return float(rng.choice((-1.0, 1.0)) * limit * rng.uniform(1.0 - SWEEP_EDGE_SPAN, 1.0))
+    return float(rng.uniform(-limit, limit))
 
 
 # Lengths are drawn log-uniform, so that short bursts, where the postamble
@@ -218,8 +227,8 @@ def sweep_burst(rng, kind, mf_sel):
         except RuntimeError:
             continue
         return burst(nsym, modulation, pre, pilots, a_bits, float(rng.uniform(*SWEEP_ESN0)),
-                     float(rng.uniform(-SWEEP_TAU_MAX, SWEEP_TAU_MAX)), float(rng.uniform(-FOFF_MAX, FOFF_MAX)),
-                     float(rng.uniform(-DRIFT_MAX, DRIFT_MAX)), mf_sel)
+                     sweep_offset(rng, SWEEP_TAU_MAX), sweep_offset(rng, FOFF_MAX), sweep_offset(rng, DRIFT_MAX),
+                     mf_sel)
     raise RuntimeError("no supported burst for modulation {} P {}".format(modulation, 32 * (pre + 1)))
 
 

@@ -118,6 +118,10 @@ class pbd_bounds_tests;
   localparam int FIELD_DRIFT  = 2;
   localparam int FIELD_ESN0   = 3;
 
+  // Es/N0 limit of the esn0 bound and rho_i, the same for every set
+  localparam int  ESN0_LIMIT_Q8 = 15 * 256;
+  localparam real ESN0_FLOOR    = 1000.0;
+
   string field_name[SWEEP_FIELDS] = '{"freq", "timing", "drift", "esn0"};
   string regime_name[4]           = '{"never", "below", "gray", "refined"};
   real   worst[4][SWEEP_FIELDS];
@@ -159,7 +163,6 @@ class pbd_bounds_tests;
     real spread;
     real freq_spread;
     real known;
-    real rho_i;
     real low;
     real got;
 
@@ -189,46 +192,47 @@ class pbd_bounds_tests;
     // interpolation error of 30 dB, and only a report below that counts
     got               = int'(report.esn0);
     error[FIELD_ESN0] = got - slot.esn0_q8;
-    if (slot.esn0_q8 > 15 * 256 && error[FIELD_ESN0] < 0.0) begin
-      rho_i             = 1000.0;
-      low               = 2560.0 * $log10(rho * rho_i / (rho + rho_i));
+    if (slot.esn0_q8 > ESN0_LIMIT_Q8 && error[FIELD_ESN0] < 0.0) begin
+      low               = 2560.0 * $log10(rho * ESN0_FLOOR / (rho + ESN0_FLOOR));
       error[FIELD_ESN0] = 0.0;
       if (got < low) error[FIELD_ESN0] = got - low;
     end
   endfunction
 
+  // Error over allowed error of each field, and the worst of each set and regime
   function void sweep_line(pbd_slot_info slot, pbd_report_t report, int unsigned set);
     real   limit[SWEEP_FIELDS];
     real   error[SWEEP_FIELDS];
-    real   rho = $pow(10.0, slot.esn0_q8 / 2560.0);
+    real   ratio[SWEEP_FIELDS];
+    string regime = regime_of(slot, $pow(10.0, slot.esn0_q8 / 2560.0));
     string fields = "";
+
     sweep_margin(slot, report, set, limit, error);
     for (int f = 0; f < SWEEP_FIELDS; f++) begin
-      real ratio = (error[f] < 0.0 ? -error[f] : error[f]) / limit[f];
-      fields = {fields, $sformatf(" %s %0.0f/%0.1f", field_name[f], error[f], limit[f])};
-      if (ratio > worst[set][f]) begin
-        worst[set][f]     = ratio;
+      ratio[f] = (error[f] < 0.0 ? -error[f] : error[f]) / limit[f];
+      fields   = {fields, $sformatf(" %s %0.0f/%0.1f", field_name[f], error[f], limit[f])};
+      if (ratio[f] > worst[set][f]) begin
+        worst[set][f]     = ratio[f];
         worst_tag[set][f] = slot.user_tag;
       end
 
-      // error in standard deviations, five of which plus a step make the bound
+      // Five deviations plus one step make the bound, so the rounding of the
+      // report and of the value sent counts in this figure
       if (f != FIELD_ESN0) square_sum[set][f] += $pow(5.0 * error[f] / (limit[f] - 1.0), 2.0);
     end
     sweep_count[set]++;
-    if (!regime_count.exists(regime_of(slot, rho))) begin
-      regime_count[regime_of(slot, rho)] = 0;
-      regime_worst[regime_of(slot, rho)] = 0.0;
+
+    if (!regime_count.exists(regime)) begin
+      regime_count[regime] = 0;
+      regime_worst[regime] = 0.0;
     end
-    regime_count[regime_of(slot, rho)]++;
-    if ((error[FIELD_FREQ] < 0.0 ? -error[FIELD_FREQ] : error[FIELD_FREQ]) / limit[FIELD_FREQ] >
-        regime_worst[regime_of(slot, rho)]) begin
-      regime_worst[regime_of(slot, rho)] = (error[FIELD_FREQ] < 0.0 ? -error[FIELD_FREQ] : error[FIELD_FREQ]) /
-                                           limit[FIELD_FREQ];
-    end
+    regime_count[regime]++;
+    if (ratio[FIELD_FREQ] > regime_worst[regime]) regime_worst[regime] = ratio[FIELD_FREQ];
+
     tb_info($sformatf("sweep tag %0d set %0d mod %0d N %0d P %0d pilots %0d A %0d %0.2f dB tau %0d foff %0d drift %0d %s outcome %0d: esn0 %0d timing %0d freq %0d drift %0d, error/allowed%s",
                       slot.user_tag, set, slot.modulation, slot.nsym, 32 * (slot.pre + 1), slot.pilots,
                       slot.a_bits, real'(slot.esn0_q8) / 256.0, slot.tau_q8, slot.foff_q16,
-                      e.chan.drift_of(slot.index), regime_of(slot, rho), report.outcome, int'(report.esn0),
+                      e.chan.drift_of(slot.index), regime, report.outcome, int'(report.esn0),
                       int'(report.timing), int'(report.freq), int'(report.drift), fields));
   endfunction
 
