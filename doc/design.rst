@@ -2160,7 +2160,9 @@ clock port and the root of the built tree, before global routing. It adds
 one cell at a time and times the clock again, until the earliest
 fast-corner arrival at a register or SRAM macro reaches ``insertion_fast``.
 The cells delay every sink alike, so the skew is unchanged, and they are
-marked do-not-touch. The arrival is timed with ideal wires at that point,
+marked do-not-touch. A unit with SRAM macros gets one tree for the macros
+and one for the registers, so its port first gets a ``sg13g2_buf_16`` that
+drives both roots, and the delay cells go ahead of it. The arrival is timed with ideal wires at that point,
 because the routed wires can only make it later. The parasitic estimates of
 placement and global routing cannot be used, since they put the earliest
 arrival of pbd_ctrl at 0.52 ns against 0.26 ns with extracted parasitics.
@@ -2213,65 +2215,56 @@ inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 7.4 Results
 -----------
 
-pbd_ctrl, pbd_out, pbd_plan and pbd_demap were laid out on the RTL and the
-setup of commit ``f66d06e``, the first with the output minimum of -0.59 ns
-of section 7.2 and the die sized from the cells that the floorplan step
-keeps (section 7.1). The run was ``make -j3 pnr NUM_CORES=2
-PNR_UNITS="pbd_out pbd_ctrl pbd_plan pbd_demap"`` under ``taskset -c 3-7``,
-three flows of two threads at a time, beside builds and simulations on the
-other three cores. The RTL of these units, the package and the common
-blocks have not changed since that commit. ``syn/pnr_check.sh`` read the
-final results, and the figures below come from the final stage, which
-times the routed layout with extracted parasitics. Cells exclude fill and
-antenna diodes.
+pbd_ctrl, pbd_out, pbd_demap, pbd_plan and pbd_ingest were laid out on the
+RTL and the setup of commit ``fcc2fcf``, the first with the clock delay
+cells of section 7.2. The run was ``make -j5 pnr NUM_CORES=2`` under
+``taskset -c 3-7``, beside builds and simulations on the other three cores.
+pbd_plan read the clock-delay script of commit ``e26f26f`` and pbd_ingest
+that of ``a3fcd2e``, which take a port that drives two trees; for a port
+that drives one tree all three insert the same cells. ``syn/pnr_check.sh``
+read the final results, and the figures below come from the final stage,
+which times the routed layout with extracted parasitics. Cells exclude fill
+and antenna diodes.
 
-============================ ============== ============== ============== ==============
-Figure                       pbd_ctrl       pbd_out        pbd_plan       pbd_demap
-============================ ============== ============== ============== ==============
-Cells                        18,309         31,910         44,056         30,328
-Standard-cell area           335,604 um2    532,717 um2    771,548 um2    418,466 um2
-Die                          1,216,609 um2  1,283,689 um2  1,758,276 um2  952,576 um2
-Setup slack, slow corner     +2.020 ns      +0.465 ns      +1.008 ns      +0.894 ns
-Hold slack, slow corner      +0.396 ns      +0.446 ns      +0.434 ns      +0.410 ns
-Setup slack, fast corner     +5.275 ns      +3.290 ns      +2.894 ns      +2.867 ns
-Hold slack, fast corner      +0.114 ns      +0.125 ns      +0.033 ns      +0.186 ns
-Clock arrival, fast corner   0.263-0.377 ns 0.356-0.452 ns 0.409-0.493 ns 0.305-0.379 ns
-Unrouted nets                0              0              0              0
-Router DRC violations        0              0              0              0
-Global routing               9 minutes      11 minutes     12 minutes     11 minutes
-Detailed routing             57 minutes     81 minutes     105 minutes    44 minutes
-Flow wall time               74 minutes     101 minutes    130 minutes    64 minutes
-Check                        failed         failed         failed         failed
-============================ ============== ============== ============== ==============
+============================ ============== ============== ============== ============== ==============
+Figure                       pbd_ctrl       pbd_out        pbd_demap      pbd_plan       pbd_ingest
+============================ ============== ============== ============== ============== ==============
+Cells                        16,210         31,629         30,264         43,969         19,209
+Standard-cell area           301,326 um2    528,150 um2    417,421 um2    770,128 um2    2,164,529 um2
+Die                          1,216,609 um2  1,283,689 um2  952,576 um2    1,758,276 um2  3,610,000 um2
+Clock delay cells            sd3, sd1       sd3            sd3            sd3            buf_16, sd3
+Setup slack, slow corner     +2.222 ns      +0.626 ns      +0.921 ns      +0.364 ns      +0.546 ns
+Hold slack, slow corner      +0.346 ns      +0.382 ns      +0.374 ns      +0.434 ns      +0.094 ns
+Setup slack, fast corner     +5.341 ns      +3.169 ns      +3.083 ns      +2.627 ns      +4.690 ns
+Hold slack, fast corner      +0.182 ns      +0.187 ns      +0.191 ns      +0.188 ns      +0.192 ns
+Clock arrival, fast corner   0.632-0.739 ns 0.652-0.768 ns 0.596-0.678 ns 0.695-0.783 ns 0.714-0.803 ns
+Unrouted nets                0              0              0              0              0
+Router DRC violations        0              0              0              0              0
+Flow wall time               95 minutes     124 minutes    101 minutes    155 minutes    36 minutes
+Check                        passed         passed         passed         passed         passed
+============================ ============== ============== ============== ============== ==============
 
-Every figure meets the checks except the clock arrival. The earliest
-fast-corner arrival of each unit lies below the 0.5 ns of ``insertion_fast``
-that the minimum port bounds assume, so ``syn/pnr_check.sh`` fails all four
-(Known Issues). Hold repair pads the output paths to the -0.59 ns bound, so
-the measured hold slacks already include the early clock. The detailed
-router of pbd_ctrl went from 9,965 violations through 2,940, 2,421, 63 and 1
-to 0, then after 18 antenna diodes from 120 to 0 and from 4 to 0. pbd_out
-went from 16,952 through 6,362, 5,632 and 291 to 0 and, after 18 diodes,
-from 273 to 0. pbd_plan went from 22,175 through 7,937, 6,835, 210 and 1 to
-0, then after 25 diodes from 257 to 0 and from 38 to 0. pbd_demap went
-from 13,616 through 5,080, 4,655 and 97 to 0 and, after one diode, from 35
-to 0.
+The delay cells are ``sg13g2_dlygate4sd3_1`` (sd3) and
+``sg13g2_dlygate4sd1_1`` (sd1). pbd_ingest has one tree for its macros and
+one for its registers, so a ``sg13g2_buf_16`` drives both and the delay
+cell drives it. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the
+routed netlists of the five units in 32, 46, 165, 68 and 8,699 cycles.
 
-The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the routed
-netlists of the four units in 32, 46, 68 and 165 cycles.
-
-The earlier layouts of these units, of commits ``6b6bcd9``, ``896bd7e`` and
-``be52ee0``, were made with an output minimum of -0.50 ns and, for pbd_out,
+The earlier layouts of these units, of commits ``6b6bcd9``, ``896bd7e``,
+``be52ee0`` and ``f66d06e``, were made without the clock delay cells, and
+the first three with an output minimum of -0.50 ns and, for pbd_out,
 a die sized from the cells before buffer removal. They no longer count. In
 the run of ``be52ee0``, pbd_rrec_cursor, the sub-module that pbd_rrec reads
 four times as a macro, reached the end of its flow as a part (12,482 cells,
 +0.758 ns slow-corner setup, +0.195 ns fast-corner hold) under the same
 earlier bounds.
 
-On commit ``896bd7e`` pbd_ingest routed but failed hold (section 7.8).
-pbd_mf and pbd_track followed it in the same ``make pnr`` run and did not
-finish. pbd_detect, pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have no
-finished layout with this setup.
+In the same run the part pbd_rrec_cursor (11,770 cells) passed every check,
+and the part pbd_detect_lane (6,569 cells) missed setup by 2.217 ns at the
+slow corner on a path from an input to an output (Known Issues). pbd_mf,
+pbd_ldpc, pbd_llr_buffer and pbd_rrec had not ended their flows when these
+results were written. pbd_track, pbd_estim, pbd_detect and pbd_llr_store
+have no finished layout with this setup.
 
 The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore
 run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit

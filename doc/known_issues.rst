@@ -110,38 +110,35 @@ figures carry more statistical noise. The full campaigns are run by
 The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
-  ``repair_design -pre_placement``, with a worst slack of +0.300 ns, on the
-  RTL of commit ``9c7e4e9``: 661,918 standard cells with 11,062,223 um2
+  ``repair_design -pre_placement``, with a worst slack of +0.702 ns, on the
+  RTL of commit ``92dd525``: 663,463 standard cells with 11,092,931 um2
   before buffering and 203 SRAM macros with 12,762,147 um2. The timing has
   no wire parasitics, so it is not a sign-off figure, and the worst hold
-  slack of -0.70 ns with an ideal clock is left to the layout flow. The two
-  worst paths of that run lay in ``pbd_estim_pass``, whose RTL has changed
-  since, and the whole instance has not been synthesized again.
+  slack of -0.70 ns with an ideal clock is left to the layout flow.
 * The units are laid out alone and the instance is not assembled, so the
   nets between units are timed only through the port bounds of each unit
   (Pawcatuck-BDM Design Description, section 7.2), and the clock skew
   between the ``clk_i`` pins of two units is not timed at all.
-* ``syn/pnr_check.sh`` fails pbd_ctrl, pbd_out, pbd_plan and pbd_demap, laid
-  out on commit ``f66d06e``, on their fast-corner clock arrival alone. Their
-  earliest arrivals are 0.263, 0.356, 0.409 and 0.305 ns, below the 0.5 ns
-  of ``insertion_fast`` that the minimum port bounds assume, and every other
-  check passes. Hold repair pads the output paths to the -0.59 ns bound, so
-  the two minimum bounds still meet between units, but ``insertion_fast``
-  lies above every clock tree that the flow builds. Timed on the same final
-  databases with both minimum bounds at 0.34 ns (``insertion_fast`` of
-  0.25 ns, below every measured arrival), the worst hold slack of the four
-  units is +0.146 ns at the slow corner and +0.184 ns at the fast corner, so
-  that value would pass them without a new layout. ``insertion_fast`` has
-  not been changed, because it would let outputs change earlier than the
-  bound they were laid out to.
+* The delay cells that ``syn/grt_clock_delay.tcl`` puts at the clock root
+  are sized on an ideal-wire arrival, a lower bound, so the routed arrival
+  overshoots ``insertion_fast``. The earliest fast-corner arrivals of the
+  five passing units are 0.596 to 0.714 ns against 0.5 ns. The extra delay
+  costs the output paths setup slack at the slow corner, and the extra
+  capture delay makes the inputs need hold buffers (249 in the repair after
+  global routing of a trial run of pbd_ctrl).
 * Both maximum port bounds are 30% of the period, so an output may settle as
   late as 70% of the period while the unit that reads it assumes 30%, and a
   path through two units is timed for up to 1.4 periods in all. Timed on the
-  final databases of commit ``f66d06e`` with the output bound at 70% of the
-  period, so that every output settles by the 30% that inputs assume,
-  pbd_ctrl meets it with +0.448 ns at the slow corner, while pbd_out
-  (``stat_o[0]``, -2.208 ns), pbd_plan (``ctx_o[192]``, -3.159 ns) and
-  pbd_demap (``stat_o[0]``, -3.237 ns) miss it. The bounds have not been
+  final databases of commit ``f66d06e`` (before the clock delay cells) with
+  the output bound at 70% of the period, so that every output settles by the
+  30% that inputs assume, pbd_ctrl meets it with +0.448 ns at the slow
+  corner, while pbd_out (``stat_o[0]``, -2.208 ns), pbd_plan
+  (``ctx_o[192]``, -3.159 ns) and pbd_demap (``stat_o[0]``, -3.237 ns) miss
+  it. The layouts with the delay cells have not been timed this way. The
+  same budget fails the part pbd_detect_lane on a path from ``seg_pos_i`` to
+  ``next_re_o`` through the part, by 2.217 ns at the slow corner in its
+  layout of commit ``fcc2fcf``, because an input-to-output path gets only
+  the 40% of the period between the two bounds. The bounds have not been
   changed. A split that meets needs the late outputs registered or a budget
   per port, and every unit laid out again.
 * The flow times both corners in one OpenSTA session, which takes the pin
@@ -156,15 +153,14 @@ The sign-off targets below exist but are not met, or run with limits.
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
 * ``make pnr`` does not pass. Of the current RTL, pbd_ctrl, pbd_out,
-  pbd_plan and pbd_demap reached the end of their flows on commit
-  ``f66d06e`` and fail only the clock-arrival check above. pbd_ingest last
-  ended its flow on commit ``896bd7e``, with the earlier output bound of
-  -0.50 ns, and failed its hold check (below). pbd_mf and pbd_track did not
-  finish, pbd_rrec_cursor (a part of pbd_rrec) passed under the earlier
-  bounds but pbd_rrec itself had not finished, and pbd_detect, pbd_estim,
-  pbd_llr_store and pbd_ldpc have not been laid out with this setup.
-  pbd_estim and pbd_ldpc changed after commit ``f66d06e`` and are to be laid
-  out on the current RTL.
+  pbd_demap, pbd_plan and pbd_ingest pass every check (README, Layout), and
+  so does the part pbd_rrec_cursor. The part pbd_detect_lane fails setup
+  (above). pbd_mf, pbd_ldpc, pbd_llr_buffer and pbd_rrec were still in their
+  flows of the same run when these results were written, so no figure of
+  theirs counts. pbd_ldpc and pbd_llr_buffer reached global routing with
+  the clock-delay script of commit ``e26f26f``, whose one delay cell drives
+  both clock trees of a unit with SRAM macros. pbd_track, pbd_estim and
+  their parts changed in the same session and were not started.
 * ``make pnr PNR_UNITS="pbd_rrec pbd_llr_store"`` was started on a clone of
   commit ``a07858a``, two flows of two threads each. The part
   pbd_rrec_cursor ended its flow without error in about 45 minutes.
@@ -187,14 +183,6 @@ The sign-off targets below exist but are not met, or run with limits.
   router, 33 to 40 minutes for the first round and 13 to 15 minutes for
   each round after an antenna repair. The detailed router took about two
   hours of the 2.6 to 2.8 hours of each flow.
-* ``make pnr-pbd_ingest`` on commit ``896bd7e`` routed every net without a
-  router DRC violation but failed the hold check, with -0.083 ns at the slow
-  corner and -0.011 ns at the fast corner, all at the address and data
-  inputs of its SRAM macros (Pawcatuck-BDM Design Description, section
-  7.8). This is the second run of the unit that reached its end, after the
-  global-route failure of commit ``56b2671``. The flow now repairs hold at
-  the SRAM inputs with 0.3 ns more margin, and the unit has not been laid
-  out again since.
 * After the buffer removal of its floorplan step, the flow lays out more
   than 40,000 cells, the most that one flow finishes within a session, in
   pbd_mf (43,494), pbd_track (46,956), pbd_llr_store (50,877 and 72 SRAM
@@ -217,7 +205,8 @@ The sign-off targets below exist but are not met, or run with limits.
   on it, so its cell count after buffer removal is not measured.
 * pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
   be laid out in parts (``syn/blocks.mk``). Of their parts only
-  pbd_rrec_cursor has been laid out to its end, and no unit in parts has.
+  pbd_rrec_cursor and pbd_detect_lane have been laid out to their end, and
+  no unit in parts has.
   The way was run up to the floorplan of pbd_track with pbd_track_loop as
   its one macro, from abstract views written from the floorplan of
   pbd_track_loop and with its synthesized netlist in place of the routed
@@ -228,13 +217,11 @@ The sign-off targets below exist but are not met, or run with limits.
   parts has passed a gate test. pbd_mf has no split set up, because it is
   one module.
 * ``make gate`` fails. It takes only routed netlists, and of the current
-  RTL only pbd_ctrl, pbd_out, pbd_plan and pbd_demap (commit ``f66d06e``)
-  have one, on which the gate tests pass. The routed netlist of pbd_ingest
-  is of commit ``896bd7e``, laid out with the earlier bounds. The
-  testbenches of pbd_mf, pbd_track, pbd_detect, pbd_estim, pbd_rrec,
-  pbd_llr_store and pbd_ldpc have run on synthesized netlists only
-  (Pawcatuck-BDM Verification Plan, section 6.2), and that of pbd_estim
-  passes flagged contexts only.
+  RTL only pbd_ctrl, pbd_out, pbd_demap, pbd_plan and pbd_ingest have one,
+  on which the gate tests pass. The testbenches of pbd_mf, pbd_track,
+  pbd_detect, pbd_estim, pbd_rrec, pbd_llr_store and pbd_ldpc have run on
+  synthesized netlists only (Pawcatuck-BDM Verification Plan, section 6.2),
+  and that of pbd_estim passes flagged contexts only.
 * ``make gate-top`` passes on the netlist of ``make synth`` of commit
   ``9c7e4e9``, whose RTL is the current one. It checks reset and one
   top-level test (``top_wrap``) on a netlist without wire or cell delays,
@@ -557,14 +544,11 @@ first draw and the state of each survivor are given in section 6 of the
 Pawcatuck-BDM Verification Plan. The limits of these figures are listed
 below.
 
-* The equivalence proofs of mutants 22, 41, 42 and 43 read pbd_demap,
-  pbd_plan_code and pbd_llr_store, which have changed since the proofs ran
-  (the flush wait, the rate check and the buffer wrapper). ``make
-  mutants-equiv`` has not been run on the current RTL, so these four rows
-  stand on the earlier proofs.
-* The equivalence proof of mutant 19 read pbd_track_loop before its late
-  acquisition start for 16APSK. ``make mutants-equiv`` has not been run
-  since, so row 19 stands on the earlier proof.
+* ``make mutants-equiv`` was run again on the RTL of commit ``ec041a2``
+  and proved mutants 19, 22, 41 and 42 equivalent on it, with mutants 15
+  and 21. The proof of mutant 43 and the controls had not ended when these
+  results were written, so row 43 stands on its earlier proof of pbd_llr_store
+  before the buffer wrapper changed.
 * The proof of mutant 43 holds for the way Yosys reads the select one past
   the queue. Its reader gives the extra pass of the drop-return loop an
   unknown condition, and Yosys then drops the write of that pass, which is

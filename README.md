@@ -9,9 +9,9 @@ and a payload for every decoded burst into rings in memory.
 
 This is a release candidate. Release 1.0 needs `make pnr` to pass on every
 unit and the gate-level checks to pass on current netlists. Of the current
-RTL, pbd_ctrl, pbd_out, pbd_plan and pbd_demap are laid out and pass their
-gate-level tests, and fail only the check of their clock arrival against the
-insertion delay that the port bounds assume (see Layout below). The
+RTL, pbd_ctrl, pbd_out, pbd_plan, pbd_demap and pbd_ingest are laid out,
+pass every check of `syn/pnr_check.sh` and pass their gate-level tests (see
+Layout below). The
 Pawcatuck-BDM Known Issues list the targets not met, the sign-off checks not
 finished and the limitations of this candidate.
 
@@ -126,28 +126,22 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.8% of lines, 96.5% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
+| Line and branch coverage   | 95.8% of lines, 96.6% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
 | Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
 | Mutants                    | rows 1 to 51: 33 killed, 7 proved equivalent, 2 waived, 0 open; rows 52 to 63: 12 killed | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
-clean clone of commit `55b5562` with an empty `HOME` under `taskset -c 0-2`
-(three cores, beside other builds), which passed
-in 21 minutes with 147 tests passed and the five known failures of the
-Known Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
-(Pawcatuck-BDM Verification Plan, section 8.3). The
-proofs of mutants 41, 42 and 43 and their controls 30 and c3 were run
-through the script of `make mutants-equiv` on the RTL of commit `4f76f8d`
-(all proved, both controls refuted), and the proofs of mutants 15, 19, 21
-and 22 by `make mutants-equiv` on the RTL of commit `db56a1a`. Several
-modules those setups read have changed since: the flush wait output of
-pbd_demap (mutant 22 and control 24), the rate check of pbd_plan_code and
-the buffer wrapper of pbd_llr_store. None of these proofs has been run
-again on the current RTL.
-Rows 52 to 63 of the mutant table, chosen by hand on the early stop and
-the in-flight ECC track of pbd_ldpc, were added after that CI run. They ran
-alone through the script that `make mutants` calls, with their ids and two
-jobs, on the RTL of commit `f13dc7b`, and all twelve were killed.
+clean clone of commit `ec041a2` with an empty `HOME` under `taskset -c 0-2`
+(three cores, beside layout flows on the other five), which passed in 35
+minutes with 150 tests passed and the four known failures of the Known
+Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
+(Pawcatuck-BDM Verification Plan, section 8.3). Rows 52 to 63 of the
+mutant table were chosen by hand on the early stop and the in-flight ECC
+track of pbd_ldpc, and the rest were drawn. `make mutants-equiv` on the RTL
+of commit `ec041a2` proved mutants 15, 19, 21, 22, 41 and 42 equivalent.
+The proof of mutant 43 and the controls had not ended when these results
+were written, so row 43 stands on its proof on the RTL of commit
+`4f76f8d`.
 
 ## Synthesis
 
@@ -175,19 +169,18 @@ that Yosys maps to Booth arrays.
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
 The whole instance gives the results below, from `make synth` on the RTL
-of commit `9c7e4e9`, run beside other builds (Yosys took 12 minutes). Setup
-is met. The two worst paths of that run lay in the on-time timing step of
-pbd_estim, whose RTL has changed since, and the whole instance has not been
-synthesized again (Pawcatuck-BDM Known Issues). Before the front-end rework
+of commit `92dd525`, the current RTL, run beside other builds. Setup is
+met, and the worst path runs from the read data of a sample-buffer macro of
+pbd_ingest into its SECDED check. Before the front-end rework
 the instance had 805,756 cells and 13,362,085 um2 of standard-cell area.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 661,918, of which 93,093 flip-flops            | `make synth` |
-| Standard-cell area              | 11,062,223 um2 before buffering                | `make synth` |
-| Buffers inserted                | 81,917 on 81,337 nets                          | `make synth` |
+| Standard cells                  | 663,463, of which 93,500 flip-flops            | `make synth` |
+| Standard-cell area              | 11,092,931 um2 before buffering                | `make synth` |
+| Buffers inserted                | 82,132 on 81,552 nets                          | `make synth` |
 | SRAM macros                     | 203 macros, 12,762,147 um2                     | `make synth` |
-| Worst setup slack, slow corner  | +0.300 ns, met                                 | `make synth` |
+| Worst setup slack, slow corner  | +0.702 ns, met                                 | `make synth` |
 | Worst hold slack, ideal clock   | -0.70 ns, left to the layout flow              | `make synth` |
 
 The SRAM macros used are listed below, with their count and area.
@@ -220,57 +213,50 @@ Description, section 7, gives the setup and its reasons.
 
 The table below gives the figures after detailed routing, from the final
 stage of `make pnr` with extracted parasitics, of every unit laid out with
-the current setup. Cells exclude fill and antenna diodes. Each layout names
-the commit whose RTL and `syn/` setup it ran with. The setup of commit
-`f66d06e` sizes the die from the cells that the floorplan step keeps, at 40%
-utilization, and gives every port a minimum delay of +0.59 ns on inputs and
--0.59 ns on outputs (Pawcatuck-BDM Design Description, sections 7.1 and
-7.2). Those units were laid out three at a time with two threads each
-(`make -j3 pnr NUM_CORES=2`) beside other builds. Their RTL, the package and
-the common blocks have not changed since that commit, so the layouts count
-for the current RTL.
+the current setup. Cells exclude fill and antenna diodes. The run was
+`make -j5 pnr NUM_CORES=2` under `taskset -c 3-7` on a clone of commit
+`fcc2fcf`, beside builds and simulations on the other three cores. The
+clock-delay script was corrected twice while the run went on, for a clock
+port that drives two trees (commits `e26f26f` and `a3fcd2e`), and each unit
+read the version in place when it reached global routing, as the table
+gives. For a port that drives one tree the three versions insert the same
+cells. pbd_ingest was run again on `a3fcd2e` after its first run stopped on
+the two trees. The RTL of these units, the package and the common blocks
+have not changed since, so the layouts count for the current RTL.
 
-| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast        | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
-|------------|-----------|--------|-----------------------|-------------------------|--------------------|----------|------------|-------------|--------|
-| pbd_ctrl   | `f66d06e` | 18,309 | +2.020 ns / +5.275 ns | +0.396 ns / +0.114 ns   | 0.263 to 0.377 ns  | 0        | 0          | 74 minutes  | failed |
-| pbd_out    | `f66d06e` | 31,910 | +0.465 ns / +3.290 ns | +0.446 ns / +0.125 ns   | 0.356 to 0.452 ns  | 0        | 0          | 101 minutes | failed |
-| pbd_plan   | `f66d06e` | 44,056 | +1.008 ns / +2.894 ns | +0.434 ns / +0.033 ns   | 0.409 to 0.493 ns  | 0        | 0          | 130 minutes | failed |
-| pbd_demap  | `f66d06e` | 30,328 | +0.894 ns / +2.867 ns | +0.410 ns / +0.186 ns   | 0.305 to 0.379 ns  | 0        | 0          | 64 minutes  | failed |
+| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast      | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
+|------------|-----------|--------|-----------------------|-----------------------|--------------------|----------|------------|-------------|--------|
+| pbd_ctrl   | `fcc2fcf` | 16,210 | +2.222 ns / +5.341 ns | +0.346 ns / +0.182 ns | 0.632 to 0.739 ns  | 0        | 0          | 95 minutes  | passed |
+| pbd_out    | `fcc2fcf` | 31,629 | +0.626 ns / +3.169 ns | +0.382 ns / +0.187 ns | 0.652 to 0.768 ns  | 0        | 0          | 124 minutes | passed |
+| pbd_demap  | `fcc2fcf` | 30,264 | +0.921 ns / +3.083 ns | +0.374 ns / +0.191 ns | 0.596 to 0.678 ns  | 0        | 0          | 101 minutes | passed |
+| pbd_plan   | `e26f26f` | 43,969 | +0.364 ns / +2.627 ns | +0.434 ns / +0.188 ns | 0.695 to 0.783 ns  | 0        | 0          | 155 minutes | passed |
+| pbd_ingest | `a3fcd2e` | 19,209 | +0.546 ns / +4.690 ns | +0.094 ns / +0.192 ns | 0.714 to 0.803 ns  | 0        | 0          | 36 minutes  | passed |
 
-Every figure of these layouts meets its check except the fast-corner clock
-arrival, whose earliest value lies below the 0.5 ns insertion delay that the
-minimum port bounds assume (`insertion_fast` in `syn/pbd.sdc`), so
-`syn/pnr_check.sh` fails each unit. The Pawcatuck-BDM Known Issues give the
-cause and the change it needs. The earlier layouts of
-pbd_ctrl, pbd_out, pbd_demap and pbd_plan, made with an output minimum of
--0.50 ns, no longer count. pbd_ingest last reached the end of its flow on
-commit `896bd7e`, with the output minimum of -0.50 ns, and missed hold at 13
-address and data inputs of its SRAM macros at the slow corner and 4 at the
-fast corner (-0.083 ns and -0.011 ns, Pawcatuck-BDM Design Description,
-section 7.8). pbd_mf, pbd_track, pbd_detect, pbd_estim, pbd_rrec,
-pbd_llr_store and pbd_ldpc have no finished layout, and pbd_estim and
-pbd_ldpc have changed since their last floorplans. `make pnr` as a whole
-therefore does not pass. After the buffer removal of the flow's floorplan
-step, pbd_mf, pbd_track, pbd_llr_store, pbd_rrec, pbd_detect and pbd_estim
-are above the 40,000 cells up to which the flow lays a unit out at full size
-within a session. pbd_ldpc is laid out with 16 lanes in place of 128 and
-lifting sizes up to 16 (`syn/blocks.mk`). pbd_track, pbd_rrec, pbd_estim,
-pbd_llr_store and pbd_detect are set up to be laid out in parts
-(`syn/blocks.mk`), and no unit has been laid out reduced or in parts yet.
+The same run laid out two parts. pbd_rrec_cursor (`fcc2fcf`, 11,770 cells)
+passed every check. pbd_detect_lane (`fcc2fcf`, 6,569 cells) missed setup
+by 2.217 ns at the slow corner on a path from an input straight to an
+output, which the part's two 30% port bounds leave 4.2 ns for (Pawcatuck-BDM
+Known Issues). pbd_mf, pbd_ldpc, pbd_llr_buffer and pbd_rrec were still in
+their flows when these results were written, and pbd_track, pbd_estim and
+their parts were not started, because their RTL changed in the same
+session. `make pnr` as a whole therefore does not pass. pbd_ldpc is laid
+out with 16 lanes in place of 128 and lifting sizes up to 16, and pbd_track,
+pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to be laid out
+in parts (`syn/blocks.mk`).
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
 for a unit without a routed netlist or a testbench. A unit laid out in parts
 also needs the routed netlists of its parts, and pbd_ldpc is tested at the
 reduced size of its layout. Its per-unit step
-(`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl, pbd_out,
-pbd_plan and pbd_demap of commit `f66d06e` (32, 46, 68 and 165 cycles). The
-testbenches of pbd_ingest, pbd_mf, pbd_track and pbd_estim pass on
-synthesized netlists of commit `896bd7e`, that of pbd_detect on the netlist
+(`dv/gate/gate.sh`) passed on the routed netlists of the five units in the
+table above (pbd_ctrl 32, pbd_out 46, pbd_demap 165, pbd_plan 68 and
+pbd_ingest 8,699 cycles). The testbenches of pbd_mf, pbd_track and
+pbd_estim pass on synthesized netlists of commit `896bd7e`, that of pbd_detect on the netlist
 of `make synth TOP=pbd_detect` of commit `2d07304`, and those of pbd_rrec,
 pbd_llr_store and pbd_ldpc on the netlists of `make synth TOP=<unit>` of
-commit `6b6bcd9`. The RTL of pbd_estim and pbd_ldpc has changed since
-those runs.
+commit `6b6bcd9`. The RTL of pbd_track, pbd_estim and pbd_ldpc has changed
+since those runs.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. The reset
 test runs on to the end of the RAM clears, then takes a sample and a
