@@ -2261,9 +2261,10 @@ earlier bounds.
 
 In the same run the part pbd_rrec_cursor (11,770 cells) passed every check,
 and the part pbd_detect_lane (6,569 cells) missed setup by 2.217 ns at the
-slow corner on a path from an input to an output (Known Issues). pbd_mf,
-pbd_ldpc, pbd_llr_buffer and pbd_rrec had not ended their flows when these
-results were written. pbd_track, pbd_estim, pbd_detect and pbd_llr_store
+slow corner on a path from an input to an output (Known Issues). pbd_ldpc,
+at 16 lanes, stopped in global routing on congestion. pbd_mf,
+pbd_llr_buffer and pbd_rrec had not ended their flows when these results
+were written. pbd_track, pbd_estim, pbd_detect and pbd_llr_store
 have no finished layout with this setup.
 
 The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore

@@ -157,7 +157,10 @@ The sign-off targets below exist but are not met, or run with limits.
   so does the part pbd_rrec_cursor. The part pbd_detect_lane fails setup
   (above). pbd_mf, pbd_ldpc, pbd_llr_buffer and pbd_rrec were still in their
   flows of the same run when these results were written, so no figure of
-  theirs counts. pbd_ldpc and pbd_llr_buffer reached global routing with
+  theirs counts, except that pbd_ldpc, at its reduced size of 16 lanes,
+  stopped in global routing with 6,106 overflowing edges left after the
+  router's congestion iterations (GRT-0116), so its floorplan does not
+  route. pbd_ldpc and pbd_llr_buffer reached global routing with
   the clock-delay script of commit ``e26f26f``, whose one delay cell drives
   both clock trees of a unit with SRAM macros. pbd_track, pbd_estim and
   their parts changed in the same session and were not started.

@@ -236,8 +236,9 @@ The same run laid out two parts. pbd_rrec_cursor (`fcc2fcf`, 11,770 cells)
 passed every check. pbd_detect_lane (`fcc2fcf`, 6,569 cells) missed setup
 by 2.217 ns at the slow corner on a path from an input straight to an
 output, which the part's two 30% port bounds leave 4.2 ns for (Pawcatuck-BDM
-Known Issues). pbd_mf, pbd_ldpc, pbd_llr_buffer and pbd_rrec were still in
-their flows when these results were written, and pbd_track, pbd_estim and
+Known Issues). pbd_ldpc, at 16 lanes, stopped in global routing on
+congestion. pbd_mf, pbd_llr_buffer and pbd_rrec were still in their flows
+when these results were written, and pbd_track, pbd_estim and
 their parts were not started, because their RTL changed in the same
 session. `make pnr` as a whole therefore does not pass. pbd_ldpc is laid
 out with 16 lanes in place of 128 and lifting sizes up to 16, and pbd_track,
