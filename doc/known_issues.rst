@@ -226,7 +226,7 @@ The sign-off targets below exist but are not met, or run with limits.
   synthesized netlists only (Pawcatuck-BDM Verification Plan, section 6.2),
   and that of pbd_estim passes flagged contexts only.
 * ``make gate-top`` passes on the netlist of ``make synth`` of commit
-  ``9c7e4e9``, whose RTL is the current one. It checks reset and one
+  ``92dd525``, whose RTL is the current one. It checks reset and one
   top-level test (``top_wrap``) on a netlist without wire or cell delays,
   which is not the routed netlist of any unit.
 * The link rule is proved on pbd_demap only, and its concurrent checker is

@@ -264,10 +264,10 @@ test runs on to the end of the RAM clears, then takes a sample and a
 `STATUS` read in the first cycle the sample port is open, and checks that
 every control output is low in reset and known from the release on. The
 reference model checks the five reports and payloads of `top_wrap`.
-On the netlist of `make synth` of commit `9c7e4e9`, whose RTL is the
+On the netlist of `make synth` of commit `92dd525`, whose RTL is the
 current one, `make gate-top` passed in 22 minutes beside other builds (peak
 memory 6.7 GB, in the Icarus compile). The reset test passed at cycle 8,220
-after 566 s of simulation, and the reference model checked the five reports
+after 618 s of simulation, and the reference model checked the five reports
 and payloads of `top_wrap`.
 
 ## Build and test
