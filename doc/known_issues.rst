@@ -549,8 +549,8 @@ below.
 
 * ``make mutants-equiv`` was run again on the RTL of commit ``ec041a2``
   and proved mutants 19, 22, 41 and 42 equivalent on it, with mutants 15
-  and 21. The proof of mutant 43 and the controls had not ended when these
-  results were written, so row 43 stands on its earlier proof of pbd_llr_store
+  and 21. The proof of mutant 43 and the controls did not end within the 40
+  minutes that run was given, so row 43 stands on its earlier proof of pbd_llr_store
   before the buffer wrapper changed.
 * The proof of mutant 43 holds for the way Yosys reads the select one past
   the queue. Its reader gives the extra pass of the drop-return loop an

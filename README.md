@@ -139,8 +139,8 @@ Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
 mutant table were chosen by hand on the early stop and the in-flight ECC
 track of pbd_ldpc, and the rest were drawn. `make mutants-equiv` on the RTL
 of commit `ec041a2` proved mutants 15, 19, 21, 22, 41 and 42 equivalent.
-The proof of mutant 43 and the controls had not ended when these results
-were written, so row 43 stands on its proof on the RTL of commit
+The proof of mutant 43 and the controls did not end within the 40 minutes
+that run was given, so row 43 stands on its proof on the RTL of commit
 `4f76f8d`.
 
 ## Synthesis
