@@ -39,10 +39,15 @@ if {[info exists ::env(PBD_OUTPUT_HOLD_MARGIN)]} {
 # earlier than port_change_min after the ideal edge, and an output must not
 # change before it. pnr_check.sh confirms that the earliest fast-corner clock
 # arrival at a register of each routed unit is at least insertion_fast.
+#
+# The maximum bounds are one time as well. An input is timed as settling by
+# port_settle_max, so an output must settle by then, which leaves it the rest
+# of the period as external delay.
 set port_change_min [expr {$insertion_fast + $clock_to_q_fast}]
-set in_delay_max    [expr {0.30 * $clk_period}]
+set port_settle_max [expr {0.30 * $clk_period}]
+set in_delay_max    $port_settle_max
 set in_delay_min    $port_change_min
-set out_delay_max   [expr {0.30 * $clk_period}]
+set out_delay_max   [expr {$clk_period - $port_settle_max}]
 set out_delay_min   [expr {-$port_change_min - $out_hold_margin}]
 
 set clock_port     [get_ports clk_i]
