@@ -59,6 +59,20 @@ set_output_delay -clock clk_i -max $out_delay_max [all_outputs]
 set_output_delay -clock clk_i -min $out_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Ports of a part
+# ----------------------------------------------------------------------------
+
+# A part of a unit (syn/blocks.mk) meets only the logic of its unit, whose
+# layout times every path through the part with the part's timing model. Its
+# ports therefore take the bounds of that logic, given per port in
+# syn/ports/<part>.tcl where the defaults above do not fit. A unit has no
+# such file, because its ports meet other units.
+set port_file [file join [file dirname [info script]] ports [current_design].tcl]
+if {[file exists $port_file]} {
+  source $port_file
+}
+
+# ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
 
