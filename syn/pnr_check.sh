@@ -10,6 +10,12 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 clock_port=clk_i
 status=0
 
+# A part is a sub-module that syn/blocks.mk lays out for its unit
+is_part() {
+  grep -E '^PBD_BLOCKS_[a-z_]+ *=|^ +[a-z_ ]+\\?$' "$root/syn/blocks.mk" \
+    | sed -e 's/^PBD_BLOCKS_[a-z_]* *=//' -e 's/\\$//' | tr ' ' '\n' | grep -qx "$1"
+}
+
 check_block() {
   local block=$1
   local home=$pnr/$block
@@ -133,6 +139,40 @@ check_block() {
     return 1
   fi
   ((ports_missing == 0)) || problems+=("$ports_missing ports without both a minimum and a maximum delay")
+
+  # The maximum bounds of a unit compose with those of the units it meets:
+  # every output settles by the time that every input assumes. A part meets
+  # only its unit, whose layout times the paths through it.
+  if ! is_part "$block"; then
+    [[ -f $root/syn/ports/$block.tcl ]] && problems+=("per-port bounds in syn/ports/$block.tcl, which only a part may have")
+    local compose
+    compose=$(awk '
+      /^create_clock/ && / -period / {
+        for (i = 1; i < NF; i++) { if ($i == "-period") { period = $(i + 1) } }
+      }
+      /^set_(input|output)_delay/ && / -max / {
+        value = $2
+        if ($1 == "set_input_delay") {
+          if (inputs == "" || value < inputs) { inputs = value }
+        } else {
+          if (outputs == "" || value < outputs) { outputs = value }
+        }
+      }
+      END {
+        if (period == "" || inputs == "" || outputs == "") { print "unread"; exit }
+        settle = period - outputs
+        if (settle > inputs + 0.0005) {
+          printf "outputs may settle %.3f ns after the edge, inputs assume %.3f ns\n", settle, inputs
+        } else {
+          print "ok"
+        }
+      }' "$results/6_final.sdc")
+    if [[ $compose == unread ]]; then
+      problems+=("no clock period or maximum port delay read from $results/6_final.sdc")
+    elif [[ $compose != ok ]]; then
+      problems+=("$compose")
+    fi
+  fi
 
   # Fast-corner clock arrival
   # Computed here from the final database and its extracted parasitics rather
