@@ -1889,7 +1889,7 @@ macros. Mapping runs module by module with the hierarchy kept, and the mapped
 netlist is flattened. OpenROAD then builds buffer trees on the nets past the
 Liberty slew, capacitance and fanout limits with ``repair_design
 -pre_placement``, and times the netlist with a 10.417 ns clock and input and
-output delays of 30% of the period, without wire parasitics. Reset recovery
+output delays of section 7.2, without wire parasitics. Reset recovery
 and removal are left to the layout flow, which places the reset tree.
 ``make synth TOP=<unit>`` does the same for one unit.
 
@@ -2122,7 +2122,22 @@ pin slots (64%), against 50% of 4,890 on the die sized by the pins.
 7.2 Port constraints
 --------------------
 
-Every port but the clock has a maximum delay of 30% of the period. The flops
+Every input of a unit is timed as settling 30% of the period (3.125 ns) after
+the ideal clock edge, and every output must settle by the same time, so its
+maximum output delay is the other 70% of the period. A path between two units
+therefore fits in one period, and a unit has no path from an input port to an
+output port. Every output is driven by a flop of its unit, through buffers
+only. The 3.125 ns then cover the clock insertion delay of the unit, the
+clock-to-output time of the flop and the wire to the die edge. ``syn/pnr_check.sh`` fails a unit whose
+final constraints let an output settle later than an input is assumed to.
+
+A part of a unit (section 7.4) meets only the logic of its unit, and the
+layout of the unit times every path through the part with the part's timing
+model. Where the defaults do not fit, a part takes per-port bounds from
+``syn/ports/<part>.tcl``, which give each input the time at which the unit
+settles it and each output the time that the unit's logic needs after it.
+
+The flops
 on the far side of a port are on the same clock tree as the unit, so they
 launch and capture one insertion delay after the ideal clock edge. The
 minimum bounds include that delay. Without it, hold repair would pad every
@@ -2144,7 +2159,7 @@ The port delays are given below, relative to the ideal edge of ``clk_i``.
 Port      Minimum     Maximum
 ========= =========== ===========
 Input     +0.59 ns    3.125 ns
-Output    -0.59 ns    3.125 ns
+Output    -0.59 ns    7.292 ns
 ========= =========== ===========
 
 The input minimum also applies to ``rst_ni``, whose removal check is timed
@@ -2331,8 +2346,8 @@ Top of pbd_estim                   24,248
 ================== ======= ======= ============== ===========
 
 The worst paths of pbd_estim_uw and pbd_estim_step start at their input
-ports, which the port bounds of section 7.2 take as arriving at 30% of the
-period.
+ports, which the port bounds of section 7.2 take as settling at 30% of the
+period unless the part's own bounds say otherwise.
 
 pbd_llr_store is also set up to be laid out in parts, with one
 ``pbd_llr_buffer`` (a SECDED buffer of 52 rows with its 36 SRAM macros) as
