@@ -82,6 +82,11 @@ ifeq ($(DESIGN_NAME),pbd_ingest)
 export DIE_AREA            = 0 0 1900 1900
 export CORE_AREA           = 20 20 1880 1880
 export MACRO_PLACEMENT_TCL = $(PBD_ROOT)/syn/ingest_macros.tcl
+else ifeq ($(DESIGN_NAME),pbd_ldpc)
+# The reduced pbd_ldpc does not route at 40%, so its die is larger
+export CORE_UTILIZATION ?= 28
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 20
 else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
