@@ -274,7 +274,8 @@ queue. It contains four submodules.
   counter has reached its window start. A rejected context leaves at once and
   an accepted one once begun. Drop and flush marks are applied to the entries
   in place, and the queue drives the protect pointer of the oldest accepted
-  entry.
+  entry. The context on offer sits in an output register that drives
+  ``ctx_o`` alone, so a mark reaches the port one cycle after it arrives.
 * ``pbd_plan_check`` checks the oldest unchecked entry in the order of
   section 6.5 of the Pawcatuck-BDM Interface Specification. A parity-good
   entry first goes through the superframe handshake with pbd_ctrl, which

@@ -58,6 +58,8 @@ module pbd_plan_fetch
   logic   [           4:0] beats_left_q;
   logic                    beat_high_q;
   logic   [AXI_ADDR_W-1:0] addr_q;
+  logic   [           7:0] len_q;
+  logic                    idle_q;
 
   // ==========================================================================
   // Burst size
@@ -104,6 +106,8 @@ module pbd_plan_fetch
       beats_left_q <= '0;
       beat_high_q  <= 1'b0;
       addr_q       <= '0;
+      len_q        <= '0;
+      idle_q       <= 1'b1;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -115,8 +119,10 @@ module pbd_plan_fetch
 
         ST_ADDR: begin
           addr_q       <= desc_base_i + AXI_ADDR_W'({ring_offset, DESC_BYTES_LOG'(0)});
+          len_q        <= 8'({descs_q, 1'b0} - 1);
           beats_left_q <= 5'({descs_q, 1'b0});
           beat_high_q  <= 1'b0;
+          idle_q       <= 1'b0;
           state_q      <= ST_REQUEST;
         end
 
@@ -132,6 +138,7 @@ module pbd_plan_fetch
             beat_high_q  <= !beat_high_q;
             if (beats_left_q == 5'd1) begin
               index_q <= index_q + 16'(descs_q);
+              idle_q  <= 1'b1;
               state_q <= ST_IDLE;
             end
           end
@@ -149,7 +156,7 @@ module pbd_plan_fetch
   assign ar_valid_o   = (state_q == ST_REQUEST);
   assign ar_o.id      = AXI_ID_PLAN;
   assign ar_o.addr    = addr_q;
-  assign ar_o.len     = 8'({descs_q, 1'b0} - 1);
+  assign ar_o.len     = len_q;
   assign r_ready_o    = (state_q == ST_DATA);
 
   assign beat_valid_o = (state_q == ST_DATA) && r_valid_i;
@@ -158,7 +165,7 @@ module pbd_plan_fetch
   assign beat_error_o = (r_i.resp != AXI_RESP_OKAY) && (r_i.resp != AXI_RESP_EXOKAY);
 
   assign desc_cons_o  = index_q;
-  assign idle_o       = (state_q != ST_REQUEST) && (state_q != ST_DATA);
+  assign idle_o       = idle_q;
 
   // ==========================================================================
   // Assertions
@@ -171,6 +178,7 @@ module pbd_plan_fetch
               (r_valid_i && r_ready_o) |-> (r_i.last == (beats_left_q == 5'd1)))
   `PBD_ASSERT(a_no_4k_cross,
               ar_valid_o |-> (13'(ar_o.addr[11:0]) + 13'({ar_o.len, 3'b000})) < 13'h1000)
+  `PBD_ASSERT(a_idle_state, idle_o == ((state_q != ST_REQUEST) && (state_q != ST_DATA)))
   `PBD_ASSERT(a_room,
               state_q == ST_ADDR |-> queue_count_i + COUNT_W'(descs_q) <= COUNT_W'(QUEUE_DEPTH))
 

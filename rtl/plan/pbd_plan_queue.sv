@@ -194,6 +194,23 @@ module pbd_plan_queue
   // The head moves here once it may leave, so the queue read mux stays off the
   // ports. The slot still counts as queued for the fetch room and the protect
   // pointer. Its window has begun unless it is rejected, so a flush marks it.
+  //
+  // The port is driven by the register alone, so a drop or flush mark shows
+  // on it one cycle after it arrives. pbd_detect checks the flush itself as it
+  // takes a context, but not the drop, so a drop in the hand-over cycle is lost.
+  pbd_reason_e out_reason;
+
+  always_comb begin
+    out_reason = out_ctx_q.reason;
+    if (out_ctx_q.reason == RSN_NONE) begin
+      if (drop_i.valid && out_ctx_q.seq == drop_i.seq) begin
+        out_reason = drop_i.reason;
+      end else if (flushing_i) begin
+        out_reason = RSN_FLUSH;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
@@ -205,23 +222,13 @@ module pbd_plan_queue
         out_ctx_q    <= head_ctx;
         out_window_q <= window_q[rd_idx];
       end else if (out_valid_q) begin
-        out_ctx_q.reason <= ctx_o.reason;
+        out_ctx_q.reason <= out_reason;
       end
     end
   end
 
   assign ctx_valid_o = out_valid_q;
-
-  always_comb begin
-    ctx_o = out_ctx_q;
-    if (out_ctx_q.reason == RSN_NONE) begin
-      if (drop_i.valid && out_ctx_q.seq == drop_i.seq) begin
-        ctx_o.reason = drop_i.reason;
-      end else if (flushing_i) begin
-        ctx_o.reason = RSN_FLUSH;
-      end
-    end
-  end
+  assign ctx_o       = out_ctx_q;
 
   // ==========================================================================
   // Protect pointer
