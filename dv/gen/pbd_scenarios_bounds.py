@@ -69,11 +69,12 @@ def random_burst(rng, nsym, pre, esn0_db, mf_sel):
                  float(rng.uniform(-FOFF_MAX, FOFF_MAX)), float(rng.uniform(-DRIFT_MAX, DRIFT_MAX)), mf_sel)
 
 
-# Set 0 (roll-off 0.05) in superframe 1, then set 1 (roll-off 0.1) in 2
-def two_sets(directed, drawn):
+# Set s runs in superframe s + 1, in the order given, by default set 0
+# (roll-off 0.05) and then set 1 (roll-off 0.1)
+def by_set(directed, drawn, sets=(0, 1)):
     slots = []
     position = 1000
-    for mf_sel in (0, 1):
+    for mf_sel in sets:
         group = [slot for slot in directed + drawn if slot.mf_sel == mf_sel]
         position = place(group, position) + SET_GAP
         slots += group
@@ -110,7 +111,59 @@ def gate_burst(rng, mf_sel):
 def freq_gate(rng):
     directed = [burst(*case) for case in FREQ_CASES]
     drawn = [gate_burst(rng, n % 2) for n in range(FREQ_DRAWS)]
-    return two_sets(directed, drawn)
+    return by_set(directed, drawn)
+
+
+# ----------------------------------------------------------------------------
+# Postamble refinement at P = 96
+# ----------------------------------------------------------------------------
+
+# The first case has its threshold at 19.5 dB, the second at 19.996 dB
+# (48 D^2 / P^3 of 99.9) and the third at 19.96 dB on set 2
+P96_CASES     = ((1338, MOD_8PSK, 2, 1, 1081, 26.8, -5.217, 0.01998, -42.4, 0),
+                 (1413, MOD_QPSK, 2, 1, 1000, 28.0, -2.713, -0.01874, 33.0, 1),
+                 (1408, MOD_8PSK, 2, 1, 1200, 31.7, 3.641, 940.2 / 65536.0, 17.5, 2))
+P96_PRE       = 2
+P96_DRAWS     = 24
+P96_SETS      = (0, 1, 0, 1, 2)
+P96_ESN0      = (27.0, 31.0)
+P96_FOFF      = (0.015, 0.02)
+P96_GATE_DB   = (19.5, 20.0)
+P96_TAU_HALF  = 15
+P96_OFF_GRID  = (0.15, 0.85)
+
+
+def refinement_counted(slot):
+    preamble = 32.0 * (slot.pre + 1)
+    reach = (slot.nsym - preamble / 2.0 - 8.0) ** 2 / preamble ** 3
+    return 10 ** (slot.esn0_db / 10.0) >= BOUND * reach and GATE * reach <= GATE_CAP
+
+
+# The threshold 48 D^2 / P^3 is drawn in the half decibel below the 20 dB
+# hold, where a preamble estimate that falls short of the hold skips the
+# postamble. Each timing offset keeps at least 0.15 of a sample step away
+# from the sample grid.
+def p96_burst(rng, mf_sel):
+    preamble = 32.0 * (P96_PRE + 1)
+    gate = 10 ** (float(rng.uniform(*P96_GATE_DB)) / 10.0)
+    nsym = int(np.floor(np.sqrt(preamble ** 3 * gate / GATE) + preamble / 2.0 + 8.0))
+    modulation = int(rng.integers(0, 4))
+    a_bits = random_code(rng, nsym, modulation, P96_PRE, 1)
+    esn0_db = float(rng.uniform(*P96_ESN0))
+    foff = float(rng.choice((-1.0, 1.0)) * rng.uniform(*P96_FOFF))
+    tau = (int(rng.integers(-P96_TAU_HALF, P96_TAU_HALF)) + float(rng.uniform(*P96_OFF_GRID))) / 2.0
+    ppm = float(rng.uniform(-DRIFT_MAX, DRIFT_MAX))
+    return burst(nsym, modulation, P96_PRE, 1, a_bits, esn0_db, tau, foff, ppm, mf_sel)
+
+
+def freq_p96(rng):
+    directed = [burst(*case) for case in P96_CASES]
+    drawn = [p96_burst(rng, P96_SETS[n % len(P96_SETS)]) for n in range(P96_DRAWS)]
+    for slot in directed + drawn:
+        if not refinement_counted(slot):
+            raise RuntimeError("N {} at {} dB: the freq bound does not count the postamble".format(
+                slot.nsym, slot.esn0_db))
+    return by_set(directed, drawn, (0, 1, 2))
 
 
 # ----------------------------------------------------------------------------
@@ -131,7 +184,7 @@ def timing_bounds(rng):
         pre = int(rng.integers(0, 4))
         nsym = int(rng.integers(max(TIMING_NSYM[0], 32 * (pre + 1) + 80), TIMING_NSYM[1]))
         drawn.append(random_burst(rng, nsym, pre, float(rng.uniform(*ESN0_RANGE)), n % 2))
-    return two_sets(directed, drawn)
+    return by_set(directed, drawn)
 
 
 # ----------------------------------------------------------------------------
@@ -248,7 +301,7 @@ def bounds_sweep(rng):
     return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=QUIET_ESN0, level=BURST_LEVEL)
 
 
-BOUNDS_SCENARIOS = dict(freq_gate=freq_gate, timing_bounds=timing_bounds, early_stop=early_stop,
-                        bounds_sweep=bounds_sweep)
+BOUNDS_SCENARIOS = dict(freq_gate=freq_gate, freq_p96=freq_p96, timing_bounds=timing_bounds,
+                        early_stop=early_stop, bounds_sweep=bounds_sweep)
 
 __all__ = ["BOUNDS_SCENARIOS"]

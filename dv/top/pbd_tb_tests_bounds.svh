@@ -306,6 +306,88 @@ class pbd_bounds_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Postamble refinement at P = 96
+  // --------------------------------------------------------------------------
+
+  // Threshold 48 D^2 / P^3 of the refinement rule in dB
+  function real threshold_db(pbd_slot_info slot);
+    real preamble = 32.0 * (slot.pre + 1);
+    real distance = slot.nsym - preamble / 2.0 - 8.0;
+    return 10.0 * $log10(48.0 * distance * distance / (preamble * preamble * preamble));
+  endfunction
+
+  // Superframe s + 1 runs coefficient set s for s of 0 to 2. Every burst must
+  // lie where the bound of freq counts the postamble, and each field is held
+  // to its bound of section 4.5 here as well as by the model, so that a miss
+  // is named with the value sent and the bound.
+  task freq_p96_test();
+    pbd_settings_t sets[int unsigned];
+    pbd_err_tests  err = new(t);
+    int unsigned   seed;
+    int unsigned   beyond;
+    int unsigned   limit;
+
+    if (!$value$plusargs("plan_seed=%d", seed)) tb_fail("freq at P = 96: +plan_seed missing");
+    for (int unsigned sf = 1; sf <= 3; sf++) begin
+      sets[sf]        = default_settings();
+      sets[sf].mf_sel = sf - 1;
+    end
+    error_limit = plan.slots.size() * 8 + 20;
+    limit       = 6 * plan.samples.size() + 200000;
+
+    e.port.set_backpressure(80, 4);
+    t.bring_up(e, sets[1], 1);
+    e.chan.running = 1;
+    err.post_superframes(sets);
+    e.wait_reports(plan.slots.size(), limit, "freq at P = 96");
+    repeat (2000) @(posedge e.axil.clk);
+
+    beyond = 0;
+    foreach (plan.slots[n]) begin
+      pbd_slot_info slot = plan.slots[n];
+      pbd_report_t  report;
+      real          allowed[SWEEP_FIELDS];
+      real          error[SWEEP_FIELDS];
+      int unsigned  set = slot.superframe - 1;
+      bit           miss  = 0;
+
+      if (32 * (slot.pre + 1) != 96 || slot.pilots == 0 ||
+          regime_of(slot, $pow(10.0, slot.esn0_q8 / 2560.0)) != "refined") begin
+        tb_error($sformatf("freq at P = 96: tag %0d (N %0d P %0d pilots %0d %0.2f dB) lies outside the plan of the test",
+                           slot.user_tag, slot.nsym, 32 * (slot.pre + 1), slot.pilots,
+                           real'(slot.esn0_q8) / 256.0));
+      end
+      if (!t.report_of(e, slot, report)) begin
+        tb_error($sformatf("freq at P = 96: no report for tag %0d", slot.user_tag));
+        continue;
+      end
+      report_line("freq at P = 96", slot, report);
+      t.expect_outcome(e, slot, OUT_GOOD, "freq at P = 96");
+      if (!report.esn0_valid) begin
+        tb_error($sformatf("freq at P = 96: tag %0d reported without esn0_valid, so no bound applies", slot.user_tag));
+        continue;
+      end
+
+      sweep_margin(slot, report, set, allowed, error);
+      for (int f = 0; f < SWEEP_FIELDS; f++) begin
+        if ((error[f] < 0.0 ? -error[f] : error[f]) > allowed[f]) begin
+          tb_error($sformatf("freq at P = 96: seed %0d tag %0d (set %0d mod %0d N %0d A %0d %0.2f dB, threshold %0.2f dB): %s off by %0.0f where %0.2f is allowed",
+                             seed, slot.user_tag, set, slot.modulation, slot.nsym, slot.a_bits,
+                             real'(slot.esn0_q8) / 256.0, threshold_db(slot), field_name[f], error[f], allowed[f]));
+          if (f == FIELD_FREQ) miss = 1;
+        end
+      end
+      if (miss) begin
+        beyond++;
+        tb_info($sformatf("freq at P = 96: seed %0d tag %0d freq expected %0d, got %0d, bound %0.2f",
+                          seed, slot.user_tag, slot.foff_q16, int'(report.freq), allowed[FIELD_FREQ]));
+      end
+    end
+    tb_info($sformatf("freq at P = 96: %0d of %0d bursts beyond the freq bound", beyond, plan.slots.size()));
+    t.pass_or_fail();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
 
@@ -313,6 +395,7 @@ class pbd_bounds_tests;
     found = 1;
     case (name)
       "freq_gate":     freq_gate_test();
+      "freq_p96":      freq_p96_test();
       "timing_bounds": timing_bounds_test();
       "early_stop":    early_stop_test();
       "bounds_sweep":  bounds_sweep_test();

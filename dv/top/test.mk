@@ -89,9 +89,11 @@ $(eval $(call top_test,b2b_p128,b2b_p128,+max_cycles=480000))
 $(eval $(call top_test,pilots_off,pilots_off,+max_cycles=450000))
 
 # freq, timing and drift bounds from 25 to 33 dB at roll-offs 0.05 and 0.1,
+# freq where the postamble refinement is required at P = 96,
 # every bound of every report from 12 to 33 dB at all four roll-offs, and
 # early stop after one iteration
 $(eval $(call top_test,freq_gate,freq_gate,+max_cycles=450000))
+$(eval $(call top_test,freq_p96,freq_p96,+max_cycles=800000 +plan_seed=$(SEED)))
 $(eval $(call top_test,timing_bounds,timing_bounds,+max_cycles=400000))
 $(eval $(call top_test,bounds_sweep,bounds_sweep,+max_cycles=2200000))
 $(eval $(call top_test,early_stop,early_stop,+max_cycles=250000))
