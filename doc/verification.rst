@@ -618,6 +618,14 @@ top_freq_gate       an 8PSK burst of N = 572, P = 64, pilots on and A = 624 at
                     P = 32 and 64 at 25 to 33 dB on sets 0 and 1 whose
                     ``freq`` bound counts the postamble, every one GOOD with
                     every measurement within its bound
+top_freq_p96        three bursts with P = 96 and pilots on whose threshold
+                    48 D^2 / P^3 is 19.50, 19.996 and 19.96 dB, at 26.8, 28.0
+                    and 31.7 dB on sets 0, 1 and 2, and 24 random bursts with
+                    P = 96 and pilots on at 27 to 31 dB on sets 0, 1 and 2,
+                    with the threshold from 19.5 to 20 dB, carrier offsets of
+                    1.5% to 2% of either sign and timing offsets off the
+                    sample grid, every one GOOD with every measurement within
+                    its bound
 top_timing_bounds   three bursts at 30.9 to 32.0 dB on sets 0 and 1 with
                     timing offsets of -5.2 to +7.7 symbols and symbol-rate
                     offsets of -1.8 to -22.4 ppm, and 24 random bursts of 200
@@ -740,6 +748,24 @@ a low estimate of the preamble Es/N0 shows as an excess of ``freq``. With
 P = 32 and 64 the preamble estimate alone has a standard deviation of one
 to several steps there, against a bound of about two steps.
 
+top_freq_p96 places every burst where the bound of ``freq`` counts the
+postamble, at P = 96. Its first burst is 8PSK with N = 1,338 and A = 1,081
+(one block of base graph 2 at Zc = 112), sent 5.217 symbols early at
+0.01998 cycle per symbol and -42.4 ppm on set 0. The second is QPSK with
+N = 1,413, the longest burst at P = 96 whose threshold is at most 20 dB
+(99.9 as a ratio), and the third 8PSK with N = 1,408 (99.2) at 940.2 in
+2^-16 on set 2. The random bursts have their threshold in the half decibel
+below the 20 dB hold of the preamble estimate, where an estimate that falls
+short of the hold skips the postamble. A skipped refinement leaves the
+preamble estimate alone, whose standard deviation is 0.71 to 1.24 steps
+there against a bound of 1.19 to 1.35 steps, so it shows only on the bursts
+whose preamble error reaches two steps. Superframes 1, 2 and 3 run sets 0, 1
+and 2, and the bursts are sent as in top_freq_gate. Besides the model, the
+test computes every bound of section 4.5 with the helper of
+top_bounds_sweep, checks that each burst lies in the regime where the bound
+counts the postamble, and names each burst beyond a bound with the seed, the
+value sent, the report and the bound.
+
 top_bounds_sweep judges the estimates and not the decoder. A burst may end
 GOOD or BAD, but it must be decoded with ``esn0_valid`` set, because the
 bounds of section 4.5 apply to no other report. Superframe s + 1 runs
@@ -785,7 +811,8 @@ Es/N0.
 
 In ``make run-top_freq_gate``, ``make run-top_timing_bounds`` and ``make
 run-top_early_stop`` (seed 1) the simulations took 8, 20 and 5 seconds, for
-137,000, 314,000 and 81,000 cycles.
+137,000, 314,000 and 81,000 cycles. ``make run-top_freq_p96`` (seed 1) took
+34 seconds for 526,000 cycles.
 
 The top-level test below is planned and not yet written.
 
