@@ -1644,9 +1644,18 @@ every response. On the slot end it writes the last partial word, writes the
 report and retire events. A slot with no written block waits for ring room on
 its slot end and writes the report alone. ``pbd_out_writer`` keeps up to four
 bursts outstanding, each within one 128-byte block. Write beats pass through
-a two-beat queue, so the W channel is driven from registers and a beat is
-read from the staging buffer when it enters the queue. pbd_out keeps the ten
-statistics counters that follow reports.
+a two-beat queue (``pbd_slice``), so the W channel is driven from registers
+and a beat is read from the staging buffer when it enters the queue. pbd_out
+keeps the ten statistics counters that follow reports.
+
+Every output of pbd_out is driven from a flip-flop. The two handshake
+readies, the busy flag and the report and retire pulses are decoded from the
+next state, so they keep the timing of the state itself. The AW valid and
+length are set in the same way from the next address state and the next
+count of outstanding bursts. The progress flag of ``stat_o`` and
+``error_event_o`` are registered and reach pbd_ctrl one cycle after the
+event, which the watchdog and the error flag tolerate because they only
+count it.
 
 ``pbd_out_stage`` holds the staged block in stream order and merges it into
 the payload. It keeps the count of payload bits placed so far and, in a
@@ -1716,6 +1725,9 @@ pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
                            returns the old word.
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
+pbd_slice                  Two-entry queue whose output and input ready are
+                           registers. It passes one word per cycle with one
+                           cycle of latency.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
                            latency of the iteration count plus two. Angles
                            have pi as 2^15, and the CORDIC gain is removed

@@ -220,7 +220,6 @@ module fv_out
   logic             report_done;
   logic [TAG_W-1:0] index_tag;
   logic [      1:0] queued;
-  logic             queue_head;
   pbd_axi_w_t       queue_beat [2];
   logic [      1:0] queued_last;
   logic [      2:0] queued_beats;
@@ -238,10 +237,10 @@ module fv_out
   assign slot_end    = u_dut.item_q.slot_end;
 
   // W queue contents, head first
-  assign queued        = u_dut.u_writer.u_w_queue.count_q;
-  assign queue_head    = u_dut.u_writer.u_w_queue.rd_ptr_q;
-  assign queue_beat[0] = u_dut.u_writer.u_w_queue.mem_q[queue_head];
-  assign queue_beat[1] = u_dut.u_writer.u_w_queue.mem_q[~queue_head];
+  assign queued        = 2'(u_dut.u_writer.u_w_queue.head_valid_q) +
+                         2'(u_dut.u_writer.u_w_queue.spare_valid_q);
+  assign queue_beat[0] = u_dut.u_writer.u_w_queue.head_q;
+  assign queue_beat[1] = u_dut.u_writer.u_w_queue.spare_q;
   assign queued_last   = 2'(queued != '0 && queue_beat[0].last) +
                          2'(queued == 2'd2 && queue_beat[1].last);
   assign queued_beats  = 3'(rpt_beat_q) + 3'(queued);
@@ -282,8 +281,14 @@ module fv_out
       l_responses  : assert (w_bursts_q - b_seen_q == outstanding - lengths - 3'(queued_last));
       l_lengths_ptr: assert (u_dut.u_writer.u_lengths.wr_ptr_q ==
                              u_dut.u_writer.u_lengths.rd_ptr_q + 2'(lengths));
-      l_queue_ptr  : assert (queued <= 2'd2 && u_dut.u_writer.u_w_queue.wr_ptr_q ==
-                             (queue_head ^ (queued == 2'd1)));
+      l_queue_fill : assert (!u_dut.u_writer.u_w_queue.spare_valid_q ||
+                             u_dut.u_writer.u_w_queue.head_valid_q);
+      l_flags      : assert (ctx_ready == (state == ST_IDLE) &&
+                             u_dut.pay_ready_q == (state == ST_LOAD) &&
+                             u_dut.finish_q == (state == ST_FINISH));
+      l_aw_valid   : assert (aw_valid == (aw_state == AW_ISSUE && outstanding < 3'd4));
+      l_aw_len     : assert (aw_state != AW_ISSUE ||
+                             u_dut.u_writer.aw_len_q == 8'(u_dut.u_writer.aw_beats_q - 1'b1));
       l_address    : assert (aw_state == AW_IDLE || (outstanding == '0 &&
                              (report_job ? (u_dut.u_writer.aw_addr_q == u_dut.rpt_addr_q)
                                          : (u_dut.u_writer.aw_addr_q >= PAY_BASE)) &&

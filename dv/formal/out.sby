@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/out/pbd_out_stage.sv rtl/out/pbd_out_writer.sv rtl/out/pbd_out.sv fv_out.sv --top fv_out
+read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/common/pbd_slice.sv rtl/out/pbd_out_stage.sv rtl/out/pbd_out_writer.sv rtl/out/pbd_out.sv fv_out.sv --top fv_out
 prep -top fv_out
 memory_map
 opt -fast
@@ -14,6 +14,7 @@ opt -fast
 [files]
 rtl/pkg/pbd_pkg.sv ../../rtl/pkg/pbd_pkg.sv
 rtl/common/pbd_fifo.sv ../../rtl/common/pbd_fifo.sv
+rtl/common/pbd_slice.sv ../../rtl/common/pbd_slice.sv
 rtl/common/pbd_assert.svh ../../rtl/common/pbd_assert.svh
 rtl/out/pbd_out_stage.sv ../../rtl/out/pbd_out_stage.sv
 rtl/out/pbd_out_writer.sv ../../rtl/out/pbd_out_writer.sv

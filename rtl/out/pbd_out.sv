@@ -68,6 +68,7 @@ module pbd_out
   } state_e;
 
   state_e                         state_q;
+  state_e                         state_d;
   // Sequence number, tracking results and the buffer reference are not reported
   /* verilator lint_off UNUSEDSIGNAL */
   pbd_dec_item_t                  item_q;
@@ -225,8 +226,63 @@ module pbd_out
     endcase
   end
 
-  assign ctx_ready_o = (state_q == ST_IDLE);
-  assign pay_ready_o = (state_q == ST_LOAD);
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (ctx_valid_i) begin
+          if (ctx_i.slot_end) begin
+            state_d = open_q ? ST_TAIL : ST_RING;
+          end else if (ctx_i.decoded) begin
+            state_d = ST_LOAD;
+          end
+        end
+      end
+      ST_LOAD: begin
+        if (pay_valid_i && pay_i.last) begin
+          state_d = stopped_q ? ST_IDLE : (open_q ? ST_PAY_START : ST_RING);
+        end
+      end
+      ST_RING:       state_d = ring_full ? ST_RING : ST_ADDR;
+      ST_ADDR:       state_d = item_q.slot_end ? ST_REPORT : ST_PAY_START;
+      ST_PAY_START:  state_d = ST_PAY_RUN;
+      ST_PAY_RUN:    state_d = writer_busy ? ST_PAY_RUN : ST_CARRY;
+      ST_CARRY:      state_d = ST_IDLE;
+      ST_TAIL:       state_d = (stage_partial && tail_written) ? ST_TAIL_START : ST_REPORT;
+      ST_TAIL_START: state_d = ST_TAIL_RUN;
+      ST_TAIL_RUN:   state_d = writer_busy ? ST_TAIL_RUN : ST_REPORT;
+      ST_REPORT:     state_d = stage_crc_busy ? ST_REPORT : ST_RPT_START;
+      ST_RPT_START:  state_d = ST_RPT_RUN;
+      ST_RPT_RUN:    state_d = writer_busy ? ST_RPT_RUN : ST_FINISH;
+      ST_FINISH:     state_d = ST_IDLE;
+      default:       state_d = ST_IDLE;
+    endcase
+  end
+
+  // The handshake readies and the report pulse are decoded from the next
+  // state into flip-flops, so they follow the state exactly and reach the
+  // ports without logic.
+  logic ctx_ready_q;
+  logic pay_ready_q;
+  logic finish_q;
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_ready_q <= 1'b1;
+      pay_ready_q <= 1'b0;
+      finish_q    <= 1'b0;
+      busy_q      <= 1'b0;
+    end else begin
+      ctx_ready_q <= (state_d == ST_IDLE);
+      pay_ready_q <= (state_d == ST_LOAD);
+      finish_q    <= (state_d == ST_FINISH);
+      busy_q      <= (state_d != ST_IDLE) && (state_d != ST_RING);
+    end
+  end
+
+  assign ctx_ready_o = ctx_ready_q;
+  assign pay_ready_o = pay_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,6 +303,8 @@ module pbd_out
       ecc_corrected_q     <= 1'b0;
       ecc_uncorrectable_q <= 1'b0;
     end else begin
+      state_q <= state_d;
+
       unique case (state_q)
         ST_IDLE: begin
           if (ctx_valid_i) begin
@@ -254,13 +312,11 @@ module pbd_out
             ecc_corrected_q     <= ecc_corrected_q || ctx_i.ctx.ecc_corrected;
             ecc_uncorrectable_q <= ecc_uncorrectable_q || ctx_i.ctx.ecc_uncorrectable;
             if (ctx_i.slot_end) begin
-              ctx_q   <= ctx_i.ctx;
-              state_q <= open_q ? ST_TAIL : ST_RING;
+              ctx_q <= ctx_i.ctx;
             end else if (ctx_i.decoded) begin
               if (!open_q) begin
                 ctx_q <= ctx_i.ctx;
               end
-              state_q <= ST_LOAD;
             end else begin
               stopped_q <= 1'b1;
             end
@@ -270,76 +326,30 @@ module pbd_out
         // A block after one that was not decoded is taken but not written,
         // so the slot keeps a whole run of blocks from the first
         ST_LOAD: begin
-          if (pay_valid_i && pay_i.last) begin
-            if (stopped_q) begin
-              state_q <= ST_IDLE;
-            end else begin
-              blocks_q       <= blocks_q + 1'b1;
-              syndrome_all_q <= syndrome_all_q && item_q.ctx.dec.syndrome_ok;
-              crc_all_q      <= crc_all_q && item_q.ctx.dec.crc_ok;
-              if (!item_q.ctx.dec.syndrome_ok || !item_q.ctx.dec.crc_ok) begin
-                failed_q <= failed_q + 1'b1;
-              end
-              if (item_q.ctx.dec.iterations > iter_max_q) begin
-                iter_max_q <= item_q.ctx.dec.iterations;
-              end
-              state_q <= open_q ? ST_PAY_START : ST_RING;
+          if (pay_valid_i && pay_i.last && !stopped_q) begin
+            blocks_q       <= blocks_q + 1'b1;
+            syndrome_all_q <= syndrome_all_q && item_q.ctx.dec.syndrome_ok;
+            crc_all_q      <= crc_all_q && item_q.ctx.dec.crc_ok;
+            if (!item_q.ctx.dec.syndrome_ok || !item_q.ctx.dec.crc_ok) begin
+              failed_q <= failed_q + 1'b1;
             end
-          end
-        end
-
-        ST_RING: begin
-          if (!ring_full) begin
-            state_q <= ST_ADDR;
+            if (item_q.ctx.dec.iterations > iter_max_q) begin
+              iter_max_q <= item_q.ctx.dec.iterations;
+            end
           end
         end
 
         ST_ADDR: begin
           pay_addr_q <= cfg_i.pay_base + slot_offset;
           rpt_addr_q <= cfg_i.rpt_base + AXI_ADDR_W'({ring_slot, 5'd0});
-          if (item_q.slot_end) begin
-            state_q <= ST_REPORT;
-          end else begin
-            open_q  <= 1'b1;
-            state_q <= ST_PAY_START;
+          if (!item_q.slot_end) begin
+            open_q <= 1'b1;
           end
         end
 
-        ST_PAY_START: state_q <= ST_PAY_RUN;
-
-        ST_PAY_RUN: begin
+        ST_PAY_RUN, ST_TAIL_RUN: begin
           if (!writer_busy) begin
             pay_error_q <= pay_error_q || writer_error;
-            state_q     <= ST_CARRY;
-          end
-        end
-
-        ST_CARRY: state_q <= ST_IDLE;
-
-        ST_TAIL: begin
-          state_q <= (stage_partial && tail_written) ? ST_TAIL_START : ST_REPORT;
-        end
-
-        ST_TAIL_START: state_q <= ST_TAIL_RUN;
-
-        ST_TAIL_RUN: begin
-          if (!writer_busy) begin
-            pay_error_q <= pay_error_q || writer_error;
-            state_q     <= ST_REPORT;
-          end
-        end
-
-        ST_REPORT: begin
-          if (!stage_crc_busy) begin
-            state_q <= ST_RPT_START;
-          end
-        end
-
-        ST_RPT_START: state_q <= ST_RPT_RUN;
-
-        ST_RPT_RUN: begin
-          if (!writer_busy) begin
-            state_q <= ST_FINISH;
           end
         end
 
@@ -355,10 +365,9 @@ module pbd_out
           iter_max_q          <= '0;
           ecc_corrected_q     <= 1'b0;
           ecc_uncorrectable_q <= 1'b0;
-          state_q             <= ST_IDLE;
         end
 
-        default: state_q <= ST_IDLE;
+        default: ;
       endcase
     end
   end
@@ -488,20 +497,34 @@ module pbd_out
   // ==========================================================================
 
   logic progress;
+  logic progress_q;
+  logic error_event_q;
 
   assign progress = (ctx_valid_i && ctx_ready_o) || (pay_valid_i && pay_ready_o) ||
                     (aw_valid_o && aw_ready_i) || word_fire || (b_valid_i && b_ready_o) || finish;
 
+  // Progress and the AXI error pulse are registered and so reach pbd_ctrl
+  // one cycle late. The watchdog and the error flag only count them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_q    <= 1'b0;
+      error_event_q <= 1'b0;
+    end else begin
+      progress_q    <= progress;
+      error_event_q <= b_error;
+    end
+  end
+
   assign rpt_prod_o = index_q;
-  assign report_event_o = finish;
-  assign error_event_o = b_error;
-  assign retire_o.valid = finish;
+  assign report_event_o = finish_q;
+  assign error_event_o = error_event_q;
+  assign retire_o.valid = finish_q;
   assign retire_o.epoch = ctx_q.epoch;
   assign counters_o = counters_q;
 
   // Waiting for ring space is up to software, so it does not count as busy
-  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_RING);
-  assign stat_o.progress = progress;
+  assign stat_o.busy = busy_q;
+  assign stat_o.progress = progress_q;
 
   // ==========================================================================
   // Assertions
@@ -520,6 +543,9 @@ module pbd_out
   `PBD_ASSERT(a_words_in_payload,
               (state_q == ST_PAY_START) |-> (stage_base + WORD_POS_W'(stage_words) <= a_words))
   `PBD_ASSERT(a_blocks_in_burst, blocks_q <= ctx_q.code.cb_last + 1'b1)
+  `PBD_ASSERT(a_ready_state, {ctx_ready_o, pay_ready_o} == {state_q == ST_IDLE, state_q == ST_LOAD})
+  `PBD_ASSERT(a_finish_state, finish_q == finish)
+  `PBD_ASSERT(a_busy_state, busy_q == ((state_q != ST_IDLE) && (state_q != ST_RING)))
   `PBD_ASSERT_KNOWN(a_aw_valid_known, aw_valid_o)
   `PBD_ASSERT_KNOWN(a_w_valid_known, w_valid_o)
 
