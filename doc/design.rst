@@ -1418,11 +1418,11 @@ Case                            Returned by   When
 =============================== ============= ================================
 Block decoded                   pbd_ldpc      release once the hard decisions
                                               are collected
-Job taken with a buffer but not pbd_ldpc      release in the cycle the job is
-decoded (reason other than                    taken, without a read
+Job taken with a buffer but not pbd_ldpc      release in the cycle after the
+decoded (reason other than                    job is taken, without a read
 NONE)
-Running job of a dropped slot   pbd_ldpc      release in the cycle the job is
-                                              abandoned
+Running job of a dropped slot   pbd_ldpc      release in the cycle after the
+                                              job is abandoned
 Queued job of a dropped slot,   pbd_llr_store in the drop cycle
 or one popped in that cycle
 Block of a dropped slot still   pbd_rrec      the owner bit never passes to
@@ -1433,8 +1433,10 @@ Flush                           pbd_llr_store both buffers in the flush start
 =============================== ============= ================================
 
 pbd_ldpc therefore releases only the buffer of a job that it took with
-``buf_valid`` set, and never during a flush, because the flush has already
-returned both buffers. The store ignores a release of a buffer that the
+``buf_valid`` set, and never after a flush start, because the flush has
+already returned both buffers. A release decided in the cycle before a flush
+start reaches the store in the start cycle, where the decoder still holds
+the buffer and the flush takes precedence. The store ignores a release of a buffer that the
 decoder does not hold, and such a release outside a flush trips the
 assertion ``ldpc_release_stray``. A release from pbd_rrec changes no owner
 bit, because rate recovery already owns that buffer.
@@ -1615,8 +1617,8 @@ A drop (``drop_i``) whose sequence number matches the running job marks the
 job. In the decode state the job is abandoned at the end of the next layer
 (or at the end of the iteration, if that comes first), and in setup, the
 final check or collection it is abandoned at once. The abandoning cycle kills
-the pipelines and releases the buffer together, so no read or write of the
-buffer follows the release. A flush abandons the running job at once.
+the pipelines, and the release leaves in the next cycle, so no read or write
+of the buffer follows the release. A flush abandons the running job at once.
 
 The link to pbd_out carries ``pbd_dec_item_t``, a context with the block
 index and two flags. Every block job gives one item. A decoded block item
@@ -1628,6 +1630,39 @@ beats. A slot-end item
 (``slot_end`` 1) carries the context it came with, marked FLUSH if it arrives
 during a flush. Items leave in the order the jobs came, so a slot end always
 follows the blocks of its slot.
+
+Every output of pbd_ldpc is driven straight from a register, so no path runs
+from an input port to an output port. The registers behind the outputs are
+listed below with the cycle in which each output follows its cause.
+
+=================== ================================ ==========================
+Output              Register                         Timing
+=================== ================================ ==========================
+``job_ready_o``     ready flag, from the next        matches the controller
+                    controller state                 state of its cycle
+``idle_o``,         from the next controller and     match the state of their
+``stat_o.busy``     ``pbd_ldpc_pack`` states         cycle
+``rd_o``            first read stage                 as before
+``wr_o``            write stage of                   as before
+                    ``pbd_ldpc_update``
+``release_o``       release register                 one cycle after its cause
+``ctx_o``,          sender of ``pbd_ldpc_pack``      each payload beat is read
+``pay_o``                                            from staging when the one
+                                                     before it is taken
+``stat_o.progress`` output register                  one cycle after the event
+``ecc_o``           output register                  one cycle after the event
+``init_done_o``     output register                  one cycle after the last
+                                                     RAM clear
+=================== ================================ ==========================
+
+``flush_i`` no longer gates the read, write and release ports in its own
+cycle, so each of them can reach pbd_llr_store in a flush start cycle. The
+store still holds both buffers for the decoder in that cycle and returns
+them at its end, so the access is owned. The kill of the flush start clears
+the read pipeline, the write stage and the release register, and no access
+or release follows (``no_access_after_flush_start`` and
+``no_release_after_flush_start``). A row written in the start cycle lands in
+a buffer that pbd_rrec clears before it fills the buffer again.
 
 3.11 pbd_out
 ------------
@@ -1840,7 +1875,7 @@ pbd_rrec       one symbol per 4 cycles    1.000 cycles per symbol in      ``make
                                           slot-end push
 pbd_ldpc       a job of full base graph 2 at most 9,454 cycles from       ``make run-ldpc_budget``
                at 20 iterations within    job to job at Zc = 72 and 128,
-               10,400 cycles from job to  handoff 1 cycle, 450 per
+               10,400 cycles from job to  handoff 0 cycles, 450 per
                job, at most 500 per       iteration of full base graph 2
                iteration of full base
                graph 2
@@ -1862,7 +1897,7 @@ The decoder test measures a job from its acceptance to the acceptance of the
 next job, where that one was waiting when the buffer was released, on
 back-to-back blocks of two-block bursts, and fails if either decoder budget
 is exceeded. The handoff is the time from the release to the next
-acceptance. The pbd_out unit test measures a slot from its first item to its
+acceptance, which can fall in the cycle of the release. The pbd_out unit test measures a slot from its first item to its
 report event with the memory model always ready, and fails above 300 cycles
 for a single block. The three pbd_track rate tests fail if any stream takes
 more than 4 cycles per symbol. A stream is counted from the last output beat
@@ -1971,7 +2006,7 @@ pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
 pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
 pbd_llr_store  42,675  6,049     0   782,094 +2.02 ns     72 none                      none                          none
-pbd_ldpc      219,013 29,950     0 3,847,061 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
+pbd_ldpc      218,344 30,033     0 3,858,757 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
                                                              job, 20 iterations
 pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================

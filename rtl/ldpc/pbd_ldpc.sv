@@ -96,7 +96,6 @@ module pbd_ldpc
   logic     [LAYER_CNT_W-1:0] layer_limit;
 
   assign flushing = flush_i.start || flush_i.active;
-  assign job_ready_o = (state_q == ST_IDLE) && init_done;
   assign accept = job_valid_i && job_ready_o;
   assign job_holds = job_i.ctx.buf_valid && !job_i.slot_end;
   assign job_dropped = drop_i.valid && (drop_i.seq == job_i.ctx.seq);
@@ -310,7 +309,9 @@ module pbd_ldpc
     end
   end
 
-  assign rd_o.valid   = s1_valid_q && !flush_i.start;
+  // A read in a flush start cycle still meets a buffer that the store holds
+  // for the decoder, and the kill clears s1 for the next cycle
+  assign rd_o.valid   = s1_valid_q;
   assign rd_o.buf_idx = buf_q;
   assign rd_o.row     = s1_row_q;
 
@@ -479,10 +480,7 @@ module pbd_ldpc
       .ecc_o        (update_ecc)
   );
 
-  always_comb begin
-    wr_o       = upd_wr;
-    wr_o.valid = upd_wr.valid && !flush_i.start;
-  end
+  assign wr_o = upd_wr;
 
   // ==========================================================================
   // Final syndrome pass
@@ -527,6 +525,7 @@ module pbd_ldpc
   logic          pack_done;
   logic          pack_crc_ok;
   logic          pack_busy;
+  logic          pack_busy_next;
   logic          send;
   pbd_dec_item_t send_item;
   logic          collect_done;
@@ -553,6 +552,7 @@ module pbd_ldpc
       .send_i     (send),
       .send_item_i(send_item),
       .busy_o     (pack_busy),
+      .busy_next_o(pack_busy_next),
       .ctx_valid_o(ctx_valid_o),
       .ctx_ready_i(ctx_ready_i),
       .ctx_o      (ctx_o),
@@ -595,11 +595,28 @@ module pbd_ldpc
   // decoded, or when a dropped slot's job is abandoned. In a flush the store
   // takes both buffers back itself.
   logic release_unread;
+  logic release_valid_q;
+  logic release_buf_q;
 
   assign release_unread = accept && job_holds && !real_job;
 
-  assign release_o.valid = (collect_done || release_unread || abandon) && !flushing;
-  assign release_o.buf_idx = release_unread ? job_i.buf_idx : buf_q;
+  // The release leaves one cycle after its cause. One decided just before a
+  // flush therefore reaches the store in the flush start cycle, where the
+  // store still counts the buffer as the decoder's and the flush wins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= (collect_done || release_unread || abandon) && !flushing;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_buf_q <= release_unread ? job_i.buf_idx : buf_q;
+  end
+
+  assign release_o.valid   = release_valid_q;
+  assign release_o.buf_idx = release_buf_q;
 
   // ==========================================================================
   // Control
@@ -760,19 +777,52 @@ module pbd_ldpc
   end
 
   assign init_done = shift_init_done && check_init_done && update_init_done;
-  assign init_done_o = init_done;
 
-  // Check signs, check records, shift table, Q buffer
-  assign ecc_o = {update_ecc, shift_ecc, check_ecc};
+  // ==========================================================================
+  // Registered outputs
+  // ==========================================================================
 
-  // A decoded job that waits for the packer to finish the item before it is
-  // held by pbd_out, so it is not a stall here
-  assign stat_o.busy = (state_q != ST_IDLE) && (state_q != ST_PASS) && (state_q != ST_COLLECT_WAIT);
-  assign stat_o.progress = upd_layer_done || (check_pass && s4_edge_q.last) || row_pop;
+  // Ready, busy and idle are taken from the next state, so they match the
+  // state of the cycle they are seen in. Progress and the ECC events leave
+  // one cycle late.
+  logic                                  init_done_q;
+  logic                                  job_ready_q;
+  logic                                  idle_q;
+  pbd_stage_stat_t                       stat_q;
+  pbd_ecc_event_t  [LDPC_ECC_RAMS-1:0]   ecc_q;
 
-  // A slot passed towards pbd_out is not busy for the watchdog, because only
-  // pbd_out can hold it there, but it keeps the decoder from being idle.
-  assign idle_o = (state_q == ST_IDLE) && !pack_busy;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      job_ready_q <= 1'b0;
+      idle_q      <= 1'b1;
+      stat_q      <= '0;
+      ecc_q       <= '0;
+    end else begin
+      init_done_q <= init_done;
+      job_ready_q <= (state_d == ST_IDLE) && init_done;
+
+      // A decoded job that waits for the packer to finish the item before it
+      // is held by pbd_out, so it is not a stall here
+      stat_q.busy     <= (state_d != ST_IDLE) && (state_d != ST_PASS)
+                       && (state_d != ST_COLLECT_WAIT);
+      stat_q.progress <= upd_layer_done || (check_pass && s4_edge_q.last) || row_pop;
+
+      // A slot passed towards pbd_out is not busy for the watchdog, because
+      // only pbd_out can hold it there, but it keeps the decoder from being
+      // idle
+      idle_q <= (state_d == ST_IDLE) && !pack_busy_next;
+
+      // Check signs, check records, shift table, Q buffer
+      ecc_q <= {update_ecc, shift_ecc, check_ecc};
+    end
+  end
+
+  assign init_done_o = init_done_q;
+  assign job_ready_o = job_ready_q;
+  assign stat_o      = stat_q;
+  assign idle_o      = idle_q;
+  assign ecc_o       = ecc_q;
 
   // ==========================================================================
   // Early stop
@@ -816,7 +866,11 @@ module pbd_ldpc
 
   `PBD_ASSERT(response_on_time, s3_valid_q |-> rsp_i.valid)
   `PBD_ASSERT(flight_covers_pipeline, s3_valid_q |-> rd_flight_q[1])
-  `PBD_ASSERT(no_write_in_flush, flushing |-> !wr_o.valid)
+  `PBD_ASSERT(no_access_after_flush_start, flush_i.start |=> !wr_o.valid && !rd_o.valid)
+  `PBD_ASSERT(no_write_in_flush, (flush_i.active && !flush_i.start) |-> !wr_o.valid)
+  `PBD_ASSERT(no_release_after_flush_start, flush_i.start |=> !release_o.valid)
+  `PBD_ASSERT(ready_matches_state, job_ready_o == ((state_q == ST_IDLE) && init_done_q))
+  `PBD_ASSERT(idle_matches_state, idle_o == ((state_q == ST_IDLE) && !pack_busy))
   `PBD_ASSERT(one_owner_access, wr_o.valid |-> (state_q == ST_DECODE))
   `PBD_ASSERT(idle_holds_nothing, idle_o |-> !stat_o.busy && !ctx_valid_o && !pay_valid_o)
   `PBD_ASSERT(no_access_after_abandon, (state_q == ST_PASS) |-> !wr_o.valid && !rd_o.valid)

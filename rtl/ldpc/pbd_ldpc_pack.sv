@@ -27,6 +27,7 @@ module pbd_ldpc_pack
     input  logic          send_i,
     input  pbd_dec_item_t send_item_i,
     output logic          busy_o,
+    output logic          busy_next_o,
 
     output logic          ctx_valid_o,
     input  logic          ctx_ready_i,
@@ -39,12 +40,6 @@ module pbd_ldpc_pack
   localparam int unsigned ACC_W = LANES + PAY_WORD_W;
   localparam int unsigned FILL_W = 8;
   localparam int unsigned ROW_CNT_W = $clog2(ROW_CREDIT + 1);
-
-  typedef enum logic [1:0] {
-    SEND_IDLE,
-    SEND_CTX,
-    SEND_PAY
-  } send_state_e;
 
   localparam int unsigned CRC_IN_W = CRC_W + PAY_WORD_W;
 
@@ -203,55 +198,89 @@ module pbd_ldpc_pack
   // Sender
   // ==========================================================================
 
-  send_state_e                   send_state_q;
+  // The item, its valid flags and the current beat sit in registers, so the
+  // link to pbd_out leaves the unit straight from flops. Each beat is read
+  // from the staging words one cycle ahead, when the one before it is taken.
+  logic                          ctx_valid_q;
+  logic                          ctx_valid_d;
+  logic                          pay_valid_q;
+  logic                          pay_valid_d;
   logic          [PAY_IDX_W-1:0] beat_q;
+  logic          [PAY_IDX_W-1:0] beat_d;
   logic          [PAY_IDX_W-1:0] beats_q;
+  logic                          busy_q;
+  logic                          collect_d;
+  logic                          load_beat;
   pbd_dec_item_t                 item_q;
+  pbd_pay_beat_t                 pay_q;
+
+  always_comb begin
+    ctx_valid_d = ctx_valid_q;
+    pay_valid_d = pay_valid_q;
+    beat_d      = beat_q;
+    load_beat   = 1'b0;
+    if (send_i) begin
+      ctx_valid_d = 1'b1;
+    end
+    if (ctx_valid_q && ctx_ready_i) begin
+      ctx_valid_d = 1'b0;
+      pay_valid_d = (beats_q != '0);
+      beat_d      = '0;
+      load_beat   = 1'b1;
+    end
+    if (pay_valid_q && pay_ready_i) begin
+      pay_valid_d = !pay_q.last;
+      beat_d      = beat_q + 1'b1;
+      load_beat   = !pay_q.last;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_state_q <= SEND_IDLE;
-      beat_q       <= '0;
-      beats_q      <= '0;
+      ctx_valid_q <= 1'b0;
+      pay_valid_q <= 1'b0;
+      beat_q      <= '0;
+      beats_q     <= '0;
+      busy_q      <= 1'b0;
     end else begin
-      unique case (send_state_q)
-        SEND_IDLE: begin
-          if (send_i) begin
-            send_state_q <= SEND_CTX;
-            beat_q       <= '0;
-            beats_q      <= send_item_i.decoded ? words_q : '0;
-          end
-        end
-        SEND_CTX: begin
-          if (ctx_ready_i) begin
-            send_state_q <= (beats_q != '0) ? SEND_PAY : SEND_IDLE;
-          end
-        end
-        SEND_PAY: begin
-          if (pay_ready_i) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == beats_q - 1'b1) begin
-              send_state_q <= SEND_IDLE;
-            end
-          end
-        end
-        default: send_state_q <= SEND_IDLE;
-      endcase
+      ctx_valid_q <= ctx_valid_d;
+      pay_valid_q <= pay_valid_d;
+      beat_q      <= beat_d;
+      busy_q      <= collect_d || ctx_valid_d || pay_valid_d;
+      if (send_i) begin
+        beats_q <= send_item_i.decoded ? words_q : '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (send_i && (send_state_q == SEND_IDLE)) begin
+    if (send_i) begin
       item_q <= send_item_i;
+    end
+    if (load_beat) begin
+      pay_q.data <= stage_q[beat_d];
+      pay_q.last <= (beat_d == beats_q - 1'b1);
     end
   end
 
-  assign ctx_valid_o = (send_state_q == SEND_CTX);
+  // Next value of collect_q, for the registered busy flag
+  always_comb begin
+    collect_d = collect_q;
+    if (kill_i) begin
+      collect_d = 1'b0;
+    end else if (start_i) begin
+      collect_d = 1'b1;
+    end else if (!emit && !absorb && collect_q && (remain_q == '0) && (fill_q == '0)) begin
+      collect_d = 1'b0;
+    end
+  end
+
+  assign ctx_valid_o = ctx_valid_q;
   assign ctx_o       = item_q;
-  assign pay_valid_o = (send_state_q == SEND_PAY);
-  assign pay_o.data  = stage_q[beat_q];
-  assign pay_o.last  = (beat_q == beats_q - 1'b1);
-  assign busy_o      = collect_q || (send_state_q != SEND_IDLE);
+  assign pay_valid_o = pay_valid_q;
+  assign pay_o       = pay_q;
+  assign busy_o      = busy_q;
+  assign busy_next_o = collect_d || ctx_valid_d || pay_valid_d;
 
   // ==========================================================================
   // Assertions
@@ -259,7 +288,8 @@ module pbd_ldpc_pack
 
   `PBD_ASSERT(row_no_overflow, row_valid_i |-> row_in_ready)
   `PBD_ASSERT(rows_only_collecting, (row_count != '0) |-> collect_q)
-  `PBD_ASSERT(send_when_idle, send_i |-> (send_state_q == SEND_IDLE))
+  `PBD_ASSERT(send_when_idle, send_i |-> !ctx_valid_q && !pay_valid_q)
+  `PBD_ASSERT(busy_registered, busy_q == (collect_q || ctx_valid_q || pay_valid_q))
   `PBD_ASSERT(start_when_idle, start_i |-> !busy_o)
   `PBD_ASSERT(words_in_range, emit |-> (32'(words_q) < PAY_WORDS))
   `PBD_ASSERT_HANDSHAKE(ctx_stable, ctx_valid_o, ctx_ready_i, ctx_o)

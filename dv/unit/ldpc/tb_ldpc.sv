@@ -172,14 +172,12 @@ module tb_ldpc;
     $fatal(1, message);
   endtask
 
-  // Ownership: the decoder touches only a buffer it holds
+  // Ownership: the decoder touches only a buffer it holds. A flush takes both
+  // buffers back at the end of its start cycle, as the store does, so an
+  // access or a release in that cycle still meets a held buffer.
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
-      if (flush.start) begin
-        owned[0] = 1'b0;
-        owned[1] = 1'b0;
-      end
       if (rd.valid && (!owned[rd.buf_idx] || (rd.row >= LLR_ROWS))) begin
         fail($sformatf("read of buffer %0d row %0d not held", rd.buf_idx, rd.row));
       end
@@ -198,7 +196,19 @@ module tb_ldpc;
           end
         end
       end
+      if (flush.start) begin
+        owned[0] = 1'b0;
+        owned[1] = 1'b0;
+      end
     end
+  end
+
+  // The release of a decoded block follows the end of its collection by one
+  // cycle
+  logic collected_q;
+
+  always @(posedge clk) begin
+    collected_q <= rst_n && u_dut.collect_done;
   end
 
   // ==========================================================================
@@ -642,17 +652,23 @@ module tb_ldpc;
     table_step = (table_fault != 0) ? TABLE_ARMED : TABLE_OFF;
   end
 
-  always @(posedge clk) begin
-    if (rst_n && (table_step == TABLE_ARMED) && release_buf.valid && u_dut.collect_done) begin
-      table_step = TABLE_INJECTED;
-      @(negedge clk);
-      u_dut.u_shift.u_table.u_ram.mem_q[0][0] ^= 1'b1;
-      u_dut.u_shift.u_table.u_ram.mem_q[0][3] ^= 1'b1;
-      $display("injected double-bit error: shift table entry 0, cycle %0d", cycle);
-    end
-  end
+  // One block, so the release and the acceptance of the next job, which can
+  // share a cycle, are taken in that order
+  bit table_flip;
 
   always @(posedge clk) begin
+    if (rst_n && release_buf.valid && collected_q) begin
+      if (table_step == TABLE_ARMED) begin
+        table_step = TABLE_INJECTED;
+        table_flip = 1'b1;
+      end else if (table_step == TABLE_REFILL) begin
+        if (table_fills != 1) begin
+          fail($sformatf("%0d table fills in the job after the bad entry", table_fills));
+        end
+        $display("table filled again after the bad entry, cycle %0d", cycle);
+        table_step = TABLE_DONE;
+      end
+    end
     if (rst_n && job_valid && job_ready && (expect_q.size() != 0) && expect_q[$].data) begin
       table_fills = 0;
       if (table_step == TABLE_INJECTED) begin
@@ -665,12 +681,14 @@ module tb_ldpc;
     if (rst_n && u_dut.shift_start) begin
       table_fills++;
     end
-    if (rst_n && release_buf.valid && u_dut.collect_done && (table_step == TABLE_REFILL)) begin
-      if (table_fills != 1) begin
-        fail($sformatf("%0d table fills in the job after the bad entry", table_fills));
-      end
-      $display("table filled again after the bad entry, cycle %0d", cycle);
-      table_step = TABLE_DONE;
+  end
+
+  always @(negedge clk) begin
+    if (table_flip) begin
+      u_dut.u_shift.u_table.u_ram.mem_q[0][0] ^= 1'b1;
+      u_dut.u_shift.u_table.u_ram.mem_q[0][3] ^= 1'b1;
+      $display("injected double-bit error: shift table entry 0, cycle %0d", cycle);
+      table_flip = 1'b0;
     end
   end
 
@@ -695,36 +713,14 @@ module tb_ldpc;
   end
 
   // A job's cost runs from its acceptance to the acceptance of the next job,
-  // where that one was already waiting when the buffer was released
+  // where that one was already waiting when the buffer was released. The
+  // next job can be taken in the cycle of the release, so the release is
+  // counted first.
   always @(posedge clk) begin
     if (rst_n && (ecc[1].uncorrectable || ecc[0].uncorrectable)) begin
       ecc_event_seen = 1'b1;
     end
-    if (rst_n && job_valid && job_ready) begin
-      if (last_was_decode && (presented_at <= last_release)) begin
-        longint cost;
-        longint handoff;
-        cost    = cycle - last_decode_start;
-        handoff = cycle - last_release;
-        $display("back to back: %0d cycles from job to job, handoff %0d cycles", cost, handoff);
-        if (cost > worst_cost) worst_cost = cost;
-        if (handoff > worst_handoff) worst_handoff = handoff;
-        if ((budget_test != 0) && (cost > JOB_BUDGET)) begin
-          fail($sformatf("job took %0d cycles to the next, budget %0d", cost, JOB_BUDGET));
-        end
-      end
-      last_was_decode    = 1'b0;
-      ecc_event_seen     = 1'b0;
-      ecc_event_expected = (expect_q.size() != 0) && expect_q[$].record_fault;
-      job_start          = cycle;
-      last_iter_cycle    = cycle;
-      iter_cycles.delete();
-    end
-    if (rst_n && u_dut.upd_iter_done) begin
-      iter_cycles.push_back(cycle - last_iter_cycle);
-      last_iter_cycle = cycle;
-    end
-    if (rst_n && release_buf.valid && u_dut.collect_done) begin
+    if (rst_n && release_buf.valid && collected_q) begin
       longint total;
       longint worst;
       total = cycle - job_start;
@@ -752,6 +748,30 @@ module tb_ldpc;
           fail($sformatf("iteration took %0d cycles, budget %0d", worst, ITER_BUDGET));
         end
       end
+    end
+    if (rst_n && job_valid && job_ready) begin
+      if (last_was_decode && (presented_at <= last_release)) begin
+        longint cost;
+        longint handoff;
+        cost    = cycle - last_decode_start;
+        handoff = cycle - last_release;
+        $display("back to back: %0d cycles from job to job, handoff %0d cycles", cost, handoff);
+        if (cost > worst_cost) worst_cost = cost;
+        if (handoff > worst_handoff) worst_handoff = handoff;
+        if ((budget_test != 0) && (cost > JOB_BUDGET)) begin
+          fail($sformatf("job took %0d cycles to the next, budget %0d", cost, JOB_BUDGET));
+        end
+      end
+      last_was_decode    = 1'b0;
+      ecc_event_seen     = 1'b0;
+      ecc_event_expected = (expect_q.size() != 0) && expect_q[$].record_fault;
+      job_start          = cycle;
+      last_iter_cycle    = cycle;
+      iter_cycles.delete();
+    end
+    if (rst_n && u_dut.upd_iter_done) begin
+      iter_cycles.push_back(cycle - last_iter_cycle);
+      last_iter_cycle = cycle;
     end
   end
 

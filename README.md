@@ -118,7 +118,7 @@ The stage budgets measured by the unit tests, and that of pbd_out at the top lev
 | pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
-| pbd_ldpc   | a job of full BG2 at 20 iterations within 10,400 cycles, job to job | at most 9,454 cycles, handoff 1 cycle | `make run-ldpc_budget` |
+| pbd_ldpc   | a job of full BG2 at 20 iterations within 10,400 cycles, job to job | at most 9,454 cycles, handoff 0 cycles | `make run-ldpc_budget` |
 | pbd_out    | 300 cycles per report and payload        | 111 cycles for a single block of 44 words, without backpressure | `make run-out_unit` |
 | pbd_out    | 300 cycles per report and payload        | at most 149 cycles, with and without backpressure | `make run-top_out_budget` |
 
