@@ -109,7 +109,7 @@ register ports stay not ready until the first cycle out of reset.
   arrive as one corrected and one uncorrectable bit per SECDED RAM, eight
   RAMs in all (``ECC_RAMS``). Each sum is registered before it is added to
   its 32-bit counter, so an event reaches the counter two cycles after it
-  leaves its RAM.
+  leaves its unit.
 
 ``PAY_SLOT`` is a static register like the ring registers. Its two bits go
 to ``pay_slot`` of the static configuration as written, so the reserved
@@ -395,6 +395,15 @@ cycle. Reads return after the three-cycle RAM latency into a five-entry
 output FIFO, and a read is issued only with credit for every read in flight.
 The third cycle registers the macro output before the SECDED check (section
 4). Cancel markers take priority over reads.
+
+Every output of pbd_ingest is driven by a register (section 7.2). The FIFO
+hands its head to an output register that drives ``raw_o`` and is refilled in
+the cycle it is taken, so one beat per cycle still passes and a beat leaves
+one cycle later than it would from the FIFO. The request ready of each
+requester is loaded from the next state and marker, so it keeps the value of
+the idle test with no cycle lost. The clear-done flag, which drives both
+``init_done_o`` and ``s_axis_tready_o``, and the ECC events of the two banks
+are registered once, one cycle after the RAM wrappers give them.
 
 The overflow check takes the distance from the next expected counter to the
 protected start. It fires at two samples short of a full buffer, so the drop
@@ -1812,7 +1821,7 @@ pbd_plan       one descriptor checked     at most 143 cycles per          ``make
                within 768 cycles          descriptor, over one to nine
                                           blocks
 pbd_ingest     one sample per cycle peak  reads 4,032 raw samples in      ``make run-ingest_random``
-               for writes                 4,037 cycles, writes not
+               for writes                 4,039 cycles, writes not
                                           measured
 pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make run-mf_random``
                first output within 64     from the first to the last,
@@ -1961,7 +1970,7 @@ without a budget of its own has none listed.
 Unit          Cells   Flops  Mult. Area      Setup    Macros Budget                    Measured                      Cycles measured by
                                    (um2)     slack
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
-pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycle      4,032 samples in 4,037 cycles ``make run-ingest_random``
+pbd_ingest     14,843  2,243     0   237,006 +0.70 ns      2 one sample per cycle      4,032 samples in 4,039 cycles ``make run-ingest_random``
 pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per descriptor at most 143 cycles            ``make run-plan_unit``
 pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``

@@ -76,7 +76,8 @@ module pbd_ingest
   // Sample intake
   // ==========================================================================
 
-  logic                          init_done;
+  logic        [            1:0] bank_init_done;
+  logic                          init_done_q;
   logic                          take;
   logic                          gap;
   logic                          wr_valid_q;
@@ -89,8 +90,8 @@ module pbd_ingest
   logic                          wr_cnt_valid_q;
   logic                          gap_event_q;
 
-  assign s_axis_tready_o = init_done;
-  assign take            = s_axis_tvalid_i && init_done;
+  assign s_axis_tready_o = init_done_q;
+  assign take            = s_axis_tvalid_i && init_done_q;
 
   // The first sample after reset has no predecessor, so it is not a gap
   assign gap             = expect_valid_q && (s_axis_tuser_i != expect_cnt_q);
@@ -144,6 +145,7 @@ module pbd_ingest
   logic      [REQUESTERS-1:0]              issued_q;
   logic      [REQUESTERS-1:0]              marker_q;
   pbd_rtag_t [REQUESTERS-1:0]              marker_tag_q;
+  logic      [REQUESTERS-1:0]              ready_q;
 
   logic      [REQUESTERS-1:0]              cancel;
   logic      [REQUESTERS-1:0][  REM_W-1:0] chunk_len;
@@ -155,8 +157,10 @@ module pbd_ingest
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_req
     pbd_cnt_t               ahead;
     logic     [AVAIL_W-1:0] avail_now;
+    logic                   idle_next;
+    logic                   marker_next;
 
-    assign rd_req_ready_o[r] = init_done && (state_q[r] == RD_IDLE) && !marker_q[r];
+    assign rd_req_ready_o[r] = ready_q[r];
 
     // Flush start cancels every open request
     assign cancel[r] = (rd_cancel_i[r] || flush_i.start) && (state_q[r] != RD_IDLE);
@@ -232,6 +236,24 @@ module pbd_ingest
         end
       end
     end
+
+    // Ready is loaded from the next state and marker, so the port leaves a
+    // flop and still reads exactly as idle, unmarked and cleared
+    assign idle_next   = (state_q[r] == RD_IDLE) ? !(rd_req_valid_i[r] && rd_req_ready_o[r])
+                       : (cancel[r] || ((state_q[r] == RD_ACTIVE) && issue_for[r]
+                                        && (remaining_q[r] == REM_W'(1))));
+    assign marker_next = cancel[r] || (marker_q[r] && !(marker_issue && (marker_sel == 1'(r))));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q[r] <= 1'b0;
+      end else begin
+        ready_q[r] <= (&bank_init_done) && idle_next && !marker_next;
+      end
+    end
+
+    `PBD_ASSERT(ready_from_state,
+                rd_req_ready_o[r] == (init_done_q && (state_q[r] == RD_IDLE) && !marker_q[r]))
 
     always_ff @(posedge clk_i) begin
       if (rd_req_valid_i[r] && rd_req_ready_o[r]) begin
@@ -493,18 +515,18 @@ module pbd_ingest
   // Sample buffer, two banks by counter parity
   // ==========================================================================
 
-  logic [       1:0]                  bank_en;
-  logic [       1:0]                  bank_we;
-  logic [       1:0][SBUF_BANK_W-1:0] bank_addr;
-  logic [       1:0]                  bank_init_done;
-  logic [       1:0]                  bank_rd_valid;
-  logic [       1:0][     WORD_W-1:0] bank_rdata;
-  logic [       1:0]                  bank_unc;
-  logic [       1:0]                  bank_corr;
-  logic [WORD_W-1:0]                  wr_word;
+  logic           [       1:0]                  bank_en;
+  logic           [       1:0]                  bank_we;
+  logic           [       1:0][SBUF_BANK_W-1:0] bank_addr;
+  logic           [       1:0]                  bank_rd_valid;
+  logic           [       1:0][     WORD_W-1:0] bank_rdata;
+  logic           [       1:0]                  bank_unc;
+  logic           [       1:0]                  bank_corr;
+  logic           [WORD_W-1:0]                  wr_word;
+  pbd_ecc_event_t [       1:0]                  bank_ecc;
+  pbd_ecc_event_t [       1:0]                  ecc_q;
 
-  assign wr_word   = {wr_gap_q, wr_sample_q};
-  assign init_done = &bank_init_done;
+  assign wr_word = {wr_gap_q, wr_sample_q};
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic wr_here;
@@ -534,14 +556,26 @@ module pbd_ingest
         .rd_corrected_o    (bank_corr[b]),
         .rd_uncorrectable_o(bank_unc[b]),
         .scrub_tick_i      (scrub_tick_i),
-        .ecc_o             (ecc_o[b])
+        .ecc_o             (bank_ecc[b])
     );
   end
 
-  assign init_done_o = init_done;
+  // Clear done and ECC events leave through registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      ecc_q       <= '0;
+    end else begin
+      init_done_q <= &bank_init_done;
+      ecc_q       <= bank_ecc;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+  assign ecc_o       = ecc_q;
 
   // ==========================================================================
-  // Read pipeline and output FIFO
+  // Read pipeline, output FIFO and output register
   // ==========================================================================
 
   pbd_raw_beat_t                issue_beat;
@@ -553,6 +587,11 @@ module pbd_ingest
   logic                         read_corr;
   logic                         read_unc;
   logic                         fifo_in_ready;
+  logic                         fifo_out_valid;
+  logic                         fifo_out_ready;
+  pbd_raw_beat_t                fifo_out;
+  logic                         raw_valid_q;
+  pbd_raw_beat_t                raw_q;
 
   always_comb begin
     issue_beat = '0;
@@ -611,11 +650,33 @@ module pbd_ingest
       .in_valid_i (read_valid),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (out_beat),
-      .out_valid_o(raw_valid_o),
-      .out_ready_i(raw_ready_i),
-      .out_data_o (raw_o),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(fifo_out_ready),
+      .out_data_o (fifo_out),
       .count_o    (fifo_count)
   );
+
+  // raw_o leaves a register of its own rather than the FIFO read
+  // multiplexer. The FIFO refills it in the cycle it is taken, so a beat per
+  // cycle still passes.
+  assign fifo_out_ready = !raw_valid_q || raw_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_valid_q <= 1'b0;
+    end else if (fifo_out_ready) begin
+      raw_valid_q <= fifo_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_out_valid && fifo_out_ready) begin
+      raw_q <= fifo_out;
+    end
+  end
+
+  assign raw_valid_o = raw_valid_q;
+  assign raw_o       = raw_q;
 
   // ==========================================================================
   // Protect pointer and overflow drop
