@@ -910,11 +910,13 @@ the rules of sections 6.5, 7 and 9:
 * The window start is ``start - 32`` in raw samples, the search half-width plus
   the matched-filter half-length.
 * The slot end is ``start + 2 N``, exclusive.
-* The read span runs from the window start to ``slot end + 32``, exclusive.
+* The read span runs from the window start to ``slot end + 34``, exclusive,
+  and holds every counter that a slot can read at any timing and symbol-rate
+  offset allowed.
 
 A slot reads from its window start to the end of its search window, and a
 detected slot reads on to at least 16 samples past the centre of its last
-symbol at its detected timing.
+symbol at its detected timing. A slot reads nothing outside its read span.
 
 5.2 Known symbols
 -----------------

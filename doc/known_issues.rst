@@ -449,16 +449,16 @@ The limitations below are known in the design as it stands.
   where its reads meet no skipped counter (section 2.2 of the interface
   specification). The reference model accepts such a GAP drop, but whether
   the slot's later reads started below the floor is not visible at the ports.
-* The reference model expects a GAP drop for every gap or skipped counter in
-  the read span of a slot (section 5.1 of the interface specification),
-  while a slot is dropped only where it reads one. A slot that is not
-  detected reads only its search window, and a detected slot need not read
-  the last samples of its span. At a detected timing near +16 its burst read
-  can also pass the end of the read span by a few samples. Three were found
-  by reading the code before the unique-word read of pbd_estim grew by two
-  samples, and the figure has not been worked out again since. The gap
+* The reference model expects a GAP drop for every gap or skipped counter
+  from the window start of a slot to ``slot end + 32``, while a slot is
+  dropped only where it reads one. A slot that is not detected reads only its
+  search window, and a detected slot need not read the last samples of its
+  span. The read span of section 5.1 of the interface specification ends at
+  ``slot end + 34``, because a slot detected late in its window reads
+  ``slot end + 32`` and ``slot end + 33`` as well. The model expects no drop
+  for a gap at those two counters, which drops such a slot with GAP. The gap
   placements of top_gap and top_skip were read and lie inside the reads of
-  the slots they drop. No run has looked for either difference.
+  the slots they drop, so no test meets either difference.
 * pbd_rrec handles one code block at a time, so the clear of the next block
   cannot overlap a push that waits on a full decoder queue, and every block
   boundary holds the beats for about 80 cycles of clear and cursor set-up.
