@@ -1287,12 +1287,11 @@ each rounded half up to an integer and saturated to 14 bits. For hypothesis
 The peak is the largest L(h), and the second peak the largest L(h) over the
 hypotheses at least two symbols (4 steps) from the peak. The threshold and
 collision comparisons are made by multiplication. The reported ``peak`` and
-``second`` are the quotients, truncated to Q0.16, and ``|C|`` is a CORDIC
-magnitude with an error of about one part in 2^13. A slot is NOT_DETECTED when the peak
-is below ``SH_DET_THR`` of its preamble length, or when C or G is zero at the
-peak (a muted carrier). On a contention slot, a collision is decided when the
-second peak is at or above the same threshold and at least ``SH_COLL_RATIO``
-times the peak. The strongest burst of a collision is still demodulated. The
+``second`` are within about 2^-12 of the quotients of the definition. A slot
+is NOT_DETECTED when the peak is below ``SH_DET_THR`` of its preamble length,
+or when C or G is zero at the peak (a muted carrier). On a contention slot, a
+collision is decided when the second peak is at or above the same threshold
+and at least ``SH_COLL_RATIO`` times the peak. The strongest burst of a collision is still demodulated. The
 coarse frequency is taken from the phase of C at the peak.
 
 ``collision`` is never set outside a contention slot. A contention slot with

@@ -459,6 +459,10 @@ The limitations below are known in the design as it stands.
   for a gap at those two counters, which drops such a slot with GAP. The gap
   placements of top_gap and top_skip were read and lie inside the reads of
   the slots they drop, so no test meets either difference.
+* Section 7.2 of the interface specification gives ``peak`` and ``second``
+  within about 2^-12 of the quotients of the definition. detect_unit allows
+  an error of 64 LSB (2^-10) plus 1% of the expected value for ``peak`` and
+  plus 2% for ``second``, so no test holds them to that precision.
 * pbd_rrec handles one code block at a time, so the clear of the next block
   cannot overlap a push that waits on a full decoder queue, and every block
   boundary holds the beats for about 80 cycles of clear and cursor set-up.
