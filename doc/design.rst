@@ -840,8 +840,10 @@ sample off it, and a 33-tap filter adds intersymbol interference of its own
 at the low roll-offs. pbd_track counts the error as noise of fixed power
 relative to the signal, so the report follows
 ``10 log10(1 / (1/rho + 1/rho_f))``, where rho_f depends on the roll-off and
-on the timing offset of the burst. The floating-point receiver uses the same
-interpolator. The floor splits into the parts below, each the worst ratio of
+on the timing offset of the burst. At roll-offs 0.05 and 0.1 it also falls
+with the carrier offset, because the matched filter comes before the
+derotation. The floating-point receiver uses the same interpolator. The
+floor splits into the parts below, each the worst ratio of
 signal to error over timing offsets of 0 to 1 sample in steps of 1/8, for
 random data (``make float-floor_parts``). Truncation is the transmit RRC
 through the 33 stored taps sampled exactly at the symbol times.
@@ -918,7 +920,9 @@ Points Order Set 0         Set 1         Set 2         Set 3
 The first row is the cubic Lagrange interpolator and the second the
 interpolator in use. The timing tables of ``pbd_estim_shape`` are generated
 from the stored taps, so sets 0 and 1 have new tables. Section 4.5 of the
-Pawcatuck-BDM Interface Specification takes rho_i as 30 dB for every set.
+Pawcatuck-BDM Interface Specification gives rho_i of each set at carrier
+offsets up to 2%, from the RTL runs described in section 3 of Target
+Campaigns.
 
 In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
 1 to 3) the RTL reported 27.18 to 28.33 dB, and ``float_rx.py`` 26.99 to

@@ -820,19 +820,23 @@ The bound of ``esn0`` holds up to the Es/N0 limit of the coefficient set in
 use. The symbols are taken from the filtered samples by a cubic interpolator
 at two samples per symbol, whose error grows as the symbol times move away
 from the sample grid, and the 33-tap filter adds intersymbol interference of
-its own. The estimate sees that error as added noise of a fixed power
+its own. The matched filter comes before the derotation, so at the low
+roll-offs it also cuts into the spectrum of a burst with a large carrier
+offset. The estimate sees these errors as added noise of a fixed power
 relative to the signal, at an Es/N0 of rho_i or more. Above the limit a
 burst passes when the report is at most the bound above the value sent and
 at most the bound below ``10 log10(rho rho_i / (rho + rho_i))``. As the
 Es/N0 grows, the report therefore levels off at about ``10 log10 rho_i`` or
-more, at a level set by the timing offset of the burst, and never exceeds
-the value sent by more than the bound. The limits, and rho_i as a ratio in
-dB, of the coefficient sets are listed below.
+more, at a level set by the timing offset of the burst and, at the low
+roll-offs, by its carrier offset, and never exceeds the value sent by more
+than the bound. The limits, and rho_i as a ratio in dB, of the coefficient
+sets are listed below. Each rho_i holds at every carrier offset up to 2% of
+the symbol rate and every timing offset.
 
 === ======== ======= ======
 Set Roll-off Limit   rho_i
 === ======== ======= ======
-0   0.05     15 dB   30 dB
+0   0.05     11 dB   26 dB
 1   0.1      15 dB   30 dB
 2   0.2      15 dB   30 dB
 3   0.35     15 dB   30 dB

@@ -259,22 +259,27 @@ The sign-off targets below exist but are not met, or run with limits.
 The limitations below are known in the design as it stands.
 
 * The reported Es/N0 levels off at the floor of the interpolator and the
-  33-tap filter, which lies at 31.3 dB or more in ``make float-esn0_floor``
-  and is set by the roll-off and the timing offset of the burst. Section 4.5
-  of the interface specification bounds ``esn0`` up to 15 dB and the report
-  above that by the floor rho_i of 30 dB. A report above about 25 dB
-  therefore tells the adaptive coding controller only that the Es/N0 is at
-  least that high, less the bound.
+  33-tap filter, which is set by the roll-off and the timing offset of the
+  burst and, at roll-offs 0.05 and 0.1, by its carrier offset. Section 4.5 of
+  the interface specification bounds ``esn0`` up to the limit of each set
+  and the report above that by the floor rho_i of the set. A report within a
+  few dB of rho_i therefore tells the adaptive coding controller only that
+  the Es/N0 is at least that high, less the bound. At 15 dB a floor at the
+  rho_i of roll-off 0.05 lowers the report by 0.33 dB.
 * The Es/N0 campaigns at roll-offs 0.05, 0.1 and 0.2
   (``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``) and the full
   16APSK loss campaign at roll-off 0.05 (``make
   run-target_loss_apsk_full_r005``) are defined in ``make targets-full`` but
   have not been run. ``make test`` measures the Es/N0 bias and the 16APSK
   loss at roll-offs 0.05 and 0.35 in reduced form only.
-* The RTL floor of the current interpolator has been measured only in ``make
-  run-top_mcb_high_esn0`` (roll-off 0.35). The float receiver's floor of
-  ``make float-esn0_floor`` is not repeated on the RTL at the other
-  roll-offs.
+* No make target measures the Es/N0 floor of the RTL at every roll-off.
+  ``make run-top_mcb_high_esn0`` measures it at roll-off 0.35 and 28 dB, and
+  ``make float-esn0_floor`` runs on the float receiver with carrier offsets
+  within 0.2%. The rho_i of section 4.5 of the interface specification rest
+  on RTL runs of plans made outside the repository at carrier offsets of
+  plus and minus 2% (Target Campaigns, section 3). On those plans the float
+  receiver reports floors below the RTL's at every roll-off, down to
+  23.4 dB at roll-off 0.05, for a cause that has not been traced.
 * The timing and drift estimates of pbd_estim meet the bounds of section
   4.5 of the interface specification in ``make run-estim_accuracy`` and
   ``make run-estim_bounds``, but their RMS error is up to 1.40 Cramér-Rao
