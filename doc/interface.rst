@@ -847,6 +847,11 @@ report by at most 0.14 dB, less than one standard deviation of the estimate
 from the largest number of known symbols that a burst can carry (L = 388, for
 N = 4,096 and P = 128 with pilots).
 
+These errors reach the other estimates as well. In the variances of ``freq``,
+``timing`` and ``drift``, rho is taken as ``rho rho_i / (rho + rho_i)``, with
+rho_i of the coefficient set in use. The refinement rule keeps the Es/N0 of
+the burst.
+
 The allowed errors at roll-off 0.35 and without phase noise are listed below
 for some common bursts, in steps of each field and for ``esn0`` in dB. Above
 the limit the ``esn0`` value is the bound at each end of the range given
@@ -855,12 +860,12 @@ above.
 ====== ==== ====== ====== ===== ====== ====== ========
 N      P    Pilots Es/N0  freq  timing drift  esn0
 ====== ==== ====== ====== ===== ====== ====== ========
-1,000  32   off    15 dB  126.6 16.4   441.9  3.24 dB
-1,000  64   off    15 dB  45.4  12.1   409.9  2.51 dB
-1,000  64   on     0 dB   250.5 63.4   2300.5 3.23 dB
-1,000  128  on     0 dB   89.2  47.2   2243.8 2.69 dB
-1,000  128  on     15 dB  16.7  9.2    399.8  1.60 dB
-4,096  128  on     20 dB  9.8   5.3    53.1   1.12 dB
+1,000  32   off    15 dB  128.5 16.7   448.9  3.24 dB
+1,000  64   off    15 dB  46.1  12.3   416.3  2.51 dB
+1,000  64   on     0 dB   250.7 63.4   2301.6 3.23 dB
+1,000  128  on     0 dB   89.3  47.2   2245.0 2.69 dB
+1,000  128  on     15 dB  16.9  9.3    406.1  1.60 dB
+4,096  128  on     20 dB  10.3  5.5    55.6   1.12 dB
 ====== ==== ====== ====== ===== ====== ====== ========
 
 Note that the drift of a 1,000-symbol burst is not resolved to 50 ppm (210)

@@ -296,32 +296,36 @@ The limitations below are known in the design as it stands.
   50 ppm, and the interpolator follows a line through two noisy timings.
 * ``top_bounds_sweep`` passes at its default seed, but at seeds 2 to 60
   (the binary and plusargs of ``make run-top_bounds_sweep SEED=n``) seven of
-  the 59 runs found one report each beyond its bound of section 4.5 of the
-  Pawcatuck-BDM Interface Specification. The cases are listed below, with
-  ``esn0`` in Q7.8 and the range allowed for it above the 15 dB limit.
+  the 59 runs found one report each beyond the bound that the reference
+  model checks, which is stricter than section 4.5 of the Pawcatuck-BDM
+  Interface Specification (Pawcatuck-BDM Verification Plan, section 3.1).
+  The cases are listed below with the largest error that the model accepts
+  (Checked) and the one that section 4.5 allows (Allowed). For ``esn0``, in
+  Q7.8, the two columns give the lowest report accepted.
 
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
-  Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent       Got   Allowed
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
-  20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318       -315  2.8
-  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168        164   3.7
-  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308       1306  1.5
-  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   7215..8410 6593  536.2
-  39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288       1309  20.0
-  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   7065..8016 6516  500.6
-  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284       1277  1.6
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
+  Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent   Got   Checked Allowed
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
+  20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318   -315  2.8     3.4
+  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168    164   3.7     6.2
+  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308   1306  1.5     1.6
+  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   8410   6593  6678.8  5910.8
+  39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288   1309  20.0    30.3
+  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   8016   6516  6564.4  5868.4
+  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284   1277  1.6     1.7
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
 
-  All seven bursts lie at 27.7 to 32.9 dB. Five carry a carrier offset
-  within 3% of the 2% limit, where one burst in four of the plan lies, and
-  two more a timing offset within 3% of 8 symbols. The ``freq`` misses of
-  seeds 33 and 54 are bursts whose bound counts the postamble and whose
-  threshold 48 D^2 / P^3 lies within 0.03 dB of 20 dB. The error of 7 steps
-  at seed 54 is 3.4 standard deviations of the preamble estimate alone, as
-  if the refinement had been skipped. The two ``esn0`` reports lie 0.34 and
-  0.19 dB below the lowest value allowed, at about 25.5 dB for more than
-  31 dB sent. The causes have not been traced, and no burst of the table
-  has been rerun with one parameter changed.
+  All seven bursts lie at 27.7 to 32.9 dB, where the floor rho_i of
+  section 4.5 enters every bound, and five carry a carrier offset within 3%
+  of the 2% limit. Under section 4.5 the reports of seeds 20, 31, 37, 39 and
+  50 are within their bounds. The ``esn0`` reports of seeds 37 and 50 are
+  bursts of set 0 near a carrier offset of -2%, where the floor of roll-off
+  0.05 lies below the 30 dB that the model takes. The ``freq`` reports of
+  seeds 33 and 54 remain beyond the bound of section 4.5. Both are bursts
+  whose bound counts the postamble and whose threshold 48 D^2 / P^3 lies
+  within 0.03 dB of 20 dB. The error of 7 steps at seed 54 is 2.7 standard
+  deviations of the preamble estimate alone, as if the refinement had been
+  skipped. Their cause has not been traced.
 * The estimation budget of pbd_estim is met from the end of its preamble
   read (at most 1,164 cycles with P = 128 and 1,133 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before

@@ -423,9 +423,12 @@ preamble, pilots and Es/N0, the roll-off of the coefficient set in use and the
 phase noise of the channel. The channelizer model records for every slot the
 timing, carrier and symbol-rate offsets and the phase noise as sent. The
 floating-point receiver checks its own estimates against the same bounds
-(``float_rx.py --accuracy``). A slot that another burst of the plan overlaps
-(the second terminal of a contention slot) is not checked against the bounds,
-and the model logs each slot it leaves out.
+(``float_rx.py --accuracy``). Both take rho_i as 30 dB and the limit as
+15 dB for every set, and rho itself in the variances of ``freq``, ``timing``
+and ``drift``, so they check these three fields at every set, and ``esn0`` at
+set 0, more strictly than section 4.5 does. A slot that another burst of the plan
+overlaps (the second terminal of a contention slot) is not checked against
+the bounds, and the model logs each slot it leaves out.
 
 The checks of every top-level test include three invariants. Every accepted
 plan entry yields exactly one report in slot order, which the scoreboard
@@ -767,9 +770,9 @@ The same run at seeds 2 to 60, with the binary and plusargs of ``make
 run-top_bounds_sweep SEED=n``, sent 5,782 bursts, of which 35% fell in the
 regime where the bound counts the postamble, 9% between the threshold and
 that level, 6% below the threshold and 50% where the threshold lies above
-20 dB. Seven runs found one report each beyond its bound, and Known Issues,
-section 4, lists them. Five 16APSK bursts at 12.1 to 13.5 dB without pilots
-decoded BAD, which this test does not judge.
+20 dB. Seven runs found one report each beyond the bound that the model
+checks, and Known Issues, section 4, lists them. Five 16APSK bursts at 12.1
+to 13.5 dB without pilots decoded BAD, which this test does not judge.
 
 top_early_stop rests on a property of the layered decoder. When every
 channel LLR has the right sign, the first iteration gives each punctured bit
