@@ -843,10 +843,10 @@ relative to the signal, so the report follows
 on the timing offset of the burst. At roll-offs 0.05 and 0.1 it also falls
 with the carrier offset, because the matched filter comes before the
 derotation. The floating-point receiver uses the same interpolator. The
-floor splits into the parts below, each the worst ratio of
-signal to error over timing offsets of 0 to 1 sample in steps of 1/8, for
-random data (``make float-floor_parts``). Truncation is the transmit RRC
-through the 33 stored taps sampled exactly at the symbol times.
+floor splits into the parts below, each the worst ratio of signal to error
+over timing offsets of 0 to 1 sample in steps of 1/8, for random data
+(``make float-floor_parts``). Truncation is the transmit RRC through the 33
+stored taps sampled exactly at the symbol times.
 Interpolation is the interpolator on a matched filter of 193 taps. The
 bit-true column compares a noise-free burst of 12-bit samples through the
 integer filter and the bit-true interpolator with the same burst in floating
