@@ -100,21 +100,63 @@ def phase(rng):
 # it into the symbols at the burst edges.
 FLOOR_ESN0  = 60.0
 FLOOR_STEPS = 6
+FLOOR_KINDS = ((1000, MOD_QPSK, 0, 0), (1000, MOD_QPSK, 1, 0), (1000, MOD_QPSK, 3, 1))
+
+
+def floor_burst(rng, kind, step, mf_sel, whole=0, foff=None):
+    nsym, modulation, pre, pilots = kind
+    slot = burst(rng, nsym, modulation, pre, pilots, 800, esn0_db=FLOOR_ESN0,
+                 tau=whole + 0.02 + (step - FLOOR_STEPS / 2) / (2 * FLOOR_STEPS), foff=foff)
+    slot.mf_sel = mf_sel
+    return slot
 
 
 def esn0_floor(rng):
     slots = []
     for mf_sel in range(4):
-        for pre, pilots in ((0, 0), (1, 0), (3, 1)):
+        for kind in FLOOR_KINDS:
             for step in range(FLOOR_STEPS):
-                slot = burst(rng, 1000, MOD_QPSK, pre, pilots, 800, esn0_db=FLOOR_ESN0,
-                             tau=0.02 + (step - FLOOR_STEPS / 2) / (2 * FLOOR_STEPS))
-                slot.mf_sel = mf_sel
+                slot = floor_burst(rng, kind, step, mf_sel)
                 slot.group = mf_sel
                 slots.append(slot)
     place(slots, 1000)
     return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
 
 
+# The same bursts and a 16APSK burst at one carrier offset for the whole
+# plan, 24 per set, each late or early by a whole number of symbols up to
+# EDGE_WHOLE. Set s runs in superframe s + 1, as in bounds_sweep, which
+# replays the plan on the RTL. A set's bursts must fit the descriptor ring of
+# that test, so each carrier offset has a plan of its own.
+EDGE_KINDS   = FLOOR_KINDS + ((534, MOD_16APSK, 1, 1),)
+EDGE_FOFF    = 0.02
+EDGE_WHOLE   = 7
+EDGE_GUARD   = 64
+EDGE_SET_GAP = 3000
+
+
+def esn0_edge(rng, foff):
+    slots = []
+    position = 1000
+    for mf_sel in range(4):
+        group = []
+        for kind in EDGE_KINDS:
+            for step in range(FLOOR_STEPS):
+                whole = int(rng.integers(-EDGE_WHOLE, EDGE_WHOLE + 1))
+                slot = floor_burst(rng, kind, step, mf_sel, whole, foff)
+                slot.superframe = mf_sel + 1
+                slot.group = mf_sel + 1
+                group.append(slot)
+        group = [group[n] for n in rng.permutation(len(group))]
+        position = place(group, position, EDGE_GUARD) + EDGE_SET_GAP
+        slots += group
+    for tag, slot in enumerate(slots):
+        slot.user_tag = tag
+    return dict(slots=slots, segments=[(0, 6)], floor_esn0_db=FLOOR_ESN0)
+
+
 ACCURACY_SCENARIOS = dict(drift=drift, window=window, corner_offset=corner_offset, phase=phase,
-                          esn0_floor=esn0_floor)
+                          esn0_floor=esn0_floor,
+                          esn0_edge_plus=lambda rng: esn0_edge(rng, EDGE_FOFF),
+                          esn0_edge_minus=lambda rng: esn0_edge(rng, -EDGE_FOFF),
+                          esn0_edge_zero=lambda rng: esn0_edge(rng, 0.0))

@@ -50,8 +50,8 @@ def load_slots(folder):
         count = int(fh.readline(), 16)
         for _ in range(count):
             f = [int(w, 16) for w in fh.readline().split()]
-            slots.append(dict(tag=f[12], kind=f[14], pre=f[4], group=f[25],
-                              esn0_db=float_rx.signed(f[15], 16) / 256.0))
+            slots.append(dict(tag=f[12], kind=f[14], pre=f[4], group=f[25], superframe=f[11],
+                              esn0_db=float_rx.signed(f[15], 16) / 256.0, foff=float_rx.signed(f[17], 16) / 65536.0))
     return slots
 
 

@@ -234,6 +234,35 @@ float-esn0_floor:
 	@$(PYTHON) $(TOP_GEN) esn0_floor --seed $(SEED) --out $(BUILD)/gen/esn0_floor
 	@$(PYTHON) $(TARGET_DIR)/esn0_floor.py --gen $(BUILD)/gen/esn0_floor
 
+# Lowest Es/N0 reported at 60 dB and carrier offsets of +2%, -2% and none,
+# one plan each, on the RTL through bounds_sweep, outside make test. The
+# reference model's bound errors fail every simulation, so the script counts
+# them and judges the reports against rho_i of the interface specification.
+ESN0_EDGE_PLANS := esn0_edge_plus esn0_edge_minus esn0_edge_zero
+
+define esn0_edge_plan
+.PHONY: gen-top_$(1) run-top_$(1)
+gen-top_$(1):
+	@rm -rf $(BUILD)/gen/$(1) $(BUILD)/top_$(1)
+	@mkdir -p $(BUILD)/gen/$(1)
+	@$(PYTHON) $(TOP_GEN) $(1) --seed $(SEED) --out $(BUILD)/gen/$(1)
+run-top_$(1): gen-top_$(1) build-top_sim
+	@mkdir -p $(BUILD)/top_$(1)
+	@cd $(BUILD)/top_$(1) && rm -f coverage.dat && $(call timed,run.time) $(BUILD)/top_sim/sim $(SIM_ARGS) \
+	  +test=bounds_sweep +gen=$(BUILD)/gen/$(1) +max_cycles=2200000 > run.log 2>&1; echo $$$$? > rc
+endef
+
+$(foreach plan,$(ESN0_EDGE_PLANS),$(eval $(call esn0_edge_plan,$(plan))))
+
+.PHONY: run-esn0_edge float-esn0_edge
+run-esn0_edge: $(addprefix run-top_,$(ESN0_EDGE_PLANS))
+	@$(PYTHON) $(TARGET_DIR)/esn0_edge.py --spec $(PBD_ROOT)/doc/interface.rst \
+	  --gen $(addprefix $(BUILD)/gen/,$(ESN0_EDGE_PLANS)) --run $(addprefix $(BUILD)/top_,$(ESN0_EDGE_PLANS))
+
+float-esn0_edge: $(addprefix gen-top_,$(ESN0_EDGE_PLANS))
+	@$(PYTHON) $(TARGET_DIR)/esn0_edge.py --spec $(PBD_ROOT)/doc/interface.rst \
+	  --gen $(addprefix $(BUILD)/gen/,$(ESN0_EDGE_PLANS)) --float-only
+
 # Parts of the interpolation floor per coefficient set, from the pulses and a
 # bit-true burst, outside make test
 .PHONY: float-floor_parts
