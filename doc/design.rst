@@ -921,8 +921,7 @@ The first row is the cubic Lagrange interpolator and the second the
 interpolator in use. The timing tables of ``pbd_estim_shape`` are generated
 from the stored taps, so sets 0 and 1 have new tables. Section 4.5 of the
 Pawcatuck-BDM Interface Specification gives rho_i of each set at carrier
-offsets up to 2%, from the RTL runs described in section 3 of Target
-Campaigns.
+offsets up to 2%, from ``make run-esn0_edge`` (Target Campaigns, section 4).
 
 In ``make run-top_mcb_high_esn0`` (8PSK and 16APSK, N = 4,096, 28 dB, seeds
 1 to 3) the RTL reported 27.18 to 28.33 dB, and ``float_rx.py`` 26.99 to

@@ -272,14 +272,12 @@ The limitations below are known in the design as it stands.
   run-target_loss_apsk_full_r005``) are defined in ``make targets-full`` but
   have not been run. ``make test`` measures the Es/N0 bias and the 16APSK
   loss at roll-offs 0.05 and 0.35 in reduced form only.
-* No make target measures the Es/N0 floor of the RTL at every roll-off.
-  ``make run-top_mcb_high_esn0`` measures it at roll-off 0.35 and 28 dB, and
-  ``make float-esn0_floor`` runs on the float receiver with carrier offsets
-  within 0.2%. The rho_i of section 4.5 of the interface specification rest
-  on RTL runs of plans made outside the repository at carrier offsets of
-  plus and minus 2% (Target Campaigns, section 3). On those plans the float
-  receiver reports floors below the RTL's at every roll-off, down to
-  23.4 dB at roll-off 0.05, for a cause that has not been traced.
+* The rho_i of section 4.5 of the interface specification rest on ``make
+  run-esn0_edge`` at seeds 1 to 3, which runs outside ``make test`` (Target
+  Campaigns, section 4). At set 0 the lowest report of those seeds lies
+  0.15 dB above rho_i, so another seed can find one below it. On the same
+  plans the float receiver reports floors below the RTL's at every roll-off
+  and carrier offset, for a cause that has not been traced.
 * The timing and drift estimates of pbd_estim meet the bounds of section
   4.5 of the interface specification in ``make run-estim_accuracy`` and
   ``make run-estim_bounds``, but their RMS error is up to 1.40 Cramér-Rao
