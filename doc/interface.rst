@@ -820,19 +820,23 @@ The bound of ``esn0`` holds up to the Es/N0 limit of the coefficient set in
 use. The symbols are taken from the filtered samples by a cubic interpolator
 at two samples per symbol, whose error grows as the symbol times move away
 from the sample grid, and the 33-tap filter adds intersymbol interference of
-its own. The estimate sees that error as added noise of a fixed power
+its own. The matched filter comes before the derotation, so at the low
+roll-offs it also cuts into the spectrum of a burst with a large carrier
+offset. The estimate sees these errors as added noise of a fixed power
 relative to the signal, at an Es/N0 of rho_i or more. Above the limit a
 burst passes when the report is at most the bound above the value sent and
 at most the bound below ``10 log10(rho rho_i / (rho + rho_i))``. As the
 Es/N0 grows, the report therefore levels off at about ``10 log10 rho_i`` or
-more, at a level set by the timing offset of the burst, and never exceeds
-the value sent by more than the bound. The limits, and rho_i as a ratio in
-dB, of the coefficient sets are listed below.
+more, at a level set by the timing offset of the burst and, at the low
+roll-offs, by its carrier offset, and never exceeds the value sent by more
+than the bound. The limits, and rho_i as a ratio in dB, of the coefficient
+sets are listed below. Each rho_i holds at every carrier offset up to 2% of
+the symbol rate and every timing offset.
 
 === ======== ======= ======
 Set Roll-off Limit   rho_i
 === ======== ======= ======
-0   0.05     15 dB   30 dB
+0   0.05     11 dB   26 dB
 1   0.1      15 dB   30 dB
 2   0.2      15 dB   30 dB
 3   0.35     15 dB   30 dB
@@ -843,6 +847,11 @@ report by at most 0.14 dB, less than one standard deviation of the estimate
 from the largest number of known symbols that a burst can carry (L = 388, for
 N = 4,096 and P = 128 with pilots).
 
+These errors reach the other estimates as well. In the variances of ``freq``,
+``timing`` and ``drift``, rho is taken as ``rho rho_i / (rho + rho_i)``, with
+rho_i of the coefficient set in use. The refinement rule keeps the Es/N0 of
+the burst.
+
 The allowed errors at roll-off 0.35 and without phase noise are listed below
 for some common bursts, in steps of each field and for ``esn0`` in dB. Above
 the limit the ``esn0`` value is the bound at each end of the range given
@@ -851,12 +860,12 @@ above.
 ====== ==== ====== ====== ===== ====== ====== ========
 N      P    Pilots Es/N0  freq  timing drift  esn0
 ====== ==== ====== ====== ===== ====== ====== ========
-1,000  32   off    15 dB  126.6 16.4   441.9  3.24 dB
-1,000  64   off    15 dB  45.4  12.1   409.9  2.51 dB
-1,000  64   on     0 dB   250.5 63.4   2300.5 3.23 dB
-1,000  128  on     0 dB   89.2  47.2   2243.8 2.69 dB
-1,000  128  on     15 dB  16.7  9.2    399.8  1.60 dB
-4,096  128  on     20 dB  9.8   5.3    53.1   1.12 dB
+1,000  32   off    15 dB  128.5 16.7   448.9  3.24 dB
+1,000  64   off    15 dB  46.1  12.3   416.3  2.51 dB
+1,000  64   on     0 dB   250.7 63.4   2301.6 3.23 dB
+1,000  128  on     0 dB   89.3  47.2   2245.0 2.69 dB
+1,000  128  on     15 dB  16.9  9.3    406.1  1.60 dB
+4,096  128  on     20 dB  10.3  5.5    55.6   1.12 dB
 ====== ==== ====== ====== ===== ====== ====== ========
 
 Note that the drift of a 1,000-symbol burst is not resolved to 50 ppm (210)
@@ -910,11 +919,13 @@ the rules of sections 6.5, 7 and 9:
 * The window start is ``start - 32`` in raw samples, the search half-width plus
   the matched-filter half-length.
 * The slot end is ``start + 2 N``, exclusive.
-* The read span runs from the window start to ``slot end + 32``, exclusive.
+* The read span runs from the window start to ``slot end + 34``, exclusive,
+  and holds every counter that a slot can read at any timing and symbol-rate
+  offset allowed.
 
 A slot reads from its window start to the end of its search window, and a
 detected slot reads on to at least 16 samples past the centre of its last
-symbol at its detected timing.
+symbol at its detected timing. A slot reads nothing outside its read span.
 
 5.2 Known symbols
 -----------------
@@ -1285,12 +1296,11 @@ each rounded half up to an integer and saturated to 14 bits. For hypothesis
 The peak is the largest L(h), and the second peak the largest L(h) over the
 hypotheses at least two symbols (4 steps) from the peak. The threshold and
 collision comparisons are made by multiplication. The reported ``peak`` and
-``second`` are the quotients, truncated to Q0.16, and ``|C|`` is a CORDIC
-magnitude with an error of about one part in 2^13. A slot is NOT_DETECTED when the peak
-is below ``SH_DET_THR`` of its preamble length, or when C or G is zero at the
-peak (a muted carrier). On a contention slot, a collision is decided when the
-second peak is at or above the same threshold and at least ``SH_COLL_RATIO``
-times the peak. The strongest burst of a collision is still demodulated. The
+``second`` are within about 2^-12 of the quotients of the definition. A slot
+is NOT_DETECTED when the peak is below ``SH_DET_THR`` of its preamble length,
+or when C or G is zero at the peak (a muted carrier). On a contention slot, a
+collision is decided when the second peak is at or above the same threshold
+and at least ``SH_COLL_RATIO`` times the peak. The strongest burst of a collision is still demodulated. The
 coarse frequency is taken from the phase of C at the peak.
 
 ``collision`` is never set outside a contention slot. A contention slot with

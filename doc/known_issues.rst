@@ -275,22 +275,25 @@ The sign-off targets below exist but are not met, or run with limits.
 The limitations below are known in the design as it stands.
 
 * The reported Es/N0 levels off at the floor of the interpolator and the
-  33-tap filter, which lies at 31.3 dB or more in ``make float-esn0_floor``
-  and is set by the roll-off and the timing offset of the burst. Section 4.5
-  of the interface specification bounds ``esn0`` up to 15 dB and the report
-  above that by the floor rho_i of 30 dB. A report above about 25 dB
-  therefore tells the adaptive coding controller only that the Es/N0 is at
-  least that high, less the bound.
+  33-tap filter, which is set by the roll-off and the timing offset of the
+  burst and, at roll-offs 0.05 and 0.1, by its carrier offset. Section 4.5 of
+  the interface specification bounds ``esn0`` up to the limit of each set
+  and the report above that by the floor rho_i of the set. A report within a
+  few dB of rho_i therefore tells the adaptive coding controller only that
+  the Es/N0 is at least that high, less the bound. At 15 dB a floor at the
+  rho_i of roll-off 0.05 lowers the report by 0.33 dB.
 * The Es/N0 campaigns at roll-offs 0.05, 0.1 and 0.2
   (``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``) and the full
   16APSK loss campaign at roll-off 0.05 (``make
   run-target_loss_apsk_full_r005``) are defined in ``make targets-full`` but
   have not been run. ``make test`` measures the Es/N0 bias and the 16APSK
   loss at roll-offs 0.05 and 0.35 in reduced form only.
-* The RTL floor of the current interpolator has been measured only in ``make
-  run-top_mcb_high_esn0`` (roll-off 0.35). The float receiver's floor of
-  ``make float-esn0_floor`` is not repeated on the RTL at the other
-  roll-offs.
+* The rho_i of section 4.5 of the interface specification rest on ``make
+  run-esn0_edge`` at seeds 1 to 3, which runs outside ``make test`` (Target
+  Campaigns, section 4). At set 0 the lowest report of those seeds lies
+  0.15 dB above rho_i, so another seed can find one below it. On the same
+  plans the float receiver reports floors below the RTL's at every roll-off
+  and carrier offset, for a cause that has not been traced.
 * The timing and drift estimates of pbd_estim meet the bounds of section
   4.5 of the interface specification in ``make run-estim_accuracy`` and
   ``make run-estim_bounds``, but their RMS error is up to 1.40 Cramér-Rao
@@ -307,32 +310,36 @@ The limitations below are known in the design as it stands.
   50 ppm, and the interpolator follows a line through two noisy timings.
 * ``top_bounds_sweep`` passes at its default seed, but at seeds 2 to 60
   (the binary and plusargs of ``make run-top_bounds_sweep SEED=n``) seven of
-  the 59 runs found one report each beyond its bound of section 4.5 of the
-  Pawcatuck-BDM Interface Specification. The cases are listed below, with
-  ``esn0`` in Q7.8 and the range allowed for it above the 15 dB limit.
+  the 59 runs found one report each beyond the bound that the reference
+  model checks, which is stricter than section 4.5 of the Pawcatuck-BDM
+  Interface Specification (Pawcatuck-BDM Verification Plan, section 3.1).
+  The cases are listed below with the largest error that the model accepts
+  (Checked) and the one that section 4.5 allows (Allowed). For ``esn0``, in
+  Q7.8, the two columns give the lowest report accepted.
 
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
-  Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent       Got   Allowed
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
-  20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318       -315  2.8
-  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168        164   3.7
-  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308       1306  1.5
-  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   7215..8410 6593  536.2
-  39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288       1309  20.0
-  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   7065..8016 6516  500.6
-  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284       1277  1.6
-  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
+  Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent   Got   Checked Allowed
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
+  20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318   -315  2.8     3.4
+  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168    164   3.7     6.2
+  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308   1306  1.5     1.6
+  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   8410   6593  6678.8  5910.8
+  39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288   1309  20.0    30.3
+  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   8016   6516  6564.4  5868.4
+  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284   1277  1.6     1.7
+  ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
 
-  All seven bursts lie at 27.7 to 32.9 dB. Five carry a carrier offset
-  within 3% of the 2% limit, where one burst in four of the plan lies, and
-  two more a timing offset within 3% of 8 symbols. The ``freq`` misses of
-  seeds 33 and 54 are bursts whose bound counts the postamble and whose
-  threshold 48 D^2 / P^3 lies within 0.03 dB of 20 dB. The error of 7 steps
-  at seed 54 is 3.4 standard deviations of the preamble estimate alone, as
-  if the refinement had been skipped. The two ``esn0`` reports lie 0.34 and
-  0.19 dB below the lowest value allowed, at about 25.5 dB for more than
-  31 dB sent. The causes have not been traced, and no burst of the table
-  has been rerun with one parameter changed.
+  All seven bursts lie at 27.7 to 32.9 dB, where the floor rho_i of
+  section 4.5 enters every bound, and five carry a carrier offset within 3%
+  of the 2% limit. Under section 4.5 the reports of seeds 20, 31, 37, 39 and
+  50 are within their bounds. The ``esn0`` reports of seeds 37 and 50 are
+  bursts of set 0 near a carrier offset of -2%, where the floor of roll-off
+  0.05 lies below the 30 dB that the model takes. The ``freq`` reports of
+  seeds 33 and 54 remain beyond the bound of section 4.5. Both are bursts
+  whose bound counts the postamble and whose threshold 48 D^2 / P^3 lies
+  within 0.03 dB of 20 dB. The error of 7 steps at seed 54 is 2.7 standard
+  deviations of the preamble estimate alone, as if the refinement had been
+  skipped. Their cause has not been traced.
 * The estimation budget of pbd_estim is met from the end of its preamble
   read (at most 1,164 cycles with P = 128 and 1,133 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
@@ -465,16 +472,20 @@ The limitations below are known in the design as it stands.
   where its reads meet no skipped counter (section 2.2 of the interface
   specification). The reference model accepts such a GAP drop, but whether
   the slot's later reads started below the floor is not visible at the ports.
-* The reference model expects a GAP drop for every gap or skipped counter in
-  the read span of a slot (section 5.1 of the interface specification),
-  while a slot is dropped only where it reads one. A slot that is not
-  detected reads only its search window, and a detected slot need not read
-  the last samples of its span. At a detected timing near +16 its burst read
-  can also pass the end of the read span by a few samples. Three were found
-  by reading the code before the unique-word read of pbd_estim grew by two
-  samples, and the figure has not been worked out again since. The gap
+* The reference model expects a GAP drop for every gap or skipped counter
+  from the window start of a slot to ``slot end + 32``, while a slot is
+  dropped only where it reads one. A slot that is not detected reads only its
+  search window, and a detected slot need not read the last samples of its
+  span. The read span of section 5.1 of the interface specification ends at
+  ``slot end + 34``, because a slot detected late in its window reads
+  ``slot end + 32`` and ``slot end + 33`` as well. The model expects no drop
+  for a gap at those two counters, which drops such a slot with GAP. The gap
   placements of top_gap and top_skip were read and lie inside the reads of
-  the slots they drop. No run has looked for either difference.
+  the slots they drop, so no test meets either difference.
+* Section 7.2 of the interface specification gives ``peak`` and ``second``
+  within about 2^-12 of the quotients of the definition. detect_unit allows
+  an error of 64 LSB (2^-10) plus 1% of the expected value for ``peak`` and
+  plus 2% for ``second``, so no test holds them to that precision.
 * pbd_rrec handles one code block at a time, so the clear of the next block
   cannot overlap a push that waits on a full decoder queue, and every block
   boundary holds the beats for about 80 cycles of clear and cursor set-up.
