@@ -334,9 +334,10 @@ The faults are listed below.
      - medium
      - The interpolator uses a cubic Farrow basis optimized over the signal
        band, and coefficient sets 0 and 1 hold the 33-tap filters with the
-       least intersymbol interference after the transmit filter. The floor
-       is 31.3 dB or more at every set.
-     - ``make float-esn0_floor``, estim_interp, target_esn0_r005,
+       least intersymbol interference after the transmit filter. At carrier
+       offsets up to 2% the RTL floor is 26.15 dB or more at set 0 and
+       30.68 dB or more at the other sets.
+     - ``make run-esn0_edge``, estim_interp, target_esn0_r005,
        target_loss_apsk_r005. The full campaigns at every roll-off have not
        run.
    * - 32

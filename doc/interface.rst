@@ -836,7 +836,7 @@ the symbol rate and every timing offset.
 === ======== ======= ======
 Set Roll-off Limit   rho_i
 === ======== ======= ======
-0   0.05     11 dB   26 dB
+0   0.05     10 dB   25 dB
 1   0.1      15 dB   30 dB
 2   0.2      15 dB   30 dB
 3   0.35     15 dB   30 dB

@@ -281,7 +281,7 @@ The limitations below are known in the design as it stands.
   and the report above that by the floor rho_i of the set. A report within a
   few dB of rho_i therefore tells the adaptive coding controller only that
   the Es/N0 is at least that high, less the bound. At 15 dB a floor at the
-  rho_i of roll-off 0.05 lowers the report by 0.33 dB.
+  rho_i of roll-off 0.05 lowers the report by 0.41 dB.
 * The Es/N0 campaigns at roll-offs 0.05, 0.1 and 0.2
   (``make run-target_esn0_full_r005``, ``_r010`` and ``_r020``) and the full
   16APSK loss campaign at roll-off 0.05 (``make
@@ -291,7 +291,7 @@ The limitations below are known in the design as it stands.
 * The rho_i of section 4.5 of the interface specification rest on ``make
   run-esn0_edge`` at seeds 1 to 3, which runs outside ``make test`` (Target
   Campaigns, section 4). At set 0 the lowest report of those seeds lies
-  0.15 dB above rho_i, so another seed can find one below it. On the same
+  1.15 dB above rho_i. On the same
   plans the float receiver reports floors below the RTL's at every roll-off
   and carrier offset, for a cause that has not been traced.
 * The timing and drift estimates of pbd_estim meet the bounds of section
@@ -321,11 +321,11 @@ The limitations below are known in the design as it stands.
   Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent   Got   Checked Allowed
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
   20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318   -315  2.8     3.4
-  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168    164   3.7     6.2
+  31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168    164   3.7     6.7
   33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308   1306  1.5     1.6
-  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   8410   6593  6678.8  5910.8
+  37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   8410   6593  6678.8  5694.6
   39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288   1309  20.0    30.3
-  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   8016   6516  6564.4  5868.4
+  50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   8016   6516  6564.4  5665.7
   54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284   1277  1.6     1.7
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
 
