@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Four tests
+``make test`` reports it as a known failure and not as a pass. Five tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -49,6 +49,17 @@ are listed at present.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
+* ``estim_gate`` fails on six of its threshold bursts, where the postamble
+  gate of pbd_estim skips the refinement that section 4.5 of the
+  Pawcatuck-BDM Interface Specification requires, and four of them report
+  ``freq`` beyond its bound. The stored preamble samples are turned by the
+  detection frequency only, and the residual lowers the estimate of the
+  gate to 18.9 dB on the P = 96 burst at 26.8 dB with a carrier offset of
+  0.01998 cycle per symbol. The estimate is also held at 99.0 in linear
+  terms where the rule holds it at 100, so no burst with 48 D^2 / P^3
+  between 99 and 100 is refined. The run also fails the model bound of its
+  group of P = 32 bursts at 16 dB and N = 200, whose threshold lies 0.6 dB
+  above the Es/N0 sent.
 
 2 Requirement targets
 =====================

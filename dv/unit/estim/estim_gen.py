@@ -8,9 +8,11 @@ the true offsets and the float-model estimates in the report units, the
 model's error at the end of the burst, the drift bound of the specification,
 the coefficient set of the slot, the true timing and drift unrounded and the
 preamble frequency of the floating-point receiver, and the timing and
-frequency bounds of the specification with the frequency sent unrounded.
-With --campaign the accuracy bursts of every roll-off follow the cases, and
-with --bounds the high Es/N0 bursts checked against every bound."""
+frequency bounds of the specification with the frequency sent unrounded,
+and the refinement rule code of the burst. With --campaign the accuracy
+bursts of every roll-off follow the cases, with --bounds the high Es/N0
+bursts checked against every bound, and with --gate the bursts at the
+threshold of the refinement rule."""
 
 import argparse
 import os
@@ -86,6 +88,33 @@ BOUNDS = [
 # Random bursts drawn after those: count, Es/N0 range, roll-offs in turn,
 # preamble codes and symbol range
 BOUNDS_RANDOM = (24, (25.0, 33.0), (0.05, 0.1), (1, 3), (250, 1000))
+
+# Bursts at the threshold of the refinement rule, checked against every bound
+# and the rule, at 250 LSB RMS: roll-off, Es/N0 dB, preamble code, symbols,
+# start in symbols, carrier offset in cycles per symbol and symbol-rate
+# offset in ppm (None draws). The first two are P = 96 bursts with carrier
+# offsets near 2%, the next four have 48 D^2 / P^3 between 99 and 100 at
+# each preamble length, and the last two just above 100.
+GATE_GROUP = 41
+GATE_FIXED = [
+    (0.05, 26.8, 2, 1338, -5.217, 0.01998, -42.4),
+    (0.2, 31.7, 2, 1408, None, 0.014346, None),
+    (0.1, 29.0, 0, 285, None, None, None),
+    (0.35, 30.0, 1, 779, None, None, None),
+    (0.05, 31.0, 2, 1413, None, -0.0195, None),
+    (0.2, 28.0, 3, 2162, None, None, None),
+    (0.1, 31.0, 1, 780, None, None, None),
+    (0.35, 30.0, 2, 1414, None, None, None),
+]
+# Random P = 96 bursts drawn after those: count, Es/N0 range, roll-offs in
+# turn, symbol range (48 D^2 / P^3 from 17.7 to 20 dB) and the range of the
+# carrier offset magnitude, with either sign
+GATE_RANDOM = (16, (27.0, 31.0), (0.05, 0.1, 0.2, 0.35), (1100, 1413), (0.017, 0.02))
+
+# Refinement rule codes: no requirement, the postamble must refine ``freq``
+# (Es/N0 at least 192 D^2 / P^3 and 48 D^2 / P^3 at most 20 dB), and the
+# postamble must not refine it (48 D^2 / P^3 above 20 dB)
+RULE_FREE, RULE_REFINE, RULE_PREAMBLE = 0, 1, 2
 
 # P = 32 bursts that only the efficiency check reads, as Es/N0 dB, symbols and
 # slots. They come from a generator of their own and are placed behind every
@@ -257,6 +286,17 @@ def freq_bound(esn0, pre_len, nsym):
     return 5 * np.sqrt(1 / (8 * np.pi ** 2 * rho * spread)) * 65536 + 1
 
 
+def gate_rule(esn0, pre_len, nsym):
+    """Refinement rule code of section 4.5, with 48 D^2 / P^3 against 20 dB
+    compared in integers."""
+    distance = nsym - pre_len // 2 - 8
+    if 48 * distance ** 2 > 100 * pre_len ** 3:
+        return RULE_PREAMBLE
+    if 10 ** (esn0 / 10) * pre_len ** 3 >= 192 * distance ** 2:
+        return RULE_REFINE
+    return RULE_FREE
+
+
 def set_rolloff(rolloff):
     """Shapes the bursts and filters them with the set of this roll-off. The
     ratio tables are kept per sequence only, so they are cleared."""
@@ -316,6 +356,7 @@ def main():
     ap.add_argument("--rolloff", type=float, default=fm.ROLL_OFF)
     ap.add_argument("--campaign", action="store_true")
     ap.add_argument("--bounds", action="store_true")
+    ap.add_argument("--gate", action="store_true")
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
 
@@ -343,6 +384,20 @@ def main():
                               pre=int(rng.choice(pres)), nsym=int(rng.integers(shortest, longest + 1)),
                               flags=0, drift=rng.uniform(-50, 50) * 1e-6,
                               rolloff=rolloffs[n % len(rolloffs)], level=BOUNDS_LEVEL))
+
+    # Threshold bursts follow the flagged slots
+    if args.gate:
+        for rolloff, esn0, pre, nsym, tau, freq, ppm in GATE_FIXED:
+            cases.append(dict(group=GATE_GROUP, esn0=esn0, pre=pre, nsym=nsym, flags=0, start=tau,
+                              offset=freq, drift=(rng.uniform(-50, 50) if ppm is None else ppm) * 1e-6,
+                              rolloff=rolloff, level=BOUNDS_LEVEL))
+        count, (low, high), rolloffs, (shortest, longest), (slow, fast) = GATE_RANDOM
+        for n in range(count):
+            cases.append(dict(group=GATE_GROUP, esn0=float(rng.uniform(low, high)), pre=2,
+                              nsym=int(rng.integers(shortest, longest + 1)), flags=0,
+                              offset=float(rng.choice((-1, 1)) * rng.uniform(slow, fast)),
+                              drift=rng.uniform(-50, 50) * 1e-6, rolloff=rolloffs[n % len(rolloffs)],
+                              level=BOUNDS_LEVEL))
 
     # Campaign groups follow the flagged slots, one group per roll-off and row
     if args.campaign:
@@ -433,7 +488,8 @@ def main():
                                  f"{round(receiver_freq(fs, starts[n], pre_len) * 65536)} "
                                  f"{timing_bound(c['esn0'], pre_len, c['nsym']):.3f} "
                                  f"{freq_bound(c['esn0'], pre_len, c['nsym']):.3f} "
-                                 f"{c['freq'] * (1 + c['drift']) * 65536:.3f}\n"))
+                                 f"{c['freq'] * (1 + c['drift']) * 65536:.3f} "
+                                 f"{gate_rule(c['esn0'], pre_len, c['nsym'])}\n"))
         for n, line in sorted(lines):
             f.write(line)
             s = syms[n]

@@ -25,8 +25,14 @@ module tb_estim;
   localparam real EFFICIENCY_RATIO = 1.1;
 
   // High Es/N0 bursts checked one by one against the bounds of freq, timing
-  // and drift, with +BOUNDS
+  // and drift, with +BOUNDS, and bursts at the threshold of the refinement
+  // rule, checked the same way
   localparam int BOUNDS_GROUP = 40;
+  localparam int GATE_GROUP   = 41;
+
+  // Refinement rule codes of the generator
+  localparam int RULE_REFINE   = 1;
+  localparam int RULE_PREAMBLE = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -181,6 +187,7 @@ module tb_estim;
   int     coef_set [MAX_SLOTS];
   real    exact_tim [MAX_SLOTS], exact_drift [MAX_SLOTS];
   real    bound_tim [MAX_SLOTS], bound_freq [MAX_SLOTS], exact_freq [MAX_SLOTS];
+  int     rule [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -221,15 +228,15 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %f %f %f\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %f %f %f %d\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
                   mod_drift[slots], mod_end[slots], drift_bound[slots], coef_set[slots],
                   exact_tim[slots], exact_drift[slots], recv_freq[slots], bound_tim[slots],
-                  bound_freq[slots], exact_freq[slots]);
-      if (n == 27) begin
+                  bound_freq[slots], exact_freq[slots], rule[slots]);
+      if (n == 28) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -532,6 +539,49 @@ module tb_estim;
   endtask
 
   // ==========================================================================
+  // Refinement rule
+  // ==========================================================================
+
+  // The decision of the postamble gate is read inside the design, because
+  // the ports show it only through freq. Section 4.5 gives the postamble to
+  // every burst whose freq bound counts it, at least 6 dB above the
+  // threshold, and to none whose threshold lies above 20 dB. The preamble
+  // Es/N0 of the gate is printed for the bound and threshold bursts.
+  int rule_refine_n;
+  int rule_preamble_n;
+  int rule_miss;
+
+  task automatic rule_check(int s);
+    bit  used;
+    real ratio;
+    used  = u_dut.u_solve.refine;
+    ratio = real'(u_dut.u_solve.u_uw.ratio_q) / 65536.0;
+    if (group[s] == BOUNDS_GROUP || group[s] == GATE_GROUP) begin
+      real   distance;
+      string estimate;
+      distance = nsym[s] - 16 * (pre[s] + 1) - 8;
+      estimate = (ratio < 1.0) ? $sformatf("%.2f dB", 10.0 * $log10(ratio / (1.0 - ratio))) : "saturated";
+      $display("slot %0d: set %0d %0d dB P=%0d N=%0d threshold %.2f dB, preamble estimate %s, %s",
+               s, coef_set[s], esn0[s], 32 * (pre[s] + 1), nsym[s],
+               10.0 * $log10(48.0 * distance * distance / $pow(32.0 * (pre[s] + 1), 3.0)), estimate,
+               used ? "postamble used" : "preamble only");
+    end
+    if (rule[s] == RULE_REFINE) begin
+      rule_refine_n++;
+      if (!used) begin
+        rule_miss++;
+        fail($sformatf("slot %0d: postamble not used where the freq bound counts it", s));
+      end
+    end else if (rule[s] == RULE_PREAMBLE) begin
+      rule_preamble_n++;
+      if (used) begin
+        rule_miss++;
+        fail($sformatf("slot %0d: postamble used with its threshold above 20 dB", s));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Bound bursts
   // ==========================================================================
 
@@ -592,6 +642,9 @@ module tb_estim;
 
   initial begin
     ctx_seen  = 0;
+    rule_refine_n   = 0;
+    rule_preamble_n = 0;
+    rule_miss       = 0;
     bounds_n  = 0;
     bounds_miss = 0;
     sym_slot  = 0;
@@ -653,6 +706,9 @@ module tb_estim;
         fail($sformatf("context order: got %0d expected %0d", s, ctx_seen));
       end
       expect_stream[s] = (ctx_out.reason == RSN_NONE);
+      if (ctx_out.reason == RSN_NONE && flags[s] == 0) begin
+        rule_check(s);
+      end
       if (ctx_out.reason == RSN_NONE && pre[s] == 0 && refined[s] == 0 && esn0[s] >= 0
           && (group[s] < GROUPS || group[s] == EFFICIENCY_GROUP)) begin
         int e_f;
@@ -672,7 +728,7 @@ module tb_estim;
         end
       end else if (ctx_out.reason != RSN_NONE) begin
         fail($sformatf("slot %0d: reason %0d", s, ctx_out.reason));
-      end else if (group[s] == BOUNDS_GROUP) begin
+      end else if (group[s] == BOUNDS_GROUP || group[s] == GATE_GROUP) begin
         bounds_check(s);
       end else if (group[s] > EFFICIENCY_GROUP) begin
         campaign_add(s);
@@ -980,6 +1036,12 @@ module tb_estim;
       if (bounds_n == 0) begin
         fail("no bound bursts");
       end
+    end
+
+    $display("refinement rule: %0d bursts that must use the postamble, %0d that must not, %0d wrong",
+             rule_refine_n, rule_preamble_n, rule_miss);
+    if (rule_refine_n == 0 || rule_preamble_n == 0) begin
+      fail("refinement rule not reached both ways");
     end
 
     // Preamble frequency at P = 32 against the floating-point receiver

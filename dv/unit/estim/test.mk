@@ -49,3 +49,15 @@ $(BUILD)/gen_estim_bounds/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PB
 run-estim_bounds: $(BUILD)/gen_estim_bounds/slots.txt
 
 $(eval $(call vl_run,estim_bounds,estim_unit,+GEN=$(BUILD)/gen_estim_bounds +BOUNDS))
+
+# The cases followed by bursts at the threshold of the refinement rule:
+# P = 96 at 27 to 31 dB with carrier offsets near 2%, and 48 D^2 / P^3 just
+# below and above 20 dB at every preamble length
+$(BUILD)/gen_estim_gate/slots.txt: $(PBD_ROOT)/dv/unit/estim/estim_gen.py $(PBD_ROOT)/dv/unit/detect/fe_model.py $(PBD_ROOT)/rtl/estim/gen/gen_estim_slope.py \
+                                $(PBD_ROOT)/dv/model/float_rx.py
+	@mkdir -p $(BUILD)/gen_estim_gate
+	@$(PYTHON) $< --out $(BUILD)/gen_estim_gate --seed 9 --gate
+
+run-estim_gate: $(BUILD)/gen_estim_gate/slots.txt
+
+$(eval $(call vl_run,estim_gate,estim_unit,+GEN=$(BUILD)/gen_estim_gate +BOUNDS))
