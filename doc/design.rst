@@ -621,8 +621,9 @@ slot's read.
   unwrapped about that frequency, and the three angles are summed with
   fixed weights per preamble length (below).
 * ``pbd_estim_rot`` turns the segments back by that frequency with a CORDIC
-  rotation and sums them into the three correlations, or the interpolated
-  segments into one sum for the phase.
+  rotation and sums them into the three correlations, the interpolated
+  segments into one sum for the phase, or the block sums of the on-time
+  pass into the correlation of the postamble gate.
 * ``pbd_estim_timing`` takes the ratio q = (c - a) / 2b of the correlation
   magnitudes a, b and c at offsets -1, 0 and +1 and maps it to the timing
   offset by a 65-entry table over q from -2 to 2 with linear interpolation.
@@ -630,11 +631,13 @@ slot's read.
   six products per segment, from which frequency and phase are estimated
   again.
 * ``pbd_estim_pass`` refines the timing of the ratio by an on-time step
-  over the stored samples of the read (below), and it gives the
-  correlation and energy of the postamble gate and the phase of the unique
-  word. It holds ``pbd_estim_points``, which interpolates the known symbols
-  and sums their correlations, and ``pbd_estim_step``, which turns the sums
-  into the step. The two are laid out as separate parts (section 7.4).
+  over the stored samples of the read (below), and it gives the block sums
+  and energy of the postamble gate and the phase of the unique word. It
+  holds ``pbd_estim_points``, which interpolates the known symbols and sums
+  their correlations, ``pbd_estim_step``, which turns the sums into the
+  step, and ``pbd_estim_blocks``, which sums the correlation of the on-time
+  points in blocks of 8 symbols. The first two are laid out as separate
+  parts (section 7.4).
 
 The weights of the three lag angles are those of the least-variance
 unbiased combination for white noise on the segment phases. At high Es/N0
@@ -724,8 +727,9 @@ subtraction.
 ===== ==========================================================
 Cycle Operation
 ===== ==========================================================
-0     shifts sc and sd, C and D reduced to 16 bits, C and E for
-      the postamble gate, bias and turn differences of the table
+0     shifts sc and sd, C and D reduced to 16 bits, C for the
+      unique-word phase, E for the postamble gate, bias and turn
+      differences of the table
 1     products of the reduced C and D
 2     numerator and denominator
 3     magnitude of the numerator
@@ -761,20 +765,46 @@ timing less d (P - 1) samples, and the phase refers to that instant.
 ``pbd_estim_uw`` decides whether the unique word may refine the frequency,
 by the refinement rule of the Pawcatuck-BDM Interface Specification, section
 4.5. The preamble Es/N0 is r / (1 - r), where ``r = |C|^2 / (2 L E)`` is the
-signal fraction of the L on-time points of the preamble pass, and the test
-r (1 + G) > G against G = 48 D^2 / P^3 needs no division. C and E come from
-the same interpolated points, so the gain of the interpolator cancels and
-the estimate follows the Es/N0 of the burst at every roll-off and timing
-offset, up to the floor of the interpolation error. The 41-bit gate factor is multiplied in two halves on the shared
-multiplier. The threshold leaves five standard deviations of the phase across D
-within half a cycle for a preamble estimate up to 1.8 times the Cramér-Rao
-bound. At P = 32 and 15 dB the RMS frequency error of this unit is 28.33 in
-2^-16 over 59 bursts against 26.58 for the floating-point receiver on the
-same bursts (``make run-estim_unit``), and the Cramér-Rao bound is 25.1. The phase error at the unique word, sampled at
-its own timing, then gives a frequency correction by a second restoring
-division by D, run in step with the drift division. Otherwise the residual
-is left to pbd_track. The frequency passed on is per symbol index, that is
-f (1 + d), because the symbols arrive (1 + d) symbol periods apart.
+signal fraction of the L on-time points of the preamble pass. C and E come
+from the same interpolated points, so the gain of the interpolator cancels
+and the estimate follows the Es/N0 of the burst at every roll-off and timing
+offset, up to the floor of the interpolation error.
+
+The stored samples are turned by the detection frequency only, which at
+carrier offsets near 2% can lie about 40 steps of 2^-16 from the refined
+frequency. Over the P - 2 points of a preamble of 96 symbols such a residual
+turns the points through 0.06 cycle and lowers ``|C|^2`` by about 1%, which at
+27 to 31 dB would bring the estimate down to 18 to 20 dB. The gate therefore
+takes C from blocks. ``pbd_estim_blocks`` sums the correlation of the on-time
+points in blocks of 8 symbols (block b holds symbols 8b to 8b + 7, and block
+0 starts at symbol 1) and finds one shift that brings every block below
+2^14. Once the pass is done, ``pbd_estim_rot`` turns block b back by the
+refined frequency less the detection frequency times 8b + 3.5 symbols, on
+the CORDIC of ``pbd_estim_seg``, and sums the blocks into C. Within a block
+the same residual turns the points through 0.005 cycle, which lowers ``|C|^2`` by
+less than 0.01%. E needs no rotation. The rotation issues P/8 items, one a
+cycle, into the 16-stage CORDIC.
+
+The rule holds the estimate at 100 (20 dB). The division gives the ratio
+R = floor(2^16 r), or 2^16 when r is 1 or more, and the test is
+R P^3 >= 48 D^2 (2^16 - R) together with D^2 <= floor(100 P^3 / 48). Both
+are exact in integers, so neither a division nor a rounded threshold enters
+the decision. The two sides take two products on the shared multiplier.
+The threshold leaves five standard deviations of the phase across D within
+half a cycle for a preamble estimate up to 1.8 times the Cramér-Rao bound.
+In ``make run-estim_gate`` the preamble estimate of the 19 bursts with
+P = 96 at 26.8 to 31.7 dB and carrier offsets of 1.4 to 2% lies between
+24.6 and 30.5 dB, below the Es/N0 sent by the interpolation floor of each
+roll-off.
+
+The phase error at the unique word, sampled at its own timing, then gives a
+frequency correction by a second restoring division by D, run in step with
+the drift division. Otherwise the residual is left to pbd_track. The
+frequency passed on is per symbol index, that is f (1 + d), because the
+symbols arrive (1 + d) symbol periods apart. At P = 32 and 15 dB the RMS
+frequency error of this unit is 28.78 in 2^-16 over 57 bursts that the
+postamble does not refine, against 27.03 for the floating-point receiver on
+the same bursts (``make run-estim_unit``), and the Cramér-Rao bound is 25.1.
 
 ``pbd_estim_interp`` is a cubic Farrow interpolator followed by a
 CORDIC rotation by the running phase, and it takes one symbol every 4 cycles.
@@ -984,22 +1014,23 @@ section 4, lists. The results of ``make run-estim_unit`` are given below.
 ===== ====== ======================================
 P     Bursts Cycles from the preamble read, at most
 ===== ====== ======================================
-32    67     1,133
-64    38     925
-96    4      1,024
-128   61     1,164
+32    67     1,132
+64    38     947
+96    4      1,056
+128   61     1,193
 ===== ====== ======================================
 
 These figures include the wait of the unique-word read behind the burst read
 of a short slot before it. From the last preamble sample to the unique-word
-read takes at most 826 cycles with that wait, and the estimate is complete
+read takes at most 855 cycles with that wait, and the estimate is complete
 at most 275 cycles after the last unique-word sample. The rest is the
 unique-word read. The time goes to the lag products, the vectorings (eight
 for the preamble and four for the unique word), the timing ratios with
 their interpolation products, the on-time passes (the preamble pass
-mostly overlaps the refined frequency and phase) and the refinement with
-its two divisions. Every step but the
-passes shares the one multiplier and the one iterative CORDIC.
+mostly overlaps the refined frequency and phase), the block rotation and
+division of the postamble gate and the refinement with its two divisions.
+Every step but the passes shares the one multiplier and the one iterative
+CORDIC.
 
 The RMS errors below were measured by ``make run-estim_unit`` on six
 1,000-symbol bursts with P = 128 at 15 dB.
@@ -1032,7 +1063,7 @@ listed below as mean, RMS and allowed mean, in steps of each field.
 ====== ====== ======================== ===================== ======================
 P      Bursts Frequency (2^-16)        Timing (1/256)        Phase (pi is 32,768)
 ====== ====== ======================== ===================== ======================
-32     20     -0.65, 26.29, 22.84      -0.35, 3.47, 4.51     17.2, 403.5, 423.9
+32     20     0.00, 26.19, 21.37       -0.35, 3.47, 4.51     7.8, 402.2, 407.0
 64     38     1.74, 11.05, 9.49        0.42, 3.45, 3.65      -52.2, 356.2, 325.4
 96     4      0.25, 2.18, 4.47         -2.25, 3.50, 6.64     -28.8, 154.2, 422.8
 128    51     -0.35, 3.55, 3.62        0.29, 3.91, 4.37      6.7, 339.4, 272.8
@@ -1819,7 +1850,7 @@ pbd_mf         one output per 2 cycles,   2,000 outputs in 3,998 cycles   ``make
                beat                       the first raw beat
 pbd_detect     search within 2,000 cycles at most 1,050 cycles after the  ``make run-detect_unit``
                of the window read         last window sample
-pbd_estim      estimation within 1,500    at most 1,164 cycles after the  ``make run-estim_unit``
+pbd_estim      estimation within 1,500    at most 1,193 cycles after the  ``make run-estim_unit``
                cycles of the postamble,   preamble read (P = 128), 3,994
                then one symbol per 4      to 4,000 cycles per 1,000
                cycles                     symbols
@@ -1965,7 +1996,7 @@ pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per desc
 pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
 pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 1,050 cycles          ``make run-detect_unit``
-pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 1,164 cycles, then at ``make run-estim_unit``
+pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 1,193 cycles, then at ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
 pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``

@@ -12,7 +12,7 @@ Pawcatuck-BDM Known Issues
 
 A test that fails on the current design is kept in the suite, named in
 ``dv/known_failures.txt`` and listed here with its reason, so that
-``make test`` reports it as a known failure and not as a pass. Five tests
+``make test`` reports it as a known failure and not as a pass. Four tests
 are listed at present.
 
 * ``estim_accuracy`` fails in 5 of its 12 groups on its RMS margin alone.
@@ -49,17 +49,6 @@ are listed at present.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
-* ``estim_gate`` fails on six of its threshold bursts, where the postamble
-  gate of pbd_estim skips the refinement that section 4.5 of the
-  Pawcatuck-BDM Interface Specification requires, and four of them report
-  ``freq`` beyond its bound. The stored preamble samples are turned by the
-  detection frequency only, and the residual lowers the estimate of the
-  gate to 18.9 dB on the P = 96 burst at 26.8 dB with a carrier offset of
-  0.01998 cycle per symbol. The estimate is also held at 99.0 in linear
-  terms where the rule holds it at 100, so no burst with 48 D^2 / P^3
-  between 99 and 100 is refined. The run also fails the model bound of its
-  group of P = 32 bursts at 16 dB and N = 200, whose threshold lies 0.6 dB
-  above the Es/N0 sent.
 
 2 Requirement targets
 =====================
@@ -301,35 +290,35 @@ The limitations below are known in the design as it stands.
   P = 64 and 15 dB, against 210 for 50 ppm), so such bursts do not resolve
   50 ppm, and the interpolator follows a line through two noisy timings.
 * ``top_bounds_sweep`` passes at its default seed, but at seeds 2 to 60
-  (the binary and plusargs of ``make run-top_bounds_sweep SEED=n``) seven of
+  (the binary and plusargs of ``make run-top_bounds_sweep SEED=n``) five of
   the 59 runs found one report each beyond its bound of section 4.5 of the
-  Pawcatuck-BDM Interface Specification. The cases are listed below, with
-  ``esn0`` in Q7.8 and the range allowed for it above the 15 dB limit.
+  Pawcatuck-BDM Interface Specification. These runs were made on the RTL
+  before the postamble gate held its estimate at exactly 20 dB and took out
+  the residual frequency, and they have not been repeated since. Two more
+  runs of that sweep (seeds 33 and 54) failed on ``freq`` there and pass on
+  the current RTL. The five cases are listed below, with ``esn0`` in Q7.8
+  and the range allowed for it above the 15 dB limit.
 
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
   Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent       Got   Allowed
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
   20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318       -315  2.8
   31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168        164   3.7
-  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308       1306  1.5
   37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   7215..8410 6593  536.2
   39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288       1309  20.0
   50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   7065..8016 6516  500.6
-  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284       1277  1.6
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ========== ===== =======
 
-  All seven bursts lie at 27.7 to 32.9 dB. Five carry a carrier offset
+  All five bursts lie at 28.6 to 32.9 dB. Three carry a carrier offset
   within 3% of the 2% limit, where one burst in four of the plan lies, and
-  two more a timing offset within 3% of 8 symbols. The ``freq`` misses of
-  seeds 33 and 54 are bursts whose bound counts the postamble and whose
-  threshold 48 D^2 / P^3 lies within 0.03 dB of 20 dB. The error of 7 steps
-  at seed 54 is 3.4 standard deviations of the preamble estimate alone, as
-  if the refinement had been skipped. The two ``esn0`` reports lie 0.34 and
+  two a timing offset within 3% of 8 symbols. The two ``freq`` misses are
+  bursts whose threshold 48 D^2 / P^3 lies above 20 dB, so their bound
+  counts the preamble alone. The two ``esn0`` reports lie 0.34 and
   0.19 dB below the lowest value allowed, at about 25.5 dB for more than
   31 dB sent. The causes have not been traced, and no burst of the table
   has been rerun with one parameter changed.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 1,164 cycles with P = 128 and 1,133 with P = 32, ``make
+  read (at most 1,193 cycles with P = 128 and 1,132 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
   included). At
   8 Msym/s the postamble of a short burst can be written before that read
@@ -420,15 +409,12 @@ The limitations below are known in the design as it stands.
   5 of 16 bursts with P = 96 (9.3 dB) and 5 and 7 of two sets of 16 with
   P = 128 (2.8 dB), so the margin of the test is smaller than 3 dB for
   these two codes. The points have not been measured again.
-* pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
-  linear terms, where the specification and the floating-point receiver
-  use 100 (20 dB), a difference of 0.04 dB at the cap.
 * The preamble frequency estimate of pbd_estim combines segment phases,
   not symbols, and its standard deviation at high Es/N0 is 1.02 to 1.03
-  times the Cramér-Rao bound. At P = 32 and 15 dB its RMS error is 28.07 in
-  2^-16, 1.06 times that of the floating-point receiver (26.54) over the
-  same 60 bursts and 1.12 times the bound of 25.1 (``make
-  run-estim_unit``). On the 14 P = 32 bursts of the unit test's main draw
+  times the Cramér-Rao bound. At P = 32 and 15 dB its RMS error is 28.78 in
+  2^-16, 1.065 times that of the floating-point receiver (27.03) over the
+  same 57 bursts and 1.15 times the bound of 25.1 (``make
+  run-estim_unit``). On the 11 P = 32 bursts of the unit test's main draw
   alone the ratio to the receiver is 1.12, so a check on that draw alone
   would fail by chance.
 * pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the

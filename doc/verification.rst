@@ -120,13 +120,15 @@ estim_unit        pbd_estim      timing, frequency, phase and drift RMS
                                  coefficient set 2, symbol stream order,
                                  count, end flags and decisions, drop, flush,
                                  gap and skipped slots, the busy flag on
-                                 every cycle a slot is held, and the RMS
-                                 frequency error of the P = 32 bursts that
-                                 the postamble does not refine within 1.1
-                                 times that of the floating-point receiver
-                                 on the same bursts (59 bursts at 15 and
-                                 16 dB, 46 of them from a generator of
-                                 their own)
+                                 every cycle a slot is held, the decision
+                                 of the postamble gate against the
+                                 refinement rule on every burst (section
+                                 2.2), and the RMS frequency error of the
+                                 P = 32 bursts that the postamble does not
+                                 refine within 1.1 times that of the
+                                 floating-point receiver on the same bursts
+                                 (57 bursts at 15 and 16 dB, 46 of them
+                                 from a generator of their own)
 estim_accuracy    pbd_estim      the cases of estim_unit, then 208 bursts
                                  at each roll-off (section 2.1): RMS timing
                                  and drift errors within 1.25 Cramér-Rao
@@ -138,6 +140,14 @@ estim_bounds      pbd_estim      the cases of estim_unit, then 29 bursts
                                  ``drift`` of each within its bound, with
                                  the refinement rule deciding whether the
                                  ``freq`` bound counts the postamble
+estim_gate        pbd_estim      the cases of estim_unit, then 24 bursts at
+                                 the threshold of the refinement rule at
+                                 250 LSB RMS, 20 of them with P = 96 and
+                                 16 of those drawn at 27 to 31 dB with
+                                 carrier offsets of 1.7 to 2% (section
+                                 2.2): the gate decision and
+                                 ``freq``, ``timing`` and ``drift`` of each
+                                 within its bound
 estim_flush_held  pbd_estim      the same run with the next stage held from
                                  the flush start until 50 cycles after the
                                  flush end, which comes once the stage is
@@ -342,6 +352,71 @@ algorithm from a fault of the arithmetic. The run takes about 30 seconds of
 generation and 16 seconds of simulation on one core. The results are given
 in section 3.6 of the Pawcatuck-BDM Design Description, and the test is a
 known failure.
+
+2.2 Refinement rule
+-------------------
+
+The refinement rule of section 4.5 of the Pawcatuck-BDM Interface
+Specification shows at the ports only through ``freq``, where a refinement
+skipped near the threshold moves the report by about one standard deviation
+of the preamble estimate and so exceeds the bound on only some bursts. The
+testbench of pbd_estim therefore reads the decision of the gate inside the
+design (``refine`` of ``pbd_estim_solve``) when the context leaves, for every
+burst without a drop, flush, gap or skip flag. The generator gives each burst
+a rule code from the Es/N0 sent, with 48 D^2 / P^3 compared with 100 in
+integers. Where the bound of ``freq`` counts the postamble (an Es/N0 of at
+least 192 D^2 / P^3 and a threshold of at most 20 dB) the gate must use it,
+and where the threshold lies above 20 dB it must not, because the estimate
+is held at 20 dB. The check needs no margin, because the first case lies at
+least 6 dB above the threshold. Every run must reach both cases.
+
+The floating-point model of the unit test forms C of the gate in the same
+8-symbol blocks, and below 22 dB its estimate lies within 0.08 dB of the
+design's on the bursts of estim_accuracy. Close to the threshold the two
+can still decide differently. The generator therefore writes the model's
+frequency and phase for both branches, with the margin of its held
+estimate to the threshold. Where the design decides otherwise and that
+margin is at most 0.25 dB, the testbench compares the design with the
+model's other branch, and further from the threshold a different decision
+fails. For the
+bursts of estim_bounds and estim_gate the testbench also prints the
+threshold and the preamble Es/N0 of the gate, ``r / (1 - r)`` from its
+ratio.
+
+``estim_gate`` appends 24 bursts to the cases of estim_unit, generated with
+seed 9. The bursts listed below have fixed parameters, and a start,
+carrier offset or symbol-rate offset not given is drawn.
+
+======== ======== ==== ====== =========== ============= ==========
+Roll-off Es/N0    P    N      Threshold   Carrier       Rule
+======== ======== ==== ====== =========== ============= ==========
+0.05     26.8 dB  96   1,338  19.50 dB    0.01998       must use
+0.2      31.7 dB  96   1,408  19.96 dB    0.014346      must use
+0.1      29.0 dB  32   285    19.99 dB    drawn         must use
+0.35     30.0 dB  64   779    20.00 dB    drawn         must use
+0.05     31.0 dB  96   1,413  20.00 dB    -0.0195       must use
+0.2      28.0 dB  128  2,162  20.00 dB    drawn         must use
+0.1      31.0 dB  64   780    20.01 dB    drawn         must not
+0.35     30.0 dB  96   1,414  20.00 dB    drawn         must not
+======== ======== ==== ====== =========== ============= ==========
+
+The first burst also starts -5.217 symbols late at -42.4 ppm. The
+thresholds of the four bursts from the third are 99.8 to 99.998 in linear
+terms, and those of the last two 100.27 and 100.05. The 16 bursts that
+follow have P = 96, Es/N0 uniform from 27 to 31 dB, N uniform from 1,100
+to 1,413 (thresholds of 17.7 to 20 dB), carrier offsets of 1.7 to 2% of
+either sign and the four roll-offs in turn. The results of ``make
+run-estim_gate`` are listed below.
+
+========================================================== ====================
+Result                                                     Value
+========================================================== ====================
+Bursts that must use the postamble, over the whole run     40, all used
+Bursts that must not use it, over the whole run            81, none used
+Threshold bursts beyond a bound                            0 of 24
+Preamble Es/N0 of the gate, P = 96 at offsets of 1.4 to 2% 24.6 to 30.5 dB
+Estimate at P = 96, from the end of the preamble read      at most 1,126 cycles
+========================================================== ====================
 
 The rate recovery model is cross-checked against a direct NumPy
 implementation of sections 5.4.2.1 and 5.4.2.2 of TS 38.212. The decoder
@@ -767,9 +842,13 @@ The same run at seeds 2 to 60, with the binary and plusargs of ``make
 run-top_bounds_sweep SEED=n``, sent 5,782 bursts, of which 35% fell in the
 regime where the bound counts the postamble, 9% between the threshold and
 that level, 6% below the threshold and 50% where the threshold lies above
-20 dB. Seven runs found one report each beyond its bound, and Known Issues,
-section 4, lists them. Five 16APSK bursts at 12.1 to 13.5 dB without pilots
-decoded BAD, which this test does not judge.
+20 dB. Seven runs found one report each beyond its bound. Two of them,
+seeds 33 and 54, were ``freq`` reports of bursts whose threshold lay between
+99 and 100 in linear terms, and both runs pass on the current RTL, which
+holds the estimate of the gate at exactly 100. The other five runs have not
+been repeated on it, and Known Issues, section 4, lists them. Five 16APSK
+bursts at 12.1 to 13.5 dB without pilots decoded BAD, which this test does
+not judge.
 
 top_early_stop rests on a property of the layered decoder. When every
 channel LLR has the right sign, the first iteration gives each punctured bit

@@ -8,6 +8,7 @@ ${PBD_ROOT}/rtl/estim/pbd_estim_uw.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_slope.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_step.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_points.sv
+${PBD_ROOT}/rtl/estim/pbd_estim_blocks.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_pass.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_solve.sv
 ${PBD_ROOT}/rtl/estim/pbd_estim_farrow.sv

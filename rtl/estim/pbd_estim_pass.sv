@@ -11,6 +11,9 @@ module pbd_estim_pass
     localparam int unsigned TAU_W    = 16,
     localparam int unsigned CORR_W   = 21,
     localparam int unsigned ENERGY_W = 60,
+    localparam int unsigned TERM_W   = 21,
+    localparam int unsigned BLOCK_W  = 24,
+    localparam int unsigned BLOCKS   = MAX_PREAMBLE / SEGMENT_LEN,
     localparam int unsigned ADDR_W   = 9
 ) (
     input logic clk_i,
@@ -30,14 +33,17 @@ module pbd_estim_pass
     input pbd_pre_e                pre_i,
     input logic signed [TAU_W-1:0] tau_i,
 
-    output logic                       done_o,
-    output logic signed [   TAU_W-1:0] tau_o,
+    output logic                                    done_o,
+    output logic signed [   TAU_W-1:0]              tau_o,
     // Phase by which C turns when taken at tau_o, for the unique word
-    output logic signed [        15:0] turn_o,
-    output logic signed [  CORR_W-1:0] corr_re_o,
-    output logic signed [  CORR_W-1:0] corr_im_o,
-    output logic        [         4:0] corr_shift_o,
-    output logic        [ENERGY_W-1:0] energy_o
+    output logic signed [        15:0]              turn_o,
+    output logic signed [  CORR_W-1:0]              corr_re_o,
+    output logic signed [  CORR_W-1:0]              corr_im_o,
+    output logic        [ENERGY_W-1:0]              energy_o,
+    // C of the on-time points in 8-symbol blocks, for the postamble gate
+    output logic        [  BLOCKS-1:0][BLOCK_W-1:0] block_re_o,
+    output logic        [  BLOCKS-1:0][BLOCK_W-1:0] block_im_o,
+    output logic        [         4:0]              block_shift_o
 );
 
   localparam int unsigned C_ACC_W = 28;
@@ -45,7 +51,7 @@ module pbd_estim_pass
   localparam int unsigned E_ACC_W = 48;
 
   // The points and the step are laid out as separate parts of pbd_estim,
-  // so this level holds no logic of its own
+  // and the block sums sit beside them
   logic                      step_start;
   logic                      step_done;
   logic                      pass_uw;
@@ -57,6 +63,9 @@ module pbd_estim_pass
   logic signed [D_ACC_W-1:0] d_re;
   logic signed [D_ACC_W-1:0] d_im;
   logic        [E_ACC_W-1:0] e_sum;
+  logic                      term_valid;
+  logic signed [ TERM_W-1:0] term_re;
+  logic signed [ TERM_W-1:0] term_im;
 
   // ==========================================================================
   // Points and sums
@@ -76,6 +85,9 @@ module pbd_estim_pass
       .pre_i        (pre_i),
       .tau_i        (tau_i),
       .done_o       (done_o),
+      .term_valid_o (term_valid),
+      .term_re_o    (term_re),
+      .term_im_o    (term_im),
       .step_start_o (step_start),
       .step_done_i  (step_done),
       .uw_o         (pass_uw),
@@ -90,30 +102,46 @@ module pbd_estim_pass
   );
 
   // ==========================================================================
+  // Block sums of the postamble gate
+  // ==========================================================================
+
+  pbd_estim_blocks u_blocks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .start_i     (start_i),
+      .term_valid_i(term_valid),
+      .term_re_i   (term_re),
+      .term_im_i   (term_im),
+      .block_re_o  (block_re_o),
+      .block_im_o  (block_im_o),
+      .shift_o     (block_shift_o)
+  );
+
+  // ==========================================================================
   // Timing step
   // ==========================================================================
 
   pbd_estim_step u_step (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .start_i     (step_start),
-      .uw_i        (pass_uw),
-      .set_i       (pass_set),
-      .pre_i       (pass_pre),
-      .tau_i       (pass_tau),
-      .c_re_i      (c_re),
-      .c_im_i      (c_im),
-      .d_re_i      (d_re),
-      .d_im_i      (d_im),
-      .e_i         (e_sum),
-      .done_o      (step_done),
-      .tau_o       (tau_o),
-      .turn_o      (turn_o),
-      .corr_re_o   (corr_re_o),
-      .corr_im_o   (corr_im_o),
-      .corr_shift_o(corr_shift_o),
-      .energy_o    (energy_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .start_i  (step_start),
+      .uw_i     (pass_uw),
+      .set_i    (pass_set),
+      .pre_i    (pass_pre),
+      .tau_i    (pass_tau),
+      .c_re_i   (c_re),
+      .c_im_i   (c_im),
+      .d_re_i   (d_re),
+      .d_im_i   (d_im),
+      .e_i      (e_sum),
+      .done_o   (step_done),
+      .tau_o    (tau_o),
+      .turn_o   (turn_o),
+      .corr_re_o(corr_re_o),
+      .corr_im_o(corr_im_o),
+      .energy_o (energy_o)
   );
 
   // ==========================================================================

@@ -12,6 +12,7 @@ module pbd_estim_points
     localparam int unsigned C_ACC_W = 28,
     localparam int unsigned D_ACC_W = 44,
     localparam int unsigned E_ACC_W = 48,
+    localparam int unsigned TERM_W  = 21,
     localparam int unsigned ADDR_W  = 9
 ) (
     input logic clk_i,
@@ -32,6 +33,11 @@ module pbd_estim_points
     input logic signed [TAU_W-1:0] tau_i,
 
     output logic done_o,
+
+    // C term of each on-time point, for the block sums of the postamble gate
+    output logic                     term_valid_o,
+    output logic signed [TERM_W-1:0] term_re_o,
+    output logic signed [TERM_W-1:0] term_im_o,
 
     // Sums and settings of the pass for pbd_estim_step, held from
     // step_start_o until the next start
@@ -633,6 +639,10 @@ module pbd_estim_points
       end
     end
   end
+
+  assign term_valid_o = sum_valid_q && sum_on_q;
+  assign term_re_o = c_term_re_q;
+  assign term_im_o = c_term_im_q;
 
   // The last point has left the accumulators once nothing is in flight
   assign drained = !reading_q && !data_valid_q && !point_valid && !(|flow_valid_q) && !term_valid_q

@@ -12,6 +12,7 @@ module pbd_estim_rot
     localparam int unsigned CW         = 16,
     localparam int unsigned CORR_W     = 21,
     localparam int unsigned FREQ_W     = 24,
+    localparam int unsigned BLOCK_W    = 24,
     localparam int unsigned PHASE_LEAD = 2
 ) (
     input logic clk_i,
@@ -20,14 +21,18 @@ module pbd_estim_rot
     input logic                     clear_i,
     input logic                     start_i,
     input logic                     second_i,
+    input logic                     gate_i,
     input logic signed [FREQ_W-1:0] freq_i,
     input logic        [       3:0] segs_i,
 
-    input logic        [   2:0][SEGS-1:0][SEG_W-1:0] seg_re_i,
-    input logic        [   2:0][SEGS-1:0][SEG_W-1:0] seg_im_i,
-    input logic        [   4:0]                      shift_i,
-    input logic signed [CW-1:0]                      si_re_i [SEGS],
-    input logic signed [CW-1:0]                      si_im_i [SEGS],
+    input logic        [     2:0][   SEGS-1:0][SEG_W-1:0] seg_re_i,
+    input logic        [     2:0][   SEGS-1:0][SEG_W-1:0] seg_im_i,
+    input logic        [     4:0]                         shift_i,
+    input logic signed [  CW-1:0]                         si_re_i      [SEGS],
+    input logic signed [  CW-1:0]                         si_im_i      [SEGS],
+    input logic        [SEGS-1:0][BLOCK_W-1:0]            block_re_i,
+    input logic        [SEGS-1:0][BLOCK_W-1:0]            block_im_i,
+    input logic        [     4:0]                         block_shift_i,
 
     output logic                 item_valid_o,
     output logic signed [CW-1:0] item_x_o,
@@ -48,6 +53,10 @@ module pbd_estim_rot
   typedef logic signed [CORR_W-1:0] corr_t;
 
   function automatic word_t seg_word(input logic [SEG_W-1:0] value, input logic [4:0] shift);
+    return word_t'($signed(value) >>> shift);
+  endfunction
+
+  function automatic word_t block_word(input logic [BLOCK_W-1:0] value, input logic [4:0] shift);
     return word_t'($signed(value) >>> shift);
   endfunction
 
@@ -72,11 +81,14 @@ module pbd_estim_rot
   // Issue
   // ==========================================================================
 
-  // The on-time segments at the three offsets give three correlations, and
-  // the interpolated segments give one sum for the phase. One item a cycle
-  // goes to the pipelined CORDIC of pbd_estim_seg, and results keep order.
+  // The on-time segments at the three offsets give three correlations, the
+  // interpolated segments one sum for the phase, and the blocks of the
+  // on-time pass one sum for the postamble gate. One item a cycle goes to the
+  // pipelined CORDIC of pbd_estim_seg, and results keep order.
   logic                         rot_run_q;
   logic                         second_q;
+  logic                         gate_q;
+  logic                         one_sum;
   logic        [PHASE_LEAD-1:0] lead_q;
   logic                         load_q;
   logic                         issue_q;
@@ -92,7 +104,8 @@ module pbd_estim_rot
   logic                         item_done;
   logic                         item_last;
 
-  assign rot_last_d = second_q ? 2'd0 : 2'd2;
+  assign one_sum    = second_q || gate_q;
+  assign rot_last_d = one_sum ? 2'd0 : 2'd2;
   assign item_done  = rot_run_q && result_valid_i;
   assign item_last  = res_m_q == segs_i && res_d_q == rot_last_d;
 
@@ -100,12 +113,14 @@ module pbd_estim_rot
     if (!rst_ni) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
+      gate_q    <= 1'b0;
       load_q    <= 1'b0;
       lead_q    <= '0;
       issue_q   <= 1'b0;
     end else if (clear_i) begin
       rot_run_q <= 1'b0;
       second_q  <= 1'b0;
+      gate_q    <= 1'b0;
       load_q    <= 1'b0;
       lead_q    <= '0;
       issue_q   <= 1'b0;
@@ -120,6 +135,7 @@ module pbd_estim_rot
       if (start_i) begin
         rot_run_q <= 1'b1;
         second_q  <= second_i;
+        gate_q    <= gate_i;
       end else if (item_done && item_last) begin
         rot_run_q <= 1'b0;
       end
@@ -146,7 +162,10 @@ module pbd_estim_rot
   end
 
   always_ff @(posedge clk_i) begin
-    if (second_q) begin
+    if (gate_q) begin
+      rot_x_q <= block_word(block_re_i[rot_m_q], block_shift_i);
+      rot_y_q <= block_word(block_im_i[rot_m_q], block_shift_i);
+    end else if (second_q) begin
       rot_x_q <= si_re_i[rot_m_q];
       rot_y_q <= si_im_i[rot_m_q];
     end else begin
@@ -188,7 +207,7 @@ module pbd_estim_rot
   always_ff @(posedge clk_i) begin
     if (clear_i || start_i) begin
       for (int d = 0; d < 3; d++) begin
-        if (clear_i || !second_i) begin
+        if (clear_i || !(second_i || gate_i)) begin
           corr_re_q[d] <= '0;
           corr_im_q[d] <= '0;
         end
@@ -196,7 +215,7 @@ module pbd_estim_rot
       sum_re_q <= '0;
       sum_im_q <= '0;
     end else if (item_done) begin
-      if (second_q) begin
+      if (one_sum) begin
         sum_re_q <= sum_re_q + CORR_W'(result_x_i);
         sum_im_q <= sum_im_q + CORR_W'(result_y_i);
       end else begin
@@ -218,6 +237,7 @@ module pbd_estim_rot
 
   `PBD_ASSERT(start_when_idle, start_i |-> !rot_run_q)
   `PBD_ASSERT(issue_when_running, issue_q |-> rot_run_q)
+  `PBD_ASSERT(one_mode, start_i |-> !(second_i && gate_i))
   `PBD_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

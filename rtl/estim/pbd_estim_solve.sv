@@ -56,6 +56,7 @@ module pbd_estim_solve
   localparam int unsigned MUL_A_W = 27;
   localparam int unsigned MUL_B_W = 24;
   localparam int unsigned MUL_W = MUL_A_W + MUL_B_W;
+  localparam int unsigned BLOCK_W = 24;
 
   typedef logic signed [CW-1:0] word_t;
   typedef logic signed [LAG_W-1:0] lag_t;
@@ -76,6 +77,7 @@ module pbd_estim_solve
     SV_PHASE_VEC,
     SV_PHASE,
     SV_PASS,
+    SV_GATE_ROT,
     SV_SNR,
     SV_DONE,
     SV_UW_SETUP,
@@ -122,38 +124,41 @@ module pbd_estim_solve
   localparam step_t PHASE_GROWTH_READ = PHASE_GROWTH_REQUEST + MUL_STEPS;
   localparam step_t PHASE_END = PHASE_GROWTH_READ + step_t'(1);
 
-  solve_state_e                state_q;
-  step_t                       step_q;
-  logic                        uw_q;
+  solve_state_e                             state_q;
+  step_t                                    step_q;
+  logic                                     uw_q;
 
   // Results shared across the steps below
-  logic                        pass_start;
-  logic                        pass_done;
-  logic signed  [   TAU_W-1:0] pass_tau;
-  logic signed  [        15:0] pass_turn;
-  logic                        pass_ready_q;
-  logic signed  [  CORR_W-1:0] pass_corr_re;
-  logic signed  [  CORR_W-1:0] pass_corr_im;
-  logic         [         4:0] pass_corr_shift;
-  logic         [ENERGY_W-1:0] pass_energy;
-  logic                        gate_start;
-  logic                        gate_done;
-  logic                        fix_start;
-  logic                        fix_done;
-  logic signed  [  FREQ_W-1:0] fix_dfreq;
-  logic signed  [        15:0] fix_back;
-  logic signed  [        15:0] fix_drift;
-  logic                        refine;
-  logic signed  [  FREQ_W-1:0] dfreq_q;
-  logic signed  [  FREQ_W-1:0] dfreq2_q;
-  logic signed  [  FREQ_W-1:0] freq_q;
-  logic signed  [   MUL_W-1:0] mul_q;
-  logic signed  [ MUL_A_W-1:0] timing_mul_a;
-  logic signed  [ MUL_B_W-1:0] timing_mul_b;
-  logic signed  [ MUL_A_W-1:0] uw_mul_a;
-  logic signed  [ MUL_A_W-1:0] lag_mul_a;
-  logic signed  [ MUL_B_W-1:0] lag_mul_b;
-  logic signed  [ MUL_B_W-1:0] uw_mul_b;
+  logic                                     pass_start;
+  logic                                     pass_done;
+  logic signed  [   TAU_W-1:0]              pass_tau;
+  logic signed  [        15:0]              pass_turn;
+  logic                                     pass_ready_q;
+  logic signed  [  CORR_W-1:0]              pass_corr_re;
+  logic signed  [  CORR_W-1:0]              pass_corr_im;
+  logic         [ENERGY_W-1:0]              pass_energy;
+  logic         [    SEGS-1:0][BLOCK_W-1:0] pass_block_re;
+  logic         [    SEGS-1:0][BLOCK_W-1:0] pass_block_im;
+  logic         [         4:0]              pass_block_shift;
+  logic                                     gate_rot_start;
+  logic                                     gate_start;
+  logic                                     gate_done;
+  logic                                     fix_start;
+  logic                                     fix_done;
+  logic signed  [  FREQ_W-1:0]              fix_dfreq;
+  logic signed  [        15:0]              fix_back;
+  logic signed  [        15:0]              fix_drift;
+  logic                                     refine;
+  logic signed  [  FREQ_W-1:0]              dfreq_q;
+  logic signed  [  FREQ_W-1:0]              dfreq2_q;
+  logic signed  [  FREQ_W-1:0]              freq_q;
+  logic signed  [   MUL_W-1:0]              mul_q;
+  logic signed  [ MUL_A_W-1:0]              timing_mul_a;
+  logic signed  [ MUL_B_W-1:0]              timing_mul_b;
+  logic signed  [ MUL_A_W-1:0]              uw_mul_a;
+  logic signed  [ MUL_A_W-1:0]              lag_mul_a;
+  logic signed  [ MUL_B_W-1:0]              lag_mul_b;
+  logic signed  [ MUL_B_W-1:0]              uw_mul_b;
 
   // Shift that brings a magnitude below 2^14
   function automatic logic [5:0] norm_shift(input logic [LAG_W-1:0] magnitude);
@@ -255,8 +260,9 @@ module pbd_estim_solve
   assign lag_start = (state_q == SV_IDLE) && start_i;
   assign lag2_start = (state_q == SV_TIMING) && timing_done && !uw_q;
   assign rot_start  = (state_q == SV_FREQ && step_q == FREQ_END)
-                      || (state_q == SV_FREQ2 && step_q == FREQ2_END) || (state_q == SV_UW_SETUP);
-  assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ2, SV_ROT2}) ? dfreq2_q : dfreq_q);
+                      || (state_q == SV_FREQ2 && step_q == FREQ2_END) || (state_q == SV_UW_SETUP)
+                      || gate_rot_start;
+  assign rot_freq = uw_q ? '0 : ((state_q inside {SV_FREQ, SV_ROT}) ? dfreq_q : dfreq2_q);
 
   pbd_estim_lag u_lag (
       .clk_i         (clk_i),
@@ -286,6 +292,7 @@ module pbd_estim_solve
       .clear_i       (clear_i),
       .start_i       (rot_start),
       .second_i      (state_q == SV_FREQ2),
+      .gate_i        (gate_rot_start),
       .freq_i        (rot_freq),
       .segs_i        (segs),
       .seg_re_i      (seg_re_i),
@@ -293,6 +300,9 @@ module pbd_estim_solve
       .shift_i       (shift_i),
       .si_re_i       (si_re),
       .si_im_i       (si_im),
+      .block_re_i    (pass_block_re),
+      .block_im_i    (pass_block_im),
+      .block_shift_i (pass_block_shift),
       .item_valid_o  (item_valid_o),
       .item_x_o      (item_x_o),
       .item_y_o      (item_y_o),
@@ -578,6 +588,11 @@ module pbd_estim_solve
         end
         SV_PASS: begin
           if (pass_done || pass_ready_q) begin
+            state_q <= SV_GATE_ROT;
+          end
+        end
+        SV_GATE_ROT: begin
+          if (rot_done) begin
             state_q <= SV_SNR;
           end
         end
@@ -831,16 +846,22 @@ module pbd_estim_solve
       .turn_o       (pass_turn),
       .corr_re_o    (pass_corr_re),
       .corr_im_o    (pass_corr_im),
-      .corr_shift_o (pass_corr_shift),
-      .energy_o     (pass_energy)
+      .energy_o     (pass_energy),
+      .block_re_o   (pass_block_re),
+      .block_im_o   (pass_block_im),
+      .block_shift_o(pass_block_shift)
   );
 
   // ==========================================================================
   // Unique-word gate and correction
   // ==========================================================================
 
-  assign gate_start = (state_q == SV_PASS) && (pass_done || pass_ready_q);
-  assign fix_start  = (state_q == SV_UW_VEC) && vec_last;
+  // The gate takes C from the pass blocks turned back by the refined
+  // frequency, because the stored samples are turned by the detection
+  // frequency only
+  assign gate_rot_start = (state_q == SV_PASS) && (pass_done || pass_ready_q);
+  assign gate_start     = (state_q == SV_GATE_ROT) && rot_done;
+  assign fix_start      = (state_q == SV_UW_VEC) && vec_last;
 
   pbd_estim_uw u_uw (
       .clk_i       (clk_i),
@@ -849,9 +870,9 @@ module pbd_estim_solve
       .pre_i       (pre_i),
       .nsym_i      (nsym_i),
       .gate_start_i(gate_start),
-      .sum_re_i    (pass_corr_re),
-      .sum_im_i    (pass_corr_im),
-      .shift_i     (pass_corr_shift),
+      .sum_re_i    (sum_re),
+      .sum_im_i    (sum_im),
+      .shift_i     (pass_block_shift),
       .energy_i    (pass_energy),
       .gate_done_o (gate_done),
       .refine_o    (refine),
@@ -883,7 +904,7 @@ module pbd_estim_solve
 
   `PBD_ASSERT(start_when_idle, start_i |-> state_q inside {SV_IDLE, SV_DONE})
   `PBD_ASSERT(lag_when_asked, lag_busy |-> state_q inside {SV_LAG, SV_LAG2})
-  `PBD_ASSERT(rot_when_asked, rot_done |-> state_q inside {SV_ROT, SV_ROT2})
+  `PBD_ASSERT(rot_when_asked, rot_done |-> state_q inside {SV_ROT, SV_ROT2, SV_GATE_ROT})
   `PBD_ASSERT(cordic_free, vec_in_valid_q |-> cordic_ready)
   `PBD_ASSERT_KNOWN(done_known, done_o)
 

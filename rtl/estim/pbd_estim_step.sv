@@ -37,7 +37,6 @@ module pbd_estim_step
     output logic signed [        15:0] turn_o,
     output logic signed [  CORR_W-1:0] corr_re_o,
     output logic signed [  CORR_W-1:0] corr_im_o,
-    output logic        [         4:0] corr_shift_o,
     output logic        [ENERGY_W-1:0] energy_o
 );
 
@@ -330,20 +329,19 @@ module pbd_estim_step
   end
 
   // ==========================================================================
-  // Outputs for the branch rule
+  // Unique-word phase and postamble gate energy
   // ==========================================================================
 
-  // C brought to 21 bits with its shift, and E times twice the on-time count
-  logic [4:0] gate_shift;
+  // C brought to 21 bits for its angle, and E times twice the on-time count
+  logic [4:0] corr_shift;
 
-  assign gate_shift = (c_top > 6'd19) ? 5'(c_top - 6'd19) : '0;
+  assign corr_shift = (c_top > 6'd19) ? 5'(c_top - 6'd19) : '0;
 
   always_ff @(posedge clk_i) begin
     if (busy_q && step_q == STEP_NORM) begin
-      corr_re_o    <= CORR_W'(c_re_i >>> gate_shift);
-      corr_im_o    <= CORR_W'(c_im_i >>> gate_shift);
-      corr_shift_o <= gate_shift;
-      energy_o     <= ENERGY_W'((E_ACC_W + 8)'(e_q) * (E_ACC_W + 8)'(twice_count_q));
+      corr_re_o <= CORR_W'(c_re_i >>> corr_shift);
+      corr_im_o <= CORR_W'(c_im_i >>> corr_shift);
+      energy_o  <= ENERGY_W'((E_ACC_W + 8)'(e_q) * (E_ACC_W + 8)'(twice_count_q));
     end
   end
 

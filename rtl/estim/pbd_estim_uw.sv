@@ -52,9 +52,10 @@ module pbd_estim_uw
     UW_FIX
   } uw_state_e;
 
-  localparam logic [15:0] RATIO_MAX = 16'd64881;
   localparam int unsigned DRIFT_MAX = 511;
   localparam int unsigned RATIO_BITS = 16;
+  localparam int unsigned RATIO_W = RATIO_BITS + 1;
+  localparam logic [RATIO_W-1:0] RATIO_ONE = RATIO_W'(1 << RATIO_BITS);
   localparam int unsigned QUOTIENT_BITS = 24;
 
   // ==========================================================================
@@ -64,23 +65,24 @@ module pbd_estim_uw
   // Postamble gate
   localparam int unsigned GATE_RE_REQ = 0;
   localparam int unsigned GATE_IM_REQ = GATE_RE_REQ + 1;
+  localparam int unsigned GATE_DSQ_REQ = GATE_IM_REQ + 1;
   localparam int unsigned GATE_RE_READ = GATE_RE_REQ + MUL_LATENCY;
   localparam int unsigned GATE_IM_READ = GATE_IM_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_DSQ_READ = GATE_DSQ_REQ + MUL_LATENCY;
   localparam int unsigned GATE_POWER = GATE_IM_READ + 1;
   localparam int unsigned GATE_SCALE = GATE_POWER + 1;
+  localparam int unsigned GATE_HOLD = GATE_DSQ_READ + 1;
   localparam int unsigned GATE_NORM = GATE_SCALE + 1;
   localparam int unsigned GATE_DIV_FIRST = GATE_NORM + 1;
   localparam int unsigned GATE_DIV_LAST = GATE_DIV_FIRST + RATIO_BITS - 1;
   localparam int unsigned GATE_CLAMP = GATE_DIV_LAST + 1;
-  localparam int unsigned GATE_DSQ_REQ = GATE_CLAMP + 1;
-  localparam int unsigned GATE_FACTOR_REQ = GATE_DSQ_REQ + MUL_LATENCY;
-  localparam int unsigned GATE_FACTOR_READ = GATE_FACTOR_REQ + MUL_LATENCY;
-  localparam int unsigned GATE_FACTOR_ONE = GATE_FACTOR_READ + 1;
-  localparam int unsigned GATE_LOW_REQ = GATE_FACTOR_ONE + 1;
-  localparam int unsigned GATE_HIGH_REQ = GATE_LOW_REQ + 1;
-  localparam int unsigned GATE_LOW_READ = GATE_LOW_REQ + MUL_LATENCY;
-  localparam int unsigned GATE_HIGH_READ = GATE_HIGH_REQ + MUL_LATENCY;
-  localparam int unsigned GATE_DONE = GATE_HIGH_READ + 1;
+  localparam int unsigned GATE_SIGNAL_REQ = GATE_CLAMP + 1;
+  localparam int unsigned GATE_REST = GATE_CLAMP + 1;
+  localparam int unsigned GATE_NOISE_REQ = GATE_REST + 1;
+  localparam int unsigned GATE_SIGNAL_READ = GATE_SIGNAL_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_NOISE_READ = GATE_NOISE_REQ + MUL_LATENCY;
+  localparam int unsigned GATE_NOISE_SCALE = GATE_NOISE_READ + 1;
+  localparam int unsigned GATE_DONE = GATE_NOISE_SCALE + 1;
 
   // Unique-word refinement
   localparam int unsigned FIX_SPAN_REQ = 0;
@@ -147,39 +149,61 @@ module pbd_estim_uw
   // Postamble gate: signal fraction r = |C|^2 / (2 L E)
   // ==========================================================================
 
-  // C and E come from the L on-time preamble points of pbd_estim_pass, and
-  // energy_i holds 2 L E. The unique word refines the frequency when
-  // r / (1 - r), the preamble Es/N0, is at least G = 48 D^2 / P^3, tested as
-  // r (1 + G) > G.
-  logic [43:0] sum_power_q;
-  logic [36:0] gate_lhs_low_q;
-  logic [43:0] sum_square_re_q;
-  logic [43:0] sum_square_im_q;
-  logic [59:0] snr_num_q;
-  logic [59:0] snr_den_q;
-  logic [20:0] div_rem_q;
-  logic [20:0] div_den_q;
-  logic [15:0] ratio_q;
-  logic        ratio_sat_q;
-  logic [12:0] distance;
-  logic [14:0] gate_const;
-  logic [40:0] gate_q24_q;
-  logic [40:0] gate_one_q;
-  logic [57:0] gate_lhs_q;
-  logic [57:0] gate_rhs_q;
-  logic        refine_q;
-  logic [ 5:0] snr_shift;
-  logic [ 8:0] twice_p;
+  // C and E come from the L on-time preamble points of pbd_estim_pass, C
+  // turned back block by block by the refined frequency, and energy_i holds
+  // 2 L E. The preamble Es/N0 r / (1 - r), held at 100 (20 dB), must reach
+  // G = 48 D^2 / P^3. With r = R / 2^16 this is R P^3 >= 48 D^2 (2^16 - R)
+  // together with D^2 <= 100 P^3 / 48, both exact in integers.
+  localparam int unsigned DSQ_W = 26;
+  localparam int unsigned CUBE_W = 22;
+  localparam int unsigned SIGNAL_W = RATIO_W + CUBE_W;
+  localparam int unsigned NOISE_W = DSQ_W + RATIO_W;
+  localparam int unsigned NOISE48_W = NOISE_W + 6;
+
+  logic [         43:0] sum_power_q;
+  logic [         43:0] sum_square_re_q;
+  logic [         43:0] sum_square_im_q;
+  logic [         59:0] snr_num_q;
+  logic [         59:0] snr_den_q;
+  logic [         20:0] div_rem_q;
+  logic [         20:0] div_den_q;
+  logic [  RATIO_W-1:0] ratio_q;
+  logic                 ratio_sat_q;
+  logic [  RATIO_W-1:0] rest_q;
+  logic [         12:0] distance;
+  logic [   CUBE_W-1:0] cube;
+  logic [    DSQ_W-1:0] dsq_max;
+  logic [    DSQ_W-1:0] dsq_q;
+  logic                 dsq_held_q;
+  logic [ SIGNAL_W-1:0] signal_q;
+  logic [  NOISE_W-1:0] noise_q;
+  logic [NOISE48_W-1:0] noise48_q;
+  logic                 refine_q;
+  logic [          5:0] snr_shift;
+  logic [          8:0] twice_p;
 
   assign distance = 13'(nsym_i) - 13'(SEGMENT_LEN) - 13'(16 * (int'(pre_i) + 1));
   assign twice_p  = 9'(64 * (int'(pre_i) + 1));
 
+  // P^3, and the largest D^2 for which 48 D^2 / P^3 is at most 100
   always_comb begin
     unique case (pre_i)
-      PRE_32:  gate_const = 15'd24576;
-      PRE_64:  gate_const = 15'd3072;
-      PRE_96:  gate_const = 15'd910;
-      default: gate_const = 15'd384;
+      PRE_32: begin
+        cube    = CUBE_W'(32768);
+        dsq_max = DSQ_W'(68266);
+      end
+      PRE_64: begin
+        cube    = CUBE_W'(262144);
+        dsq_max = DSQ_W'(546133);
+      end
+      PRE_96: begin
+        cube    = CUBE_W'(884736);
+        dsq_max = DSQ_W'(1843200);
+      end
+      default: begin
+        cube    = CUBE_W'(2097152);
+        dsq_max = DSQ_W'(4369066);
+      end
     endcase
   end
 
@@ -200,8 +224,14 @@ module pbd_estim_uw
       if (step == GATE_IM_READ) begin
         sum_square_im_q <= 44'(mul_i);
       end
+      if (step == GATE_DSQ_READ) begin
+        dsq_q <= DSQ_W'(mul_i);
+      end
       if (step == GATE_POWER) begin
         sum_power_q <= sum_square_re_q + sum_square_im_q;
+      end
+      if (step == GATE_HOLD) begin
+        dsq_held_q <= (dsq_q <= dsq_max);
       end
       if (step == GATE_SCALE) begin
         snr_num_q <= 60'(sum_power_q) << {shift_i, 1'b0};
@@ -221,36 +251,34 @@ module pbd_estim_uw
       if (step >= GATE_DIV_FIRST && step <= GATE_DIV_LAST) begin
         if ({div_rem_q, 1'b0} >= {1'b0, div_den_q}) begin
           div_rem_q <= 21'({div_rem_q, 1'b0} - {1'b0, div_den_q});
-          ratio_q   <= {ratio_q[14:0], 1'b1};
+          ratio_q   <= {ratio_q[RATIO_BITS-1:0], 1'b1};
         end else begin
           div_rem_q <= {div_rem_q[19:0], 1'b0};
-          ratio_q   <= {ratio_q[14:0], 1'b0};
+          ratio_q   <= {ratio_q[RATIO_BITS-1:0], 1'b0};
         end
       end
 
-      // Estimates above 20 dB are held at 20 dB, the top of the operating
-      // range
+      // r of 1 or more is a noise-free preamble
       if (step == GATE_CLAMP) begin
         if (div_den_q == '0) begin
           ratio_q <= '0;
-        end else if (ratio_sat_q || ratio_q > RATIO_MAX) begin
-          ratio_q <= RATIO_MAX;
+        end else if (ratio_sat_q) begin
+          ratio_q <= RATIO_ONE;
         end
       end
 
-      // gate factor G in Q24 and the two sides of the test
-      if (step == GATE_FACTOR_READ) begin
-        gate_q24_q <= 41'(mul_i);
+      // the two sides of the test
+      if (step == GATE_REST) begin
+        rest_q <= RATIO_ONE - ratio_q;
       end
-      if (step == GATE_FACTOR_ONE) begin
-        gate_one_q <= 41'(gate_q24_q) + 41'(1 << 24);
-        gate_rhs_q <= 58'(gate_q24_q) << 16;
+      if (step == GATE_SIGNAL_READ) begin
+        signal_q <= SIGNAL_W'(mul_i);
       end
-      if (step == GATE_LOW_READ) begin
-        gate_lhs_low_q <= 37'(mul_i);
+      if (step == GATE_NOISE_READ) begin
+        noise_q <= NOISE_W'(mul_i);
       end
-      if (step == GATE_HIGH_READ) begin
-        gate_lhs_q <= (58'(mul_i) << 21) + 58'(gate_lhs_low_q);
+      if (step == GATE_NOISE_SCALE) begin
+        noise48_q <= (NOISE48_W'(noise_q) << 5) + (NOISE48_W'(noise_q) << 4);
       end
     end
   end
@@ -338,8 +366,7 @@ module pbd_estim_uw
   // ==========================================================================
 
   // Operands for the shared multiplier of pbd_estim_solve, whose product
-  // returns on mul_i MUL_LATENCY cycles after the request. The gate product
-  // ratio (1 + G) is taken in two halves of the 41-bit factor. Outside its
+  // returns on mul_i MUL_LATENCY cycles after the request. Outside its
   // request steps the multiplier forms the preamble phase step df (2P - 2),
   // which the refinement reads at FIX_BACK_READ.
   always_comb begin
@@ -356,15 +383,12 @@ module pbd_estim_uw
         end else if (step == GATE_DSQ_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, distance}));
           mul_b_o = MUL_B_W'(signed'({1'b0, distance}));
-        end else if (step == GATE_FACTOR_REQ) begin
-          mul_a_o = MUL_A_W'(signed'({1'b0, mul_i[25:0]}));
-          mul_b_o = MUL_B_W'(signed'({1'b0, gate_const}));
-        end else if (step == GATE_LOW_REQ) begin
+        end else if (step == GATE_SIGNAL_REQ) begin
           mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
-          mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[20:0]}));
-        end else if (step == GATE_HIGH_REQ) begin
-          mul_a_o = MUL_A_W'(signed'({1'b0, ratio_q}));
-          mul_b_o = MUL_B_W'(signed'({1'b0, gate_one_q[40:21]}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, cube}));
+        end else if (step == GATE_NOISE_REQ) begin
+          mul_a_o = MUL_A_W'(signed'({1'b0, dsq_q}));
+          mul_b_o = MUL_B_W'(signed'({1'b0, rest_q}));
         end
       end
       UW_FIX: begin
@@ -384,14 +408,19 @@ module pbd_estim_uw
     end else if (clear_i || gate_start_i) begin
       refine_q <= 1'b0;
     end else if (gate_step_done) begin
-      refine_q <= (gate_lhs_q > gate_rhs_q);
+      refine_q <= dsq_held_q && (NOISE48_W'(signal_q) >= noise48_q);
     end
   end
 
+  // Every product of this unit fits 44 bits
+  logic unused_product;
+
+  assign unused_product = ^mul_i[MUL_W-1:44];
+
   assign refine_o = refine_q;
-  assign dfreq_o  = uw_dfreq_q;
-  assign back_o   = 16'(uw_back_q >>> 10);
-  assign drift_o  = drift_q;
+  assign dfreq_o = uw_dfreq_q;
+  assign back_o = 16'(uw_back_q >>> 10);
+  assign drift_o = drift_q;
 
   // ==========================================================================
   // Assertions

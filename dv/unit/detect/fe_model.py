@@ -185,12 +185,39 @@ def lag_weights(segs, lags):
     target = np.array(lags, float)
     inverse = np.linalg.pinv(noise @ noise.T)
     return inverse @ target / (target @ inverse @ target)
-RATIO_MAX = 0.99  # signal fraction held at 20 dB
+GATE_ESN0_MAX = 100.0  # preamble Es/N0 of the rule held at 20 dB
 TIMING_MAX = 1.0  # preamble timing held to one sample
 
 
 def coefficient_set():
     return slope.rrc_coefs.ROLLOFFS.index(ROLL_OFF)
+
+
+def gate_margin(ratio, distance, pre_len):
+    """Preamble Es/N0 from the signal fraction, held at 20 dB, over the
+    threshold 48 D^2 / P^3 of the refinement rule, in dB."""
+    esn0 = ratio / (1 - ratio) if ratio < 1 else np.inf
+    return 10 * np.log10(max(min(esn0, GATE_ESN0_MAX), 1e-12) / (GATE_K * distance ** 2 / pre_len ** 3))
+
+
+def refine_rule(ratio, distance, pre_len):
+    """Refinement rule of section 4.5 on the signal fraction of the preamble:
+    its Es/N0, held at 20 dB, at least 48 D^2 / P^3."""
+    esn0 = ratio / (1 - ratio) if ratio < 1 else np.inf
+    return bool(min(esn0, GATE_ESN0_MAX) >= GATE_K * distance ** 2 / pre_len ** 3)
+
+
+def gate_fraction(samples, tau, word, dfreq):
+    """Signal fraction of the on-time points of the preamble pass at timing
+    tau, with C summed in 8-symbol blocks and block b turned back by dfreq
+    times its centre 8 b + 3.5 symbols."""
+    h, on_time, _, known, _, _ = slope.layout(word, False, coefficient_set())
+    z = slope.farrow(samples, 1 + tau + h[on_time].astype(float))
+    blocks = np.zeros(word.size // SEGMENT_LEN, complex)
+    np.add.at(blocks, h[on_time] // 2 // SEGMENT_LEN, z * np.conj(known[on_time]))
+    c = np.sum(blocks * np.exp(-2j * np.pi * dfreq * (SEGMENT_LEN * np.arange(blocks.size) + 3.5)))
+    e = np.sum(np.abs(z) ** 2)
+    return abs(c) ** 2 / (2 * z.size * e) if e > 0 else 0.0
 
 
 def stored_read(fs, first, count, freq):
@@ -245,10 +272,9 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     q = float(np.clip((ap - am) / (2 * b), -1, 1)) if b > 0 else 0.0
     tau_s = float(np.clip(np.interp(q, *ratio_table(PREAMBLE[:pre_len])), -1, 1))
 
-    # on-time step over the preamble, whose C and E also give the signal
-    # fraction of the branch rule
+    # on-time step over the preamble
     stored = stored_read(fs, s0 - 1, 2 * pre_len + 1, det_freq)
-    tau_fine, pass_c, pass_e, count = on_time_step(stored, tau_s, PREAMBLE[:pre_len], False, TIMING_MAX)
+    tau_fine, _, _, _ = on_time_step(stored, tau_s, PREAMBLE[:pre_len], False, TIMING_MAX)
 
     # refined frequency and phase from segments interpolated at tau: the
     # angles of lags 1, P/32 and P/16, each unwrapped about the coarse
@@ -264,13 +290,13 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym=None):
     total = np.sum(si * np.exp(-1j * 2 * np.pi * dfreq * centre))
     base = np.angle(total)
 
-    # signal fraction of the on-time samples and the branch rule
-    ratio = min(abs(pass_c) ** 2 / (2 * count * pass_e), RATIO_MAX) if pass_e > 0 else 0.0
+    # signal fraction of the on-time points with C turned back by the
+    # refined frequency, and the branch rule
+    ratio = gate_fraction(stored, tau_s, PREAMBLE[:pre_len], dfreq)
     refined = False
     if nsym is not None:
         distance = nsym - SEGMENT_LEN - pre_len / 2
-        q = GATE_K * distance ** 2 / pre_len ** 3
-        if ratio * (1 + q) > q:
+        if refine_rule(ratio, distance, pre_len):
             refined = True
             u0 = s0 + 2 * (nsym - UW_LEN)
             ku = np.arange(UW_LEN)

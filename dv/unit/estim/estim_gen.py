@@ -9,7 +9,9 @@ model's error at the end of the burst, the drift bound of the specification,
 the coefficient set of the slot, the true timing and drift unrounded and the
 preamble frequency of the floating-point receiver, and the timing and
 frequency bounds of the specification with the frequency sent unrounded,
-and the refinement rule code of the burst. With --campaign the accuracy
+the refinement rule code of the burst, and the model's frequency and phase
+on the other branch of the rule with its margin to the threshold in dB.
+With --campaign the accuracy
 bursts of every roll-off follow the cases, with --bounds the high Es/N0
 bursts checked against every bound, and with --gate the bursts at the
 threshold of the refinement rule."""
@@ -175,7 +177,9 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     the preamble timing rounded to a sample, its own timing from the ratio
     and the on-time step, the drift over the distance between the two, and
     the unique-word frequency refinement where the preamble estimate allows
-    it."""
+    it. The frequency and phase of the other branch of the rule, and the
+    held preamble Es/N0 of the rule against its threshold, are returned
+    beside them."""
     pre = fm.estimate(fs, start, pre_len, det_timing, det_freq, None)
     tau_s = pre["tau_s"]
     freq = pre["freq"]
@@ -206,18 +210,20 @@ def estimate(fs, start, pre_len, det_timing, det_freq, nsym):
     drift = (shift + tau_u - tau_s) / (2 * distance)
     drift = float(np.clip(drift, -DRIFT_MAX / DRIFT_SCALE, DRIFT_MAX / DRIFT_SCALE))
 
-    # frequency refinement under the branch rule of the front-end model
-    q = fm.GATE_K * distance ** 2 / pre_len ** 3
-    refined = pre["ratio"] * (1 + q) > q
-    if refined:
-        predicted = base + 2 * np.pi * freq * (nsym - fm.UW_LEN + shift / 2)
-        delta = fm._wrap(np.angle(usum) - predicted) / (2 * np.pi * distance)
-        freq += delta
-        base -= 2 * np.pi * delta * (pre_len - 1) / 2
-
+    # both branches of the frequency refinement, and the one that the branch
+    # rule of the front-end model takes
+    predicted = base + 2 * np.pi * freq * (nsym - fm.UW_LEN + shift / 2)
+    delta = fm._wrap(np.angle(usum) - predicted) / (2 * np.pi * distance)
     tau0 = tau_s - drift * (pre_len - 1)
-    return dict(timing=(det_timing + tau0) / 2, freq=freq * (1 + drift),
-                phase=fm._wrap(base + np.pi * freq * tau0), drift=drift, refined=refined)
+    branches = []
+    for used in (False, True):
+        f = freq + delta if used else freq
+        b = base - 2 * np.pi * delta * (pre_len - 1) / 2 if used else base
+        branches.append((f * (1 + drift), fm._wrap(b + np.pi * f * tau0)))
+    refined = fm.refine_rule(pre["ratio"], distance, pre_len)
+    return dict(timing=(det_timing + tau0) / 2, freq=branches[refined][0], phase=branches[refined][1],
+                drift=drift, refined=refined, other_freq=branches[not refined][0],
+                other_phase=branches[not refined][1], margin=fm.gate_margin(pre["ratio"], distance, pre_len))
 
 
 def end_error(fs, start, est, syms):
@@ -489,7 +495,9 @@ def main():
                                  f"{timing_bound(c['esn0'], pre_len, c['nsym']):.3f} "
                                  f"{freq_bound(c['esn0'], pre_len, c['nsym']):.3f} "
                                  f"{c['freq'] * (1 + c['drift']) * 65536:.3f} "
-                                 f"{gate_rule(c['esn0'], pre_len, c['nsym'])}\n"))
+                                 f"{gate_rule(c['esn0'], pre_len, c['nsym'])} "
+                                 f"{round(est['other_freq'] * 65536)} "
+                                 f"{round(est['other_phase'] / np.pi * 32768)} {est['margin']:.3f}\n"))
         for n, line in sorted(lines):
             f.write(line)
             s = syms[n]

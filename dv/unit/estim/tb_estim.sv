@@ -34,6 +34,12 @@ module tb_estim;
   localparam int RULE_REFINE   = 1;
   localparam int RULE_PREAMBLE = 2;
 
+  // The gate decision may differ from the model's where the model's
+  // preamble Es/N0 lies within this many dB of the threshold. The RTL and
+  // the model differ by at most 0.08 dB below 22 dB on the bursts of
+  // estim_accuracy.
+  localparam real GATE_TOLERANCE = 0.25;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -141,6 +147,7 @@ module tb_estim;
     .clear_i        (1'b0),
     .start_i        (1'b0),
     .second_i       (1'b0),
+    .gate_i         (1'b0),
     .freq_i         ('0),
     .segs_i         (4'(ROT_SEGS - 1)),
     .seg_re_i       ('0),
@@ -148,6 +155,9 @@ module tb_estim;
     .shift_i        ('0),
     .si_re_i        (rot_si),
     .si_im_i        (rot_si),
+    .block_re_i     ('0),
+    .block_im_i     ('0),
+    .block_shift_i  ('0),
     .item_valid_o   (rot_item_valid),
     .item_x_o       (rot_item_x),
     .item_y_o       (rot_item_y),
@@ -188,6 +198,8 @@ module tb_estim;
   real    exact_tim [MAX_SLOTS], exact_drift [MAX_SLOTS];
   real    bound_tim [MAX_SLOTS], bound_freq [MAX_SLOTS], exact_freq [MAX_SLOTS];
   int     rule [MAX_SLOTS];
+  int     other_freq [MAX_SLOTS], other_phase [MAX_SLOTS];
+  real    margin [MAX_SLOTS];
   string  symbols [MAX_SLOTS];
   int     errors;
   longint cycle;
@@ -228,15 +240,16 @@ module tb_estim;
     end
     slots = 0;
     while (!$feof(fd)) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %f %f %f %d\n",
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %f %f %f %d %d %d %f\n",
                   start[slots], pre[slots], nsym[slots], flags[slots], group[slots],
                   esn0[slots], det_tim[slots], det_freq[slots], det_dec[slots],
                   true_tim[slots], true_freq[slots], true_phase[slots], mod_tim[slots],
                   mod_freq[slots], mod_phase[slots], refined[slots], true_drift[slots],
                   mod_drift[slots], mod_end[slots], drift_bound[slots], coef_set[slots],
                   exact_tim[slots], exact_drift[slots], recv_freq[slots], bound_tim[slots],
-                  bound_freq[slots], exact_freq[slots], rule[slots]);
-      if (n == 28) begin
+                  bound_freq[slots], exact_freq[slots], rule[slots], other_freq[slots],
+                  other_phase[slots], margin[slots]);
+      if (n == 31) begin
         slots++;
       end else if (n > 0) begin
         $display("TEST FAILED: unparsed slot line %0d", slots);
@@ -545,17 +558,33 @@ module tb_estim;
   // The decision of the postamble gate is read inside the design, because
   // the ports show it only through freq. Section 4.5 gives the postamble to
   // every burst whose freq bound counts it, at least 6 dB above the
-  // threshold, and to none whose threshold lies above 20 dB. The preamble
+  // threshold, and to none whose threshold lies above 20 dB. Close to the
+  // threshold the decision may differ from the model's, and the model's
+  // estimates of the branch the design took are then used. The preamble
   // Es/N0 of the gate is printed for the bound and threshold bursts.
   int rule_refine_n;
   int rule_preamble_n;
   int rule_miss;
+  int model_near;
 
   task automatic rule_check(int s);
     bit  used;
     real ratio;
     used  = u_dut.u_solve.refine;
     ratio = real'(u_dut.u_solve.u_uw.ratio_q) / 65536.0;
+    if (used != (refined[s] != 0)) begin
+      if (margin[s] > GATE_TOLERANCE || margin[s] < -GATE_TOLERANCE) begin
+        fail($sformatf("slot %0d: gate decision %0b against the model's %0d, %.3f dB from the threshold",
+                       s, used, refined[s], margin[s]));
+      end else begin
+        model_near++;
+        $display("slot %0d: gate decision %0b against the model's %0d, %.3f dB from the threshold, model taken on the other branch",
+                 s, used, refined[s], margin[s]);
+      end
+      mod_freq[s]  = other_freq[s];
+      mod_phase[s] = other_phase[s];
+      refined[s]   = int'(used);
+    end
     if (group[s] == BOUNDS_GROUP || group[s] == GATE_GROUP) begin
       real   distance;
       string estimate;
@@ -645,6 +674,7 @@ module tb_estim;
     rule_refine_n   = 0;
     rule_preamble_n = 0;
     rule_miss       = 0;
+    model_near      = 0;
     bounds_n  = 0;
     bounds_miss = 0;
     sym_slot  = 0;
@@ -1038,8 +1068,8 @@ module tb_estim;
       end
     end
 
-    $display("refinement rule: %0d bursts that must use the postamble, %0d that must not, %0d wrong",
-             rule_refine_n, rule_preamble_n, rule_miss);
+    $display("refinement rule: %0d bursts that must use the postamble, %0d that must not, %0d wrong, %0d decisions against the model within %.2f dB of the threshold",
+             rule_refine_n, rule_preamble_n, rule_miss, model_near, GATE_TOLERANCE);
     if (rule_refine_n == 0 || rule_preamble_n == 0) begin
       fail("refinement rule not reached both ways");
     end
