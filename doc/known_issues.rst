@@ -482,19 +482,20 @@ The limitations below are known in the design as it stands.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
-* The postamble gate of the floating-point receiver estimates the Es/N0 from
-  8-symbol blocks of the preamble before the carrier offset is removed, so
-  its estimate falls as the offset grows. A probe of the gate outside
-  ``make test`` found 10 to 11 dB at 0.017 to 0.020 cycle per symbol on
-  bursts of 26.6 to 30.5 dB with P = 64, where the same estimate after
-  derotation gave 24 to 28 dB. The receiver then skips the refinement, and
-  ``float_rx.py --accuracy`` finds ``freq`` beyond its bound on 6 of the 14
-  bursts of ``top_freq_gate`` (seed 1, each set taken with its own
-  bursts). A probe copy of the receiver that takes the estimate after
-  derotation by the preamble frequency met every ``freq`` bound on the
-  stimuli of ``top_freq_gate`` and ``top_timing_bounds``. Its ``timing``
-  still missed the bound on 1 of 14 and 5 of 27 bursts there, so the
-  receiver's timing estimate is no reference at high Es/N0 either.
+* The timing estimate of the floating-point receiver is no reference at
+  high Es/N0. ``float_rx.py --accuracy``, with each coefficient set taken
+  with its own bursts, finds ``timing`` beyond its bound on 1 of the 14
+  bursts of ``top_freq_gate`` (seed 1, -4.5 for 3.0 allowed) and on 5 of
+  the 27 bursts of ``top_timing_bounds`` (seed 1, 3.4 to 5.5 for 2.3 to
+  4.4 allowed). Its ``freq`` meets every bound on both.
+* The floating-point receiver starts the acquisition schedule of 16APSK
+  without pilots late when its preamble Es/N0 is below 13 dB, and it takes
+  that Es/N0 from 8-symbol blocks before the carrier offset is removed.
+  pbd_track takes its noise variance from symbols that pbd_estim has already
+  derotated. By reasoning, a carrier offset of 1% of the symbol rate lowers
+  the receiver's estimate by about 1.8 dB at 13 dB, so near 13 dB the
+  receiver can start late where the design does not. This has not been
+  measured.
 * The reference model starts its shadow set and both banks from the
   testbench's default settings, not from the reset values of section 3.2 of
   the Pawcatuck-BDM Interface Specification. Every test writes the whole

@@ -361,9 +361,13 @@ def demodulate(y, slot, settings):
     centre_pre = (preamble_len - 1) / 2.0
     phase_pre = np.angle(np.sum(z_pre * np.exp(-2j * np.pi * freq * (k_pre - centre_pre))))
 
-    # postamble refinement only while the branch stays unambiguous
+    # postamble refinement only while the branch stays unambiguous, judged
+    # on the preamble Es/N0 after derotation by the preamble frequency
+    turned = r[:preamble_len] * np.exp(-2j * np.pi * freq * k_pre)
+    es_gate, nvar_gate = block_esn0(turned, known, blocks[:preamble_len // SEGMENT])
+    snr_gate = max(es_gate / max(nvar_gate, 1e-30), 1e-3)
     span = slot.nsym - UW_LEN / 2.0 - 0.5 - centre_pre
-    if min(snr, GATE_ESN0_MAX) >= REFINE_GATE * span ** 2 / preamble_len ** 3:
+    if min(snr_gate, GATE_ESN0_MAX) >= REFINE_GATE * span ** 2 / preamble_len ** 3:
         k_uw = np.arange(slot.nsym - UW_LEN, slot.nsym)
         z_uw = r[k_uw] * np.conj(known[k_uw])
         centre_uw = k_uw.mean()
