@@ -313,35 +313,31 @@ The limitations below are known in the design as it stands.
   the 59 runs found one report each beyond the bound that the reference
   model checks, which is stricter than section 4.5 of the Pawcatuck-BDM
   Interface Specification (Pawcatuck-BDM Verification Plan, section 3.1).
-  The cases are listed below with the largest error that the model accepts
-  (Checked) and the one that section 4.5 allows (Allowed). For ``esn0``, in
-  Q7.8, the two columns give the lowest report accepted.
+  Those of seeds 33 and 54 were ``freq`` reports of bursts whose threshold
+  48 D^2 / P^3 lies within 0.03 dB of 20 dB, and both pass on the current
+  RTL. The sweep has not been repeated over the other seeds since the
+  postamble gate changed. The five other cases are listed below with the
+  largest error that the model accepts (Checked) and the one that section
+  4.5 allows (Allowed). For ``esn0``, in Q7.8, the two columns give the
+  lowest report accepted.
 
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
   Seed Tag Set Modulation N     P   Pilots Es/N0    tau   freq  drift Field  Sent   Got   Checked Allowed
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
   20   41  1   pi/2-BPSK  783   128 on     28.57 dB -318  1215  25    timing -318   -315  2.8     3.4
   31   24  0   pi/2-BPSK  2,654 128 off    30.21 dB -2003 168   206   freq   168    164   3.7     6.7
-  33   53  2   8PSK       778   64  on     29.41 dB -1396 1308  -196  freq   1308   1306  1.5     1.6
   37   19  0   16APSK     534   64  on     32.85 dB -1364 -1299 -23   esn0   8410   6593  6678.8  5694.6
   39   73  2   16APSK     1,860 32  off    31.40 dB 1747  1288  26    freq   1288   1309  20.0    30.3
   50   11  0   pi/2-BPSK  838   64  on     31.31 dB -1994 -1289 -204  esn0   8016   6516  6564.4  5665.7
-  54   44  1   16APSK     777   64  off    27.68 dB -1326 1284  60    freq   1284   1277  1.6     1.7
   ==== === === ========== ===== === ====== ======== ===== ===== ===== ====== ====== ===== ======= =======
 
-  All seven bursts lie at 27.7 to 32.9 dB, where the floor rho_i of
-  section 4.5 enters every bound, and five carry a carrier offset within 3%
-  of the 2% limit. Under section 4.5 the reports of seeds 20, 31, 37, 39 and
-  50 are within their bounds. The ``esn0`` reports of seeds 37 and 50 are
-  bursts of set 0 near a carrier offset of -2%, where the floor of roll-off
-  0.05 lies below the 30 dB that the model takes. The ``freq`` reports of
-  seeds 33 and 54 remain beyond the bound of section 4.5. Both are bursts
-  whose bound counts the postamble and whose threshold 48 D^2 / P^3 lies
-  within 0.03 dB of 20 dB. The error of 7 steps at seed 54 is 2.7 standard
-  deviations of the preamble estimate alone, as if the refinement had been
-  skipped. Their cause has not been traced.
+  All five bursts lie at 28.6 to 32.9 dB, where the floor rho_i of section
+  4.5 enters every bound, and every report is within its bound of section
+  4.5. The ``esn0`` reports of seeds 37 and 50 are bursts of set 0 near a
+  carrier offset of -2%, where the floor of roll-off 0.05 lies below the
+  30 dB that the model takes.
 * The estimation budget of pbd_estim is met from the end of its preamble
-  read (at most 1,164 cycles with P = 128 and 1,133 with P = 32, ``make
+  read (at most 1,193 cycles with P = 128 and 1,132 with P = 32, ``make
   run-estim_unit``, waits behind the burst read of a short slot before
   included). At
   8 Msym/s the postamble of a short burst can be written before that read
@@ -432,15 +428,12 @@ The limitations below are known in the design as it stands.
   5 of 16 bursts with P = 96 (9.3 dB) and 5 and 7 of two sets of 16 with
   P = 128 (2.8 dB), so the margin of the test is smaller than 3 dB for
   these two codes. The points have not been measured again.
-* pbd_estim caps its Es/N0 estimate for the refinement rule at 99.0 in
-  linear terms, where the specification and the floating-point receiver
-  use 100 (20 dB), a difference of 0.04 dB at the cap.
 * The preamble frequency estimate of pbd_estim combines segment phases,
   not symbols, and its standard deviation at high Es/N0 is 1.02 to 1.03
-  times the Cramér-Rao bound. At P = 32 and 15 dB its RMS error is 28.07 in
-  2^-16, 1.06 times that of the floating-point receiver (26.54) over the
-  same 60 bursts and 1.12 times the bound of 25.1 (``make
-  run-estim_unit``). On the 14 P = 32 bursts of the unit test's main draw
+  times the Cramér-Rao bound. At P = 32 and 15 dB its RMS error is 28.78 in
+  2^-16, 1.065 times that of the floating-point receiver (27.03) over the
+  same 57 bursts and 1.15 times the bound of 25.1 (``make
+  run-estim_unit``). On the 11 P = 32 bursts of the unit test's main draw
   alone the ratio to the receiver is 1.12, so a check on that draw alone
   would fail by chance.
 * pbd_ldpc rebuilds the values of one LLR row at a time (section 9.5.1 of the
@@ -520,19 +513,20 @@ The limitations below are known in the design as it stands.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.
-* The postamble gate of the floating-point receiver estimates the Es/N0 from
-  8-symbol blocks of the preamble before the carrier offset is removed, so
-  its estimate falls as the offset grows. A probe of the gate outside
-  ``make test`` found 10 to 11 dB at 0.017 to 0.020 cycle per symbol on
-  bursts of 26.6 to 30.5 dB with P = 64, where the same estimate after
-  derotation gave 24 to 28 dB. The receiver then skips the refinement, and
-  ``float_rx.py --accuracy`` finds ``freq`` beyond its bound on 6 of the 14
-  bursts of ``top_freq_gate`` (seed 1, each set taken with its own
-  bursts). A probe copy of the receiver that takes the estimate after
-  derotation by the preamble frequency met every ``freq`` bound on the
-  stimuli of ``top_freq_gate`` and ``top_timing_bounds``. Its ``timing``
-  still missed the bound on 1 of 14 and 5 of 27 bursts there, so the
-  receiver's timing estimate is no reference at high Es/N0 either.
+* The timing estimate of the floating-point receiver is no reference at
+  high Es/N0. ``float_rx.py --accuracy``, with each coefficient set taken
+  with its own bursts, finds ``timing`` beyond its bound on 1 of the 14
+  bursts of ``top_freq_gate`` (seed 1, -4.5 for 3.0 allowed) and on 5 of
+  the 27 bursts of ``top_timing_bounds`` (seed 1, 3.4 to 5.5 for 2.3 to
+  4.4 allowed). Its ``freq`` meets every bound on both.
+* The floating-point receiver starts the acquisition schedule of 16APSK
+  without pilots late when its preamble Es/N0 is below 13 dB, and it takes
+  that Es/N0 from 8-symbol blocks before the carrier offset is removed.
+  pbd_track takes its noise variance from symbols that pbd_estim has already
+  derotated. By reasoning, a carrier offset of 1% of the symbol rate lowers
+  the receiver's estimate by about 1.8 dB at 13 dB, so near 13 dB the
+  receiver can start late where the design does not. This has not been
+  measured.
 * The reference model starts its shadow set and both banks from the
   testbench's default settings, not from the reset values of section 3.2 of
   the Pawcatuck-BDM Interface Specification. Every test writes the whole
