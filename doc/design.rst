@@ -154,8 +154,12 @@ stage counts as idle for ``flush_idle`` and stays busy for
 ``instance_idle``, for ``stat_o.busy`` and so for its watchdog, so
 ``STATUS.idle`` and the watchdogs are unchanged. Outside a flush every
 ``flush_wait_o`` is 0, and ``flush_idle`` then equals the idle condition
-that ``instance_idle`` uses. The states in which each stage drives the flag
-are listed in the table below.
+that ``instance_idle`` uses. The flag of pbd_demap is the exception, because
+it is registered. It takes the flush of the cycle before together with the
+next state of the stage, so it is 0 in the first cycle of a flush and can
+be 1 in the first cycle after one. The sequencer reads ``flush_idle`` only
+from the fifth cycle of a flush on, so it sees the exact flag. The states in
+which each stage drives the flag are listed in the table below.
 
 =========== ============================== ================================
 Stage       States                         What the stage holds
@@ -196,8 +200,9 @@ discards the beats of an abandoned slot, which needs no decoder: they are in
 the FIFO of pbd_demap or follow from it once that FIFO has room. The flags of those
 stages are tied to 0 in pbd_top. The assertions ``flush_wait_busy``,
 ``flush_wait_marked`` and ``flush_wait_no_take`` (and ``flush_wait_no_read``
-in pbd_estim) check the flag in each stage, ``a_flush_wait_in_flush`` and
-``a_instance_idle_stages`` in pbd_top, and the properties
+in pbd_estim) check the flag in each stage, ``a_flush_wait_in_flush``,
+``a_demap_flush_wait_lag`` and ``a_instance_idle_stages`` in pbd_top, and
+the properties
 ``p_flush_wait_*`` of ``make formal-link`` prove for pbd_demap that in these
 states the stage owes no beat but the end beat of the context in
 ``ST_ABORT``. The unit runs ``demap_flush_held``, ``track_flush_held``,
@@ -1292,9 +1297,19 @@ four correlation weights, the two ring offsets (and each less one) and the
 scale from ``SH_LLR_SCALE`` and a 128-entry reciprocal table of the
 amplitude times the noise variance. The operands of each step are registered, and the product is
 stored in the next step. Qm LLRs per beat leave through an eight-entry output
-FIFO. One LLR LSB is 0.25 nat at a scale of 1.0. For pi/2-BPSK the parity of
+FIFO and a two-entry port queue (``pbd_slice``), which keeps the FIFO read
+multiplexer off the port. One LLR LSB is 0.25 nat at a scale of 1.0. For pi/2-BPSK the parity of
 the data index stands for that of the burst index, which is equal because P
 is even and pilot blocks hold four symbols.
+
+Every output of pbd_demap is driven from a flip-flop. The two readies, the
+busy flag and ``flush_wait_o`` are set from the next state of the slot
+control, and the symbol ready also from the next ready and occupancy of the
+core and the next FIFO count. The symbol ready therefore cannot drop for a
+flush that starts in its own cycle. A symbol taken in that cycle enters the
+core as usual, and the abort clears it one cycle later, or, if it is the last
+of its slot, the slot ends normally as it would have one cycle earlier. The
+progress flag counts a context or symbol taken one cycle late.
 
 ``make synth TOP=pbd_demap`` gives the figures below. Multipliers are counted
 from the Booth mapping messages of the Yosys log.
@@ -1302,15 +1317,15 @@ from the Booth mapping messages of the Yosys log.
 =================== =============
 Quantity            Value
 =================== =============
-Cells               20,790
-Flip-flops          2,524
+Cells               21,302
+Flip-flops          2,675
 Multipliers         4
-Area                311,855 um2
-Worst setup slack   +2.30 ns
+Area                324,188 um2
+Worst setup slack   +2.41 ns
 =================== =============
 
-The worst path runs from the scale shift register through the rounding
-shifter into an LLR register.
+The worst path runs from the scale bit register through the multiplier into
+the scaled LLR product.
 
 3.9 pbd_rrec and pbd_llr_store
 ------------------------------
@@ -1974,20 +1989,24 @@ Unit          Cells   Flops  Mult. Area      Setup    Macros Budget             
                                    (um2)     slack
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
 pbd_ingest     14,673  2,148     0   230,613 +0.70 ns      2 one sample per cycle      4,032 samples in 4,037 cycles ``make run-ingest_random``
-pbd_plan       40,713  6,183     5   667,541 +1.31 ns      0 768 cycles per descriptor at most 143 cycles            ``make run-plan_unit``
+pbd_plan       40,709  6,204     5   669,918 +1.34 ns      0 768 cycles per descriptor at most 131 cycles            ``make run-plan_unit``
 pbd_ctrl       12,592  2,707     0   255,094 +2.51 ns      0 none                      none                          none
 pbd_mf         31,087  3,872    17   500,790 +0.89 ns      0 2 cycles per output       2.000 cycles per output       ``make run-mf_random``
 pbd_detect     46,700  8,144     7   789,113 +1.41 ns      0 2,000 cycles              at most 1,050 cycles          ``make run-detect_unit``
 pbd_estim      76,324  9,125     8 1,143,672 +1.85 ns      0 1,500 cycles, then 4      at most 1,164 cycles, then at ``make run-estim_unit``
                                                              cycles per symbol         most 4.00 per symbol
 pbd_track      39,678  6,125     9   662,104 +1.44 ns      0 4 cycles per symbol       3.92 cycles per symbol        ``make run-track_rate``
-pbd_demap      20,790  2,524     4   311,855 +2.30 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
+pbd_demap      21,302  2,675     4   324,188 +2.41 ns      0 4 cycles per symbol       4.000 cycles per symbol       ``make run-demap_llr``
 pbd_rrec       57,152 10,562     0   943,721 +2.84 ns      0 4 cycles per symbol       1.000 cycles per symbol       ``make run-rrec_rate``
 pbd_llr_store  42,675  6,049     0   782,094 +2.02 ns     72 none                      none                          none
 pbd_ldpc      219,013 29,950     0 3,847,061 +1.97 ns    128 10,400 cycles from job to at most 9,454 cycles          ``make run-ldpc_budget``
                                                              job, 20 iterations
-pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
+pbd_out        21,568  4,221     0   424,310 +1.78 ns      0 300 cycles                111 cycles for one block      ``make run-out_unit``
 ============= ======= ====== ===== ========= ======== ====== ========================= ============================= ===========================
+
+The figures of pbd_plan, pbd_demap and pbd_out were taken with every
+output bound to settle by 30% of the period (section 7.2), and those of the
+other units with the earlier output bound of 70%.
 
 The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
 taken before the sample queue of pbd_detect (32 filtered samples) and the

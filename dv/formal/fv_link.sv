@@ -55,8 +55,9 @@ module fv_link
   // Contexts are numbered on arrival. Per link, the harness counts contexts
   // that carry data and last beats, so every beat can be charged to a context
   // handed over before it.
-  // Eight output FIFO words and four core tags can each hold the last beat
-  // of a different context, so the open count needs five bits.
+  // Eight output FIFO words, two port queue words and four core tags can
+  // each hold the last beat of a different context, so the open count needs
+  // five bits.
   localparam int unsigned OPEN_W = 5;
 
   logic [ SEQ_W-1:0] in_seq_q;
@@ -101,6 +102,17 @@ module fv_link
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
+  end
+
+  // The flush of the cycle before, which the registered flush wait follows
+  logic flush_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_past_q <= 1'b0;
+    end else begin
+      flush_past_q <= flush_i.active;
+    end
   end
 
   // The upstream link obeys the same rule: a beat taken belongs to a data
@@ -165,6 +177,14 @@ module fv_link
   logic     [          2:0] fifo_offset;
   logic     [   OPEN_W-1:0] fifo_lasts;
   logic                     fifo_tail_last;
+  logic                     port_head;
+  logic                     port_spare;
+  pbd_llr_beat_t            port_head_beat;
+  pbd_llr_beat_t            port_spare_beat;
+  logic     [   OPEN_W-1:0] held_lasts;
+  logic                     held_empty;
+  logic                     youngest_last;
+  logic                     credit;
   logic     [          2:0] tag_count;
   logic     [          1:0] tag_read;
   logic     [          1:0] tag_write;
@@ -187,6 +207,12 @@ module fv_link
   assign tag_read   = u_dut.u_core.u_tags.rd_ptr_q;
   assign tag_write  = u_dut.u_core.u_tags.wr_ptr_q;
   assign core_busy  = (tag_count != '0);
+
+  assign port_head       = u_dut.u_port.head_valid_q;
+  assign port_spare      = u_dut.u_port.spare_valid_q;
+  assign port_head_beat  = u_dut.u_port.head_q;
+  assign port_spare_beat = u_dut.u_port.spare_q;
+  assign credit          = 32'(u_dut.core_inflight) + 32'(fifo_count) < FIFO_DEPTH - 1;
 
   // Last beats held in the output FIFO and in the core's tag FIFO
   always_comb begin
@@ -246,6 +272,14 @@ module fv_link
     end
   end
 
+  // LLR beats held for the port: the port queue, older, then the FIFO. The
+  // youngest is the FIFO tail, or the newest queue word when the FIFO is empty.
+  assign held_lasts = fifo_lasts + OPEN_W'(port_head && port_head_beat.last) +
+                      OPEN_W'(port_spare && port_spare_beat.last);
+  assign held_empty = (fifo_count == '0) && !port_head;
+  assign youngest_last = (fifo_count != '0) ? fifo_tail_last :
+                         port_spare ? port_spare_beat.last : port_head_beat.last;
+
   // A data context handed over whose last beat has not yet entered the core
   // or the FIFO, and the states in which every FIFO word belongs to a context
   // whose last beat is already in the FIFO
@@ -279,8 +313,15 @@ module fv_link
       assert (state != ST_WAIT ||
                             (core_lasts == OPEN_W'(core_busy) &&
                              (!core_busy || core_youngest_last)));
-      l_open : assert (out_open == fifo_lasts + core_lasts + OPEN_W'(run_open));
-      l_tail : assert (fifo_count == '0 || !tail_closed || fifo_tail_last);
+      l_open : assert (out_open == held_lasts + core_lasts + OPEN_W'(run_open));
+      l_tail : assert (held_empty || !tail_closed || youngest_last);
+      l_port : assert (!port_spare || port_head);
+      l_ctx_ready : assert (ctx_ready == (state == ST_IDLE && !held));
+      l_sym_ready :
+      assert (sym_ready == ((state == ST_RUN && u_dut.core_ready && credit) || state == ST_DRAIN));
+      l_busy : assert (stat.busy == (state != ST_IDLE || held || !held_empty));
+      l_flush_wait :
+      assert (flush_wait == (flush_past_q && stat.busy && (state == ST_IDLE || state == ST_ABORT)));
     end
   end
 
@@ -288,21 +329,22 @@ module fv_link
   // Flush wait
   // ==========================================================================
 
-  // A stage that the flush end no longer waits for is busy, takes no symbol,
-  // offers a data context only in ST_ABORT, whose end beat is still to come,
-  // and owes no beat except that end beat: in ST_IDLE the last beat of every
-  // context handed over is already in the FIFO, and in ST_ABORT the context
-  // handed over lacks only the end beat.
+  // A stage that the flush end no longer waits for is busy, was flushing in
+  // the cycle before, takes no symbol, offers a data context only in
+  // ST_ABORT, whose end beat is still to come, and owes no beat except that
+  // end beat: in ST_IDLE the last beat of every context handed over is
+  // already held for the port, and in ST_ABORT the context handed over lacks
+  // only the end beat.
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      p_flush_wait_busy : assert (!flush_wait || (stat.busy && flush_i.active));
+      p_flush_wait_busy : assert (!flush_wait || (stat.busy && flush_past_q));
       p_flush_wait_state : assert (!flush_wait || state == ST_IDLE || state == ST_ABORT);
       p_flush_wait_no_take : assert (!flush_wait || !sym_ready);
       p_flush_wait_marked :
       assert (!(flush_wait && ctx_valid) || ctx.reason != RSN_NONE || state == ST_ABORT);
-      p_flush_wait_closed : assert (!(flush_wait && state == ST_IDLE) || out_open == fifo_lasts);
+      p_flush_wait_closed : assert (!(flush_wait && state == ST_IDLE) || out_open == held_lasts);
       p_flush_wait_abort :
-      assert (!(flush_wait && state == ST_ABORT) || out_open == fifo_lasts + OPEN_W'(!held));
+      assert (!(flush_wait && state == ST_ABORT) || out_open == held_lasts + OPEN_W'(!held));
     end
   end
 

@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/demap/pbd_demap_core.sv rtl/demap/pbd_demap.sv fv_link.sv --top fv_link
+read_slang -DSYNTHESIS -I rtl/common rtl/pkg/pbd_pkg.sv rtl/common/pbd_fifo.sv rtl/common/pbd_slice.sv rtl/demap/pbd_demap_core.sv rtl/demap/pbd_demap.sv fv_link.sv --top fv_link
 prep -top fv_link
 memory_map
 opt -fast
@@ -14,6 +14,7 @@ opt -fast
 [files]
 rtl/pkg/pbd_pkg.sv ../../rtl/pkg/pbd_pkg.sv
 rtl/common/pbd_fifo.sv ../../rtl/common/pbd_fifo.sv
+rtl/common/pbd_slice.sv ../../rtl/common/pbd_slice.sv
 rtl/common/pbd_assert.svh ../../rtl/common/pbd_assert.svh
 rtl/demap/pbd_demap_core.sv ../../rtl/demap/pbd_demap_core.sv
 rtl/demap/pbd_demap.sv ../../rtl/demap/pbd_demap.sv

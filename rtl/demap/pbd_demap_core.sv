@@ -23,12 +23,15 @@ module pbd_demap_core
     input logic        [ SCALE_W-1:0] scale_mant_i,
     input logic        [         5:0] scale_shift_i,
 
-    output logic        ready_o,
-    input  logic        valid_i,
-    input  pbd_symbol_t symbol_i,
-    input  logic        odd_i,
-    input  logic        last_i,
-    input  pbd_end_t    fin_i,
+    output logic              ready_o,
+    // Ready and symbols in flight of the next cycle, for a registered ready
+    output logic              ready_next_o,
+    output logic        [3:0] inflight_next_o,
+    input  logic              valid_i,
+    input  pbd_symbol_t       symbol_i,
+    input  logic              odd_i,
+    input  logic              last_i,
+    input  pbd_end_t          fin_i,
 
     output logic                valid_o,
     output pbd_llr_beat_t       llr_o,
@@ -39,6 +42,7 @@ module pbd_demap_core
   localparam int unsigned TREES = 8;
   localparam int unsigned CHAIN = 5;
   localparam int unsigned TAG_DEPTH = 4;
+  localparam logic [$clog2(TAG_DEPTH+1)-1:0] TAG_FULL = ($clog2(TAG_DEPTH + 1))'(TAG_DEPTH);
   localparam int unsigned LLR_MAX = 31;
 
   localparam logic signed [METRIC_W-1:0] METRIC_MIN = {1'b1, {(METRIC_W - 1) {1'b0}}};
@@ -128,7 +132,9 @@ module pbd_demap_core
   // symbol is taken in the last phase, so the symbol register is read before
   // it is replaced.
   logic                                  active_q;
+  logic                                  active_d;
   logic        [                    1:0] phase_q;
+  logic        [                    1:0] phase_d;
   logic signed [                   15:0] in_i_q;
   logic signed [                   15:0] in_q_q;
   pbd_mod_e                              in_mod_q;
@@ -137,25 +143,35 @@ module pbd_demap_core
   logic                                  tag_valid;
   tag_t                                  tag_head;
   logic        [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  logic        [$clog2(TAG_DEPTH+1)-1:0] tag_count_d;
   tag_t                                  tag_in;
   logic                                  take;
 
   assign ready_o = (!active_q || (phase_q == 2'(PHASES - 1))) && tag_ready;
   assign take    = valid_i && ready_o;
 
+  always_comb begin
+    active_d = active_q;
+    phase_d  = phase_q;
+    if (clear_i) begin
+      active_d = 1'b0;
+      phase_d  = '0;
+    end else if (take) begin
+      active_d = 1'b1;
+      phase_d  = '0;
+    end else if (active_q) begin
+      active_d = (phase_q != 2'(PHASES - 1));
+      phase_d  = phase_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       phase_q  <= '0;
-    end else if (clear_i) begin
-      active_q <= 1'b0;
-      phase_q  <= '0;
-    end else if (take) begin
-      active_q <= 1'b1;
-      phase_q  <= '0;
-    end else if (active_q) begin
-      active_q <= (phase_q != 2'(PHASES - 1));
-      phase_q  <= phase_q + 1'b1;
+    end else begin
+      active_q <= active_d;
+      phase_q  <= phase_d;
     end
   end
 
@@ -188,6 +204,21 @@ module pbd_demap_core
   );
 
   assign inflight_o = 4'(tag_count);
+
+  // Next count of the tag FIFO, whose clear wins over a push or pop
+  always_comb begin
+    tag_count_d = tag_count;
+    if (clear_i) begin
+      tag_count_d = '0;
+    end else if (take && !(tag_valid && valid_o)) begin
+      tag_count_d = tag_count + 1'b1;
+    end else if (!take && tag_valid && valid_o) begin
+      tag_count_d = tag_count - 1'b1;
+    end
+  end
+
+  assign ready_next_o    = (!active_d || (phase_d == 2'(PHASES - 1))) && (tag_count_d != TAG_FULL);
+  assign inflight_next_o = 4'(tag_count_d);
 
   // ==========================================================================
   // Step chain
@@ -412,5 +443,7 @@ module pbd_demap_core
       phases_in_order,
       step_valid_q[0] && (step_q[0].phase != 2'(PHASES - 1)) && !clear_i |=> step_valid_q[0] && (step_q[0].phase != 2'd0))
   `PBD_ASSERT_KNOWN(valid_known, {ready_o, valid_o})
+  `PBD_ASSERT(ready_next, 1'b1 |=> ready_o == $past(ready_next_o))
+  `PBD_ASSERT(inflight_next, 1'b1 |=> inflight_o == $past(inflight_next_o))
 
 endmodule

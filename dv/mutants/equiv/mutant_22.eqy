@@ -9,6 +9,7 @@ plugin -i slang
 read_slang -DSYNTHESIS -I @GOLD@/rtl/common \
   @GOLD@/rtl/pkg/pbd_pkg.sv \
   @GOLD@/rtl/common/pbd_fifo.sv \
+  @GOLD@/rtl/common/pbd_slice.sv \
   @GOLD@/rtl/demap/pbd_demap_core.sv \
   @GOLD@/rtl/demap/pbd_demap.sv \
   --blackboxed-module pbd_demap_core \
@@ -22,6 +23,7 @@ plugin -i slang
 read_slang -DSYNTHESIS -I @GATE@/rtl/common \
   @GATE@/rtl/pkg/pbd_pkg.sv \
   @GATE@/rtl/common/pbd_fifo.sv \
+  @GATE@/rtl/common/pbd_slice.sv \
   @GATE@/rtl/demap/pbd_demap_core.sv \
   @GATE@/rtl/demap/pbd_demap.sv \
   --blackboxed-module pbd_demap_core \
