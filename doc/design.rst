@@ -1334,11 +1334,12 @@ Each of the four cursors (``pbd_rrec_cursor``) serves one interleaver row, so
 Qm of them are used. A cursor steps through the circular buffer, wrapping at
 Zc and Ncb and skipping the filler run, and collects a row segment.
 ``pbd_rrec_rmw`` takes completed segments, lowest cursor first, and adds each
-into its buffer row with a saturating read-modify-write. A read returns two
-cycles after it is issued. A segment whose row is being written waits one
-cycle before its read, because the two-port macro leaves a read of the row
-written in the same cycle undefined, so the word read already holds every
-write issued up to the cycle before the read. Only the sums written in the
+into its buffer row with a saturating read-modify-write. The read leaves from
+a register in the cycle after the segment is picked and returns two cycles
+later. A segment whose row is written in the cycle that its read would leave
+waits one cycle, because the two-port macro leaves a read of the row written
+in the same cycle undefined, so the word read already holds every write
+issued up to the cycle before the read. Only the sums written in the
 two cycles after the read can be missing from it, and these two are
 forwarded to an update of the same row. The ECC flags of a forwarded read are
 dropped.
@@ -1385,6 +1386,27 @@ filled is abandoned and its buffer released. A block whose beats have all
 been taken is pushed flushed, without its buffer, which pbd_rrec releases.
 The remaining beats are swallowed up to the last. A flush does the same,
 except that the flush itself returns both buffers.
+
+Every output of pbd_rrec comes straight from a flop. ``ctx_ready_o`` is the
+idle state of the next cycle, registered. The LLR beats enter through a
+two-entry register slice (``pbd_skid``, section 3.12), so ``llr_ready_o`` is
+a flop, and the beats reach the sequencer one cycle later than they are
+taken. The slice can take the first two beats of a slot while the buffer is
+still being cleared. The decoder queue push is registered and built from the
+next state of the sequencer. A flush or a drop that arrives while an item is
+offered therefore reaches that item only in the next cycle, and a block job
+pushed in the first cycle of a flush, or in the cycle of a drop of its slot,
+still names its buffer. pbd_llr_store marks such a job on the way (below), so
+the buffer stays with rate recovery and pbd_rrec releases it as before.
+``stat_o`` leaves one cycle late. Each cursor keeps the segment end of its
+current position in a register, which it sets at the load and at every step,
+so the stall of the beat intake starts at a flop.
+
+The part pbd_rrec_cursor has no path from an input to an output.
+``syn/ports/pbd_rrec_cursor.tcl`` gives its step, load and kill inputs an
+input delay of 4.4 ns and its close input 3.5 ns, because pbd_rrec gates
+them with ``flush_i`` and with the sequence-number compare of ``drop_i``.
+The other ports keep the bounds of section 7.2.
 
 pbd_llr_store holds the two buffers and one owner bit per buffer. Each buffer
 is a ``pbd_llr_buffer``, a ``pbd_ecc_ram_1r1w`` of fixed size, so that one
@@ -1465,9 +1487,10 @@ queue holds, and feeds the flush end. A flush marks every queued item in its
 start cycle and every item pushed while it lasts, so a queued item then holds
 no buffer and needs no decode. pbd_ldpc passes such items on without a
 decode, so behind a held pbd_out they wait for ring room and nothing else.
-No block job with a buffer is pushed during a flush, so ``flush_idle_o`` is 1
-from the cycle after the flush start to the flush end
-(``flush_idle_in_flush``).
+pbd_rrec offers no block job with a buffer after the first cycle of a flush,
+and one pushed in that cycle is marked on the way, so no buffer enters the
+queue during a flush and ``flush_idle_o`` is 1 from the cycle after the
+flush start to the flush end (``flush_idle_in_flush``).
 
 Flushed items can stay queued after the flush end. A slot that restarts after
 the flush is pushed behind them and cannot overtake them, because the queue
@@ -1715,6 +1738,10 @@ pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
                            returns the old word.
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
                            throughput needs a depth of two or more.
+pbd_skid                   Two-entry register slice at full throughput, with
+                           ready, valid and data each from a flop and one
+                           cycle of latency. An optional mark input flags
+                           every word held or taken in while it is high.
 pbd_cordic_rot, _vec       Pipelined rotation and vectoring, 14 iterations,
                            latency of the iteration count plus two. Angles
                            have pi as 2^15, and the CORDIC gain is removed

@@ -229,6 +229,9 @@ rrec_blocks       pbd_rrec,      block buffers and jobs for C of 1 to 9,
 rrec_blocks_wait  pbd_rrec       the same with source gaps and a decoder
                                  that holds each buffer 2,500 cycles, so
                                  blocks wait for a buffer
+rrec_flush_push   pbd_rrec,      a flush that starts in the first cycle in
+                  pbd_llr_store  which block 0 of a slot is offered to the
+                                 decoder queue with its buffer
 rrec_split_*      pbd_rrec,      a flush or a drop of one slot in each split
                   pbd_llr_store  state: block 0 decoding with block 1
                                  filling (``fill``), block 0 queued behind

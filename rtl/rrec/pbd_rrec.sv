@@ -104,10 +104,11 @@ module pbd_rrec
   logic [  CB_W-1:0] cb_last_q;
   logic [  CB_W-1:0] e_split_q;
   logic [       3:0] known_q;
+  logic              ctx_ready_q;
   logic              accept_ctx;
 
-  assign ctx_ready_o = (state_q == ST_IDLE);
-  assign accept_ctx  = ctx_valid_i && ctx_ready_o;
+  assign ctx_ready_o = ctx_ready_q;
+  assign accept_ctx  = ctx_valid_i && ctx_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,6 +163,7 @@ module pbd_rrec
   end
 
   logic [CB_W-1:0] block_q;
+  logic [CB_W-1:0] block_d;
   logic            late_q;
   logic            last_block;
   logic            next_block;
@@ -169,16 +171,26 @@ module pbd_rrec
   assign last_block = (block_q == cb_last_q);
   assign stride     = share_q + NSYM_W'(late_q);
 
+  always_comb begin
+    block_d = block_q;
+    if (state_q == ST_SETUP) begin
+      block_d = '0;
+    end else if (next_block) begin
+      block_d = block_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_q <= '0;
       late_q  <= 1'b0;
-    end else if (state_q == ST_SETUP) begin
-      block_q <= '0;
-      late_q  <= (e_split_q == '0);
-    end else if (next_block) begin
-      block_q <= block_q + 1'b1;
-      late_q  <= (block_q + 1'b1 >= e_split_q);
+    end else begin
+      block_q <= block_d;
+      if (state_q == ST_SETUP) begin
+        late_q <= (e_split_q == '0);
+      end else if (next_block) begin
+        late_q <= (block_d >= e_split_q);
+      end
     end
   end
 
@@ -280,6 +292,31 @@ module pbd_rrec
   );
 
   // ==========================================================================
+  // Beat slice
+  // ==========================================================================
+
+  logic          llr_valid;
+  logic          llr_ready;
+  pbd_llr_beat_t llr;
+
+  pbd_skid #(
+      .T(pbd_llr_beat_t)
+  ) u_llr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mark_i     (1'b0),
+      .in_valid_i (llr_valid_i),
+      .in_ready_o (llr_ready_o),
+      .in_data_i  (llr_i),
+      .out_valid_o(llr_valid),
+      .out_ready_i(llr_ready),
+      .out_data_o (llr),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_mark_o ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
   // Write cursors
   // ==========================================================================
 
@@ -313,7 +350,7 @@ module pbd_rrec
         .load_row_i   (start_row[cursor]),
         .load_lane_i  (start_lane[cursor]),
         .step_i       (step[cursor]),
-        .llr_i        (llr_i.llr[cursor]),
+        .llr_i        (llr.llr[cursor]),
         .close_i      (closing),
         .seg_end_o    (seg_end[cursor]),
         .open_o       (open[cursor]),
@@ -365,12 +402,14 @@ module pbd_rrec
   logic              drop_take;
   logic              nonzero_beat;
   logic              nonzero_q;
+  logic              nonzero_d;
   logic              zero_block_q;
+  logic              zero_block_d;
   logic [NSYM_W-1:0] left_q;
   logic              drained;
   logic              block_push;
 
-  assign drop_beat = llr_valid_i && llr_i.last && llr_i.fin.drop;
+  assign drop_beat = llr_valid && llr.last && llr.fin.drop;
   assign stall = ((active & seg_end & hold_valid & ~hold_take) != '0);
 
   // A drop of the open slot ends its blocks at once, ahead of its last beat
@@ -381,14 +420,14 @@ module pbd_rrec
   // A dropped slot can end while the buffer is still being prepared
   always_comb begin
     unique case (state_q)
-      ST_ALLOC, ST_CLEAR: llr_ready_o = drop_beat && !flushing && !drop_hit;
-      ST_DATA:            llr_ready_o = !flushing && !drop_hit && (drop_beat || !stall);
-      ST_DISCARD:         llr_ready_o = 1'b1;
-      default:            llr_ready_o = 1'b0;
+      ST_ALLOC, ST_CLEAR: llr_ready = drop_beat && !flushing && !drop_hit;
+      ST_DATA:            llr_ready = !flushing && !drop_hit && (drop_beat || !stall);
+      ST_DISCARD:         llr_ready = 1'b1;
+      default:            llr_ready = 1'b0;
     endcase
   end
 
-  assign beat_take = llr_valid_i && llr_ready_o;
+  assign beat_take = llr_valid && llr_ready;
   assign drop_take = beat_take && drop_beat
                    && ((state_q == ST_ALLOC) || (state_q == ST_CLEAR) || (state_q == ST_DATA));
   assign data_take = beat_take && !drop_beat && (state_q == ST_DATA);
@@ -396,7 +435,7 @@ module pbd_rrec
   always_comb begin
     nonzero_beat = 1'b0;
     for (int cursor = 0; cursor < CURSORS; cursor++) begin
-      if (active[cursor] && (llr_i.llr[cursor] != '0)) begin
+      if (active[cursor] && (llr.llr[cursor] != '0)) begin
         nonzero_beat = 1'b1;
       end
     end
@@ -406,24 +445,34 @@ module pbd_rrec
   assign block_push = (state_q == ST_BLOCK) && job_ready_i;
   assign next_block = block_push && !last_block && !abandon;
 
+  always_comb begin
+    nonzero_d = nonzero_q;
+    if (load) begin
+      nonzero_d = 1'b0;
+    end else if (data_take) begin
+      nonzero_d = nonzero_q || nonzero_beat;
+    end
+
+    zero_block_d = zero_block_q;
+    if (accept_ctx) begin
+      zero_block_d = 1'b0;
+    end else if (block_push) begin
+      zero_block_d = zero_block_q || !nonzero_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nonzero_q    <= 1'b0;
       left_q       <= '0;
       zero_block_q <= 1'b0;
     end else begin
+      nonzero_q    <= nonzero_d;
+      zero_block_q <= zero_block_d;
       if (load) begin
-        nonzero_q <= 1'b0;
-        left_q    <= stride;
+        left_q <= stride;
       end else if (data_take) begin
-        nonzero_q <= nonzero_q || nonzero_beat;
-        left_q    <= left_q - 1'b1;
-      end
-
-      if (accept_ctx) begin
-        zero_block_q <= 1'b0;
-      end else if (block_push) begin
-        zero_block_q <= zero_block_q || !nonzero_q;
+        left_q <= left_q - 1'b1;
       end
     end
   end
@@ -514,7 +563,7 @@ module pbd_rrec
       end
 
       ST_DISCARD: begin
-        if (beat_take && llr_i.last) begin
+        if (beat_take && llr.last) begin
           state_d = ST_END;
         end
       end
@@ -529,10 +578,10 @@ module pbd_rrec
     endcase
 
     // End-of-slot results ride on the last beat
-    if (beat_take && llr_i.last) begin
-      ctx_d.fin               = llr_i.fin.fin;
-      ctx_d.ecc_corrected     = ctx_d.ecc_corrected || llr_i.fin.ecc_corrected;
-      ctx_d.ecc_uncorrectable = ctx_d.ecc_uncorrectable || llr_i.fin.ecc_uncorrectable;
+    if (beat_take && llr.last) begin
+      ctx_d.fin               = llr.fin.fin;
+      ctx_d.ecc_corrected     = ctx_d.ecc_corrected || llr.fin.ecc_corrected;
+      ctx_d.ecc_uncorrectable = ctx_d.ecc_uncorrectable || llr.fin.ecc_uncorrectable;
     end
 
     if (rmw_ecc.corrected) begin
@@ -543,7 +592,7 @@ module pbd_rrec
     end
 
     if (drop_take) begin
-      ctx_d.reason = llr_i.fin.reason;
+      ctx_d.reason = llr.fin.reason;
       kill         = 1'b1;
       state_d      = ST_END;
     end
@@ -573,10 +622,15 @@ module pbd_rrec
     end
   end
 
+  logic buf_d;
+
+  assign buf_d = start_go ? buf_pick : buf_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= ST_IDLE;
       ctx_q       <= '0;
+      ctx_ready_q <= 1'b1;
       abandoned_q <= 1'b0;
       buf_q       <= 1'b0;
       last_buf_q  <= 1'b1;
@@ -585,11 +639,12 @@ module pbd_rrec
     end else begin
       state_q     <= state_d;
       ctx_q       <= ctx_d;
+      ctx_ready_q <= (state_d == ST_IDLE);
       abandoned_q <= abandoned_d;
+      buf_q       <= buf_d;
       release_o   <= '0;
 
       if (start_go) begin
-        buf_q      <= buf_pick;
         last_buf_q <= buf_pick;
         held_q     <= 1'b1;
       end else if (flushing || (state_q == ST_IDLE)) begin
@@ -605,38 +660,76 @@ module pbd_rrec
   end
 
   // ==========================================================================
-  // Outputs
+  // Decoder queue push
   // ==========================================================================
 
-  // A block job takes the buffer unless its slot was abandoned. The slot-end
+  // The push is registered, so the item is built from the next state. A
+  // block job takes the buffer unless its slot was abandoned. The slot-end
   // item holds none and marks the slot if any block had only zero LLRs.
+  //
+  // A flush or drop that arrives while an item is offered reaches that item
+  // only from the next cycle. The store marks an item pushed in that cycle
+  // itself, so the item never carries a buffer into the queue.
+  logic         job_valid_d;
+  pbd_dec_job_t job_d;
+  logic         job_valid_q;
+  pbd_dec_job_t job_q;
+
   always_comb begin
-    job_valid_o = (state_q == ST_BLOCK) || (state_q == ST_END);
-    job_o       = '0;
-    job_o.ctx   = flushing ? mark_flushed(ctx_q) : ctx_q;
-    if (drop_hit && (job_o.ctx.reason == RSN_NONE)) begin
-      job_o.ctx.reason = drop_i.reason;
-    end
-    job_o.ctx.llr_zero = zero_block_q;
-    job_o.slot_end     = (state_q != ST_BLOCK);
-    if (state_q == ST_BLOCK) begin
-      job_o.block        = block_q;
-      job_o.ctx.llr_zero = !nonzero_q;
-      if (abandon) begin
-        job_o.flushed = 1'b1;
+    job_valid_d        = (state_d == ST_BLOCK) || (state_d == ST_END);
+    job_d              = '0;
+    job_d.ctx          = ctx_d;
+    job_d.ctx.llr_zero = zero_block_d;
+    job_d.slot_end     = (state_d != ST_BLOCK);
+    if (state_d == ST_BLOCK) begin
+      job_d.block        = block_d;
+      job_d.ctx.llr_zero = !nonzero_d;
+      if (abandoned_d) begin
+        job_d.flushed = 1'b1;
       end else begin
-        job_o.ctx.buf_valid = 1'b1;
-        job_o.ctx.buf_idx   = buf_q;
+        job_d.ctx.buf_valid = 1'b1;
+        job_d.ctx.buf_idx   = buf_d;
       end
     end
-    job_o.buf_idx = job_o.ctx.buf_idx;
+    job_d.buf_idx = job_d.ctx.buf_idx;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_q       <= '0;
+    end else begin
+      job_valid_q <= job_valid_d;
+      job_q       <= job_d;
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
+
+  // ==========================================================================
+  // Stage status
+  // ==========================================================================
+
   // Waits on the decoder for a buffer or a queue entry are not stalls of this
-  // stage, because only the decoder or pbd_out behind it can end them
-  assign stat_o.busy     = (state_q != ST_IDLE) && !((state_q == ST_ALLOC) && (buf_free == '0))
-                         && !(job_valid_o && !job_ready_i);
-  assign stat_o.progress = accept_ctx || beat_take || (job_valid_o && job_ready_i);
+  // stage, because only the decoder or pbd_out behind it can end them. The
+  // status leaves one cycle late, as it does from every stage.
+  pbd_stage_stat_t stat;
+  pbd_stage_stat_t stat_q;
+
+  assign stat.busy     = (state_q != ST_IDLE) && !((state_q == ST_ALLOC) && (buf_free == '0))
+                       && !(job_valid_o && !job_ready_i);
+  assign stat.progress = accept_ctx || beat_take || (job_valid_o && job_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= stat;
+    end
+  end
+
+  assign stat_o = stat_q;
 
   // ==========================================================================
   // Assertions
@@ -652,13 +745,15 @@ module pbd_rrec
   assign bg1_room = (LLR_ROWS - 2) * 32'(ctx_i.code.zc);
 `endif
 
-  `PBD_ASSERT(job_held, ($past(job_valid_o && !job_ready_i)
-                        && !flushing && !drop_hit) |-> (job_valid_o && $stable(job_o)))
+  `PBD_ASSERT(job_held, $past(job_valid_o && !job_ready_i && !flushing && !drop_hit)
+                        |-> (job_valid_o && $stable(job_o)))
+  `PBD_ASSERT(job_matches_state, job_valid_o == ((state_q == ST_BLOCK) || (state_q == ST_END)))
+  `PBD_ASSERT(ctx_ready_matches_state, ctx_ready_o == (state_q == ST_IDLE))
   `PBD_ASSERT(write_own_buffer, wr_o.valid |-> !owner_i[wr_o.buf_idx])
   `PBD_ASSERT(read_own_buffer, rd_o.valid |-> !owner_i[rd_o.buf_idx])
-  `PBD_ASSERT(beat_width, data_take |-> (llr_i.count == qm_q))
-  `PBD_ASSERT(beats_in_slot, data_take |-> (llr_i.last == (last_block && (left_q == NSYM_W'(1)))))
-  `PBD_ASSERT(last_drop_reason, drop_take |-> (llr_i.fin.reason != RSN_NONE))
+  `PBD_ASSERT(beat_width, data_take |-> (llr.count == qm_q))
+  `PBD_ASSERT(beats_in_slot, data_take |-> (llr.last == (last_block && (left_q == NSYM_W'(1)))))
+  `PBD_ASSERT(last_drop_reason, drop_take |-> (llr.fin.reason != RSN_NONE))
   `PBD_ASSERT(
       filler_after_punctured,
       accept_ctx && (ctx_i.reason == RSN_NONE) |-> (NCB_W'(ctx_i.code.kprime) > NCB_W'({ctx_i.code.zc, 1'b0})))

@@ -40,6 +40,22 @@ module pbd_rrec_cursor
 
   localparam logic [ROW_W-1:0] FIRST_ROW = ROW_W'(2);
 
+  // A step from this position closes a segment at the end of the row or
+  // where the filler bits start
+  function automatic logic ends_segment(
+      input logic [ROW_W-1:0] row, input logic [LANE_W-1:0] lane, input logic [ZC_W-1:0] zc,
+      input logic [ROW_W-1:0] filler_row, input logic [LANE_W-1:0] filler_lane);
+    logic [  ZC_W-1:0] lane_inc;
+    logic              last_lane;
+    logic [ ROW_W-1:0] next_row;
+    logic [LANE_W-1:0] next_lane;
+    lane_inc  = ZC_W'(lane) + 1'b1;
+    last_lane = (lane_inc == zc);
+    next_row  = last_lane ? row + 1'b1 : row;
+    next_lane = last_lane ? '0 : lane_inc[LANE_W-1:0];
+    return last_lane || ((next_row == filler_row) && (next_lane == filler_lane));
+  endfunction
+
   // ==========================================================================
   // Position step
   // ==========================================================================
@@ -76,7 +92,22 @@ module pbd_rrec_cursor
     end
   end
 
-  assign seg_end_o = row_end || filler_jump;
+  // The segment end of the current position is kept in a register, so the
+  // unit reads it straight from a flop. The geometry inputs are stable from
+  // the load to the last step of a block.
+  logic seg_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_end_q <= 1'b0;
+    end else if (load_i) begin
+      seg_end_q <= ends_segment(load_row_i, load_lane_i, zc_i, filler_row_i, filler_lane_i);
+    end else if (step_i && !kill_i) begin
+      seg_end_q <= ends_segment(row_next, lane_next, zc_i, filler_row_i, filler_lane_i);
+    end
+  end
+
+  assign seg_end_o = seg_end_q;
 
   // ==========================================================================
   // Segment assembly and hold
@@ -161,6 +192,7 @@ module pbd_rrec_cursor
   // Assertions
   // ==========================================================================
 
+  `PBD_ASSERT(segment_end_current, step_i |-> (seg_end_q == (row_end || filler_jump)))
   `PBD_ASSERT(step_into_free_hold, (step_i && seg_end_o && !kill_i && !load_i) |-> hold_free)
   `PBD_ASSERT(lane_inside_lifting, step_i |-> (ZC_W'(lane_q) < zc_i))
   `PBD_ASSERT(row_inside_graph, (row_q >= FIRST_ROW) && (row_q <= ROW_W'(LLR_ROWS - 1)))

@@ -35,11 +35,14 @@ module pbd_rrec_rmw
     output pbd_ecc_event_t ecc_o
 );
 
-  // A read sees the writes issued before its own cycle and returns two cycles
-  // later. A read is never issued in the cycle that writes its row (the hold
-  // below), so only the sums written in the current and the previous cycle
-  // can be missing from the word read, and only those two are forwarded.
+  // The read leaves one cycle after its issue, from a register, sees the
+  // writes issued before its own cycle and returns LLR_RD_LAT cycles later.
+  // It never leaves in the cycle that writes its row (the hold below), so
+  // only the sums written in the current and the previous cycle can be
+  // missing from the word read, and only those two are forwarded.
   localparam int unsigned HISTORY = LLR_RD_LAT;
+  localparam int unsigned READ_STAGES = LLR_RD_LAT + 1;
+  localparam int unsigned LAST = READ_STAGES - 1;
 
   localparam logic signed [APP_W:0] APP_MAX = (APP_W + 1)'(127);
   localparam logic signed [APP_W:0] APP_MIN = -(APP_W + 1)'(127);
@@ -48,22 +51,20 @@ module pbd_rrec_rmw
   // Issue
   // ==========================================================================
 
-  logic                          issue;
-  logic                          row_written;
-  logic [CURSORS-1:0]            take;
-  logic [  ROW_W-1:0]            pick_row;
-  logic [  LANES-1:0][LLR_W-1:0] pick_seg;
+  logic                                         issue;
+  logic                                         row_written;
+  logic [    CURSORS-1:0]                       take;
+  logic [      ROW_W-1:0]                       pick_row;
+  logic [      LANES-1:0][LLR_W-1:0]            pick_seg;
 
-  logic                          stage1_valid_q;
-  logic [  ROW_W-1:0]            stage1_row_q;
-  logic [  LANES-1:0][LLR_W-1:0] stage1_seg_q;
-  logic                          stage2_valid_q;
-  logic [  ROW_W-1:0]            stage2_row_q;
-  logic [  LANES-1:0][LLR_W-1:0] stage2_seg_q;
+  logic [READ_STAGES-1:0]                       stage_valid_q;
+  logic [READ_STAGES-1:0][ROW_W-1:0]            stage_row_q;
+  logic [READ_STAGES-1:0][LANES-1:0][LLR_W-1:0] stage_seg_q;
 
   // The two-port macro leaves a read of the row written in the same cycle
-  // undefined, ECC flags included, so such a read waits one cycle.
-  assign row_written = wr_o.valid && (wr_o.row == pick_row);
+  // undefined, ECC flags included, so such a read waits one cycle. The read
+  // leaves in the next cycle, which writes the sum of the last stage.
+  assign row_written = stage_valid_q[LAST] && (stage_row_q[LAST] == pick_row);
   assign issue = (seg_valid_i != '0) && !clear_valid_i && !row_written;
 
   // Lowest cursor first
@@ -81,35 +82,35 @@ module pbd_rrec_rmw
     end
   end
 
-  assign seg_take_o   = take;
-
-  assign rd_o.valid   = issue;
-  assign rd_o.buf_idx = buf_idx_i;
-  assign rd_o.row     = pick_row;
+  assign seg_take_o = take;
 
   // ==========================================================================
-  // Read latency stages
+  // Read stages
   // ==========================================================================
 
+  // Stage 0 is the read cycle, and the word read arrives in the last stage.
+  // The rows are reset, so that the read row is known while no read leaves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_valid_q <= 1'b0;
-      stage2_valid_q <= 1'b0;
-    end else if (kill_i) begin
-      stage1_valid_q <= 1'b0;
-      stage2_valid_q <= 1'b0;
+      stage_valid_q <= '0;
+      stage_row_q   <= '0;
     end else begin
-      stage1_valid_q <= issue;
-      stage2_valid_q <= stage1_valid_q;
+      stage_row_q <= {stage_row_q[READ_STAGES-2:0], pick_row};
+      if (kill_i) begin
+        stage_valid_q <= '0;
+      end else begin
+        stage_valid_q <= {stage_valid_q[READ_STAGES-2:0], issue};
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage1_row_q <= pick_row;
-    stage1_seg_q <= pick_seg;
-    stage2_row_q <= stage1_row_q;
-    stage2_seg_q <= stage1_seg_q;
+    stage_seg_q <= {stage_seg_q[READ_STAGES-2:0], pick_seg};
   end
+
+  assign rd_o.valid   = stage_valid_q[0];
+  assign rd_o.buf_idx = buf_idx_i;
+  assign rd_o.row     = stage_row_q[0];
 
   // ==========================================================================
   // Forwarding and saturating add
@@ -128,7 +129,7 @@ module pbd_rrec_rmw
     base      = rsp_i.data;
     forwarded = 1'b0;
     for (int age = HISTORY - 1; age >= 0; age--) begin
-      if (valid_q[age] && (row_q[age] == stage2_row_q)) begin
+      if (valid_q[age] && (row_q[age] == stage_row_q[LAST])) begin
         base      = data_q[age];
         forwarded = 1'b1;
       end
@@ -138,7 +139,7 @@ module pbd_rrec_rmw
   always_comb begin
     logic signed [APP_W:0] lane_sum;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_sum = (APP_W + 1)'($signed(base[lane])) + (APP_W + 1)'($signed(stage2_seg_q[lane]));
+      lane_sum = (APP_W + 1)'($signed(base[lane])) + (APP_W + 1)'($signed(stage_seg_q[LAST][lane]));
       if (lane_sum > APP_MAX) begin
         sum[lane] = APP_W'(APP_MAX);
       end else if (lane_sum < APP_MIN) begin
@@ -159,7 +160,7 @@ module pbd_rrec_rmw
     end else if (kill_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[HISTORY-2:0], clear_valid_i || stage2_valid_q};
+      valid_q <= {valid_q[HISTORY-2:0], clear_valid_i || stage_valid_q[LAST]};
     end
   end
 
@@ -168,7 +169,7 @@ module pbd_rrec_rmw
       row_q[0]  <= clear_row_i;
       data_q[0] <= clear_data_i;
     end else begin
-      row_q[0]  <= stage2_row_q;
+      row_q[0]  <= stage_row_q[LAST];
       data_q[0] <= sum;
     end
     for (int age = 1; age < HISTORY; age++) begin
@@ -182,10 +183,10 @@ module pbd_rrec_rmw
   assign wr_o.row            = row_q[0];
   assign wr_o.data           = data_q[0];
 
-  assign busy_o              = stage1_valid_q || stage2_valid_q || valid_q[0];
+  assign busy_o              = (stage_valid_q != '0) || valid_q[0];
 
   // A forwarded read's word is overwritten unused, so its ECC flags are dropped
-  assign ecc_taken           = stage2_valid_q && rsp_i.valid && !forwarded;
+  assign ecc_taken           = stage_valid_q[LAST] && rsp_i.valid && !forwarded;
   assign ecc_o.corrected     = ecc_taken && rsp_i.ecc_corrected;
   assign ecc_o.uncorrectable = ecc_taken && rsp_i.ecc_uncorrectable;
 
@@ -193,15 +194,16 @@ module pbd_rrec_rmw
   // Assertions
   // ==========================================================================
 
-  `PBD_ASSERT(read_answered, stage2_valid_q |-> rsp_i.valid)
+  `PBD_ASSERT(read_answered, stage_valid_q[LAST] |-> rsp_i.valid)
   `PBD_ASSERT(no_read_of_written_row, rd_o.valid |-> !(wr_o.valid && (wr_o.row == rd_o.row)))
-  `PBD_ASSERT(clear_alone, clear_valid_i |-> !stage2_valid_q)
+  `PBD_ASSERT(clear_alone, clear_valid_i |-> !stage_valid_q[LAST])
   `PBD_ASSERT(one_take, $onehot0(seg_take_o))
   `PBD_ASSERT_KNOWN(write_valid_known, wr_o.valid)
 
-  `PBD_COVER(forward_from_write, stage2_valid_q && valid_q[0] && (row_q[0] == stage2_row_q))
+  `PBD_COVER(forward_from_write,
+             stage_valid_q[LAST] && valid_q[0] && (row_q[0] == stage_row_q[LAST]))
   `PBD_COVER(
       forward_from_older,
-      stage2_valid_q && valid_q[1] && (row_q[1] == stage2_row_q) && !(valid_q[0] && (row_q[0] == stage2_row_q)))
+      stage_valid_q[LAST] && valid_q[1] && (row_q[1] == stage_row_q[LAST]) && !(valid_q[0] && (row_q[0] == stage_row_q[LAST])))
 
 endmodule

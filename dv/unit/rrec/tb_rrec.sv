@@ -64,6 +64,7 @@ module tb_rrec;
   int     flush_slot;
   int     flush_beat;
   bit     flush_busy;
+  int     push_flush_slot;
   bit     owner_test;
   bit     rate_check;
   int     ecc_slot;
@@ -87,6 +88,7 @@ module tb_rrec;
     if (!$value$plusargs("flush_beat=%d", flush_beat)) flush_beat = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     flush_busy = $test$plusargs("flush_busy");
+    if (!$value$plusargs("push_flush_slot=%d", push_flush_slot)) push_flush_slot = -1;
     owner_test = $test$plusargs("owner_test");
     rate_check = $test$plusargs("rate_check");
     if (!$value$plusargs("ecc_slot=%d", ecc_slot)) ecc_slot = -1;
@@ -365,6 +367,30 @@ module tb_rrec;
     end
   end
 
+  // Flush that starts in the first cycle in which block 0 of the named slot
+  // is offered to the decoder queue with its buffer
+  initial begin
+    wait (rst_n && init_done);
+    if (push_flush_slot >= 0) begin
+      forever begin
+        @(negedge clk);
+        if ((u_rrec.state_d == u_rrec.ST_BLOCK) && (u_rrec.state_q != u_rrec.ST_BLOCK)
+            && !u_rrec.abandoned_d && (u_rrec.block_q == '0) && (flushes == 0)
+            && (u_rrec.ctx_q.seq == SEQ_W'(push_flush_slot))) begin
+          break;
+        end
+      end
+      flush_go = 1'b1;
+      @(posedge clk);
+      @(negedge clk);
+      if (!(flush.start && push_valid && push_job.ctx.buf_valid)) begin
+        error("flush did not start with a buffered block job offered");
+      end
+      $display("%0t flush starts with block 0 of slot %0d offered, queue ready %b", $time,
+               push_flush_slot, push_ready);
+    end
+  end
+
   // Flush with one buffer queued and the other in the decoder
   initial begin
     wait (rst_n && init_done);
@@ -443,7 +469,7 @@ module tb_rrec;
       SPLIT_CLOSE:
       return dec_holding && (dec_slot == abort_slot) && (dec_block == 0)
           && (u_rrec.state_q == u_rrec.ST_DATA) && (u_rrec.ctx_q.seq == seq)
-          && (u_rrec.block_q == 1) && (u_rrec.left_q == NSYM_W'(1)) && llr_valid && llr_ready;
+          && (u_rrec.block_q == 1) && (u_rrec.left_q == NSYM_W'(1)) && u_rrec.data_take;
       SPLIT_BLOCKED:
       return (u_rrec.state_q == u_rrec.ST_BLOCK) && (u_rrec.ctx_q.seq == seq) && push_valid
           && !push_ready;

@@ -31,6 +31,10 @@ $(eval $(call vl_run,rrec_collide,rrec_sim,+data=$(RREC_DATA)/offsets +collide))
 $(eval $(call vl_run,rrec_blocks,rrec_sim,+data=$(RREC_DATA)/blocks))
 $(eval $(call vl_run,rrec_blocks_wait,rrec_sim,+data=$(RREC_DATA)/blocks +src_gap=20 +pop_delay=400 +hold=2500 +max_cycles=1500000))
 
+# A flush that starts in the cycle in which a block job is offered with its
+# buffer, so the store takes the job in the first flush cycle
+$(eval $(call vl_run,rrec_flush_push,rrec_sim,+data=$(RREC_DATA)/offsets +push_flush_slot=3))
+
 # A flush or a drop of one slot in each split state of its blocks: block 0
 # decoding with block 1 filling (fill), block 0 queued behind the previous
 # slot with rate recovery waiting for a buffer (queued), block 0 decoding
@@ -55,7 +59,8 @@ RREC_QUEUE := +data=$(RREC_DATA)/queue +hold=3000 +max_cycles=300000
 $(eval $(call vl_run,rrec_split_flush_blocked,rrec_sim,$(RREC_QUEUE) +abort=flush +abort_slot=4 +split=blocked))
 $(eval $(call vl_run,rrec_split_drop_blocked,rrec_sim,$(RREC_QUEUE) +abort=drop +abort_slot=4 +split=blocked))
 
-run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide: $(RREC_DATA)/offsets/slots.txt
+run-rrec_offsets run-rrec_offsets_gaps run-rrec_reset run-rrec_collide run-rrec_flush_push: \
+  $(RREC_DATA)/offsets/slots.txt
 run-rrec_cursor run-rrec_cursor_spaced run-rrec_cursor_gaps: $(RREC_DATA)/cursor/slots.txt
 run-rrec_mix: $(RREC_DATA)/mix/slots.txt
 run-rrec_flush: $(RREC_DATA)/flush/slots.txt
