@@ -1263,6 +1263,38 @@ in their data region took up to 4.11 cycles per symbol in
 anchor. The overlap takes the preamble and its estimate off the time between
 two slots.
 
+Every output of pbd_track comes straight from a flop. The context and the
+symbol inputs each pass a two-entry register slice (``pbd_skid``, section
+3.12), so ``ctx_ready_o`` and ``sym_ready_o`` are flops and both streams
+reach the stage one cycle after they are taken. The output queue is followed
+by a third slice, which the credits of the loop do not count. ``stat_o`` and
+``flush_wait_o`` leave one cycle late, and an item in a slice counts as held
+by the stage.
+
+A context that waits in its slice during a flush is marked there. pbd_estim
+handed it over with reason NONE, so its stream is still to come and ends with
+a marker. pbd_track takes a marked context only when idle, never as the next
+slot of the overlap, and handles it as one taken during the flush: the
+context leaves with reason FLUSH and the stream is drained up to its end,
+even if the flush has ended meanwhile. The flush may end while such a context
+waits, as it may for the other items of a stage that drives
+``flush_wait_o``.
+
+The parts ``pbd_track_input`` and ``pbd_track_loop`` keep paths from inputs
+to outputs (the symbol take and the known-symbol marks, and the entry take
+of the loop), and take per-port bounds from ``syn/ports/pbd_track_input.tcl``
+and ``syn/ports/pbd_track_loop.tcl``. The figures come from ``make synth`` of
+pbd_track with its hierarchy kept, at an ideal clock. An input driven from a
+flop of the unit adds 1.2 ns of clock insertion and 0.2 ns of wire to its
+arrival there, and one driven from an input port of the unit the wire
+alone. The latest inputs are the clears and loads of pbd_track_input (up to
+5.9 ns), which wait for ``flush_i`` and the slot end, and the segment offset
+of the loop (8.1 ns), which the anchor unit forms by shift and add behind its
+segment queue and the loop registers at once. The run input of the loop
+arrives at 4.6 ns, and its path into the multiplier pair needed 6.98 ns more,
+so the pair selects the ring-threshold square by a registered copy of
+``run_i``.
+
 3.8 pbd_demap
 -------------
 

@@ -63,6 +63,54 @@ module pbd_track
   assign flushing = flush_i.start || flush_i.active;
 
   // ==========================================================================
+  // Input slices
+  // ==========================================================================
+
+  // Both inputs pass a register slice, so that the ready outputs come from
+  // flops. A context that waits in its slice during a flush is marked there
+  // and is taken as if the flush were still on, because pbd_estim handed it
+  // over with its stream still to come.
+  logic          in_ctx_valid;
+  logic          in_ctx_ready;
+  pbd_ctx_t      in_ctx;
+  logic          in_ctx_marked;
+  logic          in_sym_valid;
+  logic          in_sym_ready;
+  pbd_sym_beat_t in_sym;
+
+  pbd_skid #(
+      .T(pbd_ctx_t)
+  ) u_ctx_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mark_i     (flushing),
+      .in_valid_i (ctx_valid_i),
+      .in_ready_o (ctx_ready_o),
+      .in_data_i  (ctx_i),
+      .out_valid_o(in_ctx_valid),
+      .out_ready_i(in_ctx_ready),
+      .out_data_o (in_ctx),
+      .out_mark_o (in_ctx_marked)
+  );
+
+  pbd_skid #(
+      .T(pbd_sym_beat_t)
+  ) u_sym_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mark_i     (1'b0),
+      .in_valid_i (sym_valid_i),
+      .in_ready_o (sym_ready_o),
+      .in_data_i  (sym_i),
+      .out_valid_o(in_sym_valid),
+      .out_ready_i(in_sym_ready),
+      .out_data_o (in_sym),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_mark_o ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
   // Next slot
   // ==========================================================================
 
@@ -95,11 +143,11 @@ module pbd_track
       back_pilots_q    <= 1'b0;
       back_data_syms_q <= '0;
     end else if (back_start) begin
-      back_epoch_q     <= switch_slot ? slot_q.epoch : ctx_i.epoch;
-      back_mod_q       <= switch_slot ? slot_q.desc.modulation : ctx_i.desc.modulation;
-      back_pre_q       <= switch_slot ? slot_q.desc.pre : ctx_i.desc.pre;
-      back_pilots_q    <= switch_slot ? slot_q.desc.pilots : ctx_i.desc.pilots;
-      back_data_syms_q <= switch_slot ? slot_q.code.data_syms : ctx_i.code.data_syms;
+      back_epoch_q     <= switch_slot ? slot_q.epoch : in_ctx.epoch;
+      back_mod_q       <= switch_slot ? slot_q.desc.modulation : in_ctx.desc.modulation;
+      back_pre_q       <= switch_slot ? slot_q.desc.pre : in_ctx.desc.pre;
+      back_pilots_q    <= switch_slot ? slot_q.desc.pilots : in_ctx.desc.pilots;
+      back_data_syms_q <= switch_slot ? slot_q.code.data_syms : in_ctx.code.data_syms;
     end
   end
 
@@ -135,17 +183,17 @@ module pbd_track
       .head_clear_i  (clear_back),
       .load_i        (ctx_take),
       .head_load_i   (back_start),
-      .nsym_i        (ctx_i.desc.nsym),
-      .pre_i         (ctx_i.desc.pre),
+      .nsym_i        (in_ctx.desc.nsym),
+      .pre_i         (in_ctx.desc.pre),
       .pilots_i      (back_pilots_q),
       .run_i         (state_q == ST_RUN),
       .drain_i       (state_q == ST_DRAIN),
       .done_i        (input_done_q),
       .pre_only_i    (next_q),
       .flushing_i    (flushing),
-      .sym_valid_i   (sym_valid_i),
-      .sym_ready_o   (sym_ready_o),
-      .sym_i         (sym_i),
+      .sym_valid_i   (in_sym_valid),
+      .sym_ready_o   (in_sym_ready),
+      .sym_i         (in_sym),
       .take_o        (sym_take),
       .end_o         (sym_end),
       .known_valid_o (known_valid),
@@ -165,7 +213,7 @@ module pbd_track
       .ent_seg_o     (ent_seg)
   );
 
-  assign sym_drop = sym_take && sym_i.fin.drop;
+  assign sym_drop = sym_take && in_sym.fin.drop;
 
   // ==========================================================================
   // Statistics, anchors and estimates
@@ -204,7 +252,7 @@ module pbd_track
       .rst_ni         (rst_ni),
       .clear_i        (clear_front),
       .valid_i        (known_valid),
-      .symbol_i       (sym_i.symbol),
+      .symbol_i       (in_sym.symbol),
       .ref_i          (known_ref),
       .first_i        (known_first),
       .end_i          (known_end),
@@ -371,6 +419,7 @@ module pbd_track
   logic                       out_push;
   pbd_sym_beat_t              out_beat;
   logic                       ctx_give;
+  logic                       take_flushed;
   logic                       finish;
   logic                       abort;
   logic                       end_beat;
@@ -378,8 +427,11 @@ module pbd_track
   pbd_fin_res_t               result;
   logic                       loop_last;
 
-  assign ctx_ready_o = ((state_q == ST_IDLE) || front_free) && !ctx_out_valid_q;
-  assign ctx_take = ctx_valid_i && ctx_ready_o;
+  // A marked context is never taken early, since it ends as a flushed one
+  assign in_ctx_ready = ((state_q == ST_IDLE) || (front_free && !in_ctx_marked))
+                      && !ctx_out_valid_q;
+  assign ctx_take = in_ctx_valid && in_ctx_ready;
+  assign take_flushed = flushing || in_ctx_marked;
   assign early_take = ctx_take && (state_q == ST_RUN);
   assign ctx_give = ctx_valid_o && ctx_ready_i;
   assign ctx_valid_o = ctx_out_valid_q;
@@ -452,14 +504,14 @@ module pbd_track
 
       // New context, with no stream behind it if it carries a reason
       if (ctx_take) begin
-        slot_q                  <= ctx_i;
-        input_done_q            <= (ctx_i.reason != RSN_NONE);
+        slot_q                  <= in_ctx;
+        input_done_q            <= (in_ctx.reason != RSN_NONE);
         pre_started_q           <= 1'b0;
         end_started_q           <= 1'b0;
-        out_reason_q            <= ctx_i.reason;
-        out_ecc_corrected_q     <= ctx_i.ecc_corrected;
-        out_ecc_uncorrectable_q <= ctx_i.ecc_uncorrectable;
-        out_trk_q               <= ctx_i.trk;
+        out_reason_q            <= in_ctx.reason;
+        out_ecc_corrected_q     <= in_ctx.ecc_corrected;
+        out_ecc_uncorrectable_q <= in_ctx.ecc_uncorrectable;
+        out_trk_q               <= in_ctx.trk;
       end
 
       unique case (state_q)
@@ -467,9 +519,9 @@ module pbd_track
           if (ctx_take) begin
             ctx_loaded_q <= 1'b0;
             ctx_sent_q   <= 1'b0;
-            if (ctx_i.reason != RSN_NONE || flushing) begin
+            if (in_ctx.reason != RSN_NONE || take_flushed) begin
               ctx_out_valid_q <= 1'b1;
-              if (flushing && ctx_i.reason == RSN_NONE) begin
+              if (take_flushed && in_ctx.reason == RSN_NONE) begin
                 out_reason_q <= RSN_FLUSH;
                 state_q      <= ST_DRAIN;
               end
@@ -495,13 +547,13 @@ module pbd_track
           // becomes the reason on its context.
           if (sym_end && next_q) begin
             input_done_q            <= 1'b1;
-            next_drop_q             <= sym_i.fin.drop;
-            out_reason_q            <= sym_i.fin.reason;
-            out_ecc_corrected_q     <= slot_q.ecc_corrected || sym_i.fin.ecc_corrected;
-            out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable || sym_i.fin.ecc_uncorrectable;
+            next_drop_q             <= in_sym.fin.drop;
+            out_reason_q            <= in_sym.fin.reason;
+            out_ecc_corrected_q     <= slot_q.ecc_corrected || in_sym.fin.ecc_corrected;
+            out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable || in_sym.fin.ecc_uncorrectable;
           end else if (sym_end) begin
             input_done_q <= 1'b1;
-            fin_q        <= sym_i.fin;
+            fin_q        <= in_sym.fin;
           end
 
           if (pre_done && !ctx_loaded_q && !abort) begin
@@ -511,15 +563,15 @@ module pbd_track
           end
 
           if (abort) begin
-            fin_q   <= flushing ? flush_fin : sym_i.fin;
+            fin_q   <= flushing ? flush_fin : in_sym.fin;
             drain_q <= flushing && !sym_end && !input_done_q && !next_q;
             if (ctx_loaded_q) begin
               state_q <= ST_ABORT;
             end else begin
-              out_reason_q <= flushing ? RSN_FLUSH : sym_i.fin.reason;
-              out_ecc_corrected_q <= slot_q.ecc_corrected || (!flushing && sym_i.fin.ecc_corrected);
+              out_reason_q <= flushing ? RSN_FLUSH : in_sym.fin.reason;
+              out_ecc_corrected_q <= slot_q.ecc_corrected || (!flushing && in_sym.fin.ecc_corrected);
               out_ecc_uncorrectable_q <= slot_q.ecc_uncorrectable
-                                       || (!flushing && sym_i.fin.ecc_uncorrectable);
+                                       || (!flushing && in_sym.fin.ecc_uncorrectable);
               ctx_out_valid_q <= 1'b1;
               state_q <= (flushing && !sym_end && !input_done_q) ? ST_DRAIN : ST_IDLE;
             end
@@ -557,7 +609,7 @@ module pbd_track
         end
 
         ST_DRAIN: begin
-          if (sym_valid_i && (sym_i.last || sym_i.fin.drop)) begin
+          if (in_sym_valid && (in_sym.last || in_sym.fin.drop)) begin
             state_q <= ST_IDLE;
           end
         end
@@ -618,6 +670,10 @@ module pbd_track
     end
   end
 
+  logic          queue_valid;
+  logic          queue_ready;
+  pbd_sym_beat_t queue_beat;
+
   pbd_fifo #(
       .T    (pbd_sym_beat_t),
       .DEPTH(OUT_DEPTH)
@@ -628,21 +684,66 @@ module pbd_track
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_beat),
-      .out_valid_o(sym_valid_o),
-      .out_ready_i(sym_ready_i),
-      .out_data_o (sym_o),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_ready),
+      .out_data_o (queue_beat),
       .count_o    (out_count)
   );
 
-  // An offered output counts as progress whether pbd_demap takes it or not
-  assign stat_o.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || sym_valid_o;
-  assign stat_o.progress = ctx_take || sym_take || ctx_valid_o || sym_valid_o;
+  // The loop counts its credits against the queue alone, and the slice
+  // behind it gives the link a flop on every output
+  pbd_skid #(
+      .T(pbd_sym_beat_t)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mark_i     (1'b0),
+      .in_valid_i (queue_valid),
+      .in_ready_o (queue_ready),
+      .in_data_i  (queue_beat),
+      .out_valid_o(sym_valid_o),
+      .out_ready_i(sym_ready_i),
+      .out_data_o (sym_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_mark_o ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Stage status
+  // ==========================================================================
+
+  // Items in the slices count as held by this stage. An offered output
+  // counts as progress whether pbd_demap takes it or not.
+  pbd_stage_stat_t stat;
+  logic            flush_wait;
+  pbd_stage_stat_t stat_q;
+  logic            flush_wait_q;
+
+  assign stat.busy     = (state_q != ST_IDLE) || ctx_out_valid_q || queue_valid || sym_valid_o
+                       || in_ctx_valid || in_sym_valid;
+  assign stat.progress = ctx_take || sym_take || ctx_valid_o || sym_valid_o;
 
   // In ST_IDLE and ST_ABORT a flushed stage only waits for pbd_demap to take
   // marked contexts, the context of an abandoned slot ahead of its end beat,
-  // or symbols of a slot that pbd_demap abandons. Neither state reads
-  // flush_i, so the flush may end while they wait.
-  assign flush_wait_o = flushing && stat_o.busy && (state_q == ST_IDLE || state_q == ST_ABORT);
+  // or symbols of a slot that pbd_demap abandons. A context in the input
+  // slice is marked and waits for the stage. Neither state reads flush_i,
+  // so the flush may end while they wait.
+  assign flush_wait = flushing && stat.busy && (state_q == ST_IDLE || state_q == ST_ABORT);
+
+  // Both leave one cycle late, as the status of every stage does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q       <= '0;
+      flush_wait_q <= 1'b0;
+    end else begin
+      stat_q       <= stat;
+      flush_wait_q <= flush_wait;
+    end
+  end
+
+  assign stat_o       = stat_q;
+  assign flush_wait_o = flush_wait_q;
 
   // ==========================================================================
   // Assertions
@@ -650,8 +751,8 @@ module pbd_track
 
   `PBD_ASSERT_HANDSHAKE(ctx_out_hold, ctx_valid_o, ctx_ready_i, ctx_o)
   `PBD_ASSERT_HANDSHAKE(sym_out_hold, sym_valid_o, sym_ready_i, sym_o)
-  `PBD_ASSERT(output_wait_progress, ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i))
-                                    |-> stat_o.progress)
+  `PBD_ASSERT(output_wait_progress,
+              ((ctx_valid_o && !ctx_ready_i) || (sym_valid_o && !sym_ready_i)) |-> stat.progress)
   `PBD_ASSERT_KNOWN(ctx_valid_known, ctx_valid_o)
   `PBD_ASSERT_KNOWN(sym_valid_known, sym_valid_o)
   `PBD_ASSERT(out_no_overflow, out_push |-> out_in_ready)
@@ -662,11 +763,13 @@ module pbd_track
 
   // A stage that waits for the flush end holds no unmarked data context
   // except one whose flushed end beat is still to come, and takes no symbol
-  `PBD_ASSERT(flush_wait_busy, flush_wait_o |-> (flushing && stat_o.busy))
+  `PBD_ASSERT(flush_wait_busy, flush_wait |-> (flushing && stat.busy))
   `PBD_ASSERT(flush_wait_marked,
-              (flush_wait_o && ctx_valid_o) |-> ((ctx_o.reason != RSN_NONE) || (state_q == ST_ABORT)))
-  `PBD_ASSERT(flush_wait_no_take, flush_wait_o |-> !sym_ready_o)
-  `PBD_COVER(flush_wait_ctx_held, flush_wait_o && ctx_valid_o && !ctx_ready_i)
-  `PBD_COVER(flush_wait_abort_held, flush_wait_o && (state_q == ST_ABORT) && ctx_valid_o)
+              (flush_wait && ctx_valid_o) |-> ((ctx_o.reason != RSN_NONE) || (state_q == ST_ABORT)))
+  `PBD_ASSERT(flush_wait_no_take, flush_wait |-> !in_sym_ready)
+  `PBD_ASSERT(marked_taken_flushed, (ctx_take && in_ctx_marked) |-> (state_q == ST_IDLE))
+  `PBD_COVER(flush_wait_ctx_held, flush_wait && ctx_valid_o && !ctx_ready_i)
+  `PBD_COVER(flush_wait_abort_held, flush_wait && (state_q == ST_ABORT) && ctx_valid_o)
+  `PBD_COVER(marked_taken_after_flush, ctx_take && in_ctx_marked && !flushing)
 
 endmodule

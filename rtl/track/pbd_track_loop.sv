@@ -308,6 +308,7 @@ module pbd_track_loop
 
   pbd_symbol_t        entry_symbol_q;
   info_t              entry_info_q;
+  logic               run_q;
   logic signed [15:0] cos_q;
   logic signed [15:0] sin_q;
   logic signed [15:0] rot_i_q;
@@ -319,6 +320,18 @@ module pbd_track_loop
   logic        [15:0] kp_q;
   logic        [15:0] ki_q;
   logic signed [15:0] ring_half_q;
+
+  // The ring threshold is squared while a registered copy of run_i is low,
+  // which keeps the slot control of the unit out of the multiplier path. No
+  // symbol is in flight when run_i falls, and one issued as it rises reaches
+  // the pair after run_q has risen too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= run_i;
+    end
+  end
 
   always_comb begin
     unique case (phase_q)
@@ -335,7 +348,7 @@ module pbd_track_loop
         pair_a_y = rot_i_q;
         pair_b_x = rot_q_q;
         pair_b_y = rot_q_q;
-        if (!run_i) begin
+        if (!run_q) begin
           pair_a_x = ring_half_q;
           pair_a_y = ring_half_q;
           pair_b_x = '0;
@@ -547,11 +560,11 @@ module pbd_track_loop
   endfunction
 
   // APSK ring threshold, the squared mean radius at OUT_AMP. The pair
-  // squares it while the loop waits for the preamble estimate, since the
-  // bank of the slot is fixed from its first cycle.
+  // squares it while the loop waits for the preamble estimate (run_q low),
+  // since the bank of the slot is fixed from its first cycle.
   always_ff @(posedge clk_i) begin
     ring_half_q <= 16'((17'(apsk_r1_i) + 17'(apsk_r2_i)) >> (14 - OUT_AMP_LOG2 + 1));
-    if (phase_q == PH_ROT_A && !run_i) begin
+    if (phase_q == PH_ROT_A && !run_q) begin
       ring_thr_q <= 32'(pair_sum);
     end
   end

@@ -1,6 +1,7 @@
 +incdir+${PBD_ROOT}/rtl/common
 ${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
 ${PBD_ROOT}/rtl/common/pbd_fifo.sv
+${PBD_ROOT}/rtl/common/pbd_skid.sv
 ${PBD_ROOT}/rtl/common/pbd_cordic_vec.sv
 -f ${PBD_ROOT}/rtl/track/track.f
 -f ${PBD_ROOT}/rtl/demap/demap.f

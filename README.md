@@ -114,7 +114,7 @@ The stage budgets measured by the unit tests, and that of pbd_out at the top lev
 | pbd_detect | 2,000 cycles after the window            | at most 1,050 cycles                       | `make run-detect_unit`    |
 | pbd_estim  | 1,500 cycles, then 4 cycles per symbol   | at most 1,164 cycles after the preamble read, then at most 4.00 cycles per symbol | `make run-estim_unit` |
 | pbd_track  | 4 cycles per symbol                      | 3.92 cycles per symbol                     | `make run-track_rate`     |
-| pbd_track  | 4 cycles per symbol on every stream      | at most 3.991 on back-to-back bursts of 60 to 240 symbols | `make run-track_pilots` |
+| pbd_track  | 4 cycles per symbol on every stream      | at most 4.000 on back-to-back bursts of 60 to 240 symbols | `make run-track_pilots` |
 | pbd_demap  | 4 cycles per symbol                      | 4.000 cycles per symbol within each slot   | `make run-demap_llr`      |
 | pbd_rrec   | 4 cycles per symbol                      | 1.08 cycles per symbol, context to push    | `make run-rrec_rate`      |
 | pbd_ldpc   | 500 cycles per full BG2 iteration        | 450 cycles                                 | `make run-ldpc_budget`    |
