@@ -2,6 +2,7 @@
 ${PBD_ROOT}/rtl/pkg/pbd_pkg.sv
 ${PBD_ROOT}/rtl/common/pbd_fifo.sv
 ${PBD_ROOT}/rtl/common/pbd_slice.sv
+${PBD_ROOT}/rtl/common/pbd_skid.sv
 ${PBD_ROOT}/rtl/common/pbd_cordic_vec.sv
 -f ${PBD_ROOT}/rtl/track/track.f
 -f ${PBD_ROOT}/rtl/demap/demap.f
