@@ -2296,8 +2296,9 @@ the ideal clock edge, and every output must settle by the same time, so its
 maximum output delay is the other 70% of the period. A path between two units
 therefore fits in one period, and a unit has no path from an input port to an
 output port. Every output is driven by a flop of its unit, through buffers
-only. The 3.125 ns then cover the clock insertion delay of the unit, the
-clock-to-output time of the flop and the wire to the die edge. ``syn/pnr_check.sh`` fails a unit whose
+only, except ``fs_o`` of pbd_mf, which leaves through the read multiplexer of
+its output queue. The 3.125 ns cover the clock insertion delay of the unit,
+the clock-to-output time of the flop and the wire to the die edge. ``syn/pnr_check.sh`` fails a unit whose
 final constraints let an output settle later than an input is assumed to.
 
 A part of a unit (section 7.4) meets only the logic of its unit, and the
