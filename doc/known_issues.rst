@@ -46,22 +46,6 @@ are listed at present.
   to its bound of 72 (section 4 gives the figures). A residual near the
   bound is a five-sigma error of the preamble estimate, so the test sets a
   requirement that the loop does not meet, rather than a common failure.
-* ``top_freq_p96`` fails at seed 1 on one burst. Tag 6 (8PSK, N = 1,353,
-  P = 96, pilots on, 27.81 dB on set 0, threshold 48 D^2 / P^3 of 19.60 dB)
-  reports a ``freq`` of 1096 for 1098 sent, where section 4.5 of the
-  Pawcatuck-BDM Interface Specification allows 1.31 because the bound counts
-  the postamble. The refined estimate has a standard deviation of 0.06 step
-  there and the preamble estimate alone one of 1.1 steps, so the error of
-  two steps is that of a skipped refinement. Three more bursts of the run
-  (tags 9, 19 and 22) report one step from the rounded value sent and stay
-  within their bounds. The same test at seeds 2, 3 and 4 (the binary and
-  plusargs of ``make run-top_freq_p96 SEED=n``) finds 2, 2 and 1 bursts
-  beyond the bound, by 2 or 3 steps each. The QPSK burst of N = 1,413
-  (threshold 19.996 dB, 28 dB) is among them at all three seeds, and the
-  8PSK burst of N = 1,338 (19.50 dB, 26.8 dB) at seed 3. The
-  floating-point receiver, run with ``--mf-sel 0 --accuracy`` on the
-  stimulus of seed 1, reports tag 6 two steps off as well, which fits the
-  gate of that receiver listed in section 4.
 * ``target_loss_mcb`` measures 0.43 dB at seed 1 in its reduced form of 12
   bursts per point, over the 0.4 dB limit, after the interpolator change
   (section 2 gives the figures). It passed at 0.37 dB before that change.
