@@ -746,8 +746,11 @@ Cycle Operation
 31    timing and turn taken
 ===== ==========================================================
 
-``make synth TOP=pbd_estim_pass`` meets setup at the slow corner with
-+2.232 ns, on the product of E and the on-time count.
+``make synth TOP=pbd_estim_pass`` met setup at the slow corner with
++2.232 ns, on the product of E and the on-time count, before the block sums
+of the postamble gate were added. It has not been run since. In ``make
+synth TOP=pbd_estim`` the worst path of the pass is that product, at
++2.664 ns.
 
 The preamble ratio is held to 1 and its timing to one sample, because
 detection leaves the preamble within half a sample of its lane. The unique
@@ -2010,10 +2013,11 @@ pbd_out        22,075  4,200     0   424,353 +1.68 ns      0 300 cycles         
 The cell, flip-flop, area and slack figures of pbd_detect and pbd_estim were
 taken before the sample queue of pbd_detect (32 filtered samples) and the
 stream sequencer of pbd_estim were added. ``make synth`` has not been run on
-pbd_detect since. On the current RTL, which adds the on-time pass and its
-store, ``make synth TOP=pbd_estim`` gives 128,032 cells, 12,390 flip-flops,
-1,804,178 um2 of standard cells and one SRAM macro, and meets setup with
-+1.955 ns from ``drop_i`` to the read cancel.
+pbd_detect since. On the current RTL, which adds the on-time pass with its
+store and the block sums of the postamble gate, ``make synth
+TOP=pbd_estim`` gives 132,357 cells, 13,198 flip-flops, 1,876,658 um2 of
+standard cells and one SRAM macro, and meets setup with +2.213 ns from
+``wr_cnt_i`` to the unwritten flag of the watchdog progress.
 
 The LLR buffers had 68 rows, one per column of base graph 1, until they were
 cut to the 52 rows of section 3.9. No 2P macro lies between 64 and 256 words,
@@ -2363,7 +2367,10 @@ Top of pbd_estim                   24,248
 
 The worst paths of pbd_estim_uw and pbd_estim_step start at their input
 ports, which the port bounds of section 7.2 take as arriving at 30% of the
-period.
+period. The counts of the table were taken before the postamble gate took
+its C from blocks. That change puts the block sums (768 flip-flops) in the
+top of pbd_estim, adds 43 output ports to pbd_estim_points and changes the
+gate of pbd_estim_uw, and the parts have not been synthesized alone since.
 
 pbd_llr_store is also set up to be laid out in parts, with one
 ``pbd_llr_buffer`` (a SECDED buffer of 52 rows with its 36 SRAM macros) as
