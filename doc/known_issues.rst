@@ -498,14 +498,6 @@ The limitations below are known in the design as it stands.
   pbd_detect is already offering on its output. The sequence number and the
   descriptor stay stable. pbd_ldpc finishes a context it is already offering
   when a flush starts, payload included.
-* A drop that arrives in the cycle in which pbd_detect takes a context from
-  pbd_plan is lost, because ``ctx_o`` of pbd_plan is registered and
-  pbd_detect applies a flush but not a drop to the context it takes. The
-  same holds for a drop in the cycle in which pbd_estim takes a context from
-  pbd_detect. The slot then goes on as if it had not been dropped, and its
-  reads can meet samples that later writes have replaced. This follows from
-  reading the RTL and has no test. Both takers can apply ``drop_i`` to the
-  context they take, as they already do for a flush.
 * The budget check of ``make run-detect_unit`` compares only the slots with
   P = 128 against 2,000 cycles. Every preamble length measures at most 1,050
   cycles.

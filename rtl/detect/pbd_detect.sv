@@ -195,7 +195,11 @@ module pbd_detect
 
   logic real_slot;
 
-  assign real_slot = (ctx_i.reason == RSN_NONE) && !flush_i.start && !flush_i.active;
+  // A drop for the context on offer lands in the cycle it is taken as well
+  logic take_drop;
+
+  assign take_drop = drop_i.valid && (drop_i.seq == ctx_i.seq);
+  assign real_slot = (ctx_i.reason == RSN_NONE) && !flush_i.start && !flush_i.active && !take_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +226,8 @@ module pbd_detect
             end else begin
               if ((flush_i.start || flush_i.active) && ctx_i.reason == RSN_NONE) begin
                 ctx_q.reason <= RSN_FLUSH;
+              end else if (take_drop && ctx_i.reason == RSN_NONE) begin
+                ctx_q.reason <= drop_i.reason;
               end
               state_q <= DT_OUTPUT;
             end

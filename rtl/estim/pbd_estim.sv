@@ -394,7 +394,11 @@ module pbd_estim
 
   logic real_slot;
 
-  assign real_slot = (ctx_i.reason == RSN_NONE) && !flush_i.start && !flush_i.active;
+  // A drop for the context on offer lands in the cycle it is taken as well
+  logic take_drop;
+
+  assign take_drop = drop_i.valid && (drop_i.seq == ctx_i.seq);
+  assign real_slot = (ctx_i.reason == RSN_NONE) && !flush_i.start && !flush_i.active && !take_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,6 +433,8 @@ module pbd_estim
             end else begin
               if ((flush_i.start || flush_i.active) && ctx_i.reason == RSN_NONE) begin
                 ctx_q.reason <= RSN_FLUSH;
+              end else if (take_drop && ctx_i.reason == RSN_NONE) begin
+                ctx_q.reason <= drop_i.reason;
               end
               state_q <= ES_CTX_OUT;
             end
