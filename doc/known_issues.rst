@@ -138,21 +138,24 @@ The sign-off targets below exist but are not met, or run with limits.
   costs the output paths setup slack at the slow corner, and the extra
   capture delay makes the inputs need hold buffers (249 in the repair after
   global routing of a trial run of pbd_ctrl).
-* Both maximum port bounds are 30% of the period, so an output may settle as
-  late as 70% of the period while the unit that reads it assumes 30%, and a
-  path through two units is timed for up to 1.4 periods in all. Timed on the
-  final databases of commit ``f66d06e`` (before the clock delay cells) with
-  the output bound at 70% of the period, so that every output settles by the
-  30% that inputs assume, pbd_ctrl meets it with +0.448 ns at the slow
-  corner, while pbd_out (``stat_o[0]``, -2.208 ns), pbd_plan
-  (``ctx_o[192]``, -3.159 ns) and pbd_demap (``stat_o[0]``, -3.237 ns) miss
-  it. The layouts with the delay cells have not been timed this way. The
-  same budget fails the part pbd_detect_lane on a path from ``seg_pos_i`` to
-  ``next_re_o`` through the part, by 2.217 ns at the slow corner in its
-  layout of commit ``fcc2fcf``, because an input-to-output path gets only
-  the 40% of the period between the two bounds. The bounds have not been
-  changed. A split that meets needs the late outputs registered or a budget
-  per port, and every unit laid out again.
+* Every output of a unit must settle by 30% of the period, the time at
+  which every input is assumed to settle (Pawcatuck-BDM Design Description,
+  section 7.2). pbd_detect, pbd_llr_store and pbd_estim do not meet this
+  yet. In ``make synth TOP=<unit>`` with these bounds, outputs of pbd_detect
+  (``fs_ready_o``, ``rd_cancel_o``, ``stat_o``), of pbd_llr_store
+  (``job_o``) and of pbd_estim (``flush_wait_o``, ``rd_cancel_o``,
+  ``stat_o``, ``fs_ready_o``) are reached from input ports, and ``rd_req_o``
+  of pbd_estim settles about 4.7 ns after its flop with an ideal clock. The
+  parts pbd_detect_lane, pbd_estim_interp, pbd_estim_timing and
+  pbd_estim_uw have paths from input to output ports and no per-port
+  bounds in ``syn/ports``, so their layouts would fail on those paths.
+* ``fs_o`` of pbd_mf leaves through the read multiplexer of its output
+  queue, and met its output bound by only +0.011 ns at the slow corner in
+  the layout of pbd_mf.
+* No test sends a drop for a slot in the cycle in which pbd_detect takes
+  its context from pbd_plan, or pbd_estim from pbd_detect. Both units apply
+  such a drop to the context they take, which was reviewed in the RTL but
+  not simulated.
 * The flow times both corners in one OpenSTA session, which takes the pin
   capacitances of the library read first, the slow one, at the fast corner
   too. The input capacitance of the fast library is about 15% higher (for
