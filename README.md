@@ -169,16 +169,17 @@ that Yosys maps to Booth arrays.
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
 The whole instance gives the results below, from `make synth` on the RTL
-of commit `92dd525`, the current RTL, run beside other builds. Setup is
-met, and the worst path runs from the read data of a sample-buffer macro of
-pbd_ingest into its SECDED check. Before the front-end rework
-the instance had 805,756 cells and 13,362,085 um2 of standard-cell area.
+of commit `c8a6219`, run beside layouts. The release RTL differs from it
+only in the take of a context by pbd_detect and pbd_estim, which now also
+applies a drop that arrives in the same cycle. Setup is met, and the worst
+path runs from the read data of a sample-buffer macro of pbd_ingest into its
+SECDED check.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 663,463, of which 93,500 flip-flops            | `make synth` |
-| Standard-cell area              | 11,092,931 um2 before buffering                | `make synth` |
-| Buffers inserted                | 82,132 on 81,552 nets                          | `make synth` |
+| Standard cells                  | 670,754, of which 96,552 flip-flops            | `make synth` |
+| Standard-cell area              | 11,335,447 um2 before buffering                | `make synth` |
+| Buffers inserted                | 83,091 on 81,888 nets                          | `make synth` |
 | SRAM macros                     | 203 macros, 12,762,147 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.702 ns, met                                 | `make synth` |
 | Worst hold slack, ideal clock   | -0.70 ns, left to the layout flow              | `make synth` |
