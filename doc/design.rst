@@ -201,7 +201,7 @@ the FIFO of pbd_demap or follow from it once that FIFO has room. The flags of th
 stages are tied to 0 in pbd_top. The assertions ``flush_wait_busy``,
 ``flush_wait_marked`` and ``flush_wait_no_take`` (and ``flush_wait_no_read``
 in pbd_estim) check the flag in each stage, ``a_flush_wait_in_flush``,
-``a_demap_flush_wait_lag`` and ``a_instance_idle_stages`` in pbd_top, and
+``a_flush_wait_lag`` (for the registered flags of pbd_track and pbd_demap) and ``a_instance_idle_stages`` in pbd_top, and
 the properties
 ``p_flush_wait_*`` of ``make formal-link`` prove for pbd_demap that in these
 states the stage owes no beat but the end beat of the context in

@@ -624,12 +624,15 @@ module pbd_top
   `PBD_ASSERT(a_flush_held_bound, (flush.active && out_held) |-> (flush_age_q < 16'(FLUSH_BOUND)))
   `PBD_COVER(c_flush_end_held, flush.active && out_held && flush_idle)
 
-  // Flush wait. The flag of pbd_demap is registered and follows the flush
-  // of the cycle before.
+  // Flush wait. The flags of pbd_track and pbd_demap are registered and
+  // follow the flush of the cycle before.
+  localparam logic [STAGES-1:0] WAIT_LAG = (STAGES'(1) << int'(STG_TRACK)) |
+                                           (STAGES'(1) << int'(STG_DEMAP));
+
   `PBD_ASSERT(a_flush_wait_in_flush,
-              ((stage_flush_wait & ~(STAGES'(1) << int'(STG_DEMAP))) != '0) |-> (flush.start || flush.active))
-  `PBD_ASSERT(a_demap_flush_wait_lag,
-              stage_flush_wait[STG_DEMAP] |-> $past(flush.start || flush.active))
+              ((stage_flush_wait & ~WAIT_LAG) != '0) |-> (flush.start || flush.active))
+  `PBD_ASSERT(a_flush_wait_lag,
+              ((stage_flush_wait & WAIT_LAG) != '0) |-> $past(flush.start || flush.active))
   `PBD_ASSERT(a_instance_idle_stages, instance_idle |-> stages_idle)
   `PBD_COVER(c_flush_end_waiting, flush.active && flush_idle && !stages_idle)
 
