@@ -167,29 +167,23 @@ The sign-off targets below exist but are not met, or run with limits.
   to every macro of the array through the SECDED wrapper's multiplexers, and
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
-* ``make pnr`` does not pass. Of the current RTL, pbd_ctrl, pbd_out,
-  pbd_demap, pbd_plan and pbd_ingest pass every check (README, Layout), and
-  so does the part pbd_rrec_cursor. The part pbd_detect_lane fails setup
-  (above). pbd_mf, pbd_ldpc, pbd_llr_buffer and pbd_rrec were still in their
-  flows of the same run when these results were written, so no figure of
-  theirs counts, except that pbd_ldpc, at its reduced size of 16 lanes,
-  stopped in global routing with 6,106 overflowing edges left after the
-  router's congestion iterations (GRT-0116), so its floorplan does not
-  route. pbd_ldpc and pbd_llr_buffer reached global routing with
-  the clock-delay script of commit ``e26f26f``, whose one delay cell drives
-  both clock trees of a unit with SRAM macros. pbd_track, pbd_estim and
-  their parts changed in the same session and were not started.
-* ``make pnr PNR_UNITS="pbd_rrec pbd_llr_store"`` was started on a clone of
-  commit ``a07858a``, two flows of two threads each. The part
-  pbd_rrec_cursor ended its flow without error in about 45 minutes.
-  pbd_rrec, with the four cursors as macros (35,874 instances at its
-  floorplan), and pbd_llr_store, laid out whole (99,518 instances at its
-  floorplan), were both still in global routing after about two and a half
-  hours, running the router's extra iterations against overflow, with more
-  than 80,000 congested cells in their congestion reports. Neither had ended
-  when these results were written, so no figure of either counts. Both
-  are to be run again with the die sizing from the cells that the
-  floorplan keeps, and pbd_llr_store in parts.
+* ``make pnr`` does not pass. With the composing port bounds, pbd_ctrl,
+  pbd_mf, pbd_plan and the part pbd_rrec_cursor pass every check (README,
+  Layout). pbd_ingest failed slow-corner setup in both of its runs, by
+  0.620 ns on ``raw_o`` (then driven through the read multiplexer of its
+  FIFO) and, once ``raw_o`` was registered, by 0.290 ns on a path from
+  ``rd_req_i`` through the 48-bit compare of its end count, on which the
+  hold repair after global routing placed five delay cells of about 0.65 ns
+  each. The hold repair pads the input because the clock reaches its flops
+  up to 1.083 ns after the edge at the fast corner, against the 0.59 ns at
+  which its inputs may change. A register on ``rd_req_i`` ahead of the
+  compare would leave that path the whole period, and has not been built.
+  pbd_demap, pbd_out, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
+  pbd_llr_store, pbd_ldpc and their other parts have no finished layout
+  with these bounds. pbd_ldpc, at its reduced size of 16 lanes, stopped in
+  global routing in its one earlier run, with 6,106 overflowing edges left
+  after the router's congestion iterations (GRT-0116), and its die is now
+  sized for 28% utilization, which has not been run.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout

@@ -212,53 +212,51 @@ itself from the final database with the extracted parasitics, and prints the
 earliest and latest arrival on the unit's line. The Pawcatuck-BDM Design
 Description, section 7, gives the setup and its reasons.
 
+The maximum port bounds compose: every input is timed as settling 30% of
+the period after the clock edge, and every output must settle by then
+(Pawcatuck-BDM Design Description, section 7.2). `syn/pnr_check.sh` fails a
+unit whose final constraints do not.
+
 The table below gives the figures after detailed routing, from the final
 stage of `make pnr` with extracted parasitics, of every unit laid out with
-the current setup. Cells exclude fill and antenna diodes. The run was
-`make -j5 pnr NUM_CORES=2` under `taskset -c 3-7` on a clone of commit
-`fcc2fcf`, beside builds and simulations on the other three cores. The
-clock-delay script was corrected twice while the run went on, for a clock
-port that drives two trees (commits `e26f26f` and `a3fcd2e`), and each unit
-read the version in place when it reached global routing, as the table
-gives. For a port that drives one tree the three versions insert the same
-cells. pbd_ingest was run again on `a3fcd2e` after its first run stopped on
-the two trees. The RTL of these units, the package and the common blocks
-have not changed since, so the layouts count for the current RTL.
+these bounds. Cells exclude fill and antenna diodes. Each flow ran alone
+with `make pnr NUM_CORES=2` (the part with `NUM_CORES=1`) under
+`taskset -c 3-7`, beside up to three other flows and beside builds and
+simulations on the other three cores. The RTL of these units, the package
+and the common blocks they read have not changed since the commits given, so
+the layouts count for the current RTL.
 
-| Unit       | Commit    | Cells  | Setup slow / fast     | Hold slow / fast      | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
-|------------|-----------|--------|-----------------------|-----------------------|--------------------|----------|------------|-------------|--------|
-| pbd_ctrl   | `fcc2fcf` | 16,210 | +2.222 ns / +5.341 ns | +0.346 ns / +0.182 ns | 0.632 to 0.739 ns  | 0        | 0          | 95 minutes  | passed |
-| pbd_out    | `fcc2fcf` | 31,629 | +0.626 ns / +3.169 ns | +0.382 ns / +0.187 ns | 0.652 to 0.768 ns  | 0        | 0          | 124 minutes | passed |
-| pbd_demap  | `fcc2fcf` | 30,264 | +0.921 ns / +3.083 ns | +0.374 ns / +0.191 ns | 0.596 to 0.678 ns  | 0        | 0          | 101 minutes | passed |
-| pbd_plan   | `e26f26f` | 43,969 | +0.364 ns / +2.627 ns | +0.434 ns / +0.188 ns | 0.695 to 0.783 ns  | 0        | 0          | 155 minutes | passed |
-| pbd_ingest | `a3fcd2e` | 19,209 | +0.546 ns / +4.690 ns | +0.094 ns / +0.192 ns | 0.714 to 0.803 ns  | 0        | 0          | 36 minutes  | passed |
+| Unit            | Commit    | Cells  | Setup slow / fast     | Hold slow / fast      | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
+|-----------------|-----------|--------|-----------------------|-----------------------|--------------------|----------|------------|-------------|--------|
+| pbd_ctrl        | `c64e05c` | 16,191 | +0.520 ns / +2.024 ns | +0.390 ns / +0.191 ns | 0.607 to 0.691 ns  | 0        | 0          | 56 minutes  | passed |
+| pbd_mf          | `c64e05c` | 49,151 | +0.011 ns / +1.803 ns | +0.320 ns / +0.192 ns | 0.616 to 0.727 ns  | 0        | 0          | 125 minutes | passed |
+| pbd_plan        | `c617168` | 44,066 | +0.483 ns / +1.997 ns | +0.446 ns / +0.177 ns | 0.673 to 0.804 ns  | 0        | 0          | 151 minutes | passed |
+| pbd_rrec_cursor | `4549dae` | 12,771 | +0.430 ns / +1.986 ns | +0.321 ns / +0.189 ns | 0.639 to 0.692 ns  | 0        | 0          | 53 minutes  | passed |
+| pbd_ingest      | `4431c45` | 20,080 | -0.290 ns / +1.844 ns | +0.247 ns / +0.163 ns | 0.765 to 1.083 ns  | 0        | 0          | 84 minutes  | failed |
 
-The same run laid out two parts. pbd_rrec_cursor (`fcc2fcf`, 11,770 cells)
-passed every check. pbd_detect_lane (`fcc2fcf`, 6,569 cells) missed setup
-by 2.217 ns at the slow corner on a path from an input straight to an
-output, which the part's two 30% port bounds leave 4.2 ns for (Pawcatuck-BDM
-Known Issues). pbd_ldpc, at 16 lanes, stopped in global routing on
-congestion. pbd_mf, pbd_llr_buffer and pbd_rrec were still in their flows
-when these results were written, and pbd_track, pbd_estim and
-their parts were not started, because their RTL changed in the same
-session. `make pnr` as a whole therefore does not pass. pbd_ldpc is laid
-out with 16 lanes in place of 128 and lifting sizes up to 16, and pbd_track,
-pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to be laid out
-in parts (`syn/blocks.mk`).
+pbd_rrec_cursor is a part of pbd_rrec. pbd_ingest fails slow-corner setup on
+a path from `rd_req_i` through the 48-bit compare of its end count, on which
+the hold repair placed five delay cells (about 3.3 ns). Its first run, on
+commit `c64e05c`, failed by 0.620 ns on `raw_o`, which then left through
+the read multiplexer of its FIFO and is now registered. After these two runs
+pbd_ingest is listed with its best figure (Pawcatuck-BDM Known Issues).
+pbd_out (commit `ea829e2`) was still in its flow when these results were
+written. pbd_demap, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
+pbd_llr_store, pbd_ldpc and their other parts have no layout with these
+bounds, and pbd_detect, pbd_estim and pbd_llr_store do not yet meet them.
+`make pnr` as a whole therefore does not pass. pbd_ldpc is laid out with 16
+lanes in place of 128 and lifting sizes up to 16, on a die sized for 28%
+utilization, and pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and
+pbd_detect are set up to be laid out in parts (`syn/blocks.mk`).
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
 unknown state, with at least one register or data transfer each, and fails
 for a unit without a routed netlist or a testbench. A unit laid out in parts
 also needs the routed netlists of its parts, and pbd_ldpc is tested at the
 reduced size of its layout. Its per-unit step
-(`dv/gate/gate.sh`) passed on the routed netlists of the five units in the
-table above (pbd_ctrl 32, pbd_out 46, pbd_demap 165, pbd_plan 68 and
-pbd_ingest 8,699 cycles). The testbenches of pbd_mf, pbd_track and
-pbd_estim pass on synthesized netlists of commit `896bd7e`, that of pbd_detect on the netlist
-of `make synth TOP=pbd_detect` of commit `2d07304`, and those of pbd_rrec,
-pbd_llr_store and pbd_ldpc on the netlists of `make synth TOP=<unit>` of
-commit `6b6bcd9`. The RTL of pbd_track, pbd_estim and pbd_ldpc has changed
-since those runs.
+(`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl (32 cycles),
+pbd_mf (150 cycles) and pbd_plan (68 cycles) of the table above. The
+testbenches of the other units were last run on netlists of earlier RTL.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. The reset
 test runs on to the end of the RAM clears, then takes a sample and a
