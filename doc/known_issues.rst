@@ -149,6 +149,10 @@ The sign-off targets below exist but are not met, or run with limits.
   parts pbd_detect_lane, pbd_estim_interp, pbd_estim_timing and
   pbd_estim_uw have paths from input to output ports and no per-port
   bounds in ``syn/ports``, so their layouts would fail on those paths.
+* ``rtl/common`` holds two two-entry register slices of the same function,
+  ``pbd_slice`` (used by pbd_out and pbd_demap) and ``pbd_skid`` (used by
+  pbd_rrec and pbd_track, with a mark input). One of them can serve all four
+  units.
 * ``fs_o`` of pbd_mf leaves through the read multiplexer of its output
   queue, and met its output bound by only +0.011 ns at the slow corner in
   the layout of pbd_mf.
