@@ -172,8 +172,8 @@ The sign-off targets below exist but are not met, or run with limits.
   rely on buffering. A register per macro group would add a read cycle to the
   decoder pipeline and has not been built.
 * ``make pnr`` does not pass. With the composing port bounds, pbd_ctrl,
-  pbd_mf, pbd_plan and the part pbd_rrec_cursor pass every check (README,
-  Layout). pbd_ingest failed slow-corner setup in both of its runs, by
+  pbd_mf, pbd_out, pbd_plan and the part pbd_rrec_cursor pass every check
+  (README, Layout). pbd_ingest failed slow-corner setup in both of its runs, by
   0.620 ns on ``raw_o`` (then driven through the read multiplexer of its
   FIFO) and, once ``raw_o`` was registered, by 0.290 ns on a path from
   ``rd_req_i`` through the 48-bit compare of its end count, on which the
@@ -182,7 +182,7 @@ The sign-off targets below exist but are not met, or run with limits.
   up to 1.083 ns after the edge at the fast corner, against the 0.59 ns at
   which its inputs may change. A register on ``rd_req_i`` ahead of the
   compare would leave that path the whole period, and has not been built.
-  pbd_demap, pbd_out, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
+  pbd_demap, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
   pbd_llr_store, pbd_ldpc and their other parts have no finished layout
   with these bounds. pbd_ldpc, at its reduced size of 16 lanes, stopped in
   global routing in its one earlier run, with 6,106 overflowing edges left

@@ -230,6 +230,7 @@ the layouts count for the current RTL.
 |-----------------|-----------|--------|-----------------------|-----------------------|--------------------|----------|------------|-------------|--------|
 | pbd_ctrl        | `c64e05c` | 16,191 | +0.520 ns / +2.024 ns | +0.390 ns / +0.191 ns | 0.607 to 0.691 ns  | 0        | 0          | 56 minutes  | passed |
 | pbd_mf          | `c64e05c` | 49,151 | +0.011 ns / +1.803 ns | +0.320 ns / +0.192 ns | 0.616 to 0.727 ns  | 0        | 0          | 125 minutes | passed |
+| pbd_out         | `ea829e2` | 33,844 | +0.520 ns / +2.071 ns | +0.357 ns / +0.160 ns | 0.634 to 0.823 ns  | 0        | 0          | 146 minutes | passed |
 | pbd_plan        | `c617168` | 44,066 | +0.483 ns / +1.997 ns | +0.446 ns / +0.177 ns | 0.673 to 0.804 ns  | 0        | 0          | 151 minutes | passed |
 | pbd_rrec_cursor | `4549dae` | 12,771 | +0.430 ns / +1.986 ns | +0.321 ns / +0.189 ns | 0.639 to 0.692 ns  | 0        | 0          | 53 minutes  | passed |
 | pbd_ingest      | `4431c45` | 20,080 | -0.290 ns / +1.844 ns | +0.247 ns / +0.163 ns | 0.765 to 1.083 ns  | 0        | 0          | 84 minutes  | failed |
@@ -240,8 +241,7 @@ the hold repair placed five delay cells (about 3.3 ns). Its first run, on
 commit `c64e05c`, failed by 0.620 ns on `raw_o`, which then left through
 the read multiplexer of its FIFO and is now registered. After these two runs
 pbd_ingest is listed with its best figure (Pawcatuck-BDM Known Issues).
-pbd_out (commit `ea829e2`) was still in its flow when these results were
-written. pbd_demap, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
+pbd_demap, pbd_track, pbd_rrec, pbd_detect, pbd_estim,
 pbd_llr_store, pbd_ldpc and their other parts have no layout with these
 bounds, and pbd_detect, pbd_estim and pbd_llr_store do not yet meet them.
 `make pnr` as a whole therefore does not pass. pbd_ldpc is laid out with 16
@@ -255,7 +255,8 @@ for a unit without a routed netlist or a testbench. A unit laid out in parts
 also needs the routed netlists of its parts, and pbd_ldpc is tested at the
 reduced size of its layout. Its per-unit step
 (`dv/gate/gate.sh`) passed on the routed netlists of pbd_ctrl (32 cycles),
-pbd_mf (150 cycles) and pbd_plan (68 cycles) of the table above. The
+pbd_mf (150 cycles), pbd_out (46 cycles) and pbd_plan (68 cycles) of the
+table above. The
 testbenches of the other units were last run on netlists of earlier RTL.
 `make gate-top` runs, as one target, a reset test of the whole instance in
 Icarus and `top_wrap` in Verilator on the netlist of `make synth`. The reset
@@ -263,11 +264,11 @@ test runs on to the end of the RAM clears, then takes a sample and a
 `STATUS` read in the first cycle the sample port is open, and checks that
 every control output is low in reset and known from the release on. The
 reference model checks the five reports and payloads of `top_wrap`.
-On the netlist of `make synth` of commit `92dd525`, whose RTL is the
-current one, `make gate-top` passed in 22 minutes beside other builds (peak
-memory 6.7 GB, in the Icarus compile). The reset test passed at cycle 8,220
-after 618 s of simulation, and the reference model checked the five reports
-and payloads of `top_wrap`.
+On the netlist of `make synth` of commit `c8a6219` (section Synthesis),
+`make gate-top` passed in 28 minutes beside layouts (peak memory 6.8 GB, in
+the Icarus compile). The reset test passed at cycle 8,221 after 798 s of
+simulation, and the reference model checked the five reports and payloads
+of `top_wrap`.
 
 ## Build and test
 
