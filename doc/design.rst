@@ -2301,7 +2301,8 @@ maximum output delay is the other 70% of the period. A path between two units
 therefore fits in one period, and a unit has no path from an input port to an
 output port. Every output is driven by a flop of its unit, through buffers
 only, except ``fs_o`` of pbd_mf, which leaves through the read multiplexer of
-its output queue. The 3.125 ns cover the clock insertion delay of the unit,
+its output queue, and pbd_detect, pbd_estim and pbd_llr_store, which do not
+meet the rule yet (Pawcatuck-BDM Known Issues). The 3.125 ns cover the clock insertion delay of the unit,
 the clock-to-output time of the flop and the wire to the die edge. ``syn/pnr_check.sh`` fails a unit whose
 final constraints let an output settle later than an input is assumed to.
 
