@@ -2405,59 +2405,40 @@ inputs of the SRAM macros get 0.3 ns more in the same way (section 7.8).
 7.4 Results
 -----------
 
-pbd_ctrl, pbd_out, pbd_demap, pbd_plan and pbd_ingest were laid out on the
-RTL and the setup of commit ``fcc2fcf``, the first with the clock delay
-cells of section 7.2. The run was ``make -j5 pnr NUM_CORES=2`` under
-``taskset -c 3-7``, beside builds and simulations on the other three cores.
-pbd_plan read the clock-delay script of commit ``e26f26f`` and pbd_ingest
-that of ``a3fcd2e``, which take a port that drives two trees; for a port
-that drives one tree all three insert the same cells. ``syn/pnr_check.sh``
-read the final results, and the figures below come from the final stage,
-which times the routed layout with extracted parasitics. Cells exclude fill
-and antenna diodes.
+The units below were laid out with the composing port bounds of section
+7.2, each in a flow of its own under ``taskset -c 3-7`` as soon as its RTL
+was final, beside other flows and builds. ``syn/pnr_check.sh`` read the
+final results, and the figures come from the final stage, which times the
+routed layout with extracted parasitics. Cells exclude fill and antenna
+diodes.
 
 ============================ ============== ============== ============== ============== ==============
-Figure                       pbd_ctrl       pbd_out        pbd_demap      pbd_plan       pbd_ingest
+Figure                       pbd_ctrl       pbd_mf         pbd_out        pbd_plan       pbd_ingest
 ============================ ============== ============== ============== ============== ==============
-Cells                        16,210         31,629         30,264         43,969         19,209
-Standard-cell area           301,326 um2    528,150 um2    417,421 um2    770,128 um2    2,164,529 um2
-Die                          1,216,609 um2  1,283,689 um2  952,576 um2    1,758,276 um2  3,610,000 um2
-Clock delay cells            sd3, sd1       sd3            sd3            sd3            buf_16, sd3
-Setup slack, slow corner     +2.222 ns      +0.626 ns      +0.921 ns      +0.364 ns      +0.546 ns
-Hold slack, slow corner      +0.346 ns      +0.382 ns      +0.374 ns      +0.434 ns      +0.094 ns
-Setup slack, fast corner     +5.341 ns      +3.169 ns      +3.083 ns      +2.627 ns      +4.690 ns
-Hold slack, fast corner      +0.182 ns      +0.187 ns      +0.191 ns      +0.188 ns      +0.192 ns
-Clock arrival, fast corner   0.632-0.739 ns 0.652-0.768 ns 0.596-0.678 ns 0.695-0.783 ns 0.714-0.803 ns
+Commit                       ``c64e05c``    ``c64e05c``    ``ea829e2``    ``c617168``    ``4431c45``
+Cells                        16,191         49,151         33,844         44,066         20,080
+Standard-cell area           300,788 um2    693,524 um2    555,482 um2    770,529 um2    2,180,717 um2
+Die                          1,216,609 um2  1,671,849 um2  1,283,689 um2  1,758,276 um2  3,610,000 um2
+Setup slack, slow corner     +0.520 ns      +0.011 ns      +0.520 ns      +0.483 ns      -0.290 ns
+Hold slack, slow corner      +0.390 ns      +0.320 ns      +0.357 ns      +0.446 ns      +0.247 ns
+Setup slack, fast corner     +2.024 ns      +1.803 ns      +2.071 ns      +1.997 ns      +1.844 ns
+Hold slack, fast corner      +0.191 ns      +0.192 ns      +0.160 ns      +0.177 ns      +0.163 ns
+Clock arrival, fast corner   0.607-0.691 ns 0.616-0.727 ns 0.634-0.823 ns 0.673-0.804 ns 0.765-1.083 ns
 Unrouted nets                0              0              0              0              0
 Router DRC violations        0              0              0              0              0
-Flow wall time               95 minutes     124 minutes    101 minutes    155 minutes    36 minutes
-Check                        passed         passed         passed         passed         passed
+Flow wall time               56 minutes     125 minutes    146 minutes    151 minutes    84 minutes
+Check                        passed         passed         passed         passed         failed
 ============================ ============== ============== ============== ============== ==============
 
-The delay cells are ``sg13g2_dlygate4sd3_1`` (sd3) and
-``sg13g2_dlygate4sd1_1`` (sd1). pbd_ingest has one tree for its macros and
-one for its registers, so a ``sg13g2_buf_16`` drives both and the delay
-cell drives it. The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the
-routed netlists of the five units in 32, 46, 165, 68 and 8,699 cycles.
+The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the routed
+netlists of pbd_ctrl, pbd_mf, pbd_out and pbd_plan in 32, 150, 46 and 68
+cycles. The part pbd_rrec_cursor (commit ``4549dae``, 12,771 cells) passed
+every check with +0.430 ns slow-corner setup and +0.189 ns fast-corner
+hold. pbd_ingest misses setup on a path from ``rd_req_i`` on which the hold
+repair placed delay cells (Known Issues). The other units and parts have no
+finished layout with these bounds.
 
-The earlier layouts of these units, of commits ``6b6bcd9``, ``896bd7e``,
-``be52ee0`` and ``f66d06e``, were made without the clock delay cells, and
-the first three with an output minimum of -0.50 ns and, for pbd_out,
-a die sized from the cells before buffer removal. They no longer count. In
-the run of ``be52ee0``, pbd_rrec_cursor, the sub-module that pbd_rrec reads
-four times as a macro, reached the end of its flow as a part (12,482 cells,
-+0.758 ns slow-corner setup, +0.195 ns fast-corner hold) under the same
-earlier bounds.
-
-In the same run the part pbd_rrec_cursor (11,770 cells) passed every check,
-and the part pbd_detect_lane (6,569 cells) missed setup by 2.217 ns at the
-slow corner on a path from an input to an output (Known Issues). pbd_ldpc,
-at 16 lanes, stopped in global routing on congestion. pbd_mf,
-pbd_llr_buffer and pbd_rrec had not ended their flows when these results
-were written. pbd_track, pbd_estim, pbd_detect and pbd_llr_store
-have no finished layout with this setup.
-
-The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were therefore
+The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were
 run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit
 ``6b6bcd9``, through ``dv/gate/gate.sh`` with the netlist named. They reach
 the netlist only through the unit ports, so they need no change for the
