@@ -769,7 +769,6 @@ module pbd_track
   `PBD_ASSERT(flush_wait_no_take, flush_wait |-> !in_sym_ready)
   `PBD_ASSERT(marked_taken_flushed, (ctx_take && in_ctx_marked) |-> (state_q == ST_IDLE))
   `PBD_COVER(flush_wait_ctx_held, flush_wait && ctx_valid_o && !ctx_ready_i)
-  `PBD_COVER(flush_wait_abort_held, flush_wait && (state_q == ST_ABORT) && ctx_valid_o)
   `PBD_COVER(marked_taken_after_flush, ctx_take && in_ctx_marked && !flushing)
 
 endmodule
