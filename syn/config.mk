@@ -25,6 +25,10 @@ ifneq ($(PBD_DEFINES_$(DESIGN_NAME)),)
 export VERILOG_DEFINES = $(addprefix -D ,$(PBD_DEFINES_$(DESIGN_NAME)))
 endif
 
+# A part's port bounds (syn/ports/<part>.tcl), read by syn/pbd.sdc in every
+# stage of the flow. A part without a file keeps the default bounds.
+export PBD_PORT_FILE = $(wildcard $(PBD_ROOT)/syn/ports/$(DESIGN_NAME).tcl)
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------

@@ -67,9 +67,18 @@ set_output_delay -clock clk_i -min $out_delay_min [all_outputs]
 # ports therefore take the bounds of that logic, given per port in
 # syn/ports/<part>.tcl where the defaults above do not fit. A unit has no
 # such file, because its ports meet other units.
-set port_file [file join [file dirname [info script]] ports [current_design].tcl]
-if {[file exists $port_file]} {
-  source $port_file
+#
+# The layout flow reads a copy of this file from its results folder, so
+# syn/config.mk names the part's file in PBD_PORT_FILE; a named file that is
+# missing stops the flow. Read from its own folder (make synth, syn/sta.tcl),
+# this file finds the part's file beside it.
+if {[info exists ::env(PBD_PORT_FILE)] && $::env(PBD_PORT_FILE) ne ""} {
+  source $::env(PBD_PORT_FILE)
+} else {
+  set port_file [file join [file dirname [info script]] ports [current_design].tcl]
+  if {[file exists $port_file]} {
+    source $port_file
+  }
 }
 
 # ----------------------------------------------------------------------------
