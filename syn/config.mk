@@ -108,6 +108,17 @@ else ifeq ($(DESIGN_NAME),pbd_llr_buffer)
 export DIE_AREA            = 0 0 2550 2228
 export CORE_AREA           = 20 20 2530 2208
 export MACRO_PLACEMENT_TCL = $(PBD_ROOT)/syn/llr_buffer_macros.tcl
+else ifeq ($(DESIGN_NAME),pbd_detect)
+# The eleven lanes take 2.16 mm2, and the macro placer packed them against
+# the edges with the ports behind them. They stand instead in the ring of
+# detect_macros.tcl, with channels of about 175 um and an open centre of
+# 1.5 mm, and detect_pins.tcl keeps the ports off the edges behind them.
+export DIE_AREA             = 0 0 2589 2589
+export CORE_AREA            = 20 20 2569 2569
+export MACRO_PLACEMENT_TCL  = $(PBD_ROOT)/syn/detect_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(PBD_ROOT)/syn/detect_pins.tcl
+export PBD_DETECT_LANE_BAND = 80
+export PBD_DETECT_PIN_CLEAR = 20
 else ifeq ($(DESIGN_NAME),pbd_ldpc)
 # The reduced pbd_ldpc does not route at 40%, so its die is larger
 export CORE_UTILIZATION ?= 28
