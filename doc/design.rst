@@ -2445,6 +2445,8 @@ layout of the unit times every path through the part with the part's timing
 model. Where the defaults do not fit, a part takes per-port bounds from
 ``syn/ports/<part>.tcl``, which give each input the time at which the unit
 settles it and each output the time that the unit's logic needs after it.
+Every stage of the flow reads a copy of ``syn/pbd.sdc`` in its results
+folder, so ``syn/config.mk`` names the part's file in ``PBD_PORT_FILE``.
 
 The flops
 on the far side of a port are on the same clock tree as the unit, so they

@@ -223,17 +223,6 @@ The sign-off targets below exist but are not met, or run with limits.
   unit pbd_track, started on parts that include the failing
   pbd_track_input, and pbd_estim_uw were still in detailed routing at the
   end of the session.
-* The port bounds of a part (``syn/ports/<part>.tcl``) reach the flow only
-  from global routing on. The flow copies ``syn/pbd.sdc`` into its results
-  folder and reads the copy, whose own folder has no ``ports`` folder, so
-  the bounds file is skipped without a message in synthesis, floorplan,
-  placement and clock tree synthesis. Those stages time the part's ports
-  with the default bounds of section 7.2 of the Pawcatuck-BDM Design
-  Description, and only the global-route hook, which reads ``syn/pbd.sdc``
-  from ``syn/``, adds the part's bounds. In pbd_llr_buffer the default
-  output bound leaves the unregistered checked row 6.3 ns less than its own
-  bound, so timing-driven placement and the repair after clock tree
-  synthesis work on output paths that fail only under the default bound.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
