@@ -1990,7 +1990,12 @@ pbd_ram_1r1w, pbd_ram_sp   Arrays with a read latency of one cycle. In
                            and a read of the address written in the same cycle
                            returns the old word.
 pbd_fifo                   Flip-flop FIFO with first-word fall-through. Full
-                           throughput needs a depth of two or more.
+                           throughput needs a depth of two or more. With
+                           ``REG_OUT`` set, the head word comes from a
+                           register loaded with the next head, and the
+                           output ready only selects between two words
+                           formed ahead of it. The ports behave the same in
+                           every cycle. pbd_track_input sets it.
 pbd_slice                  Two-entry queue whose output and input ready are
                            registers. It passes one word per cycle with one
                            cycle of latency.

@@ -39,6 +39,10 @@ common_secded     SECDED codec   every single-bit and double-bit error at
                                  every position
 common_fifo       pbd_fifo       random traffic against a queue model, full
                                  throughput, depth 1
+common_fifo_reg   pbd_fifo       the checks of common_fifo with ``REG_OUT``
+                                 set at depths 1, 2, 3, 5 and 80, clears in
+                                 0.5% of cycles, a push and a pop together
+                                 with one word held
 common_ecc_ram    ECC RAMs       clear after reset, read latency, single and
                                  double errors at every bit, scrub repair,
                                  scrub write-back cancelled by a functional
@@ -2223,7 +2227,9 @@ decoder queue, fails ``p_store_idle`` at step 4.
 
 Negative checks were run once by hand on copies of the RTL, and each of these
 faults fails its proof: a FIFO read pointer that does not wrap at depth 3, a
-slot queue head that is offered while empty, an LLR release without a held
+registered FIFO head that takes the stored word instead of the incoming one
+when one word is popped and one pushed (``p_order`` of fifo_depth3_reg at
+step 6 and of fifo_depth5_reg at step 4), a slot queue head that is offered while empty, an LLR release without a held
 buffer, a flush that leaves the decoder's hold bits, a flush end that waits
 for requests to stop, a producer index of pbd_out that steps by two, a report
 address of pbd_out off its ring slot, and an abort end beat of pbd_demap
@@ -2240,75 +2246,78 @@ of 10 steps, and fails the induction step of the proof.
 
 The proofs are listed below.
 
-============= ========================= ============== ======================================
-Proof         Unit and size             Engine, depth  Properties
-============= ========================= ============== ======================================
-fifo_depth3,  pbd_fifo, depth 3 and 4,  abc pdr,       words leave in push order, each once,
-fifo_depth4   8-bit words               unbounded      also across a clear; count, ready and
-                                                       valid agree with pushes less pops
-plan_queue    pbd_plan_queue, depth 4   abc pdr,       contexts leave in the order of their
-              (16 in the instance)      unbounded      sequence numbers, each once and only
-                                                       after their check; the count equals
-                                                       descriptors fetched less contexts
-                                                       issued, drops and flushes included
-llr_store     pbd_llr_store, both       smtbmc         each owner bit matches a holder model
-              buffers and the           k-induction,   (rate recovery, decoder queue,
-              four-entry queue, slots   depth 3,       decoder) that a drop of a queued
-              of one to three blocks    unbounded      job's slot returns to rate recovery;
-                                                       a queued job names a queued buffer; a
-                                                       release of a buffer the decoder does
-                                                       not hold has no effect; the cycle
-                                                       after a flush starts both buffers
-                                                       belong to rate recovery and no job
-                                                       carries a buffer; idle only with both
-                                                       buffers in rate recovery; items leave
-                                                       in push order, each once, slot-end
-                                                       items in sequence order and block
-                                                       indices in order within a slot; no
-                                                       slot-end item or flushed job holds a
-                                                       buffer; a block job of a dropped slot
-                                                       leaves flushed from the cycle after
-                                                       the drop; a block job pushed in a
-                                                       flush start cycle is queued flushed
-                                                       and without its buffer
-llr_store     the same                  smtbmc cover,  a flush and a drop reached in each
-cover                                   depth 24       split state at C of 2 and 3 (block 0
-                                                       decoding with block 1 filling, block 0
-                                                       queued behind the previous slot,
-                                                       block 0 decoding with block 1 queued
-                                                       and rate recovery waiting), a
-                                                       flush with a slot of C = 2 decoding
-                                                       block 0 with the rest queued, and a
-                                                       push with a buffer in a flush start
-                                                       cycle
-llr_store     pbd_llr_store and the     smtbmc         with the decoder taking no job from a
-held          flush sequencer of        k-induction,   free cycle on, the store is
-              pbd_ctrl_wdog, pbd_out    depth 4,       flush-idle from the cycle after the
-              held for ever             unbounded      flush start, and the flush ends within
-                                                       32,000 cycles when the rest of the
-                                                       instance is idle from 31,999 cycles
-                                                       after its start
-flush         pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
-              sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
-                                        depth 4,       31,999 cycles after its start; start
-                                        unbounded      and done pulses
-out           pbd_out, ring of 4        smtbmc         the producer index equals slot ends
-              entries, blocks of one    k-induction,   taken less the one in progress; one
-              word, any sequence of     depth 3,       report burst per slot end, at its ring
-              block items and slot ends unbounded      slot, in order; report word 0 carries
-                                                       the slot end's tag; the report event
-link          pbd_demap as the          smtbmc         contexts leave in arrival order, each
-              representative stage      k-induction,   once; an output beat is offered only
-                                        depth 3,       after its data context was handed
-                                        unbounded      over; a stage that is not busy has
-                                                       sent exactly one last beat for every
-                                                       data context it handed over; a stage
-                                                       with ``flush_wait_o`` 1 is busy in a
-                                                       flush in ``ST_IDLE`` or ``ST_ABORT``,
-                                                       takes no symbol, offers a data
-                                                       context only in ``ST_ABORT`` and owes
-                                                       no beat but that context's end beat
-============= ========================= ============== ======================================
+================= ========================= ============== ======================================
+Proof             Unit and size             Engine, depth  Properties
+================= ========================= ============== ======================================
+fifo_depth3,      pbd_fifo, depth 3 and 4,  abc pdr,       words leave in push order, each once,
+fifo_depth4       8-bit words               unbounded      also across a clear; count, ready and
+                                                           valid agree with pushes less pops
+fifo_depth3_reg,  pbd_fifo, ``REG_OUT``     abc pdr,       the properties of fifo_depth3,
+fifo_depth5_reg   set, depth 3 and 5,       unbounded      with the registered head
+                  8-bit words
+plan_queue        pbd_plan_queue, depth 4   abc pdr,       contexts leave in the order of their
+                  (16 in the instance)      unbounded      sequence numbers, each once and only
+                                                           after their check; the count equals
+                                                           descriptors fetched less contexts
+                                                           issued, drops and flushes included
+llr_store         pbd_llr_store, both       smtbmc         each owner bit matches a holder model
+                  buffers and the           k-induction,   (rate recovery, decoder queue,
+                  four-entry queue, slots   depth 3,       decoder) that a drop of a queued
+                  of one to three blocks    unbounded      job's slot returns to rate recovery;
+                                                           a queued job names a queued buffer; a
+                                                           release of a buffer the decoder does
+                                                           not hold has no effect; the cycle
+                                                           after a flush starts both buffers
+                                                           belong to rate recovery and no job
+                                                           carries a buffer; idle only with both
+                                                           buffers in rate recovery; items leave
+                                                           in push order, each once, slot-end
+                                                           items in sequence order and block
+                                                           indices in order within a slot; no
+                                                           slot-end item or flushed job holds a
+                                                           buffer; a block job of a dropped slot
+                                                           leaves flushed from the cycle after
+                                                           the drop; a block job pushed in a
+                                                           flush start cycle is queued flushed
+                                                           and without its buffer
+llr_store         the same                  smtbmc cover,  a flush and a drop reached in each
+cover                                       depth 24       split state at C of 2 and 3 (block 0
+                                                           decoding with block 1 filling, block 0
+                                                           queued behind the previous slot,
+                                                           block 0 decoding with block 1 queued
+                                                           and rate recovery waiting), a
+                                                           flush with a slot of C = 2 decoding
+                                                           block 0 with the rest queued, and a
+                                                           push with a buffer in a flush start
+                                                           cycle
+llr_store         pbd_llr_store and the     smtbmc         with the decoder taking no job from a
+held              flush sequencer of        k-induction,   free cycle on, the store is
+                  pbd_ctrl_wdog, pbd_out    depth 4,       flush-idle from the cycle after the
+                  held for ever             unbounded      flush start, and the flush ends within
+                                                           32,000 cycles when the rest of the
+                                                           instance is idle from 31,999 cycles
+                                                           after its start
+flush             pbd_ctrl_wdog (flush      smtbmc         a flush is active for at most 32,000
+                  sequencer, watchdogs)     k-induction,   cycles when every stage is idle from
+                                            depth 4,       31,999 cycles after its start; start
+                                            unbounded      and done pulses
+out               pbd_out, ring of 4        smtbmc         the producer index equals slot ends
+                  entries, blocks of one    k-induction,   taken less the one in progress; one
+                  word, any sequence of     depth 3,       report burst per slot end, at its ring
+                  block items and slot ends unbounded      slot, in order; report word 0 carries
+                                                           the slot end's tag; the report event
+link              pbd_demap as the          smtbmc         contexts leave in arrival order, each
+                  representative stage      k-induction,   once; an output beat is offered only
+                                            depth 3,       after its data context was handed
+                                            unbounded      over; a stage that is not busy has
+                                                           sent exactly one last beat for every
+                                                           data context it handed over; a stage
+                                                           with ``flush_wait_o`` 1 is busy in a
+                                                           flush in ``ST_IDLE`` or ``ST_ABORT``,
+                                                           takes no symbol, offers a data
+                                                           context only in ``ST_ABORT`` and owes
+                                                           no beat but that context's end beat
+================= ========================= ============== ======================================
 
 The harnesses assume the following of the neighbours:
 

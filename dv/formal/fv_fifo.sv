@@ -3,7 +3,8 @@
 // ============================================================================
 
 module fv_fifo #(
-    parameter int unsigned DEPTH = 3
+    parameter int unsigned DEPTH   = 3,
+    parameter bit          REG_OUT = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,8 +32,9 @@ module fv_fifo #(
   logic             pop;
 
   pbd_fifo #(
-      .T    (logic [TAG_W-1:0]),
-      .DEPTH(DEPTH)
+      .T      (logic [TAG_W-1:0]),
+      .DEPTH  (DEPTH),
+      .REG_OUT(REG_OUT)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

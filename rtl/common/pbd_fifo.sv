@@ -1,13 +1,15 @@
 // ============================================================================
-// pbd_fifo.sv : flip-flop FIFO with first-word fall-through
+// pbd_fifo.sv : flip-flop FIFO, first-word fall-through, optional head register
 // ============================================================================
 
 `include "pbd_assert.svh"
 
 module pbd_fifo #(
-    parameter  type         T     = logic             [7:0],
-    parameter  int unsigned DEPTH = 2,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  type         T       = logic             [7:0],
+    parameter  int unsigned DEPTH   = 2,
+    // 1 drives out_data_o from a register instead of the read multiplexer
+    parameter  bit          REG_OUT = 1'b0,
+    localparam int unsigned CNT_W   = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,7 +46,6 @@ module pbd_fifo #(
   // other cycle. Full throughput needs a depth of 2 or more.
   assign in_ready_o  = (count_q != CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
 
   assign push        = in_valid_i && in_ready_o;
@@ -82,6 +83,35 @@ module pbd_fifo #(
     if (push && !clear_i) begin
       mem_q[wr_ptr_q] <= in_data_i;
     end
+  end
+
+  // ==========================================================================
+  // Output word
+  // ==========================================================================
+
+  if (REG_OUT) begin : g_reg_out
+    T                 head_q;
+    T                 held_word;
+    T                 next_word;
+    logic [PTR_W-1:0] rd_next;
+
+    // An empty queue loads the incoming word whether or not it is pushed.
+    // This also refills the head after a clear, which needs no term here.
+    assign rd_next   = (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
+    assign held_word = out_valid_o ? head_q : in_data_i;
+    assign next_word = (count_q > CNT_W'(1)) ? mem_q[rd_next] : in_data_i;
+
+    // out_ready_i can arrive late, so it only picks between the two words
+    // formed ahead of it and never passes through the read multiplexer.
+    always_ff @(posedge clk_i) begin
+      head_q <= out_ready_i ? next_word : held_word;
+    end
+
+    assign out_data_o = head_q;
+
+    `PBD_ASSERT(head_matches, out_valid_o |-> (head_q == mem_q[rd_ptr_q]))
+  end else begin : g_comb_out
+    assign out_data_o = mem_q[rd_ptr_q];
   end
 
   // ==========================================================================

@@ -3,8 +3,10 @@
 // ============================================================================
 
 module tb_fifo_depth #(
-    parameter int unsigned DEPTH = 2,
-    parameter int unsigned SEED  = 1
+    parameter int unsigned DEPTH           = 2,
+    parameter int unsigned SEED            = 1,
+    parameter bit          REG_OUT         = 1'b0,
+    parameter int unsigned CLEAR_PER_MILLE = 1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -12,7 +14,8 @@ module tb_fifo_depth #(
     output int   errors,
     output int   pushes,
     output int   full_seen,
-    output int   both_seen
+    output int   both_seen,
+    output int   single_seen
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -29,8 +32,9 @@ module tb_fifo_depth #(
   int               phase;
 
   pbd_fifo #(
-      .T    (logic [15:0]),
-      .DEPTH(DEPTH)
+      .T      (logic [15:0]),
+      .DEPTH  (DEPTH),
+      .REG_OUT(REG_OUT)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -54,7 +58,7 @@ module tb_fifo_depth #(
     in_valid  <= run_i && ($urandom_range(99) < fill);
     in_data   <= 16'($urandom);
     out_ready <= run_i && ($urandom_range(99) < drain);
-    clear     <= run_i && ($urandom_range(999) == 0);
+    clear     <= run_i && ($urandom_range(999) < CLEAR_PER_MILLE);
   end
 
   always @(posedge clk_i) begin
@@ -72,33 +76,40 @@ module tb_fifo_depth #(
         $display("DEPTH=%0d out_valid %b with %0d entries", DEPTH, out_valid, model.size());
       end
       if (model.size() == DEPTH) full_seen++;
+
+      // The head is checked whenever it is offered, not only when taken
+      if (out_valid && model.size() > 0 && out_data !== model[0]) begin
+        errors++;
+        $display("DEPTH=%0d data %h, model %h", DEPTH, out_data, model[0]);
+      end
+
       if (clear) begin
         model.delete();
       end else begin
         if (out_valid && out_ready) begin
-          if (out_data !== model[0]) begin
-            errors++;
-            $display("DEPTH=%0d data %h, model %h", DEPTH, out_data, model[0]);
-          end
           void'(model.pop_front());
         end
         if (in_valid && in_ready) begin
+          if (out_valid && out_ready) begin
+            both_seen++;
+            if (model.size() == 0) single_seen++;
+          end
           model.push_back(in_data);
           pushes++;
-          if (out_valid && out_ready) both_seen++;
         end
       end
     end
   end
 
   initial begin
-    errors    = 0;
-    pushes    = 0;
-    full_seen = 0;
-    both_seen = 0;
-    in_valid  = 1'b0;
-    out_ready = 1'b0;
-    clear     = 1'b0;
+    errors      = 0;
+    pushes      = 0;
+    full_seen   = 0;
+    both_seen   = 0;
+    single_seen = 0;
+    in_valid    = 1'b0;
+    out_ready   = 1'b0;
+    clear       = 1'b0;
   end
 
 endmodule
@@ -125,49 +136,53 @@ module tb_fifo;
   tb_fifo_depth #(
       .DEPTH(1)
   ) u_d1 (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .run_i    (run),
-      .errors   (errors[0]),
-      .pushes   (pushes[0]),
-      .full_seen(full_seen[0]),
-      .both_seen(both_seen[0])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .run_i      (run),
+      .errors     (errors[0]),
+      .pushes     (pushes[0]),
+      .full_seen  (full_seen[0]),
+      .both_seen  (both_seen[0]),
+      .single_seen()
   );
 
   tb_fifo_depth #(
       .DEPTH(2)
   ) u_d2 (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .run_i    (run),
-      .errors   (errors[1]),
-      .pushes   (pushes[1]),
-      .full_seen(full_seen[1]),
-      .both_seen(both_seen[1])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .run_i      (run),
+      .errors     (errors[1]),
+      .pushes     (pushes[1]),
+      .full_seen  (full_seen[1]),
+      .both_seen  (both_seen[1]),
+      .single_seen()
   );
 
   tb_fifo_depth #(
       .DEPTH(3)
   ) u_d3 (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .run_i    (run),
-      .errors   (errors[2]),
-      .pushes   (pushes[2]),
-      .full_seen(full_seen[2]),
-      .both_seen(both_seen[2])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .run_i      (run),
+      .errors     (errors[2]),
+      .pushes     (pushes[2]),
+      .full_seen  (full_seen[2]),
+      .both_seen  (both_seen[2]),
+      .single_seen()
   );
 
   tb_fifo_depth #(
       .DEPTH(8)
   ) u_d8 (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .run_i    (run),
-      .errors   (errors[3]),
-      .pushes   (pushes[3]),
-      .full_seen(full_seen[3]),
-      .both_seen(both_seen[3])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .run_i      (run),
+      .errors     (errors[3]),
+      .pushes     (pushes[3]),
+      .full_seen  (full_seen[3]),
+      .both_seen  (both_seen[3]),
+      .single_seen()
   );
 
   initial begin
