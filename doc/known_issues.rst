@@ -208,14 +208,18 @@ The sign-off targets below exist but are not met, or run with limits.
   slack of -4.24 ns on ``ecc_o`` and ``rd_data_o``, long wires from the
   columns to the side pins, so its timing may fail. Its second run was
   started at the end of the session and has not finished.
-* The part pbd_track_input failed slow-corner setup by 1.141 ns on
-  ``ent_symbol_o``, which leaves its look-ahead queue through four
-  multiplexer levels, 2.9 ns after a clock that reaches the flop 1.36 ns
-  after the edge at the slow corner. ``syn/ports/pbd_track_input.tcl``
-  leaves that port at the default bound of 3.125 ns, while
-  ``syn/ports/pbd_track_loop.tcl`` gives the input it drives 3.7 ns, so the
-  two part bounds do not meet either. A per-port bound that splits the path
-  between the two parts, or a register on the queue output, is the mend.
+* The layout of the part pbd_track_input failed slow-corner setup by
+  1.141 ns on ``ent_symbol_o``, which then left its look-ahead queue through
+  four multiplexer levels, 2.9 ns after a clock that reaches the flop
+  1.36 ns after the edge at the slow corner. The queue now drives that port
+  from a register (``REG_OUT`` of pbd_fifo), and the ready input reaches the
+  register through one 2:1 selection. ``make synth TOP=pbd_track_input``
+  meets setup at an ideal clock with a worst slack of 0.201 ns, on
+  ``end_o``, and ``ent_symbol_o`` is not among its ten worst paths. The
+  layout of the part has not been run again, so no routed result of the
+  registered port exists. ``syn/ports/pbd_track_input.tcl`` still leaves
+  ``ent_symbol_o`` at the default bound of 3.125 ns, and
+  ``syn/ports/pbd_track_loop.tcl`` still gives the input it drives 3.7 ns.
 * pbd_track, pbd_estim, pbd_llr_store and the parts pbd_estim_seg,
   pbd_estim_points, pbd_estim_uw and pbd_estim_step have no finished layout
   with these bounds. The flows of pbd_estim_seg and pbd_estim_points

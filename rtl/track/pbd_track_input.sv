@@ -187,9 +187,12 @@ module pbd_track_input
   // Look-ahead queue
   // ==========================================================================
 
+  // The head word is registered so that ent_symbol_o leaves from a flop.
+  // Through the 80:1 read multiplexer it missed the output bound of the part.
   pbd_fifo #(
-      .T    (pbd_symbol_t),
-      .DEPTH(SYM_DEPTH)
+      .T      (pbd_symbol_t),
+      .DEPTH  (SYM_DEPTH),
+      .REG_OUT(1'b1)
   ) u_lookahead (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
