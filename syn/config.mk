@@ -151,6 +151,14 @@ ifeq ($(DESIGN_NAME),pbd_llr_buffer)
 export PLACE_PINS_ARGS  += -exclude top:* -exclude bottom:*
 endif
 
+# In pbd_estim_points the global router stopped with GRT-0183 (heap
+# underflow during 3D maze routing) in its reroute after the antenna repair
+# that follows global routing, with no overflow. That part leaves its
+# antennas to the repair after detailed routing.
+ifeq ($(DESIGN_NAME),pbd_estim_points)
+export MAX_REPAIR_ANTENNAS_ITER_GRT =
+endif
+
 # Every unit laid out so far missed setup after global route with wire-length
 # driven placement, so placement is timing driven for all of them.
 export GPL_TIMING_DRIVEN = 1
