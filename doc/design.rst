@@ -2384,6 +2384,17 @@ edges, which reach only the end channels. On the two side edges the 2,101
 pins need 2,017 um each for one pin in four Metal3 tracks, which the die
 height gives.
 
+pbd_detect has a fixed die of 2,589 um. Its eleven lane macros (443 um
+square, with pins on all four faces) stand in one ring, three on the west,
+north and east sides and two on the south side, 80 um in from the core
+edge (``syn/detect_macros.tcl``). The sides turn like a pinwheel, so that
+each side owns the corner at its start and the lanes of one side are
+spread evenly over the rest, with gaps of 173 um (380 um on the south
+side). The centre of about 1.5 mm is left to the logic that feeds and reads
+every lane, and the band behind each lane is closed to cells.
+``syn/detect_pins.tcl`` runs before the pins are placed and closes the die
+edge behind each lane, 20 um beyond it on either side, to the ports.
+
 The floorplan step removes the synthesis buffers and gives every tie load a
 tie cell of its own after the die is set. ``syn/floorplan.tcl`` therefore
 counts the synthesized area less every buffer, plus one tie cell per tie
