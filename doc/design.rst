@@ -2584,11 +2584,9 @@ Check                        passed         passed         passed         passed
 
 The gate test of ``make gate`` (``dv/gate/gate.sh``) passed on the routed
 netlists of pbd_ctrl, pbd_mf, pbd_out and pbd_plan in 32, 150, 46 and 68
-cycles. The part pbd_rrec_cursor (commit ``4549dae``, 12,771 cells) passed
-every check with +0.430 ns slow-corner setup and +0.189 ns fast-corner
-hold. pbd_ingest misses setup on a path from ``rd_req_i`` on which the hold
-repair placed delay cells (Known Issues). The other units and parts have no
-finished layout with these bounds.
+cycles. pbd_ingest misses setup on a path from ``rd_req_i`` on which the
+hold repair placed delay cells (Known Issues). The README (Layout) lists
+every unit and part laid out since, with the same figures.
 
 The gate testbenches of pbd_rrec, pbd_llr_store and pbd_ldpc were
 run on the netlists of ``make synth TOP=<unit>`` from the RTL of commit

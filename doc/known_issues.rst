@@ -111,7 +111,7 @@ The sign-off targets below exist but are not met, or run with limits.
 
 * ``make synth`` of the whole instance meets setup at the slow corner after
   ``repair_design -pre_placement``, with a worst slack of +0.702 ns, on the
-  RTL of commit ``a58d1ae``: 676,518 standard cells with 11,408,230 um2
+  RTL of commit ``cb44853``: 675,049 standard cells with 11,412,603 um2
   before buffering and 203 SRAM macros with 12,762,147 um2. The timing has
   no wire parasitics, so it is not a sign-off figure, and the worst hold
   slack of -0.70 ns with an ideal clock is left to the layout flow.
@@ -151,9 +151,10 @@ The sign-off targets below exist but are not met, or run with limits.
   decoder pipeline and has not been built.
 * ``make pnr`` does not pass. With the composing port bounds, pbd_ctrl,
   pbd_mf, pbd_out, pbd_plan, pbd_demap and the parts pbd_rrec_cursor,
-  pbd_track_loop, pbd_detect_lane, pbd_estim_interp and pbd_estim_timing
-  pass every check (README, Layout). The
-  failures are listed below with their best figures.
+  pbd_track_loop, pbd_detect_lane and the six parts of pbd_estim other
+  than pbd_estim_points pass every check (README,
+  Layout). No unit laid out in parts has passed. The failures are listed
+  below with their best figures.
 * pbd_ingest failed slow-corner setup in both of its runs, by
   0.620 ns on ``raw_o`` (then driven through the read multiplexer of its
   FIFO) and, once ``raw_o`` was registered, by 0.290 ns on a path from
@@ -175,15 +176,19 @@ The sign-off targets below exist but are not met, or run with limits.
   manner of ``syn/ingest_macros.tcl``, with pairs of macros facing each
   other across 180 um bands and the centre of the die kept open, and pin
   exclusions for the edges behind macros. It has not been run.
-* pbd_detect stopped in global routing in its first run with 79,584
-  overflowing edges (GRT-0116), 81% of them over the lane macros. The macro
-  placer packed ten of the eleven lanes against the west, north and south
-  edges with 80 um channels, every lane has pins on all four faces, and the
-  pin placer put 700 of the 1,534 ports behind lanes. A placement of the
-  lanes in one ring with a face of every lane on the open core, 185 to
-  230 um channels and pins kept off the edges behind lanes would bring the
-  pins of the worst pocket to 0.69 of its exit tracks, against 1.36 to 2.7
-  now. It has not been run.
+* pbd_detect stopped in global routing in both of its runs (GRT-0116). In
+  the first, the macro placer packed ten of the eleven lanes against the
+  edges with 80 um channels and the pin placer put 700 of the 1,534 ports
+  behind lanes, which left 79,584 overflowing edges. In the second the lanes
+  stand in the ring of ``syn/detect_macros.tcl`` and no port lies behind a
+  lane (``syn/detect_pins.tcl``). Its overflow fell to 2,856 after ten
+  congestion iterations, its best figure, and rose again to 3,842 at the
+  end of the thirty. Nearly all of it lies between x = 1,200 and 2,100 um
+  and y = 1,800 and 2,589 um, around the third lane of the north side and
+  up to the top edge, where the ports of ``ctx_o`` meet the outputs of the
+  lanes (``head_diff_re`` and ``head_diff_im``). Moving those ports to the
+  open south edge, or widening that corner, is the likely mend, and has not
+  been tried.
 * pbd_rrec stopped in clock tree synthesis in its first run. The die was
   2,340 um square for its four cursor macros, clock tree synthesis balanced
   the flops against the slow internal clock delay of the cursors, and hold
@@ -193,40 +198,68 @@ The sign-off targets below exist but are not met, or run with limits.
   The floorplan and clock tree were changed since (Pawcatuck-BDM Design
   Description, section 7.9), and the flow's steps up to clock tree
   synthesis then left two ``step_i`` endpoints at -0.019 and -0.007 ns of
-  setup slack, for the repair after global routing. Global routing of that
-  floorplan in the second run still overflowed after 81 congestion
-  iterations, mostly with wires over the cursors, because the 40 um band
-  around them is too narrow for the ``hold_seg_o`` pins on their outer
-  sides. A wider band made ``step_i`` miss setup by 2.4 ns.
+  setup slack. Global routing of that floorplan in the second run still
+  overflowed after 81 congestion iterations, mostly with wires over the
+  cursors, and the run did not reach its end. Trials outside the flow that
+  moved the cursors in from the corners, with a ring of logic around them,
+  and one that kept every cursor pin on the two faces toward the cross,
+  all left more than 23,000 overflowing edges after ten congestion
+  iterations, and missed setup by 3.06 to 4.90 ns after placement. The
+  4 x 768 bits of ``hold_seg_o`` all meet in the one segment multiplexer of
+  ``pbd_rrec_rmw``, so no arrangement of the four cursors gives those wires
+  enough tracks. The likely mend is in the RTL, a chain in which each cursor
+  merges its segment into that of its neighbour, so that only one segment
+  crosses between two cursors. It has not been built.
 * The part pbd_llr_buffer stopped in its first run in macro placement,
   which found no valid tiling for its 36 SRAM macros (MPL-0003). Its macros
   are now placed by ``syn/llr_buffer_macros.tcl`` on a fixed die
-  (Pawcatuck-BDM Design Description, section 7.1), which passed the flow's
-  global placement, and a global route of that placement outside the flow
-  converged with no overflow. Timed with the part's own bounds after
-  ``repair_design`` and before any timing repair, that placement had a worst
-  slack of -4.24 ns on ``ecc_o`` and ``rd_data_o``, long wires from the
-  columns to the side pins, so its timing may fail. Its second run was
-  started at the end of the session and has not finished.
-* The layout of the part pbd_track_input failed slow-corner setup by
-  1.141 ns on ``ent_symbol_o``, which then left its look-ahead queue through
-  four multiplexer levels, 2.9 ns after a clock that reaches the flop
-  1.36 ns after the edge at the slow corner. The queue now drives that port
-  from a register (``REG_OUT`` of pbd_fifo), and the ready input reaches the
-  register through one 2:1 selection. ``make synth TOP=pbd_track_input``
-  meets setup at an ideal clock with a worst slack of 0.201 ns, on
-  ``end_o``, and ``ent_symbol_o`` is not among its ten worst paths. The
-  layout of the part has not been run again, so no routed result of the
-  registered port exists. ``syn/ports/pbd_track_input.tcl`` still leaves
-  ``ent_symbol_o`` at the default bound of 3.125 ns, and
-  ``syn/ports/pbd_track_loop.tcl`` still gives the input it drives 3.7 ns.
-* pbd_track, pbd_estim, pbd_llr_store and the parts pbd_estim_seg,
-  pbd_estim_points, pbd_estim_uw and pbd_estim_step have no finished layout
-  with these bounds. The flows of pbd_estim_seg and pbd_estim_points
-  stopped when the work disk filled, which is no result of the flow. The
-  unit pbd_track, started on parts that include the failing
-  pbd_track_input, and pbd_estim_uw were still in detailed routing at the
-  end of the session.
+  (Pawcatuck-BDM Design Description, section 7.1). Its second run, with the
+  part's own port bounds in every stage, passed placement and clock tree
+  synthesis and was still in the timing repair after global routing at the
+  end of the session, at a worst slack of -1.801 ns into the data inputs of
+  the macros, so its timing may fail.
+* The unit pbd_llr_store has not been laid out. A trial outside the flow
+  stacked its two buffers between two columns of logic, on a provisional
+  abstract of the part taken after its clock tree synthesis. The unit's own
+  logic needs only about 85 um of column by area, but every LLR bit runs
+  about 2,300 um from the pins of one buffer to those of the other, about
+  1,030 wires in each column, and even columns of 480 um left more than
+  30,500 overflowing edges after five congestion iterations. In that
+  provisional model the part's ``rd_data_o`` and ``rd_uncorrectable_o``
+  settle after the end of the period. A part with every pin on one side
+  edge, so that the two buffers can face each other across one column, is
+  the likely mend, and needs the part laid out again.
+* The part pbd_track_input failed slow-corner setup in both of its runs. In
+  the first it missed by 1.141 ns on ``ent_symbol_o``, then driven through
+  the read multiplexer of its look-ahead queue, which is now registered
+  (``REG_OUT`` of pbd_fifo). In the second it missed by 0.746 ns, its best
+  figure, on the outputs that ``syn/ports/pbd_track_input.tcl`` leaves at
+  the default bound of 3.125 ns: the known-symbol marks ``known_*_o``
+  (settling at up to 3.95 ns), ``end_o``, ``sym_ready_o`` and ``take_o``
+  (3.60 to 3.65 ns) and ``ent_ref_o`` and ``ent_kind_o`` (3.19 to 3.42 ns).
+  The marks go straight into the tag registers of pbd_track_stats, so a
+  per-port bound like that of ``known_valid_o`` fits them. The other five
+  need their bounds taken from the logic of the unit and of pbd_track_loop,
+  whose inputs ``ent_ref_i`` and ``ent_kind_i`` are given 3.6 and 3.4 ns,
+  or a register. Neither has been done, so pbd_track has not been laid out.
+* The unit flow of pbd_estim stops in synthesis, because slang does not
+  connect the flat ports of the routed netlist of pbd_estim_timing to the
+  unpacked array ports ``mag_i``, ``si_re_o`` and ``si_im_o`` of its RTL.
+  Packed ports, with element 0 in the top word as the netlist has them,
+  are the mend and have not been merged. A floorplan trial of the unit on
+  abstracts taken after the parts' clock tree synthesis, with the six parts
+  in two rows around a 300 um band, still left 30,873 overflowing edges
+  after ten congestion iterations, most of them over pbd_estim_seg and
+  pbd_estim_timing, whose 2,016 segment-sum pins lie in no order on all
+  four faces of both parts. Pin constraints that put those pins in the same
+  order on the faces that meet would need both parts laid out again.
+* The part pbd_estim_points stopped in its first run of the current RTL in
+  global routing with GRT-0183 (heap underflow during 3D maze routing), in
+  the reroute after the antenna repair that follows global routing, with
+  no overflow. Its antenna repair after global routing is now skipped
+  (``syn/config.mk``), and the repair and check after detailed routing
+  remain. Its second run was in detailed routing at the end of the session,
+  so pbd_estim_points has no finished layout.
 * The final reports of pbd_ctrl and pbd_out list 169 and 250 nets above the
   platform's fanout limit of 8, nearly all of them clock-tree leaf buffers
   driving up to 20 flip-flops. ``syn/pnr_check.sh`` does not read the fanout
@@ -248,19 +281,18 @@ The sign-off targets below exist but are not met, or run with limits.
   macros, after the floorplan of its current RTL removes 58,828 buffers.
 * The split of pbd_estim into six parts (Pawcatuck-BDM Design
   Description, section 7.4) was sized from the cell counts of ``make synth
-  TOP=<module>`` less their buffers, 29,102 cells in ``pbd_estim_points``,
-  the largest part, and about 24,200 in the top that remains. The flow's
-  synthesis and floorplan have not been run on the current RTL of pbd_estim,
-  and no part of pbd_estim has finished its layout.
+  TOP=<module>`` less their buffers. The flow's synthesis of the unit with
+  its parts as black boxes keeps 30,771 cells after buffer removal.
 * pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and pbd_detect are set up to
-  be laid out in parts (``syn/blocks.mk``). Of their parts
-  pbd_rrec_cursor, pbd_track_loop, pbd_track_input and pbd_detect_lane have
-  been laid out to their end, and no unit in parts has. pbd_rrec and
-  pbd_detect stopped as listed above. ``make gate`` reads the routed
-  netlist of each part that the unit's netlist instantiates and fails where
-  one is missing. That way was run only on the missing case, so no unit in
-  parts has passed a gate test. pbd_mf has no split set up, because it is
-  one module.
+  be laid out in parts (``syn/blocks.mk``). The parts of the table in the
+  README (Layout) have been laid out to their end, and no unit in parts
+  has. ``make gate`` reads the routed netlist of each part that the unit's
+  netlist instantiates and fails where one is missing. That way was run
+  only on the missing case, so no unit in parts has passed a gate test.
+  pbd_mf has no split set up, because it is one module. The layouts of the
+  parts are build output, so the flow of a unit in parts runs after those
+  of its parts in the same build folder, and the flows of the parts of
+  pbd_estim took 73 to 155 minutes.
 * ``make gate`` fails. It takes only routed netlists, and of the current
   RTL only pbd_ctrl, pbd_mf, pbd_out, pbd_plan and pbd_demap have one that
   passed its layout, on which the gate tests pass. The testbenches of
@@ -268,7 +300,7 @@ The sign-off targets below exist but are not met, or run with limits.
   synthesized netlists only (Pawcatuck-BDM Verification Plan, section 6.2),
   and that of pbd_estim passes flagged contexts only.
 * ``make gate-top`` passes on the netlist of ``make synth`` of commit
-  ``a58d1ae``, whose RTL is the current one. It checks reset and one
+  ``cb44853``, whose RTL is the current one. It checks reset and one
   top-level test (``top_wrap``) on a netlist without wire or cell delays,
   which is not the routed netlist of any unit.
 * The link rule is proved on pbd_demap only, and its concurrent checker is

@@ -126,15 +126,15 @@ The sign-off checks give the results below.
 
 | Check                      | Result                                                         | Make target      |
 |----------------------------|----------------------------------------------------------------|------------------|
-| Line and branch coverage   | 95.8% of lines, 96.6% of branches, no exclusion (limit 90%); every cover-point bin and all 768 MODCOD transition bins hit | `make coverage`  |
-| Formal proofs              | 9 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
+| Line and branch coverage   | 96.1% of lines, 96.7% of branches, no exclusion (limit 90%); every cover-point bin, all 768 MODCOD transition bins and every testbench cover property hit | `make coverage`  |
+| Formal proofs              | 10 proofs pass, all unbounded, and the cover task of the LLR store | `make formal`    |
 | Mutants                    | rows 1 to 51: 33 killed, 7 proved equivalent, 2 waived, 0 open; rows 52 to 63: 12 killed | `make mutants`, `make mutants-equiv` |
 
 These and the reduced target figures above were measured by `.ci/run` on a
-clean clone of commit `ec041a2` with an empty `HOME` under `taskset -c 0-2`
-(three cores, beside layout flows on the other five), which passed in 35
-minutes with 150 tests passed and the four known failures of the Known
-Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
+clean clone of commit `cb44853` with an empty `HOME` under `taskset -c 0-2`
+(three cores, beside layout flows at low priority on all eight), which
+passed in 59 minutes with 157 tests passed and the four known failures of
+the Known Issues. The earlier two-core run of commit `d6adfd3` took 46 minutes
 (Pawcatuck-BDM Verification Plan, section 8.3). Rows 52 to 63 of the
 mutant table were chosen by hand on the early stop and the in-flight ECC
 track of pbd_ldpc, and the rest were drawn. `make mutants-equiv` on the RTL
@@ -169,15 +169,15 @@ that Yosys maps to Booth arrays.
 | Total      |      416,926 |     214,389 |           29,745 |                   133 / 45 |         6,190,436 |        3,396,465 |                   |
 
 The whole instance gives the results below, from `make synth` on the RTL
-of commit `a58d1ae`, the release RTL, run beside layouts. Setup is met, and the worst
+of commit `cb44853`, the release RTL, run beside layouts. Setup is met, and the worst
 path runs from the read data of a sample-buffer macro of pbd_ingest into its
 SECDED check.
 
 | Result                          | Value                                          | Make target  |
 |---------------------------------|------------------------------------------------|--------------|
-| Standard cells                  | 676,518, of which 97,314 flip-flops            | `make synth` |
-| Standard-cell area              | 11,408,230 um2 before buffering                | `make synth` |
-| Buffers inserted                | 83,419 on 82,376 nets                          | `make synth` |
+| Standard cells                  | 675,049, of which 97,346 flip-flops            | `make synth` |
+| Standard-cell area              | 11,412,603 um2 before buffering                | `make synth` |
+| Buffers inserted                | 83,349 on 82,170 nets                          | `make synth` |
 | SRAM macros                     | 203 macros, 12,762,147 um2                     | `make synth` |
 | Worst setup slack, slow corner  | +0.702 ns, met                                 | `make synth` |
 | Worst hold slack, ideal clock   | -0.70 ns, left to the layout flow              | `make synth` |
@@ -221,10 +221,12 @@ out with these bounds, and the best figure of each flow that failed. Cells
 exclude fill and antenna diodes. The flows of `c64e05c` to `4549dae` ran
 with `NUM_CORES=2` (the part with `NUM_CORES=1`) under `taskset -c 3-7`,
 beside up to three other flows. The later ones ran with `NUM_CORES=1`
-(pbd_ldpc with 2) at low priority on all eight cores, up to nine flows at a
-time, beside builds and simulations. The RTL, package and common blocks that
-each laid-out unit reads are those of the current RTL, except for one
-comment of `pbd_plan_queue.sv`.
+(pbd_ldpc and pbd_detect with 2) at low priority on all eight cores, up to
+eleven flows at a time, beside builds and simulations. The RTL, package and
+common blocks that each laid-out unit reads are those of the current RTL,
+except for one comment of `pbd_plan_queue.sv` and the parameter `REG_OUT`
+that `pbd_fifo.sv` has gained since, whose default leaves the logic of
+every other instance as it was.
 
 | Unit            | Commit    | Cells  | Setup slow / fast     | Hold slow / fast      | Fast clock arrival | Unrouted | Router DRC | Flow time   | Check  |
 |-----------------|-----------|--------|-----------------------|-----------------------|--------------------|----------|------------|-------------|--------|
@@ -233,44 +235,42 @@ comment of `pbd_plan_queue.sv`.
 | pbd_out         | `ea829e2` | 33,844 | +0.520 ns / +2.071 ns | +0.357 ns / +0.160 ns | 0.634 to 0.823 ns  | 0        | 0          | 146 minutes | passed |
 | pbd_plan        | `c617168` | 44,066 | +0.483 ns / +1.997 ns | +0.446 ns / +0.177 ns | 0.673 to 0.804 ns  | 0        | 0          | 151 minutes | passed |
 | pbd_demap       | `969a1e8` | 31,113 | +0.305 ns / +1.897 ns | +0.345 ns / +0.191 ns | 0.604 to 0.677 ns  | 0        | 0          | 102 minutes | passed |
-| pbd_rrec_cursor | `4549dae` | 12,771 | +0.430 ns / +1.986 ns | +0.321 ns / +0.189 ns | 0.639 to 0.692 ns  | 0        | 0          | 53 minutes  | passed |
-| pbd_track_loop  | `969a1e8` | 16,755 | +0.143 ns / +1.682 ns | +0.301 ns / +0.192 ns | 0.609 to 0.699 ns  | 0        | 0          | 107 minutes | passed |
-| pbd_detect_lane | `fa3b9c7` |  6,606 | +0.159 ns / +1.868 ns | +0.239 ns / +0.188 ns | 0.574 to 0.599 ns  | 0        | 0          | 29 minutes  | passed |
-| pbd_estim_interp | `fa3b9c7` | 25,638 | +0.524 ns / +2.041 ns | +0.365 ns / +0.186 ns | 0.598 to 0.661 ns | 0        | 0          | 160 minutes | passed |
-| pbd_estim_timing | `fa3b9c7` | 18,088 | +0.256 ns / +1.140 ns | +0.174 ns / +0.182 ns | 0.662 to 0.714 ns | 0        | 0          | 147 minutes | passed |
-| pbd_track_input | `969a1e8` | 11,766 | -1.141 ns / +0.355 ns | +0.293 ns / +0.201 ns | 0.613 to 0.638 ns  | 0        | 0          | 69 minutes  | failed |
+| pbd_rrec_cursor | `aa7cc61` | 12,805 | +0.399 ns / +1.968 ns | +0.317 ns / +0.189 ns | 0.635 to 0.687 ns  | 0        | 0          | 73 minutes  | passed |
+| pbd_track_loop  | `aa7cc61` | 16,787 | +0.154 ns / +1.592 ns | +0.296 ns / +0.192 ns | 0.601 to 0.680 ns  | 0        | 0          | 129 minutes | passed |
+| pbd_detect_lane | `aa7cc61` |  6,114 | +0.179 ns / +1.874 ns | +0.139 ns / +0.187 ns | 0.574 to 0.603 ns  | 0        | 0          | 43 minutes  | passed |
+| pbd_estim_interp | `631068c` | 25,618 | +0.526 ns / +2.051 ns | +0.337 ns / +0.176 ns | 0.594 to 0.653 ns | 0       | 0          | 146 minutes | passed |
+| pbd_estim_seg   | `aa7cc61` | 29,750 | +0.419 ns / +1.968 ns | +0.363 ns / +0.154 ns | 0.637 to 0.733 ns  | 0        | 0          | 155 minutes | passed |
+| pbd_estim_timing | `631068c` | 17,280 | +0.088 ns / +1.054 ns | +0.220 ns / +0.176 ns | 0.623 to 0.704 ns | 0       | 0          | 128 minutes | passed |
+| pbd_estim_step  | `aa7cc61` | 29,412 | +0.089 ns / +1.977 ns | +0.313 ns / +0.192 ns | 0.657 to 0.716 ns  | 0        | 0          | 165 minutes | passed |
+| pbd_estim_uw    | `aa7cc61` |  8,393 | +0.228 ns / +1.890 ns | +0.199 ns / +0.191 ns | 0.595 to 0.628 ns  | 0        | 0          | 73 minutes  | passed |
+| pbd_track_input | `ea8cf95` | 11,938 | -0.746 ns / +0.345 ns | +0.351 ns / +0.194 ns | 0.593 to 0.638 ns  | 0        | 0          | 81 minutes  | failed |
 | pbd_ingest      | `4431c45` | 20,080 | -0.290 ns / +1.844 ns | +0.247 ns / +0.163 ns | 0.765 to 1.083 ns  | 0        | 0          | 84 minutes  | failed |
 
-pbd_rrec_cursor, pbd_track_loop, pbd_track_input, pbd_detect_lane,
-pbd_estim_interp and pbd_estim_timing are parts of units. The flows below stopped before the end:
+pbd_rrec_cursor, pbd_track_loop, pbd_track_input, pbd_detect_lane and the
+pbd_estim rows are parts of units. The flows below stopped before the end:
 
 | Unit           | Commit    | Run | Stopped in         | Cause                                                               |
 |----------------|-----------|-----|--------------------|---------------------------------------------------------------------|
 | pbd_ldpc       | `969a1e8` | 2   | global route       | 4,788 overflowing edges (6,106 in run 1), pins and cells boxed in behind macros |
-| pbd_detect     | `fa3b9c7` | 1   | global route       | 79,584 overflowing edges, ports and cells boxed in behind lane macros |
+| pbd_detect     | `ea8cf95` | 2   | global route       | 3,842 overflowing edges at the end, 2,856 at best (79,584 in run 1), near the third north lane |
 | pbd_rrec       | `969a1e8` | 1   | clock tree         | hold repair reached the buffer limit (8,232 buffers), setup -3.133 ns into a cursor |
-| pbd_rrec       | `7b3bf95` | 2   | global route       | still overflowing after 81 congestion iterations at the end of the session, wires over the cursors |
+| pbd_rrec       | `7b3bf95` | 2   | global route       | still overflowing after 81 congestion iterations at the end of its session, wires over the cursors |
 | pbd_llr_buffer | `fa3b9c7` | 1   | macro placement    | no valid tiling for its 36 SRAM macros (MPL-0003)                   |
-| pbd_llr_buffer | `2b710a6` | 2   | not finished       | macros placed by `syn/llr_buffer_macros.tcl`, started at the end of the session |
-
-pbd_ingest fails slow-corner setup on
-a path from `rd_req_i` through the 48-bit compare of its end count, on which
-the hold repair placed five delay cells (about 3.3 ns). Its first run, on
-commit `c64e05c`, failed by 0.620 ns on `raw_o`, which then left through
-the read multiplexer of its FIFO and is now registered. pbd_track_input
-fails on `ent_symbol_o`, which leaves its look-ahead queue through four
-multiplexer levels. After two runs pbd_ingest and pbd_ldpc are listed with
-their best figures, and the causes and mends of every failure are given in
-the Pawcatuck-BDM Known Issues. The flows of pbd_estim_seg and
-pbd_estim_points stopped when the work disk of the machine filled, not in a
-step of the flow. pbd_track (started on its parts of the table) and
-pbd_estim_uw were still in detailed routing at the end of the session.
-pbd_track, pbd_estim, pbd_llr_store and the parts pbd_estim_seg,
-pbd_estim_points, pbd_estim_uw and pbd_estim_step have no finished layout
-with these bounds.
-`make pnr` as a whole therefore does not pass. pbd_ldpc is laid out with 16
-lanes in place of 128 and lifting sizes up to 16, on a die sized for 28%
-utilization, and pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and
+| pbd_llr_buffer | `aa7cc61` | 2   | not finished       | still in the timing repair after global routing at the end of the session, -1.801 ns into macro data inputs |
+| pbd_estim_points | `cb44853` | 2 | not finished       | in detailed routing at the end of the session; run 1 (`aa7cc61`) stopped in global routing with GRT-0183 after the antenna repair |
+pbd_ingest fails slow-corner setup on a path from `rd_req_i` through the
+48-bit compare of its end count, on which the hold repair placed five delay
+cells (about 3.3 ns). pbd_track_input, whose look-ahead output is now
+registered, fails on the known-symbol marks and handshake outputs that its
+port file leaves at the default bound. pbd_ingest, pbd_ldpc, pbd_detect and
+pbd_track_input are listed after two runs with their best figures, and the
+causes and mends of every failure are given in the Pawcatuck-BDM Known
+Issues. pbd_track, pbd_rrec, pbd_estim and pbd_llr_store have no finished
+layout: pbd_track waits for a passing pbd_track_input, and trials of the
+floorplans of the other three outside the flow did not route (Known
+Issues). `make pnr` as a whole therefore does not pass. pbd_ldpc is laid
+out with 16 lanes in place of 128 and lifting sizes up to 16, on a die sized
+for 28% utilization, and pbd_track, pbd_rrec, pbd_estim, pbd_llr_store and
 pbd_detect are set up to be laid out in parts (`syn/blocks.mk`).
 
 `make gate` tests the routed netlist of each laid-out unit in Icarus from
@@ -288,9 +288,9 @@ test runs on to the end of the RAM clears, then takes a sample and a
 `STATUS` read in the first cycle the sample port is open, and checks that
 every control output is low in reset and known from the release on. The
 reference model checks the five reports and payloads of `top_wrap`.
-On the netlist of `make synth` of commit `a58d1ae` (section Synthesis),
-`make gate-top` passed in 30 minutes beside layouts (peak memory 6.9 GB, in
-the Icarus compile). The reset test passed at cycle 8,221 after 692 s of
+On the netlist of `make synth` of commit `cb44853` (section Synthesis),
+`make gate-top` passed in 25 minutes beside layouts (peak memory 6.9 GB, in
+the Icarus compile). The reset test passed at cycle 8,221 after 707 s of
 simulation, and the reference model checked the five reports and payloads
 of `top_wrap`.
 
