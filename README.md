@@ -257,7 +257,8 @@ pbd_estim rows are parts of units. The flows below stopped before the end:
 | pbd_rrec       | `7b3bf95` | 2   | global route       | still overflowing after 81 congestion iterations at the end of its session, wires over the cursors |
 | pbd_llr_buffer | `fa3b9c7` | 1   | macro placement    | no valid tiling for its 36 SRAM macros (MPL-0003)                   |
 | pbd_llr_buffer | `aa7cc61` | 2   | not finished       | still in the timing repair after global routing at the end of the session, -1.801 ns into macro data inputs |
-| pbd_estim_points | `cb44853` | 2 | not finished       | in detailed routing at the end of the session; run 1 (`aa7cc61`) stopped in global routing with GRT-0183 after the antenna repair |
+| pbd_estim_points | `cb44853` | 2 | not finished       | in detailed routing at the end of the session, after run 1 (`aa7cc61`) stopped in global routing with GRT-0183 |
+
 pbd_ingest fails slow-corner setup on a path from `rd_req_i` through the
 48-bit compare of its end count, on which the hold repair placed five delay
 cells (about 3.3 ns). pbd_track_input, whose look-ahead output is now
