@@ -151,7 +151,7 @@ The sign-off targets below exist but are not met, or run with limits.
   decoder pipeline and has not been built.
 * ``make pnr`` does not pass. With the composing port bounds, pbd_ctrl,
   pbd_mf, pbd_out, pbd_plan, pbd_demap and the parts pbd_rrec_cursor,
-  pbd_track_loop, pbd_detect_lane and the six parts of pbd_estim other
+  pbd_track_loop, pbd_detect_lane and the five parts of pbd_estim other
   than pbd_estim_points pass every check (README,
   Layout). No unit laid out in parts has passed. The failures are listed
   below with their best figures.
@@ -206,7 +206,7 @@ The sign-off targets below exist but are not met, or run with limits.
   all left more than 23,000 overflowing edges after ten congestion
   iterations, and missed setup by 3.06 to 4.90 ns after placement. The
   4 x 768 bits of ``hold_seg_o`` all meet in the one segment multiplexer of
-  ``pbd_rrec_rmw``, so no arrangement of the four cursors gives those wires
+  ``pbd_rrec_rmw``, and no arrangement of the four cursors tried gives those wires
   enough tracks. The likely mend is in the RTL, a chain in which each cursor
   merges its segment into that of its neighbour, so that only one segment
   crosses between two cursors. It has not been built.
